@@ -36,8 +36,12 @@ BUFFER_TESTS := replicate order burst7 enq_deq threshold desc_exhaust free_walke
 
 TOP_TOP := pgt_tb_top
 TOP_SOURCES := -f $(RTL_LIST) $(wildcard dv/checkers/*.sv) -f dv/tb/top/pgt_tb.f
-TOP_TESTS := smoke flood xg vlan_pcp errors limits descriptors replicate order reset_core \
+TOP_TESTS_BASE := smoke flood xg vlan_pcp errors limits descriptors replicate order reset_core \
   reset_rx reset_tx audit rtag rate regs
+TOP_TESTS_GATE :=
+TOP_TESTS_FRER :=
+TOP_TESTS_POWER :=
+TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
 .PHONY: all check lint elab test test-bench test-one mutants model synth clean
 all: check

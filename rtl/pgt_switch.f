@@ -20,7 +20,11 @@ rtl/buffer/pgt_buffer.v
 rtl/common/pgt_rr_arbiter.v
 rtl/common/pgt_commit_arb.v
 rtl/common/pgt_time_follower.v
+rtl/common/pgt_tick.v
 rtl/egress/pgt_egress_select.v
+rtl/frer/pgt_frer.v
+rtl/gate/pgt_gate_sched.v
+rtl/gate/pgt_gate_wake.v
 rtl/lookup/pgt_lookup.v
 rtl/lookup/pgt_lookup_hash.v
 rtl/lookup/pgt_lookup_stream.v

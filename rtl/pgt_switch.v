@@ -132,7 +132,7 @@ module pgt_switch (
   wire [           PGT_STREAM_WIDTH-1:0] frer_cmd_handle;
   wire [                            3:0] frer_cmd_counter;
   wire [                           31:0] frer_cmd_cfg;
-  reg                                    frer_cmd_done;
+  wire                                   frer_cmd_done;
 
   // Gate list registers
   wire [                  PGT_PORTS-1:0] cfg_gate_enable;
@@ -196,14 +196,35 @@ module pgt_switch (
   wire [                  PGT_PORTS-1:0] txb_abort;
   wire [                  PGT_PORTS-1:0] preempt_active;
 
-  // Gate scheduler outputs, held open until the scheduler is built
-  wire [        PGT_PORTS*PGT_CLASSES-1:0] gsc_open = {PGT_PORTS * PGT_CLASSES{1'b1}};
-  wire [PGT_PORTS*PGT_CLASSES*PGT_UNTIL_WIDTH-1:0] gsc_until_close =
-      {PGT_PORTS * PGT_CLASSES * PGT_UNTIL_WIDTH{1'b1}};
-  wire [                  PGT_PORTS-1:0] gsc_hold = {PGT_PORTS{1'b0}};
-  wire [  PGT_PORTS*PGT_UNTIL_WIDTH-1:0] gsc_until_hold = {PGT_PORTS * PGT_UNTIL_WIDTH{1'b1}};
-  wire [        PGT_PORTS*PGT_CLASSES-1:0] gsc_close_lpi = {PGT_PORTS * PGT_CLASSES{1'b0}};
-  wire [                  PGT_PORTS-1:0] gsc_lpi = {PGT_PORTS{1'b0}};
+  // Gate scheduler outputs
+  wire [        PGT_PORTS*PGT_CLASSES-1:0] gsc_open;
+  wire [        PGT_PORTS*PGT_CLASSES-1:0] gsc_open_early;
+  wire [  PGT_PORTS*PGT_RELEASE_WIDTH-1:0] gsc_open_time;
+  wire [PGT_PORTS*PGT_CLASSES*PGT_UNTIL_WIDTH-1:0] gsc_until_close;
+  wire [                  PGT_PORTS-1:0] gsc_hold;
+  wire [  PGT_PORTS*PGT_UNTIL_WIDTH-1:0] gsc_until_hold;
+  wire [        PGT_PORTS*PGT_CLASSES-1:0] gsc_close_lpi;
+  wire [                  PGT_PORTS-1:0] gsc_lpi;
+  wire [                  PGT_PORTS-1:0] gsc_commit_pending;
+  wire [                  PGT_PORTS-1:0] gsc_swap_armed;
+  wire [                  PGT_PORTS-1:0] gsc_realigning;
+  wire [                 PGT_PORTS*11-1:0] gsc_status;
+  wire [                  PGT_PORTS-1:0] gsc_swap_done;
+  wire                                   gsc_next_valid;
+  wire [             PGT_TIME_WIDTH-1:0] gsc_next_event;
+  wire                                   gsc_wake;
+  reg  [                  PGT_PORTS-1:0] q_port_busy;
+
+  // FRER path and scan tick
+  wire                                   frer_out_valid;
+  wire                                   frer_out_ready;
+  wire [              PGT_CMT_WIDTH-1:0] frer_out_data;
+  wire [                           31:0] frer_rsp_cfg;
+  wire [                           31:0] frer_rsp_state;
+  wire [                           31:0] frer_rsp_count;
+  wire                                   evt_frer_latent;
+  wire                                   frer_busy;
+  wire                                   frer_scan_tick;
 
   // Events and status
   wire [   PGT_PORTS*PGT_CNT_PER_PORT-1:0] rx_evt_port;
@@ -280,9 +301,9 @@ module pgt_switch (
       .frer_cmd_counter     (frer_cmd_counter),
       .frer_cmd_cfg         (frer_cmd_cfg),
       .frer_cmd_done        (frer_cmd_done),
-      .frer_rsp_cfg         (32'd0),
-      .frer_rsp_state       (32'd0),
-      .frer_rsp_count       (32'd0),
+      .frer_rsp_cfg         (frer_rsp_cfg),
+      .frer_rsp_state       (frer_rsp_state),
+      .frer_rsp_count       (frer_rsp_count),
       .cfg_gate_enable      (cfg_gate_enable),
       .cfg_gate_base        (cfg_gate_base),
       .cfg_gate_cycle       (cfg_gate_cycle),
@@ -293,32 +314,23 @@ module pgt_switch (
       .gcl_index            (gcl_index),
       .gcl_entry            (gcl_entry),
       .gcl_commit           (gcl_commit),
-      .gsc_commit_pending   ({PGT_PORTS{1'b0}}),
-      .gsc_swap_armed       ({PGT_PORTS{1'b0}}),
-      .gsc_realigning       ({PGT_PORTS{1'b0}}),
-      .gsc_status           ({PGT_PORTS * 11{1'b0}}),
-      .gsc_swap_done        ({PGT_PORTS{1'b0}}),
+      .gsc_commit_pending   (gsc_commit_pending),
+      .gsc_swap_armed       (gsc_swap_armed),
+      .gsc_realigning       (gsc_realigning),
+      .gsc_status           (gsc_status),
+      .gsc_swap_done        (gsc_swap_done),
       .ets_valid            (ets_valid),
       .ets_ready            (ets_ready),
       .ets_data             (ets_data),
       .evt_port             (evt_port),
       .evt_rx_length        (evt_rx_length),
       .evt_learn_fail       (evt_learn_fail),
-      .evt_frer_latent      (1'b0),
+      .evt_frer_latent      (evt_frer_latent),
       .bank_sleep           (bank_sleep),
       .bank_usable          (bank_usable),
       .free_cells           (free_cells),
       .free_desc            (free_desc)
   );
-
-  // Answer FRER commands until the FRER unit is built
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frer_cmd_done <= 1'b0;
-    end else begin
-      frer_cmd_done <= frer_cmd_valid;
-    end
-  end
 
   // Receive bridges
   genvar gp;
@@ -471,6 +483,42 @@ module pgt_switch (
       .out_data (cmt_data)
   );
 
+  // FRER scan tick
+  pgt_tick #(
+      .WIDTH(24)
+  ) u_frer_tick (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .enable(1'b1),
+      .period(cfg_frer_tick),
+      .tick  (frer_scan_tick)
+  );
+
+  // Frame replication and elimination
+  pgt_frer u_frer (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (cmt_valid),
+      .in_ready        (cmt_ready),
+      .in_data         (cmt_data),
+      .out_valid       (frer_out_valid),
+      .out_ready       (frer_out_ready),
+      .out_data        (frer_out_data),
+      .cfg_frer_latent (cfg_frer_latent),
+      .scan_tick       (frer_scan_tick),
+      .frer_cmd_valid  (frer_cmd_valid),
+      .frer_cmd_op     (frer_cmd_op),
+      .frer_cmd_handle (frer_cmd_handle),
+      .frer_cmd_counter(frer_cmd_counter),
+      .frer_cmd_cfg    (frer_cmd_cfg),
+      .frer_cmd_done   (frer_cmd_done),
+      .frer_rsp_cfg    (frer_rsp_cfg),
+      .frer_rsp_state  (frer_rsp_state),
+      .frer_rsp_count  (frer_rsp_count),
+      .evt_frer_latent (evt_frer_latent),
+      .frer_busy       (frer_busy)
+  );
+
   // Shared buffer
   pgt_buffer u_buffer (
       .clk                (clk),
@@ -485,9 +533,9 @@ module pgt_switch (
       .bwr_ready          (bwr_ready),
       .bwr_addr           (bwr_addr),
       .bwr_data           (bwr_data),
-      .cmt_valid          (cmt_valid),
-      .cmt_ready          (cmt_ready),
-      .cmt_data           (cmt_data),
+      .cmt_valid          (frer_out_valid),
+      .cmt_ready          (frer_out_ready),
+      .cmt_data           (frer_out_data),
       .q_nonempty         (q_nonempty),
       .q_head_len         (q_head_len),
       .q_head_rtag        (q_head_rtag),
@@ -518,6 +566,60 @@ module pgt_switch (
       .evt_drop_desc      (evt_drop_desc),
       .evt_drop_no_port   (evt_drop_no_port),
       .evt_tx_frame       (evt_tx_frame)
+  );
+
+  // Ports with a queue that is not empty
+  integer busy_port;
+  always @(*) begin
+    for (busy_port = 0; busy_port < PGT_PORTS; busy_port = busy_port + 1) begin
+      q_port_busy[busy_port] = |q_nonempty[busy_port*PGT_CLASSES+:PGT_CLASSES];
+    end
+  end
+
+  // Gate scheduler
+  pgt_gate_sched u_gate_sched (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ptp_time             (ptp_time),
+      .ptp_step             (ptp_step),
+      .cfg_gate_enable      (cfg_gate_enable),
+      .cfg_gate_base        (cfg_gate_base),
+      .cfg_gate_cycle       (cfg_gate_cycle),
+      .cfg_gate_length      (cfg_gate_length),
+      .cfg_gate_hold_advance(cfg_gate_hold_advance),
+      .cfg_gate_wake_lead   (cfg_gate_wake_lead),
+      .cfg_min_sleep        (cfg_min_sleep),
+      .gcl_write            (gcl_write),
+      .gcl_index            (gcl_index),
+      .gcl_entry            (gcl_entry),
+      .gcl_commit           (gcl_commit),
+      .gsc_commit_pending   (gsc_commit_pending),
+      .gsc_swap_armed       (gsc_swap_armed),
+      .gsc_realigning       (gsc_realigning),
+      .gsc_status           (gsc_status),
+      .gsc_swap_done        (gsc_swap_done),
+      .q_port_busy          (q_port_busy),
+      .gsc_open             (gsc_open),
+      .gsc_open_early       (gsc_open_early),
+      .gsc_open_time        (gsc_open_time),
+      .gsc_until_close      (gsc_until_close),
+      .gsc_close_lpi        (gsc_close_lpi),
+      .gsc_until_hold       (gsc_until_hold),
+      .gsc_hold             (gsc_hold),
+      .gsc_lpi              (gsc_lpi),
+      .gsc_next_valid       (gsc_next_valid),
+      .gsc_next_event       (gsc_next_event)
+  );
+
+  // Always-on gate event comparator
+  pgt_gate_wake u_gate_wake (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .ptp_time  (ptp_time),
+      .ptp_step  (ptp_step),
+      .next_valid(gsc_next_valid),
+      .next_event(gsc_next_event),
+      .wake      (gsc_wake)
   );
 
   // Egress selection and transmit bridges
@@ -670,23 +772,10 @@ module pgt_switch (
     pprot,
     test_en,
     rx_reset_active,
-    cfg_frer_tick,
-    cfg_frer_latent,
-    cfg_min_sleep,
-    frer_cmd_op,
-    frer_cmd_handle,
-    frer_cmd_counter,
-    frer_cmd_cfg,
-    cfg_gate_enable,
-    cfg_gate_base,
-    cfg_gate_cycle,
-    cfg_gate_length,
-    cfg_gate_hold_advance,
-    cfg_gate_wake_lead,
-    gcl_write,
-    gcl_index,
-    gcl_entry,
-    gcl_commit,
+    gsc_open_early,
+    gsc_open_time,
+    gsc_wake,
+    frer_busy,
     bank_usable
   };
   /* verilator lint_on UNUSEDSIGNAL */

@@ -71,6 +71,9 @@ localparam integer PGT_SEC_WIDTH = 48;
 localparam integer PGT_NS_WIDTH = 32;
 localparam integer PGT_UNTIL_WIDTH = 24;
 
+// Release time of a frame start: seconds bit 0 above nanoseconds [29:0]
+localparam integer PGT_RELEASE_WIDTH = 31;
+
 // Address and stream tables
 localparam integer PGT_MAC_WIDTH = 48;
 localparam integer PGT_VID_WIDTH = 12;

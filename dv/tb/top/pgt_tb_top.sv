@@ -450,6 +450,9 @@ module pgt_tb_top;
   end
 
   `include "pgt_tests.svh"
+  `include "pgt_tests_gate.svh"
+  `include "pgt_tests_frer.svh"
+  `include "pgt_tests_power.svh"
 
   initial begin
     int seed;

@@ -1,0 +1,1 @@
+// Top-level tests: replication, elimination, registers and rate

@@ -1,0 +1,1 @@
+// Top-level tests: gates, hold, preemption and low-power idle

@@ -1,0 +1,1 @@
+// Top-level tests: bank sleep, slice clock enables and mutant catchers

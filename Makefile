@@ -43,7 +43,7 @@ TOP_TESTS_FRER :=
 TOP_TESTS_POWER :=
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
-.PHONY: all check lint elab test test-bench test-one mutants model synth clean
+.PHONY: all check lint elab test test-bench test-one mutants formal model synth clean
 all: check
 
 check: lint elab test mutants
@@ -152,6 +152,35 @@ mutants:
 	total=$$(echo $$ids | wc -w); \
 	echo "mutants: $$killed of $$total killed"; \
 	[ "$$killed" -eq "$$total" ]
+
+# Proofs at small sizes, and the same properties as concurrent SVA in Verilator
+FORMAL_PROOFS := fifo arbiter commit_order refcount
+FORMAL_SIM_SOURCES := rtl/lib/pgt_async_fifo.v rtl/lib/pgt_sync_bit.v rtl/lib/pgt_ram_1r1w.v \
+  rtl/common/pgt_rr_arbiter.v rtl/common/pgt_commit_arb.v rtl/buffer/pgt_buf_refcount.v \
+  $(wildcard dv/formal/pgt_*_formal.sv) dv/formal/pgt_formal_tb.sv
+formal:
+	@mkdir -p build/formal/small build/formal/sim
+	@sed -e 's/PGT_CELLS = 1024;/PGT_CELLS = 16;/' -e 's/PGT_CELL_WIDTH = 10;/PGT_CELL_WIDTH = 4;/' \
+	  rtl/include/pgt_defs.vh >build/formal/small/pgt_defs.vh
+	@grep -q 'PGT_CELLS = 16;' build/formal/small/pgt_defs.vh
+	@passed=0; failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  echo "formal: $$proof"; rm -rf build/formal/$${proof}_*; \
+	  sby -f --prefix build/formal/$$proof dv/formal/pgt_$$proof.sby >build/formal/$$proof.log 2>&1; \
+	  for status in build/formal/$${proof}_*/status; do \
+	    task=$$(basename $$(dirname $$status)); \
+	    if grep -q '^PASS' $$status; then passed=$$((passed + 1)); echo "formal: $$task passed"; \
+	    else failed=$$((failed + 1)); echo "formal: $$task FAILED ($$(head -c 60 $$status))"; fi; \
+	  done; \
+	done; \
+	echo "formal: concurrent SVA of the same properties in Verilator"; \
+	if verilator $(SIM_FLAGS) -Ibuild/formal/small $(FORMAL_SIM_SOURCES) --top-module pgt_formal_tb \
+	     -Mdir build/formal/sim -o Vformal >build/formal/sim/build.log 2>&1 && \
+	   build/formal/sim/Vformal +verilator+seed+$(SEED) +verilator+rand+reset+2 >build/formal/sim/run.log 2>&1 && \
+	   grep -q '^PASS formal_sim' build/formal/sim/run.log && ! grep -q 'Error' build/formal/sim/run.log; then \
+	  passed=$$((passed + 1)); echo "formal: formal_sim passed"; \
+	else failed=$$((failed + 1)); echo "formal: formal_sim FAILED (see build/formal/sim)"; fi; \
+	echo "formal: $$passed passed, $$failed failed"; [ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
 # Murphi models of 802.1CB recovery, outside CI
 MODELS := pgt_frer_recovery pgt_frer_pipeline

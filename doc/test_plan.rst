@@ -228,6 +228,42 @@ states the rule that avoids it.
 The FRER unit's directed cases, derived from the Murphi models, are listed in
 the model-checking document under "FRER directed cases".
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on small harnesses in ``dv/formal``. Each
+harness drives its unit with free inputs, filtered so that they obey the
+unit's handshake rules, and states its properties twice: as immediate
+assertions for the proof and as concurrent SVA. The second form runs in
+Verilator under random stimulus (``formal_sim``) with the same harnesses. The
+proofs are unbounded (``abc pdr``), and each harness also has a cover run that
+shows the property is reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 30
+
+   * - Harness
+     - Property
+     - Size
+   * - ``pgt_fifo_formal``
+     - Words leave the asynchronous FIFO once each and in order, and never
+       more than its depth are inside, with independent write and read clocks
+     - 4 entries of 4 bits
+   * - ``pgt_arbiter_formal``
+     - At most one grant, only to a requester and only when enabled, and a
+       held request is granted within eight enabled cycles
+     - 8 requesters
+   * - ``pgt_commit_order_formal``
+     - Every commit record leaves the commit arbiter once, in order per
+       port, and nothing but the output register holds one
+     - 8 ports, full record width
+   * - ``pgt_refcount_formal``
+     - A frame reaches the free walker exactly two cycles after its last
+       reference ends, never earlier and never twice, through the
+       read-modify-write pipeline with forwarding
+     - 16 cells (``PGT_CELLS`` reduced at build time)
+
 Status
 ------
 

@@ -16,7 +16,7 @@ LIB_CHECKERS := $(addprefix dv/checkers/,pgt_sync_bit_chk.sv pgt_reset_sync_chk.
 # Simulation builds run from random initial state with assertions on
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET \
   --x-initial unique --x-assign unique --no-sched-zero-delay --timescale 1ns/1fs \
-  -I$(INCLUDE) -j $(JOBS)
+  --coverage-line --coverage-user -I$(INCLUDE) -j $(JOBS)
 
 # Benches: top module, sources and tests
 LIB_BENCHES := pgt_async_fifo_tb pgt_sync_tb pgt_ram_tb
@@ -43,7 +43,7 @@ TOP_TESTS_FRER :=
 TOP_TESTS_POWER :=
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
-.PHONY: all check lint elab test test-bench test-one mutants formal model synth clean
+.PHONY: all check lint elab test test-bench test-one mutants formal coverage model synth clean
 all: check
 
 check: lint elab test mutants
@@ -152,6 +152,10 @@ mutants:
 	total=$$(echo $$ids | wc -w); \
 	echo "mutants: $$killed of $$total killed"; \
 	[ "$$killed" -eq "$$total" ]
+
+# Line, branch and cover-point coverage of the RTL from the data that make test leaves
+coverage:
+	@python3 dv/scripts/coverage.py
 
 # Proofs at small sizes, and the same properties as concurrent SVA in Verilator
 FORMAL_PROOFS := fifo arbiter commit_order refcount

@@ -18,8 +18,9 @@ run_one() {
     return
   fi
   # shellcheck disable=SC2086
+  rm -f "build/$bench/$test.dat"
   timeout 1800 "$binary" +TEST="$test" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-    ${RUN_ARGS:-} >"$log" 2>&1
+    +verilator+coverage+file+"build/$bench/$test.dat" ${RUN_ARGS:-} >"$log" 2>&1
   status=$?
   if [ $status -eq 0 ] && grep -q "^PASS $test\b" "$log" && ! grep -q "^FAIL" "$log"; then
     line=PASS

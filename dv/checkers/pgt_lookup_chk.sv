@@ -26,7 +26,7 @@ module pgt_lookup_chk (
 
   `include "pgt_defs.vh"
 
-  localparam int LATENCY = 5;
+  localparam int LATENCY_LIMIT = 128;
   localparam int COMMAND_LIMIT = 1024;
   localparam int KEY_WIDTH = PGT_VID_WIDTH + PGT_MAC_WIDTH;
 
@@ -34,6 +34,9 @@ module pgt_lookup_chk (
   wire [PGT_PORTS-1:0] lookup_accepted = accepted & ~lkp_req_learn;
   logic [PGT_PORTS-1:0] table_issued;
   int unsigned outstanding[PGT_PORTS];
+  int unsigned oldest_age[PGT_PORTS];
+  longint unsigned accept_cycle[PGT_PORTS][$];
+  longint unsigned cycle_count;
   int unsigned atbl_wait;
   int unsigned stbl_wait;
   logic atbl_busy;
@@ -63,14 +66,27 @@ module pgt_lookup_chk (
     end
   end
 
-  // Count lookups waiting for a response
+  // Count lookups waiting for a response and the age of the oldest
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int p = 0; p < PGT_PORTS; p++) outstanding[p] <= 0;
+      cycle_count <= 0;
+      for (int p = 0; p < PGT_PORTS; p++) begin
+        outstanding[p] <= 0;
+        accept_cycle[p].delete();
+      end
     end else begin
+      cycle_count <= cycle_count + 1;
       for (int p = 0; p < PGT_PORTS; p++) begin
         outstanding[p] <= outstanding[p] + lookup_accepted[p] - lkp_rsp_valid[p];
+        if (lkp_rsp_valid[p] && accept_cycle[p].size() != 0) void'(accept_cycle[p].pop_front());
+        if (lookup_accepted[p]) accept_cycle[p].push_back(cycle_count);
       end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < PGT_PORTS; p++) begin
+      oldest_age[p] = (accept_cycle[p].size() == 0) ? 0 : int'(cycle_count - accept_cycle[p][0]);
     end
   end
 
@@ -134,15 +150,14 @@ module pgt_lookup_chk (
       ))
       else $error("port %0d request dropped or changed before it was accepted", port);
 
-      a_response_in_order :
+      a_response_in_time :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-          lookup_accepted[port] |-> ##LATENCY lkp_rsp_valid[port])
-      else $error("port %0d lookup got no response %0d cycles later", port, LATENCY);
+          oldest_age[port] < LATENCY_LIMIT)
+      else $error("port %0d lookup got no response in %0d cycles", port, LATENCY_LIMIT);
 
       a_response_requested :
-      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) lkp_rsp_valid[port] |-> $past(
-          lookup_accepted[port], LATENCY
-      ) && outstanding[port] != 0)
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+          lkp_rsp_valid[port] |-> outstanding[port] != 0)
       else $error("port %0d response without a lookup", port);
 
       a_flood_event :
@@ -203,8 +218,39 @@ module pgt_lookup_chk (
 
 endmodule
 
+// Check that every stream result finds its address result queued
+module pgt_lookup_order_chk (
+    input clk,
+    input rst_n,
+    input result_valid_s4,
+    input stream_valid,
+    input [3:0] inflight
+);
+
+  int unsigned queued;
+  bit rst_n_seen = 1'b0;
+  always @(negedge rst_n) rst_n_seen <= 1'b1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) queued <= 0;
+    else queued <= queued + result_valid_s4 - stream_valid;
+  end
+
+  a_result_queued :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      stream_valid |-> queued != 0)
+  else $error("stream result with no address result queued");
+
+  a_inflight_limit :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) inflight <= 8)
+  else $error("%0d lookups in flight", inflight);
+
+endmodule
+
 bind pgt_lookup pgt_lookup_chk u_lookup_chk (
     .*,
     .read_s2      (u_table.valid_s2),
     .write_back_s4(u_table.write_back_s4)
 );
+
+bind pgt_lookup pgt_lookup_order_chk u_lookup_order_chk (.*);

@@ -43,6 +43,10 @@ module pgt_lookup (
   localparam integer SLICE_WIDTH = 128;
   localparam integer SLICES = (ROW_WIDTH + SLICE_WIDTH - 1) / SLICE_WIDTH;
   localparam integer PAD_WIDTH = SLICES * SLICE_WIDTH - ROW_WIDTH;
+  localparam integer INFLIGHT_LIMIT = 8;
+  localparam integer INFLIGHT_WIDTH = 3;
+  localparam integer RESULT_WIDTH = PGT_PORT_WIDTH + 2 + PGT_PORTS;
+  localparam [INFLIGHT_WIDTH:0] INFLIGHT_FULL = INFLIGHT_LIMIT[INFLIGHT_WIDTH:0];
 
   input wire clk;
   input wire rst_n;
@@ -78,12 +82,15 @@ module pgt_lookup (
   output reg [PGT_PORTS-1:0] evt_flooded;
   output reg [PGT_PORTS-1:0] evt_filtered;
 
-  // Stream match
+  // Stream search
   wire                          match_valid;
+  wire                          match_ready;
   wire [         KEY_WIDTH-1:0] match_key;
-  wire                          stream_hit_s4;
-  wire [         PGT_PORTS-1:0] stream_mask_s4;
-  wire [  PGT_STREAM_WIDTH-1:0] stream_handle_s4;
+  wire                          stream_valid;
+  wire                          stream_hit;
+  wire [         PGT_PORTS-1:0] stream_mask;
+  wire [  PGT_STREAM_WIDTH-1:0] stream_handle;
+  reg  [      INFLIGHT_WIDTH:0] inflight;
 
   // Address table result
   wire                          result_valid_s4;
@@ -92,16 +99,26 @@ module pgt_lookup (
   wire                          result_hit_s4;
   wire [         PGT_PORTS-1:0] result_mask_s4;
 
+  // Address results waiting for their stream result
+  reg  [      RESULT_WIDTH-1:0] result_fifo            [0:INFLIGHT_LIMIT-1];
+  reg  [    INFLIGHT_WIDTH-1:0] result_write_index;
+  reg  [    INFLIGHT_WIDTH-1:0] result_read_index;
+  wire [      RESULT_WIDTH-1:0] result_head;
+  wire [    PGT_PORT_WIDTH-1:0] head_port;
+  wire                          head_group;
+  wire                          head_hit;
+  wire [         PGT_PORTS-1:0] head_mask;
+
   // Destination mask
-  wire [         PGT_PORTS-1:0] ingress_s4;
-  reg  [         PGT_PORTS-1:0] nonstream_s4;
-  wire                          filtered_s4;
-  wire                          flooded_s4;
-  wire [         PGT_PORTS-1:0] mask_s4;
-  reg  [         PGT_PORTS-1:0] rsp_valid_s5;
-  reg  [         PGT_PORTS-1:0] rsp_mask_s5;
-  reg                           rsp_stream_hit_s5;
-  reg  [  PGT_STREAM_WIDTH-1:0] rsp_handle_s5;
+  wire [         PGT_PORTS-1:0] ingress;
+  reg  [         PGT_PORTS-1:0] nonstream;
+  wire                          filtered;
+  wire                          flooded;
+  wire [         PGT_PORTS-1:0] mask;
+  reg  [         PGT_PORTS-1:0] response_valid;
+  reg  [         PGT_PORTS-1:0] response_mask;
+  reg                           response_stream_hit;
+  reg  [  PGT_STREAM_WIDTH-1:0] response_handle;
 
   // Address table RAM
   wire                          ram_enable;
@@ -139,6 +156,7 @@ module pgt_lookup (
       .atbl_rsp_way    (atbl_rsp_way),
       .evt_learn_fail  (evt_learn_fail),
       .match_valid     (match_valid),
+      .match_ready     (match_ready),
       .match_key       (match_key),
       .result_valid_s4 (result_valid_s4),
       .result_port_s4  (result_port_s4),
@@ -163,10 +181,27 @@ module pgt_lookup (
       .stbl_cmd_entry  (stbl_cmd_entry),
       .stbl_cmd_done   (stbl_cmd_done),
       .stbl_rsp_entry  (stbl_rsp_entry),
-      .stream_hit_s4   (stream_hit_s4),
-      .stream_mask_s4  (stream_mask_s4),
-      .stream_handle_s4(stream_handle_s4)
+      .stream_valid    (stream_valid),
+      .stream_hit      (stream_hit),
+      .stream_mask     (stream_mask),
+      .stream_handle   (stream_handle)
   );
+
+  // Count lookups from issue to response
+  //
+  // The limit bounds the search queue and the result FIFO below. A stream
+  // search takes longer than the address pipeline, so the address result of a
+  // lookup is always queued before its stream result arrives.
+  assign match_ready = (inflight != INFLIGHT_FULL);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inflight <= {(INFLIGHT_WIDTH + 1) {1'b0}};
+    end else begin
+      inflight <= inflight + {{INFLIGHT_WIDTH{1'b0}}, match_valid} -
+          {{INFLIGHT_WIDTH{1'b0}}, stream_valid};
+    end
+  end
 
   // Split the set row over RAMs 128 bits wide, so each maps to a macro
   assign ram_write_wide = {{PAD_WIDTH{1'b0}}, ram_write_data};
@@ -190,55 +225,81 @@ module pgt_lookup (
     end
   endgenerate
 
+  // Queue address results in request order
+  always @(posedge clk) begin
+    if (result_valid_s4) begin
+      result_fifo[result_write_index] <= {result_mask_s4, result_hit_s4, result_group_s4, result_port_s4};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      result_write_index <= {INFLIGHT_WIDTH{1'b0}};
+      result_read_index  <= {INFLIGHT_WIDTH{1'b0}};
+    end else begin
+      if (result_valid_s4) begin
+        result_write_index <= result_write_index + 1'b1;
+      end
+      if (stream_valid) begin
+        result_read_index <= result_read_index + 1'b1;
+      end
+    end
+  end
+
+  assign result_head = result_fifo[result_read_index];
+  assign head_port   = result_head[0+:PGT_PORT_WIDTH];
+  assign head_group  = result_head[PGT_PORT_WIDTH];
+  assign head_hit    = result_head[PGT_PORT_WIDTH+1];
+  assign head_mask   = result_head[PGT_PORT_WIDTH+2+:PGT_PORTS];
+
   // Pick the ingress port's non-stream mask
-  assign ingress_s4 = {{(PGT_PORTS - 1) {1'b0}}, 1'b1} << result_port_s4;
+  assign ingress = {{(PGT_PORTS - 1) {1'b0}}, 1'b1} << head_port;
 
   always @(*) begin : select_nonstream
     integer port_index;
-    nonstream_s4 = {PGT_PORTS{1'b0}};
+    nonstream = {PGT_PORTS{1'b0}};
     for (port_index = 0; port_index < PGT_PORTS; port_index = port_index + 1) begin
-      nonstream_s4 = nonstream_s4 |
-          ({PGT_PORTS{ingress_s4[port_index]}} & cfg_nonstream_mask[port_index*PGT_PORTS+:PGT_PORTS]);
+      nonstream = nonstream |
+          ({PGT_PORTS{ingress[port_index]}} & cfg_nonstream_mask[port_index*PGT_PORTS+:PGT_PORTS]);
     end
   end
 
   // Resolve the destination mask
-  assign filtered_s4 = !stream_hit_s4 && result_hit_s4 && !result_group_s4 &&
-      (result_mask_s4 == ingress_s4);
-  assign flooded_s4 = !stream_hit_s4 && !result_hit_s4;
-  assign mask_s4 = stream_hit_s4 ? stream_mask_s4 :
-      filtered_s4 ? {PGT_PORTS{1'b0}} :
-      (result_hit_s4 ? result_mask_s4 : {PGT_PORTS{1'b1}}) & nonstream_s4;
+  assign filtered = !stream_hit && head_hit && !head_group && (head_mask == ingress);
+  assign flooded = !stream_hit && !head_hit;
+  assign mask = stream_hit ? stream_mask :
+      filtered ? {PGT_PORTS{1'b0}} :
+      (head_hit ? head_mask : {PGT_PORTS{1'b1}}) & nonstream;
 
   // Register the response and its events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_valid_s5 <= {PGT_PORTS{1'b0}};
+      response_valid <= {PGT_PORTS{1'b0}};
       evt_flooded  <= {PGT_PORTS{1'b0}};
       evt_filtered <= {PGT_PORTS{1'b0}};
     end else begin
-      rsp_valid_s5 <= result_valid_s4 ? ingress_s4 : {PGT_PORTS{1'b0}};
-      evt_flooded  <= (result_valid_s4 && flooded_s4) ? ingress_s4 : {PGT_PORTS{1'b0}};
-      evt_filtered <= (result_valid_s4 && filtered_s4) ? ingress_s4 : {PGT_PORTS{1'b0}};
+      response_valid <= stream_valid ? ingress : {PGT_PORTS{1'b0}};
+      evt_flooded  <= (stream_valid && flooded) ? ingress : {PGT_PORTS{1'b0}};
+      evt_filtered <= (stream_valid && filtered) ? ingress : {PGT_PORTS{1'b0}};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_mask_s5       <= {PGT_PORTS{1'b0}};
-      rsp_stream_hit_s5 <= 1'b0;
-      rsp_handle_s5     <= {PGT_STREAM_WIDTH{1'b0}};
-    end else if (result_valid_s4) begin
-      rsp_mask_s5       <= mask_s4;
-      rsp_stream_hit_s5 <= stream_hit_s4;
-      rsp_handle_s5     <= stream_hit_s4 ? stream_handle_s4 : {PGT_STREAM_WIDTH{1'b0}};
+      response_mask       <= {PGT_PORTS{1'b0}};
+      response_stream_hit <= 1'b0;
+      response_handle     <= {PGT_STREAM_WIDTH{1'b0}};
+    end else if (stream_valid) begin
+      response_mask       <= mask;
+      response_stream_hit <= stream_hit;
+      response_handle     <= stream_hit ? stream_handle : {PGT_STREAM_WIDTH{1'b0}};
     end
   end
 
   // Every port sees the same payload beside its own valid
-  assign lkp_rsp_valid      = rsp_valid_s5;
-  assign lkp_rsp_mask       = {PGT_PORTS{rsp_mask_s5}};
-  assign lkp_rsp_stream_hit = {PGT_PORTS{rsp_stream_hit_s5}};
-  assign lkp_rsp_handle     = {PGT_PORTS{rsp_handle_s5}};
+  assign lkp_rsp_valid      = response_valid;
+  assign lkp_rsp_mask       = {PGT_PORTS{response_mask}};
+  assign lkp_rsp_stream_hit = {PGT_PORTS{response_stream_hit}};
+  assign lkp_rsp_handle     = {PGT_PORTS{response_handle}};
 
 endmodule

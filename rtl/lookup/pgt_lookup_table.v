@@ -22,6 +22,7 @@ module pgt_lookup_table (
     atbl_rsp_way,
     evt_learn_fail,
     match_valid,
+    match_ready,
     match_key,
     result_valid_s4,
     result_port_s4,
@@ -73,6 +74,7 @@ module pgt_lookup_table (
   output reg [PGT_ATBL_WAY_WIDTH-1:0] atbl_rsp_way;
   output reg evt_learn_fail;
   output wire match_valid;
+  input wire match_ready;
   output wire [KEY_WIDTH-1:0] match_key;
   output wire result_valid_s4;
   output wire [PGT_PORT_WIDTH-1:0] result_port_s4;
@@ -136,6 +138,7 @@ module pgt_lookup_table (
   wire                          slot_free;
   wire                          apb_grant;
   wire                          age_grant;
+  wire [         PGT_PORTS-1:0] port_request;
   wire [         PGT_PORTS-1:0] port_grant;
   wire                          port_granted;
   reg                           port_learn;
@@ -283,13 +286,16 @@ module pgt_lookup_table (
   // now would need, so nothing issues behind it.
   assign slot_free = !clear_active && !modify_s2;
   assign apb_grant = slot_free && apb_pending;
-  assign age_grant = slot_free && !apb_pending && !(|lkp_req_valid) && (age_owed != {OWED_WIDTH{1'b0}});
+  assign age_grant = slot_free && !apb_pending && !(|port_request) && (age_owed != {OWED_WIDTH{1'b0}});
+
+  // Hold lookups back while the stream search has no room, and let learns pass
+  assign port_request = lkp_req_valid & (lkp_req_learn | {PGT_PORTS{match_ready}});
 
   pgt_rr_arbiter u_arbiter (
       .clk    (clk),
       .rst_n  (rst_n),
       .enable (slot_free && !apb_pending),
-      .request(lkp_req_valid),
+      .request(port_request),
       .grant  (port_grant)
   );
 

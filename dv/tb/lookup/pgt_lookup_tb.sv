@@ -17,7 +17,9 @@ module pgt_lookup_tb;
     int        gap;
   } request_t;
 
-  localparam int OUTCOMES = 4;
+  // A lookup can queue behind seven stream searches, so it can overlap many
+  // stream table writes and see the entry of any of them
+  localparam int OUTCOMES = 24;
 
   typedef struct {
     outcome_t  allowed[OUTCOMES];
@@ -862,12 +864,14 @@ module pgt_lookup_tb;
     real lookup_rate;
     real frame_rate;
     int owed_peak = 0;
+    int writes;
     bit [7:0] masks[PGT_PORTS];
     foreach (masks[port]) masks[port] = 8'hFF;
     set_nonstream(masks);
     for (int k = 0; k < 64; k++) keys.push_back(random_key(12'd1));
 
-    // Lookups only, every port requesting every cycle
+    // Lookups only, every port requesting every cycle. The stream search
+    // limits this to one lookup per row scan.
     for (int port = 0; port < PGT_PORTS; port++) begin
       for (int n = 0; n < WINDOW / PGT_PORTS + 200; n++)
       push_request(port, 1'b0, keys[$urandom_range(63)]);
@@ -885,8 +889,7 @@ module pgt_lookup_tb;
          measure_stall_cycles,
          lookup_rate
          ));
-    if (measure_accepted != longint'(WINDOW))
-      fail($sformatf("accepted %0d lookups in %0d cycles", measure_accepted, WINDOW));
+    if (lookup_rate < 38.7) fail($sformatf("lookup rate %.1f Mpps below 38.7", lookup_rate));
     drain();
 
     // A lookup and a learn per frame, every port requesting every cycle
@@ -947,6 +950,40 @@ module pgt_lookup_tb;
          ));
     if (longest_wait > 4) fail($sformatf("a request waited %0d cycles at line rate", longest_wait));
     if (owed_peak > 1) fail($sformatf("aging fell %0d visits behind at line rate", owed_peak));
+    drain();
+
+    // Line rate again with a stream table write every few cycles
+    longest_wait = 0;
+    measure_accepted = 0;
+    measure_cycles = 0;
+    measure_learns = 0;
+    for (int port = 0; port < PGT_PORTS; port++) begin
+      for (int n = 0; n < WINDOW / (FRAME_CYCLES * PGT_PORTS); n++) begin
+        int gap = (n == 0) ? port * FRAME_CYCLES : FRAME_CYCLES * PGT_PORTS - 2;
+        push_request(port, 1'b0, keys[$urandom_range(63)], gap);
+        push_request(port, 1'b1, keys[$urandom_range(63)]);
+      end
+    end
+    measuring = 1'b1;
+    writes = 0;
+    while (!ports_idle()) begin
+      key_t stream_key = keys[$urandom_range(63)];
+      stbl_write(8'($urandom), make_stream_entry(
+                 stream_key.mac, stream_key.vid, 8'($urandom), 8'($urandom), 1'($urandom)));
+      writes++;
+    end
+    measuring  = 1'b0;
+    frame_rate = CLOCK_MHZ * measure_learns / measure_cycles;
+    note($sformatf(
+         "line rate with %0d stream writes: %0d frames in %0d cycles (%.1f Mpps), longest request wait %0d cycles",
+         writes,
+         measure_learns,
+         measure_cycles,
+         frame_rate,
+         longest_wait
+         ));
+    if (frame_rate < 38.7) fail($sformatf("frame rate %.1f Mpps below 38.7 with stream writes", frame_rate));
+    if (longest_wait > 4) fail($sformatf("a request waited %0d cycles with stream writes", longest_wait));
     cfg_aging_enable <= 1'b0;
     drain();
   endtask

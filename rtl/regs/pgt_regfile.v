@@ -12,7 +12,7 @@ module pgt_regfile (
     input  wire [ 15:0] paddr,
     input  wire [ 31:0] pwdata,
     input  wire [  3:0] pstrb,
-    output reg  [ 31:0] prdata,
+    output wire [ 31:0] prdata,
     output wire         pready,
     output reg          pslverr,
     output wire         irq,
@@ -474,14 +474,17 @@ module pgt_regfile (
     end
   endgenerate
 
-  // Counters
+  // Counters, read from their RAM in the setup phase
   wire [31:0] counter_value;
+  wire        counter_request = setup_phase && in_counter && !pwrite;
+  reg         counter_read_q;
 
   pgt_reg_counters u_counters (
       .clk          (clk),
       .rst_n        (rst_n),
       .evt_port     (evt_port),
       .evt_rx_length(evt_rx_length),
+      .read_request (counter_request),
       .read_port    (port_field_block),
       .read_index   (block_offset[5:2]),
       .read_value   (counter_value)
@@ -552,8 +555,6 @@ module pgt_regfile (
       endcase
     end else if (in_gate) begin
       read_mux = gate_read[port_field_block];
-    end else if (in_counter) begin
-      read_mux = counter_value;
     end else begin
       case (word_address)
         PGT_REG_ID: read_mux = {PGT_ID_MAGIC, PGT_ID_VERSION, 6'd0, strap_q};
@@ -594,13 +595,19 @@ module pgt_regfile (
   end
 
   // Register read data in the setup phase
+  reg [31:0] read_data_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      prdata <= 32'd0;
+      read_data_q    <= 32'd0;
+      counter_read_q <= 1'b0;
     end else if (setup_phase) begin
-      prdata <= access_error ? 32'd0 : read_mux;
+      read_data_q    <= access_error ? 32'd0 : read_mux;
+      counter_read_q <= counter_request && !access_error;
     end
   end
+
+  assign prdata = counter_read_q ? counter_value : read_data_q;
 
   always @(*) begin
     pslverr = access_phase && error_q;

@@ -68,6 +68,8 @@ module pgt_rx_bridge (
   localparam integer ENTRY_LAST = ENTRY_ERROR + 1;
   localparam integer ENTRY_HEADER = ENTRY_LAST + 1;
   localparam integer ENTRY_WIDTH = ENTRY_HEADER + 1;
+  localparam integer LOW_WIDTH = ENTRY_WIDTH / 2;
+  localparam integer HIGH_WIDTH = ENTRY_WIDTH - LOW_WIDTH;
 
   input wire clk;
   input wire rst_n;
@@ -130,7 +132,8 @@ module pgt_rx_bridge (
   // snapshot, and the core side reads the FIFO by its valid flag alone.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                            port_time_valid;
-  wire [       FIFO_DEPTH_LOG2:0] fifo_rd_used;
+  wire [       FIFO_DEPTH_LOG2:0] low_rd_used;
+  wire [       FIFO_DEPTH_LOG2:0] high_rd_used;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // FIFO
@@ -147,6 +150,16 @@ module pgt_rx_bridge (
   wire                            fifo_rd_valid;
   wire                            fifo_rd_ready;
   wire [         ENTRY_WIDTH-1:0] fifo_rd_entry;
+
+  // FIFO halves
+  wire                            half_wr_valid;
+  wire                            low_wr_ready;
+  wire                            high_wr_ready;
+  wire [       FIFO_DEPTH_LOG2:0] low_wr_used;
+  wire [       FIFO_DEPTH_LOG2:0] high_wr_used;
+  wire                            half_rd_ready;
+  wire                            low_rd_valid;
+  wire                            high_rd_valid;
 
   // Engine to commit
   wire                            look_valid;
@@ -274,22 +287,50 @@ module pgt_rx_bridge (
     fifo_wr_header, fifo_wr_last, fifo_wr_error, fifo_wr_truncated, fifo_wr_count, fifo_wr_data
   };
 
+  // Split the entry over two FIFOs that move in step, so that each array
+  // stays within the flop-array limit of the synthesis flow. A half is
+  // offered a push only when both have room, and a pop only when both hold
+  // a word, so their pointers never part.
+  assign half_wr_valid = fifo_wr_valid & low_wr_ready & high_wr_ready;
+  assign fifo_wr_ready = low_wr_ready & high_wr_ready;
+  assign fifo_wr_used  = (low_wr_used > high_wr_used) ? low_wr_used : high_wr_used;
+  assign half_rd_ready = fifo_rd_ready & low_rd_valid & high_rd_valid;
+  assign fifo_rd_valid = low_rd_valid & high_rd_valid;
+
   pgt_async_fifo #(
-      .WIDTH     (ENTRY_WIDTH),
+      .WIDTH     (LOW_WIDTH),
       .DEPTH_LOG2(FIFO_DEPTH_LOG2)
-  ) u_fifo (
+  ) u_fifo_low (
       .wr_clk  (rx_clk),
       .wr_rst_n(port_rst_n),
-      .wr_valid(fifo_wr_valid),
-      .wr_ready(fifo_wr_ready),
-      .wr_data (fifo_wr_entry),
-      .wr_used (fifo_wr_used),
+      .wr_valid(half_wr_valid),
+      .wr_ready(low_wr_ready),
+      .wr_data (fifo_wr_entry[0+:LOW_WIDTH]),
+      .wr_used (low_wr_used),
       .rd_clk  (clk),
       .rd_rst_n(fifo_rd_rst_n),
-      .rd_valid(fifo_rd_valid),
-      .rd_ready(fifo_rd_ready),
-      .rd_data (fifo_rd_entry),
-      .rd_used (fifo_rd_used)
+      .rd_valid(low_rd_valid),
+      .rd_ready(half_rd_ready),
+      .rd_data (fifo_rd_entry[0+:LOW_WIDTH]),
+      .rd_used (low_rd_used)
+  );
+
+  pgt_async_fifo #(
+      .WIDTH     (HIGH_WIDTH),
+      .DEPTH_LOG2(FIFO_DEPTH_LOG2)
+  ) u_fifo_high (
+      .wr_clk  (rx_clk),
+      .wr_rst_n(port_rst_n),
+      .wr_valid(half_wr_valid),
+      .wr_ready(high_wr_ready),
+      .wr_data (fifo_wr_entry[LOW_WIDTH+:HIGH_WIDTH]),
+      .wr_used (high_wr_used),
+      .rd_clk  (clk),
+      .rd_rst_n(fifo_rd_rst_n),
+      .rd_valid(high_rd_valid),
+      .rd_ready(half_rd_ready),
+      .rd_data (fifo_rd_entry[LOW_WIDTH+:HIGH_WIDTH]),
+      .rd_used (high_rd_used)
   );
 
   // Parse, store and close frames

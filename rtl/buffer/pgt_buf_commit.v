@@ -74,15 +74,19 @@ module pgt_buf_commit (
   reg  [           HDR_WIDTH-1:0] buf_header_s1;
   wire                            buf_advance_s1;
 
-  // Step 2, checks made as the commit leaves step 1
+  // Step 2, threshold checks made as the commit leaves step 1
   wire [           PGT_PORTS-1:0] buf_over;
   wire [           PGT_PORTS-1:0] buf_pass;
-  wire [           PGT_PORTS-1:0] buf_kept;
-  wire [  PGT_REFCOUNT_WIDTH-1:0] buf_kept_count;
-  wire                            buf_plenty;
 
-  // Step 3, header word and reference count
+  // Step 3, descriptors in the first cycle, then header word and count
   reg                             buf_valid_s2;
+  reg                             buf_alloc_s2;
+  reg                             buf_good_s2;
+  reg  [           PGT_PORTS-1:0] buf_pass_s2;
+  wire [           PGT_PORTS-1:0] buf_kept_s2;
+  wire [  PGT_REFCOUNT_WIDTH-1:0] buf_kept_count_s2;
+  wire                            buf_plenty_s2;
+  wire                            buf_alloc_go_s2;
   reg                             buf_set_s2;
   reg                             buf_header_sent_s2;
   reg                             buf_header_written_s2;
@@ -199,76 +203,98 @@ module pgt_buf_commit (
     end
   endfunction
 
-  assign buf_pass   = buf_mask_s1 & ~buf_over;
-  assign buf_plenty = |free_desc[PGT_DESC_WIDTH:PGT_REFCOUNT_WIDTH];
+  assign buf_pass = buf_mask_s1 & ~buf_over;
+
+  // Hand out descriptors in the cycle after the check, which keeps the
+  // threshold compare and the descriptor count in separate cycles. The
+  // reservation then lands in the queue counts two cycles later, and the
+  // next check comes at least three cycles after this one, because a commit
+  // that reserves waits at least two more cycles for its header write.
+  assign buf_plenty_s2 = |free_desc[PGT_DESC_WIDTH:PGT_REFCOUNT_WIDTH];
 
   generate
     for (p = 0; p < PGT_PORTS; p = p + 1) begin : g_desc
       wire [PGT_REFCOUNT_WIDTH-1:0] buf_ahead;
 
-      assign buf_ahead = count_ones(buf_pass & ~({PGT_PORTS{1'b1}} << p));
-      assign buf_kept[p] = buf_pass[p] && (buf_plenty ||
+      assign buf_ahead = count_ones(buf_pass_s2 & ~({PGT_PORTS{1'b1}} << p));
+      assign buf_kept_s2[p] = buf_good_s2 && buf_pass_s2[p] && (buf_plenty_s2 ||
           (buf_ahead < free_desc[PGT_REFCOUNT_WIDTH-1:0]));
     end
   endgenerate
 
   // The ingress port is never in the mask, so seven replicas fit the count
-  assign buf_kept_count    = count_ones(buf_kept);
+  assign buf_kept_count_s2 = count_ones(buf_kept_s2);
+  assign buf_alloc_go_s2   = buf_valid_s2 && buf_alloc_s2;
 
   // Reserve cells and descriptors for the kept replicas
-  assign buf_reserve_valid = buf_advance_s1 && buf_good_s1;
-  assign buf_reserve_class = buf_class_s1;
-  assign buf_reserve_mask  = buf_good_s1 ? buf_kept : {PGT_PORTS{1'b0}};
-  assign buf_reserve_cells = buf_cells_s1;
+  assign buf_reserve_valid = buf_alloc_go_s2 && buf_good_s2;
+  assign buf_reserve_class = buf_class_s2;
+  assign buf_reserve_mask  = buf_kept_s2;
+  assign buf_reserve_cells = buf_cells_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       evt_drop_queue   <= {PGT_PORTS{1'b0}};
-      evt_drop_desc    <= {PGT_PORTS{1'b0}};
       evt_drop_no_port <= {PGT_PORTS{1'b0}};
     end else if (buf_advance_s1 && buf_good_s1) begin
       evt_drop_queue   <= buf_mask_s1 & buf_over;
-      evt_drop_desc    <= buf_pass & ~buf_kept;
       evt_drop_no_port <= {{(PGT_PORTS - 1) {1'b0}}, !(|buf_mask_s1)} << buf_port_s1;
     end else begin
       evt_drop_queue   <= {PGT_PORTS{1'b0}};
-      evt_drop_desc    <= {PGT_PORTS{1'b0}};
       evt_drop_no_port <= {PGT_PORTS{1'b0}};
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      evt_drop_desc <= {PGT_PORTS{1'b0}};
+    end else if (buf_alloc_go_s2 && buf_good_s2) begin
+      evt_drop_desc <= buf_pass_s2 & ~buf_kept_s2;
+    end else begin
+      evt_drop_desc <= {PGT_PORTS{1'b0}};
+    end
+  end
+
   // Write the header and set the count, or free a dead frame
-  assign buf_hdr_valid = buf_valid_s2 && buf_set_s2 && !buf_header_sent_s2;
+  assign buf_hdr_valid = buf_valid_s2 && !buf_alloc_s2 && buf_set_s2 && !buf_header_sent_s2;
   assign buf_hdr_addr = {buf_first_s2, {PGT_CELL_WORD_WIDTH{1'b0}}};
   assign buf_hdr_data = {{(PGT_WORD_WIDTH - HDR_WIDTH) {1'b0}}, buf_header_s2};
 
-  assign buf_op_valid = buf_valid_s2 && !buf_op_done_s2;
+  assign buf_op_valid = buf_valid_s2 && !buf_alloc_s2 && !buf_op_done_s2;
   assign buf_op_set = buf_set_s2;
   assign buf_op_first = buf_first_s2;
   assign buf_op_cells = buf_cells_s2;
   assign buf_op_count = buf_count_s2;
   assign buf_op_take = buf_op_valid && buf_op_ready;
 
-  assign buf_done_s2 = buf_valid_s2 && (buf_op_done_s2 || buf_op_take) &&
+  assign buf_done_s2 = buf_valid_s2 && !buf_alloc_s2 && (buf_op_done_s2 || buf_op_take) &&
       (!buf_set_s2 || buf_header_written_s2 || buf_hdr_done);
   assign buf_advance_s2 = buf_done_s2 && (!buf_set_s2 || !buf_valid_s3);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       buf_valid_s2          <= 1'b0;
+      buf_alloc_s2          <= 1'b0;
+      buf_good_s2           <= 1'b0;
       buf_set_s2            <= 1'b0;
       buf_header_sent_s2    <= 1'b0;
       buf_header_written_s2 <= 1'b0;
       buf_op_done_s2        <= 1'b0;
     end else if (buf_advance_s1 && (|buf_cells_s1)) begin
       buf_valid_s2          <= 1'b1;
-      buf_set_s2            <= buf_good_s1 && (buf_kept != {PGT_PORTS{1'b0}});
+      buf_alloc_s2          <= 1'b1;
+      buf_good_s2           <= buf_good_s1;
+      buf_set_s2            <= 1'b0;
       buf_header_sent_s2    <= 1'b0;
       buf_header_written_s2 <= 1'b0;
       buf_op_done_s2        <= 1'b0;
     end else begin
       if (buf_advance_s2) begin
         buf_valid_s2 <= 1'b0;
+      end
+      if (buf_alloc_go_s2) begin
+        buf_alloc_s2 <= 1'b0;
+        buf_set_s2   <= buf_kept_s2 != {PGT_PORTS{1'b0}};
       end
       if (buf_hdr_valid) begin
         buf_header_sent_s2 <= 1'b1;
@@ -287,9 +313,12 @@ module pgt_buf_commit (
       buf_first_s2  <= buf_first_s1;
       buf_cells_s2  <= buf_cells_s1;
       buf_class_s2  <= buf_class_s1;
-      buf_mask_s2   <= buf_kept;
-      buf_count_s2  <= buf_kept_count;
+      buf_pass_s2   <= buf_good_s1 ? buf_pass : {PGT_PORTS{1'b0}};
       buf_header_s2 <= buf_header_s1;
+    end
+    if (buf_alloc_go_s2) begin
+      buf_mask_s2  <= buf_kept_s2;
+      buf_count_s2 <= buf_kept_count_s2;
     end
   end
 

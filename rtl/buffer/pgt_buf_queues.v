@@ -66,9 +66,11 @@ module pgt_buf_queues (
   wire [               PGT_QUEUES-1:0] buf_refill_request;
   wire [               PGT_QUEUES-1:0] buf_refill_upper;
   wire [               PGT_QUEUES-1:0] buf_refill_pool;
-  reg  [          PGT_QUEUE_WIDTH-1:0] buf_refill_queue;
+  wire                                 buf_pick;
+  reg  [          PGT_QUEUE_WIDTH-1:0] buf_pick_queue;
   reg  [          PGT_QUEUE_WIDTH-1:0] buf_refill_next;
-  wire                                 buf_refill;
+  reg                                  buf_refill;
+  reg  [          PGT_QUEUE_WIDTH-1:0] buf_refill_queue;
   wire                                 buf_refill_link;
   wire [           PGT_DESC_WIDTH-1:0] buf_refill_slot;
 
@@ -94,16 +96,32 @@ module pgt_buf_queues (
 
   genvar q;
 
+  // Find the lowest set bit in two levels of eight, to keep the pick shallow
   function automatic [PGT_QUEUE_WIDTH-1:0] lowest_queue;
     input [PGT_QUEUES-1:0] value;
     integer k;
+    reg [7:0] group_any;
+    reg [2:0] group;
+    reg [7:0] members;
+    reg [2:0] member;
     begin
-      lowest_queue = {PGT_QUEUE_WIDTH{1'b0}};
-      for (k = PGT_QUEUES - 1; k >= 0; k = k - 1) begin
-        if (value[k]) begin
-          lowest_queue = k[PGT_QUEUE_WIDTH-1:0];
+      for (k = 0; k < 8; k = k + 1) begin
+        group_any[k] = |value[k*8+:8];
+      end
+      group = 3'd0;
+      for (k = 7; k >= 0; k = k - 1) begin
+        if (group_any[k]) begin
+          group = k[2:0];
         end
       end
+      members = value[group*8+:8];
+      member  = 3'd0;
+      for (k = 7; k >= 0; k = k - 1) begin
+        if (members[k]) begin
+          member = k[2:0];
+        end
+      end
+      lowest_queue = {group, member};
     end
   endfunction
 
@@ -132,29 +150,43 @@ module pgt_buf_queues (
   assign buf_append_first = !buf_body_any[buf_enq_queue] ||
       (buf_refill && (buf_refill_queue == buf_enq_queue) && buf_body_single[buf_enq_queue]);
 
-  // Pick a queue whose head register is empty round robin
+  // Pick a queue whose head register is empty round robin, one cycle ahead
+  // of its RAM read. The queue being read is left out of the pick, and a
+  // picked queue still needs its refill in the next cycle, because only a
+  // refill clears its request.
   assign buf_refill_upper = buf_refill_request & ({PGT_QUEUES{1'b1}} << buf_refill_next);
   assign buf_refill_pool = (|buf_refill_upper) ? buf_refill_upper : buf_refill_request;
-  assign buf_refill = |buf_refill_request;
+  assign buf_pick = |buf_refill_request;
 
   always @(*) begin
-    buf_refill_queue = lowest_queue(buf_refill_pool);
+    buf_pick_queue = lowest_queue(buf_refill_pool);
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_refill_next  <= {PGT_QUEUE_WIDTH{1'b0}};
+      buf_refill       <= 1'b0;
+      buf_refill_queue <= {PGT_QUEUE_WIDTH{1'b0}};
+    end else begin
+      if (buf_pick) begin
+        buf_refill_next <= buf_pick_queue + 1'b1;
+      end
+      buf_refill       <= buf_pick;
+      buf_refill_queue <= buf_pick_queue;
+    end
+  end
+
+  // Read the picked queue's first body entry
   assign buf_refill_slot = buf_body_head[buf_refill_queue*PGT_DESC_WIDTH+:PGT_DESC_WIDTH];
   assign buf_refill_link = !buf_body_single[buf_refill_queue];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      buf_refill_next <= {PGT_QUEUE_WIDTH{1'b0}};
-      buf_fill_valid  <= 1'b0;
-      buf_fill_queue  <= {PGT_QUEUE_WIDTH{1'b0}};
-      buf_fill_link   <= 1'b0;
-      buf_fill_slot   <= {PGT_DESC_WIDTH{1'b0}};
+      buf_fill_valid <= 1'b0;
+      buf_fill_queue <= {PGT_QUEUE_WIDTH{1'b0}};
+      buf_fill_link  <= 1'b0;
+      buf_fill_slot  <= {PGT_DESC_WIDTH{1'b0}};
     end else begin
-      if (buf_refill) begin
-        buf_refill_next <= buf_refill_queue + 1'b1;
-      end
       buf_fill_valid <= buf_refill;
       buf_fill_queue <= buf_refill_queue;
       buf_fill_link  <= buf_refill_link;
@@ -331,7 +363,7 @@ module pgt_buf_queues (
         end
       end
 
-      assign buf_refill_request[q] = !buf_head_ok && (|buf_body_count) && !buf_filled;
+      assign buf_refill_request[q] = !buf_head_ok && (|buf_body_count) && !buf_filled && !buf_refilled;
       assign buf_body_any[q] = (buf_body_count != {COUNT_WIDTH{1'b0}});
       assign buf_body_single[q] = (buf_body_count == {{(COUNT_WIDTH - 1) {1'b0}}, 1'b1});
       assign buf_body_head[q*PGT_DESC_WIDTH+:PGT_DESC_WIDTH] = buf_first_slot;

@@ -39,11 +39,14 @@ module pgt_buf_write_arb (
   reg  [                    PGT_BANKS-1:0] buf_write_turn;
   reg                                      buf_write_header;
 
+  wire [                    PGT_PORTS-1:0] buf_rr_offer;
   wire [                    PGT_PORTS-1:0] buf_rr_upper;
   wire [                    PGT_PORTS-1:0] buf_rr_request;
+  reg  [               PGT_PORT_WIDTH-1:0] buf_next_index;
+  wire                                     buf_next_pick;
+  reg                                      buf_data_pick;
   reg  [               PGT_PORT_WIDTH-1:0] buf_data_index;
-  wire                                     buf_data_pick;
-  wire [          PGT_WORD_ADDR_WIDTH-1:0] buf_data_addr;
+  reg  [          PGT_WORD_ADDR_WIDTH-1:0] buf_data_addr;
   wire [               PGT_BANK_WIDTH-1:0] buf_data_bank;
   wire                                     buf_data_turn;
   wire                                     buf_data_conflict;
@@ -77,9 +80,14 @@ module pgt_buf_write_arb (
     end
   endgenerate
 
-  // Pick a bridge round robin
-  assign buf_rr_upper   = buf_hold_valid & ({PGT_PORTS{1'b1}} << buf_rr_next);
-  assign buf_rr_request = (|buf_rr_upper) ? buf_rr_upper : buf_hold_valid;
+  // Pick the next bridge round robin, one cycle ahead of its offer. The
+  // bridge on offer now is left out, because it either goes now or stays on
+  // offer, so the read side sees a bank from flops.
+  assign buf_rr_offer   = buf_hold_valid &
+      ~({{(PGT_PORTS - 1) {1'b0}}, buf_data_pick} << buf_data_index);
+  assign buf_rr_upper   = buf_rr_offer & ({PGT_PORTS{1'b1}} << buf_rr_next);
+  assign buf_rr_request = (|buf_rr_upper) ? buf_rr_upper : buf_rr_offer;
+  assign buf_next_pick  = |buf_rr_offer;
 
   function automatic [PGT_PORT_WIDTH-1:0] lowest_port;
     input [PGT_PORTS-1:0] value;
@@ -95,11 +103,22 @@ module pgt_buf_write_arb (
   endfunction
 
   always @(*) begin
-    buf_data_index = lowest_port(buf_rr_request);
+    buf_next_index = lowest_port(buf_rr_request);
   end
 
-  assign buf_data_pick = |buf_hold_valid;
-  assign buf_data_addr = buf_hold_addr[buf_data_index*PGT_WORD_ADDR_WIDTH+:PGT_WORD_ADDR_WIDTH];
+  // Keep the offer until it is written
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      buf_data_pick  <= 1'b0;
+      buf_data_index <= {PGT_PORT_WIDTH{1'b0}};
+      buf_data_addr  <= {PGT_WORD_ADDR_WIDTH{1'b0}};
+    end else if (!buf_data_pick || buf_data_take) begin
+      buf_data_pick  <= buf_next_pick;
+      buf_data_index <= buf_next_index;
+      buf_data_addr  <= buf_hold_addr[buf_next_index*PGT_WORD_ADDR_WIDTH+:PGT_WORD_ADDR_WIDTH];
+    end
+  end
+
   assign buf_data_bank = buf_data_addr[PGT_WORD_ADDR_WIDTH-1-:PGT_BANK_WIDTH];
   assign buf_data_turn = buf_write_turn[buf_data_bank];
 
@@ -121,8 +140,8 @@ module pgt_buf_write_arb (
       buf_rr_next    <= {PGT_PORT_WIDTH{1'b0}};
       buf_write_turn <= {PGT_BANKS{1'b0}};
     end else begin
-      if (buf_data_take) begin
-        buf_rr_next <= buf_data_index + 1'b1;
+      if ((!buf_data_pick || buf_data_take) && buf_next_pick) begin
+        buf_rr_next <= buf_next_index + 1'b1;
       end
       if (!buf_hdr_valid && buf_data_pick) begin
         if (buf_data_turn && buf_read_denied) begin

@@ -30,7 +30,10 @@ Receive bridge
 
 The port side packs the MAC client into 128-bit words and sends them to the
 core through a gray-coded asynchronous FIFO of 136-bit entries, 32 deep at 10G
-and 16 deep at 1G. Each frame opens with a header entry that holds its
+and 16 deep at 1G. The entry is split over two FIFOs of 68 bits that move in
+step, so that each flop array stays within the 4,096 bits that the synthesis
+flow accepts outside the RAM wrappers. A half is offered a push only when both
+halves have room and a pop only when both hold a word. Each frame opens with a header entry that holds its
 start-of-frame time from the port's time follower. A frame is taken only while
 the FIFO has room for its header and a closing entry, and a word is written
 only if one slot stays free behind it, so a frame cut by a full FIFO always
@@ -59,29 +62,49 @@ The lookup unit serves the eight receive bridges through one pipeline that
 accepts an operation every cycle. A round-robin arbiter grants one port request
 per cycle. A pending address-table command from the register file is issued
 ahead of the ports, and an aging visit is issued only in a cycle in which no
-port requests. Stage 1 hashes the key {VID, MAC} with an XOR tree equal to bits
-[8:0] of the specified CRC. Stage 2 reads the set row (four ways of 71 bits)
-from single-port RAM. Stage 3 compares the ways, picks the hit or the lowest
-free way and builds the new row of a learn, an aging visit or a software write.
-Stage 4 writes the row back and registers the response, which leaves five
-cycles after the request was accepted, in request order.
+port request can be granted. Stage 1 hashes the key {VID, MAC} with an XOR tree
+equal to bits [8:0] of the specified CRC. Stage 2 reads the set row (four ways
+of 71 bits) from single-port RAM. Stage 3 compares the ways, picks the hit or
+the lowest free way and builds the new row of a learn, an aging visit or a
+software write. Stage 4 writes the row back and queues the address result of a
+lookup until its stream result arrives.
 
-The stream table is held in flops and is matched beside stages 1 to 3: every
-entry is compared, then the lowest match in each group of sixteen is found,
-then the lowest group. A write-back in stage 4 needs the RAM in the cycle in
-which a read issued two cycles later would run, so nothing is issued while a
-modify is in stage 2. An operation that reads a set one cycle ahead of its
-write-back takes the row from stage 4 instead of the RAM. A frame needs three
-RAM cycles (lookup, learn read and learn write) of the fifteen that 38.7 Mpps
-leaves. After reset the unit clears the table for 512 cycles with its request
-ready low.
+A write-back in stage 4 needs the RAM in the cycle in which a read issued two
+cycles later would run, so nothing is issued while a modify is in stage 2. An
+operation that reads a set one cycle ahead of its write-back takes the row from
+stage 4 instead of the RAM. A frame needs three RAM cycles (lookup, learn read
+and learn write) of the fifteen that 38.7 Mpps leaves. After reset the unit
+clears the table for 512 cycles with its request ready low.
+
+The stream table is held in RAM as eight rows of 32 entries, in one
+single-port RAM of 8 words by 77 bits per column. A lookup queues its key when
+it is issued, and the search reads the rows of the oldest key in order, one
+per cycle, against 32 comparators. The lowest match of each group of eight is
+found in the cycle after the read, then the lowest group, and the first row
+that matched is kept, so the lowest index wins. A search takes eight cycles and
+the next one starts right behind it, so up to three searches are in the read,
+compare and select stages at once and 75 M keys per second are searched. The
+result leaves four cycles after the last row is read, in request order, and is
+joined with the queued address result into the response. At most eight
+lookups are in flight, and the arbiter holds further lookups back (learns
+still pass) until a response leaves. Software commands take the RAM ahead of
+the search, which stalls for that cycle. An entry sits in one RAM word, so a
+search sees a written entry whole, either before or after the write. After
+reset the eight rows are cleared before any command runs.
+
+A lookup is answered 12 cycles after it is accepted when no search is
+waiting, and at most about 80 cycles after when eight are in flight. The
+receive bridge keeps four lookups in flight, which covers this at the minimum
+frame interval of a 10G port.
 
 Buffer manager
 --------------
 
 The buffer keeps 1,024 cells of eight words in eight single-port banks. The
 write arbiter takes one word per cycle, round robin, from a one-word holding
-register per receive bridge. A header word from the commit pipeline always
+register per receive bridge. The next bridge is picked one cycle ahead and
+kept on offer until its word is written, so the read side sees the offered
+bank from flops. A header word from the commit pipeline always
 takes the write slot and its bank. When a data write and a read meet in one
 bank, the side that lost the previous contest there wins. The allocator keeps a
 free bitmap and one cell found ahead in every bank, and it answers one request
@@ -91,10 +114,13 @@ every cycle.
 
 A commit first reduces its mask by the ingress port, disabled ports and
 aborting ports. As it leaves that step, every queue is checked against its
-threshold in parallel, descriptors go to the passing replicas in port order,
-and their cells are reserved. The header word is then written and the count
-set, and from the cycle after the header write the replicas are queued one per
-cycle. All updates of a reference count go through one read-modify-write
+threshold in parallel. In the next cycle descriptors go to the passing
+replicas in port order and their cells are reserved. The header word is then
+written and the count set, and from the cycle after the header write the
+replicas are queued one per cycle. A commit that reserves takes at least three
+cycles from its check to the next one, so the next check sees the reservation
+in the queue counts. A queue whose head register is empty is picked round robin
+one cycle before its first body entry is read. All updates of a reference count go through one read-modify-write
 pipeline that forwards from every stage in flight.
 
 The read engine grants one word per cycle to one of 16 contexts in four levels,
@@ -104,7 +130,7 @@ holding fewer than its preload (12 words at 10G, 2 at 1G) is served within 31
 grants. Other words wait only while their own FIFO holds at least the preload.
 A grant needs a credit and loses at most two cycles to its bank. The header of
 an uncontested start reaches the transmit bridge four cycles after the start is
-accepted, and a commit's first replica reaches its queue head five cycles after
+accepted, and a commit's first replica reaches its queue head six cycles after
 the commit.
 
 Egress selection
@@ -149,12 +175,26 @@ Register file
 -------------
 
 The APB slave registers its read data and error response in the setup phase,
-so every access completes in its first access cycle without wait states. The
+so every access completes in its first access cycle without wait states. A
+counter read starts its RAM read in the setup phase instead, and its data
+reaches ``prdata`` from the counter unit in the access phase. The
 strap is captured in the first core cycle after reset, and ``pready`` stays low
 in that cycle so that no access can see the port-role and non-stream-mask
 values before they are loaded. Table and FRER commands run as one-cycle
-requests to their units, with a busy bit that software polls. The per-port
-event counters are flops that take one pulse per event and wrap at 2^32.
+requests to their units, with a busy bit that software polls. 
+Each per-port event counter keeps its low bits in flops (16 bits for
+RX_OCTETS, 10 for the others) and its high bits in a counter RAM, which holds
+the pair {high + 1, high} for every counter. An event adds to the low part in
+its own cycle, and a carry out of it sets a flag. A sweep visits one counter in
+every cycle in which software does not read, and for a flagged counter it reads
+the pair, writes {high + 2, high + 1} two cycles later and clears the flag. A
+sweep takes at most 240 cycles, and a low part carries at most once in 1,024
+cycles, so no carry is lost. A read takes the RAM in the setup phase together
+with the counter's low part and flag, and the access phase returns the low
+part beside high or high + 1, with no add. A read of the word that the sweep
+writes in that cycle takes the word before the write, which matches the flag
+sampled with it. A pair that was never written reads as high 0, so the RAM
+needs no clear after reset.
 Egress timestamp records are taken one at a time from each transmit bridge
 into a holding register, which reading DATA3 frees.
 

@@ -29,6 +29,10 @@ export SDC_FILE             = $(PGT_SYN_DIR)/constraint.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 
+# Keep the larger modules, so that the statistics give cells per unit
+export SYNTH_HIERARCHICAL      = 1
+export SYNTH_MINIMUM_KEEP_SIZE = 5000
+
 # Leave adders to ABC. The platform's adder map places ripple FAx1 and HAxp5
 # cells, and the x0.5 cells are on the platform's own dont-use list.
 export ADDER_MAP_FILE :=

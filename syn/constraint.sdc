@@ -108,11 +108,28 @@ proc period {name} {
   return [get_property [get_clocks $name] period]
 }
 
+# Name the instance that holds a register. A kept module adds a '/' to the
+# path and a flattened one a '.', so either may come before the register.
+proc owner {cell register} {
+  return [regsub "\[./\]$register.*\$" [get_full_name $cell] {}]
+}
+
+# Find the clock of a named synchronizer inside an instance
+proc child_clock {instance child} {
+  global sync_clock
+  foreach separator {. /} {
+    if {[dict exists $sync_clock $instance$separator$child]} {
+      return [dict get $sync_clock $instance$separator$child]
+    }
+  }
+  error "no synchronizer $child in $instance"
+}
+
 # Group synchronizer flops by instance and by clock
 set sync_clock [dict create]
 set sync_cells [dict create]
-foreach cell [get_cells -quiet {*.sync_chain*}] {
-  set instance [regsub {\.sync_chain.*$} [get_full_name $cell] {}]
+foreach cell [get_cells -quiet {*sync_chain*}] {
+  set instance [owner $cell sync_chain]
   if {![dict exists $sync_clock $instance]} {
     dict set sync_clock $instance [register_clock $cell]
   }
@@ -143,11 +160,11 @@ dict for {clock cells} $sync_cells {
 # Bound the FIFO array reads to one read-side period. A word is written at least
 # two read cycles before its write pointer is seen on the read side.
 set fifo_cells [dict create]
-foreach cell [get_cells -quiet {*.storage*}] {
-  dict lappend fifo_cells [regsub {\.storage.*$} [get_full_name $cell] {}] $cell
+foreach cell [get_cells -quiet {*storage*}] {
+  dict lappend fifo_cells [owner $cell storage] $cell
 }
 dict for {fifo cells} $fifo_cells {
-  set clock [dict get $sync_clock $fifo.u_wr_pointer_sync]
+  set clock [child_clock $fifo u_wr_pointer_sync]
   set_max_delay [period $clock] -ignore_clock_latency -from $cells -to [get_clocks $clock]
   set_false_path -hold -from $cells -to [get_clocks $clock]
 }
@@ -155,11 +172,11 @@ dict for {fifo cells} $fifo_cells {
 # Bound the held word of each handshake synchronizer to one destination period.
 # It is stable for two destination cycles before it is sampled.
 set hold_cells [dict create]
-foreach cell [get_cells -quiet {*.src_hold_q*}] {
-  dict lappend hold_cells [regsub {\.src_hold_q.*$} [get_full_name $cell] {}] $cell
+foreach cell [get_cells -quiet {*src_hold_q*}] {
+  dict lappend hold_cells [owner $cell src_hold_q] $cell
 }
 dict for {sync cells} $hold_cells {
-  set clock [dict get $sync_clock $sync.u_request_sync]
+  set clock [child_clock $sync u_request_sync]
   set_max_delay [period $clock] -ignore_clock_latency -from $cells -to [get_clocks $clock]
   set_false_path -hold -from $cells -to [get_clocks $clock]
 }
@@ -168,7 +185,7 @@ dict for {sync cells} $hold_cells {
 # domain asynchronously. The first stage keeps its name after synthesis, and
 # the last stage is the register that the chain feeds.
 set reset_cells {}
-foreach cell [get_cells -quiet {*.release_chain*}] {
+foreach cell [get_cells -quiet {*release_chain*}] {
   lappend reset_cells $cell
   set chain_output [get_pins -of_objects $cell -filter "direction == output"]
   foreach pin [get_fanout -from $chain_output -endpoints_only -flat] {

@@ -71,7 +71,19 @@ else
   fi
 fi
 
-cells=$(awk '$NF == "cells" { print $1; exit }' "$work/reports/asap7/pgt_switch/base/synth_stat.txt")
+# List cells, flops and RAM macros per unit
+if ! "$root/syn/unit_report.py" "$work/reports/asap7/pgt_switch/base/synth_stat.txt" pgt_switch \
+  >"$reports/units.rpt"; then
+  sed 's/^/synth: /' "$reports/units.rpt"
+  echo "synth: FAILED, the unit report is incomplete"
+  exit 1
+fi
+sed 's/^/synth: /' "$reports/units.rpt"
+cells=$(awk '$2 == "total" { print $3 }' "$reports/units.rpt")
+[ -n "$cells" ] || {
+  echo "synth: FAILED, no cell total in $reports/units.rpt"
+  exit 1
+}
 echo "synth: $cells cells"
 
 # Write the timing script

@@ -145,6 +145,95 @@ after the last preload word is read. If the FIFO runs dry, or the core is
 reset or the port disabled in mid-frame, the next beat carries ``last`` and
 ``error``, and the rest of that frame is discarded.
 
+FRER unit
+---------
+
+The FRER unit (``pgt_frer``) sits between the commit arbiter and the buffer
+manager. Every commit record passes through one seven-stage pipeline that
+accepts an operation per cycle, so a stream of commits is never slowed. The
+same pipeline carries software commands, the timeout scan and the clear after
+reset, one operation per cycle in this priority: clear, commit, command, scan
+visit. Commits with a bad status or without a stream hit take a slot but read
+and write nothing.
+
+The state of each handle is one 104-bit word in a 1R1W RAM: next generated
+number, recovery number, 32-bit history, remaining ticks, TakeAny and the
+configuration. Its nine counters and a latent balance are one 320-bit row in
+a second 1R1W RAM. The balance counts passes less discards since the last
+latent test of the handle. It equals the specified difference of
+``PASSED - DISCARDED`` and its base modulo 2^32, so the test needs a single
+magnitude compare and no subtraction.
+
+.. list-table:: FRER pipeline
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Stage
+     - Work
+   * - 1
+     - Admission and state RAM read
+   * - 2
+     - State word taken from stage 4, stage 5 or the RAM, newest first
+   * - 3
+     - Recovery step on the word, with the stage 4 word forwarded; number or
+       discard status written into the record
+   * - 4
+     - State write; record into the output queue; counter RAM read; empty
+       history positions that leave the window are marked
+   * - 5
+     - Counter row taken from stage 7, stage 8 or the RAM; marked positions
+       counted for LOST
+   * - 6
+     - Counter adds and latent test, with the stage 7 row forwarded; counter
+       selected for a read
+   * - 7
+     - Counter write, command answer and latent pulse
+
+Each RAM has the read-modify-write shape of the pipeline model in the model
+checking document. An operation takes the word of the operation one ahead
+directly at its compute stage, and the words of the operations two and three
+ahead at its data stage. A read of the word being written in the same cycle is
+not issued, and the word comes from the copy kept for one cycle after the
+write. Scans, commands and the clear forward exactly as commits do. The
+recovery step needs one 16-bit subtraction. Its window tests and shifts use
+only the low five bits of the distance, once the high bits are known to be all
+zeros or all ones.
+
+A commit record leaves on ``out_valid`` four cycles after it was accepted,
+through an eight-entry queue. ``in_ready`` stays high while the records in
+stages 2 to 4 and those in the queue leave room for one more, so a buffer that
+takes a record every cycle sees one every cycle. A command enters the cycle
+after ``frer_cmd_valid`` and ``frer_cmd_done`` follows six cycles later. A
+command waits only for the scans of earlier ticks to pass its handle, so it
+always sees the visits of every tick that arrived before it. While it enters,
+``in_ready`` is low for that one cycle.
+
+.. list-table:: FRER storage
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Array
+     - Size
+     - Implementation
+   * - Stream state
+     - 256 x 104
+     - ``pgt_ram_1r1w``, four 128 x 64 register files in ASAP7
+   * - Counters and balance
+     - 256 x 320
+     - ``pgt_ram_1r1w``, ten 128 x 64 register files in ASAP7
+   * - Output queue
+     - 8 x 162
+     - Flops
+
+The scan takes every tick into a counter of up to 15 waiting ticks and visits
+the 256 handles in order in cycles that no commit or command uses. Every
+``FRER_LATENT[15:0]``-th scan also runs the latent test. After core reset the
+unit writes the initial word and a zero row to every handle in 256 cycles.
+During that clear ``in_ready`` is low and a command waits, so the first
+commit after reset can be held for up to 256 cycles. Note that ``in_ready``
+and ``out_valid`` are gated by ``rst_n`` directly, because the flops behind
+them are not yet defined before the first clock edge in reset.
+
 Register file
 -------------
 
@@ -161,7 +250,6 @@ into a holding register, which reading DATA3 frees.
 Units not built yet
 -------------------
 
-The FRER unit, the gate scheduler, bank sleep and the slice clock gating are
-not in this release. At the top level the gate outputs are tied open, FRER
-commands are answered with zeros, every bank stays awake and every slice
-clock enable is held high.
+The gate scheduler, bank sleep and the slice clock gating are not in this
+release. At the top level the gate outputs are tied open, every bank stays
+awake and every slice clock enable is held high.

@@ -22,6 +22,11 @@ rtl/common/pgt_commit_arb.v
 rtl/common/pgt_time_follower.v
 rtl/common/pgt_tick.v
 rtl/egress/pgt_egress_select.v
+rtl/frer/pgt_frer_step.v
+rtl/frer/pgt_frer_state.v
+rtl/frer/pgt_frer_count.v
+rtl/frer/pgt_frer_sweep.v
+rtl/frer/pgt_frer_queue.v
 rtl/frer/pgt_frer.v
 rtl/gate/pgt_gate_sched.v
 rtl/gate/pgt_gate_wake.v

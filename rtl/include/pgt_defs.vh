@@ -150,6 +150,58 @@ localparam [2:0] PGT_STATUS_TRUNCATED = 3'd4;
 localparam [2:0] PGT_STATUS_NO_CELL = 3'd5;
 localparam [2:0] PGT_STATUS_FRER_DISCARD = 3'd6;
 
+// FRER pipeline operations
+localparam integer PGT_FRER_KIND_WIDTH = 3;
+localparam [2:0] PGT_FRER_KIND_IDLE = 3'd0;
+localparam [2:0] PGT_FRER_KIND_BYPASS = 3'd1;
+localparam [2:0] PGT_FRER_KIND_COMMIT = 3'd2;
+localparam [2:0] PGT_FRER_KIND_SCAN = 3'd3;
+localparam [2:0] PGT_FRER_KIND_READ = 3'd4;
+localparam [2:0] PGT_FRER_KIND_CONFIG = 3'd5;
+localparam [2:0] PGT_FRER_KIND_RESET = 3'd6;
+localparam [2:0] PGT_FRER_KIND_CLEAR = 3'd7;
+
+// FRER command operations and FRER_CFG fields
+localparam [1:0] PGT_FRER_OP_READ = 2'd1;
+localparam [1:0] PGT_FRER_OP_CONFIG = 2'd2;
+localparam [1:0] PGT_FRER_OP_RESET = 2'd3;
+localparam integer PGT_FRER_CFG_GENERATE = 0;
+localparam integer PGT_FRER_CFG_RECOVER = 1;
+localparam integer PGT_FRER_CFG_LENGTH_LSB = 8;
+localparam integer PGT_FRER_CFG_TIMEOUT_LSB = 16;
+localparam integer PGT_FRER_LENGTH_WIDTH = 5;
+localparam integer PGT_FRER_TIMEOUT_WIDTH = 16;
+localparam integer PGT_FRER_HISTORY_WIDTH = 32;
+localparam integer PGT_FRER_SELECT_WIDTH = 4;
+
+// FRER state word, one per stream handle
+localparam integer PGT_FRS_GEN_LSB = 0;
+localparam integer PGT_FRS_RECOV_LSB = 16;
+localparam integer PGT_FRS_HISTORY_LSB = 32;
+localparam integer PGT_FRS_REMAIN_LSB = 64;
+localparam integer PGT_FRS_TAKE_ANY = 80;
+localparam integer PGT_FRS_GENERATE = 81;
+localparam integer PGT_FRS_RECOVER = 82;
+localparam integer PGT_FRS_LENGTH_LSB = 83;
+localparam integer PGT_FRS_TIMEOUT_LSB = 88;
+localparam integer PGT_FRS_WIDTH = 104;
+
+// FRER counter row, by counter select, with the latent balance last
+localparam integer PGT_FRC_PASSED = 0;
+localparam integer PGT_FRC_DISCARDED = 1;
+localparam integer PGT_FRC_OUT_OF_ORDER = 2;
+localparam integer PGT_FRC_ROGUE = 3;
+localparam integer PGT_FRC_LOST = 4;
+localparam integer PGT_FRC_TAGGED = 5;
+localparam integer PGT_FRC_UNTAGGED = 6;
+localparam integer PGT_FRC_RESETS = 7;
+localparam integer PGT_FRC_LATENT = 8;
+localparam integer PGT_FRC_BALANCE = 9;
+localparam integer PGT_FRC_EVENTS = 8;
+localparam integer PGT_FRC_READABLE = 9;
+localparam integer PGT_FRC_WORDS = 10;
+localparam integer PGT_FRC_WIDTH = 32;
+
 // Egress timestamp record
 localparam integer PGT_ETS_TS_LSB = 0;
 localparam integer PGT_ETS_INGRESS_NS_LSB = 80;

@@ -1,0 +1,275 @@
+// FRER counter pipeline
+
+module pgt_frer_count (
+    clk,
+    rst_n,
+    cfg_latent_threshold,
+    frer_kind_s4,
+    frer_handle_s4,
+    frer_select_s4,
+    frer_latent_s4,
+    frer_event_s4,
+    frer_history_s4,
+    frer_length_s4,
+    frer_distance_s4,
+    frer_rsp_cfg_s4,
+    frer_rsp_state_s4,
+    frer_cmd_done,
+    frer_rsp_cfg,
+    frer_rsp_state,
+    frer_rsp_count,
+    evt_frer_latent,
+    frer_count_busy
+);
+
+  `include "pgt_defs.vh"
+
+  localparam integer ROW_WIDTH = PGT_FRC_WORDS * PGT_FRC_WIDTH;
+  localparam integer LOST_WIDTH = PGT_FRER_LENGTH_WIDTH + 1;
+  localparam integer THRESHOLD_WIDTH = 16;
+  localparam [PGT_FRER_SELECT_WIDTH-1:0] SELECT_LIMIT = PGT_FRC_READABLE[PGT_FRER_SELECT_WIDTH-1:0];
+
+  input wire clk;
+  input wire rst_n;
+  input wire [THRESHOLD_WIDTH-1:0] cfg_latent_threshold;
+  input wire [PGT_FRER_KIND_WIDTH-1:0] frer_kind_s4;
+  input wire [PGT_STREAM_WIDTH-1:0] frer_handle_s4;
+  input wire [PGT_FRER_SELECT_WIDTH-1:0] frer_select_s4;
+  input wire frer_latent_s4;
+  input wire [PGT_FRC_EVENTS-1:0] frer_event_s4;
+  input wire [PGT_FRER_HISTORY_WIDTH-1:0] frer_history_s4;
+  input wire [PGT_FRER_LENGTH_WIDTH-1:0] frer_length_s4;
+  input wire [PGT_FRER_LENGTH_WIDTH-1:0] frer_distance_s4;
+  input wire [31:0] frer_rsp_cfg_s4;
+  input wire [31:0] frer_rsp_state_s4;
+  output reg frer_cmd_done;
+  output reg [31:0] frer_rsp_cfg;
+  output reg [31:0] frer_rsp_state;
+  output reg [31:0] frer_rsp_count;
+  output reg evt_frer_latent;
+  output wire frer_count_busy;
+
+  wire                              frer_uses_s4;
+  wire                              frer_read_enable;
+  wire [             ROW_WIDTH-1:0] frer_ram_data;
+  wire [PGT_FRER_HISTORY_WIDTH-1:0] frer_window_s4;
+  wire [PGT_FRER_HISTORY_WIDTH-1:0] frer_behind_s4;
+  wire [ PGT_FRER_LENGTH_WIDTH-1:0] frer_remain_s4;
+
+  reg  [   PGT_FRER_KIND_WIDTH-1:0] frer_kind_s5;
+  reg  [      PGT_STREAM_WIDTH-1:0] frer_handle_s5;
+  reg  [ PGT_FRER_SELECT_WIDTH-1:0] frer_select_s5;
+  reg                               frer_latent_s5;
+  reg  [        PGT_FRC_EVENTS-1:0] frer_event_s5;
+  reg  [PGT_FRER_HISTORY_WIDTH-1:0] frer_gap_s5;
+  reg  [                      31:0] frer_rsp_cfg_s5;
+  reg  [                      31:0] frer_rsp_state_s5;
+  reg  [            LOST_WIDTH-1:0] frer_lost_s5;
+  wire                              frer_newer_s5;
+  wire                              frer_older_s5;
+  wire [             ROW_WIDTH-1:0] frer_operand_s5;
+  integer                           bit_index;
+
+  reg  [   PGT_FRER_KIND_WIDTH-1:0] frer_kind_s6;
+  reg  [      PGT_STREAM_WIDTH-1:0] frer_handle_s6;
+  reg  [ PGT_FRER_SELECT_WIDTH-1:0] frer_select_s6;
+  reg                               frer_latent_s6;
+  reg  [        PGT_FRC_EVENTS-1:0] frer_event_s6;
+  reg  [            LOST_WIDTH-1:0] frer_lost_s6;
+  reg  [                      31:0] frer_rsp_cfg_s6;
+  reg  [                      31:0] frer_rsp_state_s6;
+  reg  [             ROW_WIDTH-1:0] frer_operand_s6;
+  wire [             ROW_WIDTH-1:0] frer_row_s6;
+  reg  [             ROW_WIDTH-1:0] frer_next_row_s6;
+  wire [         PGT_FRC_WIDTH-1:0] frer_balance_s6;
+  wire [         PGT_FRC_WIDTH-1:0] frer_magnitude_s6;
+  wire                              frer_latent_hit_s6;
+  reg  [         PGT_FRC_WIDTH-1:0] frer_count_s6;
+  integer                           word_index;
+
+  reg  [   PGT_FRER_KIND_WIDTH-1:0] frer_kind_s7;
+  reg  [      PGT_STREAM_WIDTH-1:0] frer_handle_s7;
+  reg  [             ROW_WIDTH-1:0] frer_row_s7;
+  wire                              frer_write_s7;
+
+  reg                               frer_written_s8;
+  reg  [      PGT_STREAM_WIDTH-1:0] frer_handle_s8;
+  reg  [             ROW_WIDTH-1:0] frer_row_s8;
+
+  // Operations that carry a counter row
+  function automatic uses_row;
+    input [PGT_FRER_KIND_WIDTH-1:0] kind;
+    begin
+      uses_row = (kind != PGT_FRER_KIND_IDLE) && (kind != PGT_FRER_KIND_BYPASS);
+    end
+  endfunction
+
+  // Read the row, skipping a read of the row written in this cycle
+  assign frer_uses_s4 = uses_row(frer_kind_s4);
+  assign frer_read_enable = frer_uses_s4 && (frer_kind_s4 != PGT_FRER_KIND_CLEAR) &&
+      !(frer_write_s7 && (frer_handle_s7 == frer_handle_s4));
+
+  pgt_ram_1r1w #(
+      .WIDTH     (ROW_WIDTH),
+      .DEPTH     (PGT_STREAMS),
+      .ADDR_WIDTH(PGT_STREAM_WIDTH)
+  ) u_count_ram (
+      .clk          (clk),
+      .write_enable (frer_write_s7),
+      .write_address(frer_handle_s7),
+      .write_data   (frer_row_s7),
+      .read_enable  (frer_read_enable),
+      .read_address (frer_handle_s4),
+      .read_data    (frer_ram_data)
+  );
+
+  // Mark the empty history positions that a forward step pushes out
+  assign frer_remain_s4 = frer_length_s4 - frer_distance_s4 + 1'b1;
+  assign frer_window_s4 = ~({PGT_FRER_HISTORY_WIDTH{1'b1}} << frer_length_s4 << 1);
+  assign frer_behind_s4 = ~({PGT_FRER_HISTORY_WIDTH{1'b1}} << frer_remain_s4);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frer_kind_s5 <= PGT_FRER_KIND_IDLE;
+    end else begin
+      frer_kind_s5 <= frer_kind_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    frer_handle_s5 <= frer_handle_s4;
+    frer_select_s5 <= frer_select_s4;
+    frer_latent_s5 <= frer_latent_s4;
+    frer_event_s5 <= frer_event_s4;
+    frer_gap_s5 <= frer_event_s4[PGT_FRC_LOST] ?
+        (~frer_history_s4 & frer_window_s4 & ~frer_behind_s4) : {PGT_FRER_HISTORY_WIDTH{1'b0}};
+    frer_rsp_cfg_s5 <= frer_rsp_cfg_s4;
+    frer_rsp_state_s5 <= frer_rsp_state_s4;
+  end
+
+  // Count the lost positions
+  always @(*) begin
+    frer_lost_s5 = {LOST_WIDTH{1'b0}};
+    for (bit_index = 0; bit_index < PGT_FRER_HISTORY_WIDTH; bit_index = bit_index + 1) begin
+      frer_lost_s5 = frer_lost_s5 + {{(LOST_WIDTH - 1) {1'b0}}, frer_gap_s5[bit_index]};
+    end
+  end
+
+  // Take the newest row of the stream, two or three operations ahead
+  assign frer_newer_s5 = frer_write_s7 && (frer_handle_s7 == frer_handle_s5);
+  assign frer_older_s5 = frer_written_s8 && (frer_handle_s8 == frer_handle_s5);
+  assign frer_operand_s5 = frer_newer_s5 ? frer_row_s7 :
+      frer_older_s5 ? frer_row_s8 : frer_ram_data;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frer_kind_s6 <= PGT_FRER_KIND_IDLE;
+    end else begin
+      frer_kind_s6 <= frer_kind_s5;
+    end
+  end
+
+  always @(posedge clk) begin
+    frer_handle_s6 <= frer_handle_s5;
+    frer_select_s6 <= frer_select_s5;
+    frer_latent_s6 <= frer_latent_s5;
+    frer_event_s6 <= frer_event_s5;
+    frer_lost_s6 <= frer_lost_s5;
+    frer_rsp_cfg_s6 <= frer_rsp_cfg_s5;
+    frer_rsp_state_s6 <= frer_rsp_state_s5;
+    frer_operand_s6 <= frer_operand_s5;
+  end
+
+  // Take the row of the operation one ahead
+  assign frer_row_s6 = (frer_write_s7 && (frer_handle_s7 == frer_handle_s6)) ? frer_row_s7 :
+      frer_operand_s6;
+
+  // Test the latent balance against the threshold, which needs only the
+  // magnitude of a two's complement value
+  assign frer_balance_s6 = frer_row_s6[PGT_FRC_BALANCE*PGT_FRC_WIDTH+:PGT_FRC_WIDTH];
+  assign frer_magnitude_s6 = frer_balance_s6[PGT_FRC_WIDTH-1] ? ~frer_balance_s6 : frer_balance_s6;
+  assign frer_latent_hit_s6 = (frer_kind_s6 == PGT_FRER_KIND_SCAN) && frer_latent_s6 &&
+      ((frer_magnitude_s6[PGT_FRC_WIDTH-1:THRESHOLD_WIDTH] != 0) ||
+      (frer_balance_s6[PGT_FRC_WIDTH-1] ? (frer_magnitude_s6[THRESHOLD_WIDTH-1:0] >= cfg_latent_threshold) :
+      (frer_magnitude_s6[THRESHOLD_WIDTH-1:0] > cfg_latent_threshold)));
+
+  // Add the increments of this operation
+  always @(*) begin
+    for (word_index = 0; word_index < PGT_FRC_EVENTS; word_index = word_index + 1) begin
+      frer_next_row_s6[word_index*PGT_FRC_WIDTH+:PGT_FRC_WIDTH] =
+          frer_row_s6[word_index*PGT_FRC_WIDTH+:PGT_FRC_WIDTH] +
+          {{(PGT_FRC_WIDTH - 1) {1'b0}}, frer_event_s6[word_index]};
+    end
+    frer_next_row_s6[PGT_FRC_LOST*PGT_FRC_WIDTH+:PGT_FRC_WIDTH] =
+        frer_row_s6[PGT_FRC_LOST*PGT_FRC_WIDTH+:PGT_FRC_WIDTH] +
+        {{(PGT_FRC_WIDTH - LOST_WIDTH) {1'b0}}, frer_lost_s6};
+    frer_next_row_s6[PGT_FRC_LATENT*PGT_FRC_WIDTH+:PGT_FRC_WIDTH] =
+        frer_row_s6[PGT_FRC_LATENT*PGT_FRC_WIDTH+:PGT_FRC_WIDTH] +
+        {{(PGT_FRC_WIDTH - 1) {1'b0}}, frer_latent_hit_s6};
+
+    // Keep passes less discards since the last latent test
+    if ((frer_kind_s6 == PGT_FRER_KIND_SCAN) && frer_latent_s6) begin
+      frer_next_row_s6[PGT_FRC_BALANCE*PGT_FRC_WIDTH+:PGT_FRC_WIDTH] = {PGT_FRC_WIDTH{1'b0}};
+    end else if (frer_event_s6[PGT_FRC_PASSED]) begin
+      frer_next_row_s6[PGT_FRC_BALANCE*PGT_FRC_WIDTH+:PGT_FRC_WIDTH] = frer_balance_s6 + 1'b1;
+    end else if (frer_event_s6[PGT_FRC_DISCARDED]) begin
+      frer_next_row_s6[PGT_FRC_BALANCE*PGT_FRC_WIDTH+:PGT_FRC_WIDTH] = frer_balance_s6 - 1'b1;
+    end else begin
+      frer_next_row_s6[PGT_FRC_BALANCE*PGT_FRC_WIDTH+:PGT_FRC_WIDTH] = frer_balance_s6;
+    end
+
+    if (frer_kind_s6 == PGT_FRER_KIND_CLEAR) begin
+      frer_next_row_s6 = {ROW_WIDTH{1'b0}};
+    end
+  end
+
+  // Select the counter for a read
+  always @(*) begin
+    frer_count_s6 = {PGT_FRC_WIDTH{1'b0}};
+    if (frer_select_s6 < SELECT_LIMIT) begin
+      frer_count_s6 = frer_row_s6[frer_select_s6*PGT_FRC_WIDTH+:PGT_FRC_WIDTH];
+    end
+  end
+
+  // Stage 7 registers, the row write and the responses
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frer_kind_s7 <= PGT_FRER_KIND_IDLE;
+      frer_cmd_done <= 1'b0;
+      evt_frer_latent <= 1'b0;
+    end else begin
+      frer_kind_s7 <= frer_kind_s6;
+      frer_cmd_done <= (frer_kind_s6 == PGT_FRER_KIND_READ) ||
+          (frer_kind_s6 == PGT_FRER_KIND_CONFIG) || (frer_kind_s6 == PGT_FRER_KIND_RESET);
+      evt_frer_latent <= frer_latent_hit_s6;
+    end
+  end
+
+  always @(posedge clk) begin
+    frer_handle_s7 <= frer_handle_s6;
+    frer_row_s7 <= frer_next_row_s6;
+    frer_rsp_cfg <= frer_rsp_cfg_s6;
+    frer_rsp_state <= frer_rsp_state_s6;
+    frer_rsp_count <= frer_count_s6;
+  end
+
+  assign frer_write_s7 = uses_row(frer_kind_s7);
+
+  // Keep the written row for one cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frer_written_s8 <= 1'b0;
+    end else begin
+      frer_written_s8 <= frer_write_s7;
+    end
+  end
+
+  always @(posedge clk) begin
+    frer_handle_s8 <= frer_handle_s7;
+    frer_row_s8 <= frer_row_s7;
+  end
+
+  assign frer_count_busy = (frer_kind_s5 != PGT_FRER_KIND_IDLE) ||
+      (frer_kind_s6 != PGT_FRER_KIND_IDLE) || (frer_kind_s7 != PGT_FRER_KIND_IDLE);
+
+endmodule

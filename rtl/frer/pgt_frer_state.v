@@ -1,0 +1,246 @@
+// FRER stream state pipeline
+
+module pgt_frer_state (
+    clk,
+    rst_n,
+    frer_enter_kind,
+    frer_enter_handle,
+    frer_enter_record,
+    frer_enter_cfg,
+    frer_enter_select,
+    frer_enter_latent,
+    frer_kind_s4,
+    frer_handle_s4,
+    frer_record_s4,
+    frer_select_s4,
+    frer_latent_s4,
+    frer_event_s4,
+    frer_history_s4,
+    frer_length_s4,
+    frer_distance_s4,
+    frer_rsp_cfg_s4,
+    frer_rsp_state_s4,
+    frer_state_busy
+);
+
+  `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PGT_FRER_KIND_WIDTH-1:0] frer_enter_kind;
+  input wire [PGT_STREAM_WIDTH-1:0] frer_enter_handle;
+  input wire [PGT_CMT_WIDTH-1:0] frer_enter_record;
+  input wire [31:0] frer_enter_cfg;
+  input wire [PGT_FRER_SELECT_WIDTH-1:0] frer_enter_select;
+  input wire frer_enter_latent;
+  output reg [PGT_FRER_KIND_WIDTH-1:0] frer_kind_s4;
+  output reg [PGT_STREAM_WIDTH-1:0] frer_handle_s4;
+  output reg [PGT_CMT_WIDTH-1:0] frer_record_s4;
+  output reg [PGT_FRER_SELECT_WIDTH-1:0] frer_select_s4;
+  output reg frer_latent_s4;
+  output reg [PGT_FRC_EVENTS-1:0] frer_event_s4;
+  output reg [PGT_FRER_HISTORY_WIDTH-1:0] frer_history_s4;
+  output reg [PGT_FRER_LENGTH_WIDTH-1:0] frer_length_s4;
+  output reg [PGT_FRER_LENGTH_WIDTH-1:0] frer_distance_s4;
+  output reg [31:0] frer_rsp_cfg_s4;
+  output reg [31:0] frer_rsp_state_s4;
+  output wire frer_state_busy;
+
+  wire                              frer_enter_read;
+  wire                              frer_read_enable;
+  wire [         PGT_FRS_WIDTH-1:0] frer_ram_data;
+
+  reg  [   PGT_FRER_KIND_WIDTH-1:0] frer_kind_s2;
+  reg  [      PGT_STREAM_WIDTH-1:0] frer_handle_s2;
+  reg  [         PGT_CMT_WIDTH-1:0] frer_record_s2;
+  reg  [                      31:0] frer_cfg_s2;
+  reg  [ PGT_FRER_SELECT_WIDTH-1:0] frer_select_s2;
+  reg                               frer_latent_s2;
+  wire                              frer_newer_s2;
+  wire                              frer_older_s2;
+  wire [         PGT_FRS_WIDTH-1:0] frer_operand_s2;
+
+  reg  [   PGT_FRER_KIND_WIDTH-1:0] frer_kind_s3;
+  reg  [      PGT_STREAM_WIDTH-1:0] frer_handle_s3;
+  reg  [         PGT_CMT_WIDTH-1:0] frer_record_s3;
+  reg  [                      31:0] frer_cfg_s3;
+  reg  [ PGT_FRER_SELECT_WIDTH-1:0] frer_select_s3;
+  reg                               frer_latent_s3;
+  reg  [         PGT_FRS_WIDTH-1:0] frer_operand_s3;
+  wire [         PGT_FRS_WIDTH-1:0] frer_word_s3;
+  wire [         PGT_FRS_WIDTH-1:0] frer_next_word_s3;
+  wire                              frer_rtag_s3;
+  wire [         PGT_SEQ_WIDTH-1:0] frer_seq_s3;
+  wire                              frer_generated_s3;
+  wire                              frer_discard_s3;
+  wire [        PGT_FRC_EVENTS-1:0] frer_event_s3;
+  wire [ PGT_FRER_LENGTH_WIDTH-1:0] frer_distance_s3;
+  wire                              frer_recovered_s3;
+  reg  [         PGT_CMT_WIDTH-1:0] frer_record_out_s3;
+
+  reg  [         PGT_FRS_WIDTH-1:0] frer_word_s4;
+  wire                              frer_write_s4;
+
+  reg                               frer_written_s5;
+  reg  [      PGT_STREAM_WIDTH-1:0] frer_handle_s5;
+  reg  [         PGT_FRS_WIDTH-1:0] frer_word_s5;
+
+  // Operations that carry a stream word
+  function automatic uses_state;
+    input [PGT_FRER_KIND_WIDTH-1:0] kind;
+    begin
+      uses_state = (kind != PGT_FRER_KIND_IDLE) && (kind != PGT_FRER_KIND_BYPASS);
+    end
+  endfunction
+
+  // Read the stream word. A read of the word written in the same cycle is
+  // skipped, because the RAM returns no defined data for it, and the word is
+  // forwarded from the written copy instead.
+  assign frer_enter_read = uses_state(frer_enter_kind) && (frer_enter_kind != PGT_FRER_KIND_CLEAR);
+  assign frer_read_enable = frer_enter_read &&
+      !(frer_write_s4 && (frer_handle_s4 == frer_enter_handle));
+
+  pgt_ram_1r1w #(
+      .WIDTH     (PGT_FRS_WIDTH),
+      .DEPTH     (PGT_STREAMS),
+      .ADDR_WIDTH(PGT_STREAM_WIDTH)
+  ) u_state_ram (
+      .clk          (clk),
+      .write_enable (frer_write_s4),
+      .write_address(frer_handle_s4),
+      .write_data   (frer_word_s4),
+      .read_enable  (frer_read_enable),
+      .read_address (frer_enter_handle),
+      .read_data    (frer_ram_data)
+  );
+
+  // Stage 2 registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frer_kind_s2 <= PGT_FRER_KIND_IDLE;
+    end else begin
+      frer_kind_s2 <= frer_enter_kind;
+    end
+  end
+
+  always @(posedge clk) begin
+    frer_handle_s2 <= frer_enter_handle;
+    frer_record_s2 <= frer_enter_record;
+    frer_cfg_s2 <= frer_enter_cfg;
+    frer_select_s2 <= frer_enter_select;
+    frer_latent_s2 <= frer_enter_latent;
+  end
+
+  // Take the newest word of the stream, two or three operations ahead
+  assign frer_newer_s2 = frer_write_s4 && (frer_handle_s4 == frer_handle_s2);
+  assign frer_older_s2 = frer_written_s5 && (frer_handle_s5 == frer_handle_s2);
+  assign frer_operand_s2 = frer_newer_s2 ? frer_word_s4 :
+      frer_older_s2 ? frer_word_s5 : frer_ram_data;
+
+  // Stage 3 registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frer_kind_s3 <= PGT_FRER_KIND_IDLE;
+    end else begin
+      frer_kind_s3 <= frer_kind_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    frer_handle_s3 <= frer_handle_s2;
+    frer_record_s3 <= frer_record_s2;
+    frer_cfg_s3 <= frer_cfg_s2;
+    frer_select_s3 <= frer_select_s2;
+    frer_latent_s3 <= frer_latent_s2;
+    frer_operand_s3 <= frer_operand_s2;
+  end
+
+  // Take the word of the operation one ahead, then step the state
+  assign frer_word_s3 = (frer_write_s4 && (frer_handle_s4 == frer_handle_s3)) ? frer_word_s4 :
+      frer_operand_s3;
+  assign frer_rtag_s3 = frer_record_s3[PGT_CMT_RTAG];
+  assign frer_seq_s3 = frer_record_s3[PGT_CMT_SEQ_LSB+:PGT_SEQ_WIDTH];
+
+  pgt_frer_step u_step (
+      .frer_kind     (frer_kind_s3),
+      .frer_word     (frer_word_s3),
+      .frer_rtag     (frer_rtag_s3),
+      .frer_seq      (frer_seq_s3),
+      .frer_cfg      (frer_cfg_s3),
+      .frer_next_word(frer_next_word_s3),
+      .frer_generated(frer_generated_s3),
+      .frer_discard  (frer_discard_s3),
+      .frer_event    (frer_event_s3),
+      .frer_distance (frer_distance_s3),
+      .frer_recovered(frer_recovered_s3)
+  );
+
+  // Write the number or the verdict into the commit record
+  always @(*) begin
+    frer_record_out_s3 = frer_record_s3;
+    if (frer_generated_s3) begin
+      frer_record_out_s3[PGT_CMT_SEQ_LSB+:PGT_SEQ_WIDTH] =
+          frer_word_s3[PGT_FRS_GEN_LSB+:PGT_SEQ_WIDTH];
+      frer_record_out_s3[PGT_CMT_SEQ_VALID] = 1'b1;
+    end
+    if (frer_discard_s3) begin
+      frer_record_out_s3[PGT_CMT_STATUS_LSB+:PGT_STATUS_WIDTH] = PGT_STATUS_FRER_DISCARD;
+    end
+  end
+
+  // Stage 4 registers
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frer_kind_s4 <= PGT_FRER_KIND_IDLE;
+    end else begin
+      frer_kind_s4 <= frer_kind_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    frer_handle_s4 <= frer_handle_s3;
+    frer_record_s4 <= frer_record_out_s3;
+    frer_select_s4 <= frer_select_s3;
+    frer_latent_s4 <= frer_latent_s3 && frer_recovered_s3;
+    frer_event_s4 <= frer_event_s3;
+    frer_history_s4 <= frer_word_s3[PGT_FRS_HISTORY_LSB+:PGT_FRER_HISTORY_WIDTH];
+    frer_length_s4 <= frer_word_s3[PGT_FRS_LENGTH_LSB+:PGT_FRER_LENGTH_WIDTH];
+    frer_distance_s4 <= frer_distance_s3;
+    frer_word_s4 <= frer_next_word_s3;
+  end
+
+  // Answer a read with the word before the step
+  always @(posedge clk) begin
+    frer_rsp_cfg_s4 <= {
+      frer_word_s3[PGT_FRS_TIMEOUT_LSB+:PGT_FRER_TIMEOUT_WIDTH],
+      3'd0,
+      frer_word_s3[PGT_FRS_LENGTH_LSB+:PGT_FRER_LENGTH_WIDTH],
+      6'd0,
+      frer_word_s3[PGT_FRS_RECOVER],
+      frer_word_s3[PGT_FRS_GENERATE]
+    };
+    frer_rsp_state_s4 <= {
+      frer_word_s3[PGT_FRS_RECOV_LSB+:PGT_SEQ_WIDTH], frer_word_s3[PGT_FRS_GEN_LSB+:PGT_SEQ_WIDTH]
+    };
+  end
+
+  // Write the new word and keep a copy for one cycle
+  assign frer_write_s4 = uses_state(frer_kind_s4);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      frer_written_s5 <= 1'b0;
+    end else begin
+      frer_written_s5 <= frer_write_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    frer_handle_s5 <= frer_handle_s4;
+    frer_word_s5 <= frer_word_s4;
+  end
+
+  assign frer_state_busy = (frer_kind_s2 != PGT_FRER_KIND_IDLE) ||
+      (frer_kind_s3 != PGT_FRER_KIND_IDLE) || (frer_kind_s4 != PGT_FRER_KIND_IDLE);
+
+endmodule

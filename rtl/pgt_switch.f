@@ -23,6 +23,12 @@ rtl/common/pgt_time_follower.v
 rtl/common/pgt_tick.v
 rtl/egress/pgt_egress_select.v
 rtl/frer/pgt_frer.v
+rtl/gate/pgt_gate_time_add.v
+rtl/gate/pgt_gate_time_diff.v
+rtl/gate/pgt_gate_modulo.v
+rtl/gate/pgt_gate_list.v
+rtl/gate/pgt_gate_reader.v
+rtl/gate/pgt_gate_engine.v
 rtl/gate/pgt_gate_sched.v
 rtl/gate/pgt_gate_wake.v
 rtl/lookup/pgt_lookup.v

@@ -1,92 +1,889 @@
 // Gate scheduler
 
 module pgt_gate_sched (
-    input  wire         clk,
-    input  wire         rst_n,
+    input  wire          clk,
+    input  wire          rst_n,
 
     // Time
-    input  wire [ 79:0] ptp_time,
-    input  wire         ptp_step,
+    input  wire [  79:0] ptp_time,
+    input  wire          ptp_step,
 
     // Per-port list registers
-    input  wire [  7:0] cfg_gate_enable,
-    input  wire [639:0] cfg_gate_base,
-    input  wire [255:0] cfg_gate_cycle,
-    input  wire [ 55:0] cfg_gate_length,
-    input  wire [255:0] cfg_gate_hold_advance,
-    input  wire [255:0] cfg_gate_wake_lead,
-    input  wire [ 23:0] cfg_min_sleep,
-    input  wire [  7:0] gcl_write,
-    input  wire [ 47:0] gcl_index,
-    input  wire [335:0] gcl_entry,
-    input  wire [  7:0] gcl_commit,
+    input  wire [   7:0] cfg_gate_enable,
+    input  wire [ 639:0] cfg_gate_base,
+    input  wire [ 255:0] cfg_gate_cycle,
+    input  wire [  55:0] cfg_gate_length,
+    input  wire [ 255:0] cfg_gate_hold_advance,
+    input  wire [ 255:0] cfg_gate_wake_lead,
+    input  wire [  23:0] cfg_min_sleep,
+    input  wire [   7:0] gcl_write,
+    input  wire [  47:0] gcl_index,
+    input  wire [ 335:0] gcl_entry,
+    input  wire [   7:0] gcl_commit,
 
     // Status to the register file
-    output wire [  7:0] gsc_commit_pending,
-    output wire [  7:0] gsc_swap_armed,
-    output wire [  7:0] gsc_realigning,
-    output wire [ 87:0] gsc_status,
-    output wire [  7:0] gsc_swap_done,
+    output wire [   7:0] gsc_commit_pending,
+    output wire [   7:0] gsc_swap_armed,
+    output wire [   7:0] gsc_realigning,
+    output wire [  87:0] gsc_status,
+    output wire [   7:0] gsc_swap_done,
 
     // Ports with a queue that is not empty
-    input  wire [  7:0] q_port_busy,
+    input  wire [   7:0] q_port_busy,
 
     // Gates and deadlines to egress selection, per port and class
-    output wire [ 63:0] gsc_open,
-    output wire [ 63:0] gsc_open_early,
-    output wire [247:0] gsc_open_time,
+    output wire [  63:0] gsc_open,
+    output wire [  63:0] gsc_open_early,
+    output wire [ 247:0] gsc_open_time,
     output wire [1535:0] gsc_until_close,
-    output wire [ 63:0] gsc_close_lpi,
-    output wire [191:0] gsc_until_hold,
+    output wire [  63:0] gsc_close_lpi,
+    output wire [ 191:0] gsc_until_hold,
 
     // Hold and low-power idle, evaluated early by their synchronizer latency
-    output wire [  7:0] gsc_hold,
-    output wire [  7:0] gsc_lpi,
+    output wire [   7:0] gsc_hold,
+    output wire [   7:0] gsc_lpi,
 
     // Earliest next event of all ports, for the always-on wake comparator
-    output wire         gsc_next_valid,
-    output wire [ 79:0] gsc_next_event
+    output wire          gsc_next_valid,
+    output wire [  79:0] gsc_next_event
 );
 
   `include "pgt_defs.vh"
+  `include "pgt_gate.vh"
 
-  // Interface stub: every gate open, nothing scheduled
-  assign gsc_commit_pending = {PGT_PORTS{1'b0}};
-  assign gsc_swap_armed     = {PGT_PORTS{1'b0}};
-  assign gsc_realigning     = {PGT_PORTS{1'b0}};
-  assign gsc_status         = {PGT_PORTS * 11{1'b0}};
-  assign gsc_swap_done      = {PGT_PORTS{1'b0}};
-  assign gsc_open           = {PGT_PORTS * PGT_CLASSES{1'b1}};
-  assign gsc_open_early     = {PGT_PORTS * PGT_CLASSES{1'b0}};
-  assign gsc_open_time      = {PGT_PORTS * PGT_RELEASE_WIDTH{1'b0}};
-  assign gsc_until_close    = {PGT_PORTS * PGT_CLASSES * PGT_UNTIL_WIDTH{1'b1}};
-  assign gsc_close_lpi      = {PGT_PORTS * PGT_CLASSES{1'b0}};
-  assign gsc_until_hold     = {PGT_PORTS * PGT_UNTIL_WIDTH{1'b1}};
-  assign gsc_hold           = {PGT_PORTS{1'b0}};
-  assign gsc_lpi            = {PGT_PORTS{1'b0}};
-  assign gsc_next_valid     = 1'b0;
-  assign gsc_next_event     = {PGT_TIME_WIDTH{1'b0}};
+  localparam integer IW = PGT_GCL_INDEX_WIDTH;
+  localparam integer PW = PGT_PORT_WIDTH;
+  localparam [PW-1:0] LAST_PORT = {PW{1'b1}};
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{
-    1'b0,
-    clk,
-    rst_n,
-    ptp_time,
-    ptp_step,
-    cfg_gate_enable,
-    cfg_gate_base,
-    cfg_gate_cycle,
-    cfg_gate_length,
-    cfg_gate_hold_advance,
-    cfg_gate_wake_lead,
-    cfg_min_sleep,
-    gcl_write,
-    gcl_index,
-    gcl_entry,
-    gcl_commit,
-    q_port_busy
-  };
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Events are reported this much early, so that the wake lead also covers
+  // the engine pipeline and the synchronizer leads
+  localparam [33:0] EVENT_MARGIN_NS = 34'd64;
+
+  localparam [2:0] COMMIT_IDLE = 3'd0;
+  localparam [2:0] COMMIT_PASS = 3'd1;
+  localparam [2:0] COMMIT_ANNOTATE = 3'd2;
+  localparam [2:0] COMMIT_POSITION = 3'd3;
+  localparam [2:0] COMMIT_MODULO = 3'd4;
+  localparam [2:0] COMMIT_BASE = 3'd5;
+  localparam [2:0] COMMIT_ARMED = 3'd6;
+
+  localparam [3:0] ALIGN_IDLE = 4'd0;
+  localparam [3:0] ALIGN_SCAN = 4'd1;
+  localparam [3:0] ALIGN_COMPARE = 4'd2;
+  localparam [3:0] ALIGN_CHOOSE = 4'd3;
+  localparam [3:0] ALIGN_MODULO = 4'd4;
+  localparam [3:0] ALIGN_WAIT = 4'd5;
+  localparam [3:0] ALIGN_SEARCH = 4'd6;
+  localparam [3:0] ALIGN_READ = 4'd7;
+  localparam [3:0] ALIGN_ENTRY = 4'd8;
+  localparam [3:0] ALIGN_START = 4'd9;
+  localparam [3:0] ALIGN_TIMES = 4'd10;
+  localparam [3:0] ALIGN_LOAD = 4'd11;
+
+  integer port_index;
+  genvar gp;
+
+  reg  [                79:0] now_q;
+
+  // Commit state per port
+  reg  [                 2:0] commit_state [0:PGT_PORTS-1];
+  reg  [                79:0] admin_base   [0:PGT_PORTS-1];
+  reg  [                31:0] admin_cycle  [0:PGT_PORTS-1];
+  reg  [                31:0] admin_k      [0:PGT_PORTS-1];
+  reg  [                31:0] op_cycle     [0:PGT_PORTS-1];
+  reg  [                31:0] op_k         [0:PGT_PORTS-1];
+  reg  [                79:0] arm_base     [0:PGT_PORTS-1];
+  reg  [        PGT_PORTS-1:0] op_bank;
+  reg  [        PGT_PORTS-1:0] active;
+  reg  [        PGT_PORTS-1:0] armed;
+  reg  [        PGT_PORTS-1:0] arm_event;
+  reg  [ PGT_PORTS*2*IW-1:0] bank_last;
+  reg  [        PGT_PORTS-1:0] swap_pulse;
+
+  // Shared units
+  wire                        pass_busy;
+  wire                        pass_done;
+  wire [              IW-1:0] pass_last;
+  reg                         pass_start;
+  reg  [              PW-1:0] pass_port;
+  wire [        PGT_PORTS-1:0] pass_pick;
+  reg  [              PW-1:0] pass_pick_port;
+  wire                        modulo_ready;
+  wire                        modulo_done;
+  wire                        modulo_past;
+  wire [                31:0] modulo_residue;
+  wire [                31:0] modulo_k;
+  reg                         modulo_request;
+  reg                         modulo_with_k;
+  reg  [                79:0] modulo_now;
+  reg  [                79:0] modulo_base;
+  reg  [                31:0] modulo_cycle;
+  reg  [                31:0] modulo_k_in;
+  reg                         modulo_for_align;
+  reg  [              PW-1:0] modulo_port;
+  reg                         base_add_valid;
+  reg  [                79:0] base_add_time;
+  reg  [                33:0] base_add_delta;
+  reg  [              PW-1:0] base_add_port;
+  wire                        base_sum_valid;
+  wire [                79:0] base_sum;
+  wire [              PW-1:0] base_sum_port;
+
+  // Raw entry write
+  reg                         raw_write;
+  reg  [GSC_RAM_ADDR_WIDTH-1:0] raw_address;
+  reg  [      PGT_GCL_WIDTH-1:0] raw_entry;
+
+  // Entry reads
+  wire                        reader_read;
+  wire [GSC_RAM_ADDR_WIDTH-1:0] reader_address;
+  wire [      GSC_AW_WIDTH-1:0] list_data;
+  wire                        align_read;
+  reg  [GSC_RAM_ADDR_WIDTH-1:0] align_address;
+  reg                         align_want_read;
+
+  // Engines
+  wire [        PGT_PORTS-1:0] engine_request;
+  wire [        PGT_PORTS-1:0] engine_request_bank;
+  wire [    PGT_PORTS*IW-1:0] engine_request_index;
+  wire [    PGT_PORTS*80-1:0] engine_request_start;
+  wire [        PGT_PORTS-1:0] engine_request_swap;
+  wire [        PGT_PORTS-1:0] engine_request_pseudo;
+  wire [        PGT_PORTS-1:0] reader_grant;
+  wire                        set_valid;
+  wire [              PW-1:0] set_port;
+  wire [     GSC_SET_WIDTH-1:0] set_data;
+  wire [        PGT_PORTS-1:0] engine_swap_done;
+  wire [        PGT_PORTS-1:0] engine_arm_busy;
+  wire [        PGT_PORTS-1:0] engine_realign_shown;
+  wire [    PGT_PORTS*80-1:0] engine_cycle_start;
+  wire [    PGT_PORTS*IW-1:0] engine_index;
+  wire [        PGT_PORTS-1:0] engine_event_valid;
+  wire [    PGT_PORTS*80-1:0] engine_event_start;
+  wire [    PGT_PORTS*34-1:0] engine_event_offset;
+  wire [    PGT_PORTS*80-1:0] swap_base;
+  reg  [        PGT_PORTS-1:0] align_freeze;
+  reg  [        PGT_PORTS-1:0] align_load;
+  reg                         load_pseudo;
+  reg                         load_bank;
+  reg  [              IW-1:0] load_index;
+  reg  [                79:0] load_start;
+  reg                         load_hold;
+  reg  [                79:0] load_cycle_start;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q <= 80'd0;
+    end else begin
+      now_q <= ptp_time;
+    end
+  end
+
+  // Admin entry writes, ignored while a commit is pending or a swap armed
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      raw_write <= 1'b0;
+      raw_address <= {GSC_RAM_ADDR_WIDTH{1'b0}};
+      raw_entry <= {PGT_GCL_WIDTH{1'b0}};
+    end else begin
+      raw_write <= 1'b0;
+      for (port_index = PGT_PORTS - 1; port_index >= 0; port_index = port_index - 1) begin
+        if (gcl_write[port_index] && commit_state[port_index] == COMMIT_IDLE) begin
+          raw_write <= 1'b1;
+          raw_address <= {port_index[PW-1:0], ~op_bank[port_index],
+                          gcl_index[port_index*IW+:IW]};
+          raw_entry <= gcl_entry[port_index*PGT_GCL_WIDTH+:PGT_GCL_WIDTH];
+        end
+      end
+    end
+  end
+
+  // Settings taken at the commit
+  reg  [                 6:0] admin_length      [0:PGT_PORTS-1];
+  reg  [                31:0] admin_hold_advance[0:PGT_PORTS-1];
+  reg  [                31:0] admin_wake_lead   [0:PGT_PORTS-1];
+  reg  [                23:0] admin_min_sleep   [0:PGT_PORTS-1];
+
+  // Realignment state
+  reg  [                 3:0] align_state;
+  reg  [        PGT_PORTS-1:0] align_todo;
+  reg  [              PW-1:0] align_port;
+  reg                         align_swap;
+  reg  [                79:0] align_now;
+  reg  [                79:0] align_base;
+  reg  [                31:0] align_cycle;
+  reg  [                31:0] align_k;
+  reg                         align_bank;
+  reg  [                31:0] align_position;
+  reg  [              IW-1:0] align_low;
+  reg  [              IW-1:0] align_high;
+  reg  [              IW-1:0] align_mid;
+  reg                         align_final;
+  reg  [                31:0] align_offset;
+  reg                         align_hold;
+  reg  [                 2:0] align_greater;
+  reg  [                 2:0] align_equal;
+  reg  [                 2:0] align_results;
+  reg                         align_add_valid;
+  reg  [                79:0] align_add_time;
+  reg  [                33:0] align_add_delta;
+  reg                         align_add_tag;
+  wire                        align_sum_valid;
+  wire [                79:0] align_sum;
+  wire                        align_sum_tag;
+  reg  [        PGT_PORTS-1:0] align_swap_pulse;
+  wire                        align_wants_modulo = (align_state == ALIGN_MODULO);
+
+  reg  [        PGT_PORTS-1:0] pass_wait;
+  reg  [        PGT_PORTS-1:0] position_wait;
+  reg                         commit_modulo_pick;
+  reg  [              PW-1:0] commit_modulo_port;
+
+  // Annotation pass, one port at a time
+  pgt_rr_arbiter u_pass_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .enable (!pass_busy && !pass_start),
+      .request(pass_wait),
+      .grant  (pass_pick)
+  );
+
+  always @(*) begin
+    pass_pick_port = {PW{1'b0}};
+    commit_modulo_pick = 1'b0;
+    commit_modulo_port = {PW{1'b0}};
+    for (port_index = PGT_PORTS - 1; port_index >= 0; port_index = port_index - 1) begin
+      if (pass_pick[port_index]) begin
+        pass_pick_port = port_index[PW-1:0];
+      end
+      if (position_wait[port_index]) begin
+        commit_modulo_pick = 1'b1;
+        commit_modulo_port = port_index[PW-1:0];
+      end
+    end
+  end
+
+  always @(*) begin
+    for (port_index = 0; port_index < PGT_PORTS; port_index = port_index + 1) begin
+      pass_wait[port_index] = (commit_state[port_index] == COMMIT_PASS);
+      position_wait[port_index] = (commit_state[port_index] == COMMIT_POSITION);
+    end
+  end
+
+  pgt_gate_list u_list (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .write_valid      (raw_write),
+      .write_address    (raw_address),
+      .write_entry      (raw_entry),
+      .pass_start       (pass_start),
+      .pass_port        (pass_port),
+      .pass_bank        (~op_bank[pass_port]),
+      .pass_length      (admin_length[pass_port]),
+      .pass_cycle       (admin_cycle[pass_port]),
+      .pass_hold_advance(admin_hold_advance[pass_port]),
+      .pass_wake_lead   (admin_wake_lead[pass_port]),
+      .pass_min_sleep   (admin_min_sleep[pass_port]),
+      .pass_busy        (pass_busy),
+      .pass_done        (pass_done),
+      .pass_last        (pass_last),
+      .read_valid       (reader_read || align_read),
+      .read_address     (reader_read ? reader_address : align_address),
+      .read_data        (list_data)
+  );
+
+  // Cycle position for a past base time and for realignment
+  pgt_gate_modulo u_modulo (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (modulo_request),
+      .request_with_k(modulo_with_k),
+      .request_now   (modulo_now),
+      .request_base  (modulo_base),
+      .request_cycle (modulo_cycle),
+      .request_k     (modulo_k_in),
+      .ready         (modulo_ready),
+      .done          (modulo_done),
+      .done_past     (modulo_past),
+      .done_residue  (modulo_residue),
+      .done_k        (modulo_k)
+  );
+
+  // First cycle start at or after the commit
+  pgt_gate_time_add #(
+      .TAG_WIDTH(PW)
+  ) u_base_add (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (base_add_valid),
+      .in_time  (base_add_time),
+      .in_delta (base_add_delta),
+      .in_tag   (base_add_port),
+      .out_valid(base_sum_valid),
+      .out_time (base_sum),
+      .out_tag  (base_sum_port)
+  );
+
+  // Commit, annotation, base time and swap
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (port_index = 0; port_index < PGT_PORTS; port_index = port_index + 1) begin
+        commit_state[port_index] <= COMMIT_IDLE;
+        admin_base[port_index] <= 80'd0;
+        admin_cycle[port_index] <= 32'd0;
+        admin_k[port_index] <= 32'd0;
+        admin_length[port_index] <= 7'd0;
+        admin_hold_advance[port_index] <= 32'd0;
+        admin_wake_lead[port_index] <= 32'd0;
+        admin_min_sleep[port_index] <= 24'd0;
+        op_cycle[port_index] <= 32'd0;
+        op_k[port_index] <= 32'd0;
+        arm_base[port_index] <= 80'd0;
+      end
+      op_bank <= {PGT_PORTS{1'b0}};
+      active <= {PGT_PORTS{1'b0}};
+      armed <= {PGT_PORTS{1'b0}};
+      arm_event <= {PGT_PORTS{1'b0}};
+      bank_last <= {PGT_PORTS * 2 * IW{1'b0}};
+      pass_start <= 1'b0;
+      pass_port <= {PW{1'b0}};
+      modulo_request <= 1'b0;
+      modulo_with_k <= 1'b0;
+      modulo_now <= 80'd0;
+      modulo_base <= 80'd0;
+      modulo_cycle <= 32'd0;
+      modulo_k_in <= 32'd0;
+      modulo_for_align <= 1'b0;
+      modulo_port <= {PW{1'b0}};
+      base_add_valid <= 1'b0;
+      base_add_time <= 80'd0;
+      base_add_delta <= 34'd0;
+      base_add_port <= {PW{1'b0}};
+      swap_pulse <= {PGT_PORTS{1'b0}};
+    end else begin
+      pass_start <= 1'b0;
+      modulo_request <= 1'b0;
+      base_add_valid <= 1'b0;
+      arm_event <= {PGT_PORTS{1'b0}};
+      swap_pulse <= {PGT_PORTS{1'b0}};
+
+      // Start the pass of the port picked
+      if (|pass_pick) begin
+        pass_start <= 1'b1;
+        pass_port <= pass_pick_port;
+        commit_state[pass_pick_port] <= COMMIT_ANNOTATE;
+      end
+
+      // Position requests from the realignment go first
+      if (modulo_ready && !modulo_request) begin
+        if (align_wants_modulo) begin
+          modulo_request <= 1'b1;
+          modulo_with_k <= 1'b0;
+          modulo_now <= align_now;
+          modulo_base <= align_base;
+          modulo_cycle <= align_cycle;
+          modulo_k_in <= align_k;
+          modulo_for_align <= 1'b1;
+        end else if (commit_modulo_pick) begin
+          modulo_request <= 1'b1;
+          modulo_with_k <= 1'b1;
+          modulo_now <= now_q;
+          modulo_base <= admin_base[commit_modulo_port];
+          modulo_cycle <= admin_cycle[commit_modulo_port];
+          modulo_k_in <= 32'd0;
+          modulo_for_align <= 1'b0;
+          modulo_port <= commit_modulo_port;
+          commit_state[commit_modulo_port] <= COMMIT_MODULO;
+        end
+      end
+
+      for (port_index = 0; port_index < PGT_PORTS; port_index = port_index + 1) begin
+        case (commit_state[port_index])
+          COMMIT_IDLE: begin
+            if (gcl_commit[port_index] && cfg_gate_enable[port_index]) begin
+              commit_state[port_index] <= COMMIT_PASS;
+              admin_base[port_index] <= cfg_gate_base[port_index*80+:80];
+              admin_cycle[port_index] <= cfg_gate_cycle[port_index*32+:32];
+              admin_length[port_index] <= cfg_gate_length[port_index*7+:7];
+              admin_hold_advance[port_index] <= cfg_gate_hold_advance[port_index*32+:32];
+              admin_wake_lead[port_index] <= cfg_gate_wake_lead[port_index*32+:32];
+              admin_min_sleep[port_index] <= cfg_min_sleep;
+            end
+          end
+
+          COMMIT_ANNOTATE: begin
+            if (pass_done && pass_port == port_index[PW-1:0]) begin
+              commit_state[port_index] <= cfg_gate_enable[port_index] ? COMMIT_POSITION :
+                  COMMIT_IDLE;
+              bank_last[(port_index*2+{31'd0, ~op_bank[port_index]})*IW+:IW] <= pass_last;
+            end
+          end
+
+          // A base time not in the future moves to the next cycle start
+          COMMIT_MODULO: begin
+            if (modulo_done && !modulo_for_align && modulo_port == port_index[PW-1:0]) begin
+              admin_k[port_index] <= modulo_k;
+              if (!cfg_gate_enable[port_index]) begin
+                commit_state[port_index] <= COMMIT_IDLE;
+              end else if (modulo_past) begin
+                commit_state[port_index] <= COMMIT_BASE;
+                base_add_valid <= 1'b1;
+                base_add_time <= modulo_now;
+                base_add_delta <= (modulo_residue == 32'd0) ? 34'd0 :
+                    {2'd0, admin_cycle[port_index] - modulo_residue};
+                base_add_port <= port_index[PW-1:0];
+              end else begin
+                commit_state[port_index] <= COMMIT_ARMED;
+                arm_base[port_index] <= admin_base[port_index];
+                armed[port_index] <= 1'b1;
+                arm_event[port_index] <= 1'b1;
+              end
+            end
+          end
+
+          COMMIT_BASE: begin
+            if (base_sum_valid && base_sum_port == port_index[PW-1:0]) begin
+              commit_state[port_index] <= COMMIT_ARMED;
+              arm_base[port_index] <= base_sum;
+              armed[port_index] <= 1'b1;
+              arm_event[port_index] <= 1'b1;
+            end
+          end
+
+          // Flip the bank at the swap
+          COMMIT_ARMED: begin
+            if (engine_swap_done[port_index] || align_swap_pulse[port_index]) begin
+              commit_state[port_index] <= COMMIT_IDLE;
+              armed[port_index] <= 1'b0;
+              active[port_index] <= 1'b1;
+              op_bank[port_index] <= ~op_bank[port_index];
+              op_cycle[port_index] <= admin_cycle[port_index];
+              op_k[port_index] <= admin_k[port_index];
+              swap_pulse[port_index] <= align_swap_pulse[port_index];
+            end
+          end
+
+          default: ;
+        endcase
+
+        // Disabling stops the list and cancels an armed swap
+        if (!cfg_gate_enable[port_index]) begin
+          active[port_index] <= 1'b0;
+          armed[port_index] <= 1'b0;
+          if (commit_state[port_index] == COMMIT_PASS ||
+              commit_state[port_index] == COMMIT_POSITION ||
+              commit_state[port_index] == COMMIT_BASE ||
+              commit_state[port_index] == COMMIT_ARMED) begin
+            commit_state[port_index] <= COMMIT_IDLE;
+          end
+        end
+      end
+    end
+  end
+
+  // Realignment after a time step, one port after another from port 0
+  assign align_read = (align_state == ALIGN_READ) && !reader_read;
+  reg  [              PW-1:0] align_next_port;
+  reg                         align_any;
+
+  always @(*) begin
+    align_next_port = {PW{1'b0}};
+    align_any = 1'b0;
+    for (port_index = PGT_PORTS - 1; port_index >= 0; port_index = port_index - 1) begin
+      if (align_todo[port_index]) begin
+        align_next_port = port_index[PW-1:0];
+        align_any = 1'b1;
+      end
+    end
+  end
+
+  always @(*) begin
+    align_address = {align_port, align_bank, align_mid};
+    align_want_read = (align_state == ALIGN_READ);
+  end
+
+  pgt_gate_time_add #(
+      .TAG_WIDTH(1)
+  ) u_align_add (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (align_add_valid),
+      .in_time  (align_add_time),
+      .in_delta (align_add_delta),
+      .in_tag   (align_add_tag),
+      .out_valid(align_sum_valid),
+      .out_time (align_sum),
+      .out_tag  (align_sum_tag)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      align_state <= ALIGN_IDLE;
+      align_todo <= {PGT_PORTS{1'b0}};
+      align_freeze <= {PGT_PORTS{1'b0}};
+      align_load <= {PGT_PORTS{1'b0}};
+      align_swap_pulse <= {PGT_PORTS{1'b0}};
+      align_port <= {PW{1'b0}};
+      align_swap <= 1'b0;
+      align_now <= 80'd0;
+      align_base <= 80'd0;
+      align_cycle <= 32'd0;
+      align_k <= 32'd0;
+      align_bank <= 1'b0;
+      align_position <= 32'd0;
+      align_low <= {IW{1'b0}};
+      align_high <= {IW{1'b0}};
+      align_mid <= {IW{1'b0}};
+      align_final <= 1'b0;
+      align_offset <= 32'd0;
+      align_hold <= 1'b0;
+      align_greater <= 3'd0;
+      align_equal <= 3'd0;
+      align_results <= 3'd0;
+      align_add_valid <= 1'b0;
+      align_add_time <= 80'd0;
+      align_add_delta <= 34'd0;
+      align_add_tag <= 1'b0;
+      load_pseudo <= 1'b0;
+      load_bank <= 1'b0;
+      load_index <= {IW{1'b0}};
+      load_start <= 80'd0;
+      load_hold <= 1'b0;
+      load_cycle_start <= 80'd0;
+    end else begin
+      align_load <= {PGT_PORTS{1'b0}};
+      align_swap_pulse <= {PGT_PORTS{1'b0}};
+      align_add_valid <= 1'b0;
+      align_freeze <= align_freeze & cfg_gate_enable;
+
+      if (ptp_step) begin
+        // Start over from port 0 on every step
+        align_todo <= cfg_gate_enable & (active | armed);
+        align_freeze <= cfg_gate_enable & (active | armed);
+        align_state <= ALIGN_SCAN;
+      end else begin
+        case (align_state)
+          ALIGN_SCAN: begin
+            if (align_any) begin
+              align_port <= align_next_port;
+              align_now <= now_q;
+              align_state <= ALIGN_COMPARE;
+            end else begin
+              align_state <= ALIGN_IDLE;
+            end
+          end
+
+          // Has the step passed the base time of an armed swap
+          ALIGN_COMPARE: begin
+            align_greater <= {align_now[79:56] > arm_base[align_port][79:56],
+                              align_now[55:32] > arm_base[align_port][55:32],
+                              align_now[31:0] > arm_base[align_port][31:0]};
+            align_equal <= {align_now[79:56] == arm_base[align_port][79:56],
+                            align_now[55:32] == arm_base[align_port][55:32],
+                            align_now[31:0] == arm_base[align_port][31:0]};
+            align_state <= ALIGN_CHOOSE;
+          end
+
+          ALIGN_CHOOSE: begin
+            if (!cfg_gate_enable[align_port]) begin
+              align_todo[align_port] <= 1'b0;
+              align_state <= ALIGN_SCAN;
+            end else if (armed[align_port] && (align_greater[2] ||
+                         (align_equal[2] && align_greater[1]) ||
+                         (align_equal[2] && align_equal[1] && (align_greater[0] ||
+                                                               align_equal[0])))) begin
+              align_swap <= 1'b1;
+              align_bank <= ~op_bank[align_port];
+              align_base <= arm_base[align_port];
+              align_cycle <= admin_cycle[align_port];
+              align_k <= admin_k[align_port];
+              align_state <= ALIGN_MODULO;
+            end else if (active[align_port]) begin
+              align_swap <= 1'b0;
+              align_bank <= op_bank[align_port];
+              align_base <= engine_cycle_start[align_port*80+:80];
+              align_cycle <= op_cycle[align_port];
+              align_k <= op_k[align_port];
+              align_state <= ALIGN_MODULO;
+            end else begin
+              // No list yet: restart the open entry before the base time
+              align_swap <= 1'b0;
+              load_pseudo <= 1'b1;
+              load_bank <= op_bank[align_port];
+              load_index <= {IW{1'b0}};
+              load_start <= align_now;
+              load_hold <= 1'b0;
+              load_cycle_start <= align_now;
+              align_state <= ALIGN_LOAD;
+            end
+          end
+
+          ALIGN_MODULO: begin
+            if (modulo_request && modulo_for_align) begin
+              align_state <= ALIGN_WAIT;
+            end
+          end
+
+          ALIGN_WAIT: begin
+            if (modulo_done && modulo_for_align) begin
+              align_position <= (modulo_past || modulo_residue == 32'd0) ? modulo_residue :
+                  align_cycle - modulo_residue;
+              align_low <= {IW{1'b0}};
+              align_high <= bank_last[({29'd0, align_port}*2+{31'd0, align_bank})*IW+:IW];
+              align_state <= ALIGN_SEARCH;
+            end
+          end
+
+          // Bisect the entry start offsets for the position
+          ALIGN_SEARCH: begin
+            align_final <= (align_low == align_high);
+            align_mid <= (align_low == align_high) ? align_low :
+                align_low + ((align_high - align_low + 1'b1) >> 1);
+            align_state <= ALIGN_READ;
+          end
+
+          ALIGN_READ: begin
+            if (align_read) begin
+              align_state <= ALIGN_ENTRY;
+            end
+          end
+
+          ALIGN_ENTRY: begin
+            if (align_final) begin
+              align_offset <= list_data[GSC_AW_OFFSET_LSB+:32];
+              align_hold <= list_data[GSC_AW_HC];
+              align_state <= ALIGN_START;
+            end else begin
+              if (list_data[GSC_AW_OFFSET_LSB+:32] <= align_position) begin
+                align_low <= align_mid;
+              end else begin
+                align_high <= align_mid - 1'b1;
+              end
+              align_state <= ALIGN_SEARCH;
+            end
+          end
+
+          // Entry start and cycle start from the position
+          ALIGN_START: begin
+            align_add_valid <= 1'b1;
+            align_add_time <= align_now;
+            align_add_delta <= {2'd0, align_offset} - {2'd0, align_position};
+            align_add_tag <= 1'b0;
+            align_state <= ALIGN_TIMES;
+            align_results <= 3'd0;
+          end
+
+          ALIGN_TIMES: begin
+            if (align_results == 3'd0) begin
+              align_add_valid <= 1'b1;
+              align_add_time <= align_now;
+              align_add_delta <= 34'd0 - {2'd0, align_position};
+              align_add_tag <= 1'b1;
+              align_results <= 3'd1;
+            end
+            if (align_sum_valid) begin
+              if (align_sum_tag) begin
+                load_cycle_start <= align_sum;
+                align_state <= ALIGN_LOAD;
+              end else begin
+                load_start <= align_sum;
+              end
+            end
+            load_pseudo <= 1'b0;
+            load_bank <= align_bank;
+            load_index <= align_low;
+            load_hold <= align_hold;
+          end
+
+          ALIGN_LOAD: begin
+            align_load[align_port] <= 1'b1;
+            align_freeze[align_port] <= 1'b0;
+            align_todo[align_port] <= 1'b0;
+            align_swap_pulse[align_port] <= align_swap;
+            align_state <= ALIGN_SCAN;
+          end
+
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  // Shared entry reader
+  pgt_gate_reader u_reader (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .request       (engine_request & {PGT_PORTS{!align_want_read}}),
+      .request_bank  (engine_request_bank),
+      .request_index (engine_request_index),
+      .request_start (engine_request_start),
+      .request_swap  (engine_request_swap),
+      .request_pseudo(engine_request_pseudo),
+      .swap_base     (swap_base),
+      .grant         (reader_grant),
+      .read_valid    (reader_read),
+      .read_address  (reader_address),
+      .read_data     (list_data),
+      .set_valid     (set_valid),
+      .set_port      (set_port),
+      .set_data      (set_data)
+  );
+
+  // Port engines
+  generate
+    for (gp = 0; gp < PGT_PORTS; gp = gp + 1) begin : g_engine
+      assign swap_base[gp*80+:80] = arm_base[gp];
+
+      pgt_gate_engine u_engine (
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .now             (now_q),
+          .enable          (cfg_gate_enable[gp]),
+          .armed           (armed[gp]),
+          .arm_event       (arm_event[gp]),
+          .new_bank        (~op_bank[gp]),
+          .bank_last       (bank_last[gp*2*IW+:2*IW]),
+          .q_port_busy     (q_port_busy[gp]),
+          .realign_freeze  (align_freeze[gp]),
+          .realign_load    (align_load[gp]),
+          .load_pseudo     (load_pseudo),
+          .load_bank       (load_bank),
+          .load_index      (load_index),
+          .load_start      (load_start),
+          .load_hold       (load_hold),
+          .load_cycle_start(load_cycle_start),
+          .realign_shown   (engine_realign_shown[gp]),
+          .arm_busy        (engine_arm_busy[gp]),
+          .request         (engine_request[gp]),
+          .request_bank    (engine_request_bank[gp]),
+          .request_index   (engine_request_index[gp*IW+:IW]),
+          .request_start   (engine_request_start[gp*80+:80]),
+          .request_swap    (engine_request_swap[gp]),
+          .request_pseudo  (engine_request_pseudo[gp]),
+          .grant           (reader_grant[gp]),
+          .set_valid       (set_valid && set_port == gp),
+          .set_data        (set_data),
+          .swap_done       (engine_swap_done[gp]),
+          .cycle_start     (engine_cycle_start[gp*80+:80]),
+          .current_index   (engine_index[gp*IW+:IW]),
+          .event_valid     (engine_event_valid[gp]),
+          .event_start     (engine_event_start[gp*80+:80]),
+          .event_offset    (engine_event_offset[gp*34+:34]),
+          .gate_open       (gsc_open[gp*8+:8]),
+          .gate_open_early (gsc_open_early[gp*8+:8]),
+          .gate_open_time  (gsc_open_time[gp*PGT_RELEASE_WIDTH+:PGT_RELEASE_WIDTH]),
+          .until_close     (gsc_until_close[gp*8*PGT_UNTIL_WIDTH+:8*PGT_UNTIL_WIDTH]),
+          .close_lpi       (gsc_close_lpi[gp*8+:8]),
+          .until_hold      (gsc_until_hold[gp*PGT_UNTIL_WIDTH+:PGT_UNTIL_WIDTH]),
+          .hold            (gsc_hold[gp]),
+          .lpi             (gsc_lpi[gp])
+      );
+
+      assign gsc_commit_pending[gp] = ((commit_state[gp] != COMMIT_IDLE) &&
+                                       (commit_state[gp] != COMMIT_ARMED)) ||
+          ((commit_state[gp] == COMMIT_IDLE) && gcl_commit[gp] && cfg_gate_enable[gp]) ||
+          ((commit_state[gp] == COMMIT_ARMED) && (arm_event[gp] || engine_arm_busy[gp]));
+      assign gsc_swap_armed[gp] = (commit_state[gp] == COMMIT_ARMED) && !gsc_commit_pending[gp];
+      assign gsc_realigning[gp] = engine_realign_shown[gp];
+      assign gsc_swap_done[gp] = engine_swap_done[gp] || swap_pulse[gp];
+      assign gsc_status[gp*11+:11] = {gsc_hold[gp], gsc_lpi[gp], op_bank[gp], 2'd0,
+                                      engine_index[gp*IW+:IW]};
+    end
+  endgenerate
+
+  // Earliest next event, one port every second cycle
+  reg  [              PW-1:0] scan_port;
+  reg                         scan_phase;
+  reg                         scan_feed;
+  wire                        scan_sum_valid;
+  wire [                79:0] scan_sum;
+  wire [                 1:0] scan_sum_tag;
+  reg                         scan_compare;
+  reg  [                79:0] scan_candidate;
+  reg  [                 1:0] scan_tag;
+  reg                         scan_high_less;
+  reg                         scan_high_equal;
+  reg                         scan_low_less;
+  reg  [                79:0] scan_best;
+  reg                         next_valid_q;
+  reg  [                79:0] next_event_q;
+  wire                        commit_write = |(gcl_commit & cfg_gate_enable);
+  reg                         scan_best_valid;
+  wire                        scan_take = scan_tag[0] &&
+      (!scan_best_valid || scan_high_less || (scan_high_equal && scan_low_less));
+
+  pgt_gate_time_add #(
+      .TAG_WIDTH(2)
+  ) u_event_add (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (scan_feed),
+      .in_time  (gsc_commit_pending[scan_port] ? now_q : engine_event_start[scan_port*80+:80]),
+      .in_delta (gsc_commit_pending[scan_port] ? 34'd0 :
+                 engine_event_offset[scan_port*34+:34] - EVENT_MARGIN_NS),
+      .in_tag   ({scan_port == LAST_PORT, gsc_commit_pending[scan_port] ||
+                  (engine_event_valid[scan_port] &&
+                   engine_event_offset[scan_port*34+:34] != GSC_NEVER)}),
+      .out_valid(scan_sum_valid),
+      .out_time (scan_sum),
+      .out_tag  (scan_sum_tag)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scan_port <= {PW{1'b0}};
+      scan_phase <= 1'b0;
+      scan_feed <= 1'b0;
+      scan_compare <= 1'b0;
+      scan_candidate <= 80'd0;
+      scan_tag <= 2'd0;
+      scan_high_less <= 1'b0;
+      scan_high_equal <= 1'b0;
+      scan_low_less <= 1'b0;
+      scan_best <= 80'd0;
+      scan_best_valid <= 1'b0;
+      next_valid_q <= 1'b0;
+      next_event_q <= 80'd0;
+    end else begin
+      scan_phase <= ~scan_phase;
+      scan_feed <= 1'b0;
+      if (!scan_phase) begin
+        scan_feed <= 1'b1;
+      end
+      if (scan_feed) begin
+        scan_port <= scan_port + 1'b1;
+      end
+
+      // Compare in two halves, then keep the earlier
+      scan_compare <= scan_sum_valid;
+      if (scan_sum_valid) begin
+        scan_candidate <= scan_sum;
+        scan_tag <= scan_sum_tag;
+        scan_high_less <= scan_sum[79:40] < scan_best[79:40];
+        scan_high_equal <= scan_sum[79:40] == scan_best[79:40];
+        scan_low_less <= scan_sum[39:0] < scan_best[39:0];
+      end
+      if (commit_write || |gsc_commit_pending) begin
+        next_valid_q <= 1'b1;
+        next_event_q <= now_q;
+      end else if (scan_compare && scan_tag[1]) begin
+        next_valid_q <= scan_best_valid || scan_tag[0];
+        next_event_q <= scan_take ? scan_candidate : scan_best;
+      end
+      if (scan_compare) begin
+        if (scan_tag[1]) begin
+          scan_best_valid <= 1'b0;
+        end else if (scan_take) begin
+          scan_best <= scan_candidate;
+          scan_best_valid <= 1'b1;
+        end
+      end
+    end
+  end
+
+
+  // A commit write counts as an event at once, so the slice stays awake for the pass
+  assign gsc_next_valid = next_valid_q || commit_write;
+  assign gsc_next_event = commit_write ? now_q : next_event_q;
 
 endmodule

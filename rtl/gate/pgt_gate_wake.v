@@ -7,14 +7,69 @@ module pgt_gate_wake (
     input  wire        ptp_step,
     input  wire        next_valid,
     input  wire [79:0] next_event,
-    output wire        wake
+    output reg         wake
 );
 
-  // Interface stub: no event is ever due
-  assign wake = 1'b0;
+  // Lead of the wake ahead of the earliest event, in ns. It covers this
+  // comparator, the event scan and the engine pipeline.
+  localparam [32:0] WAKE_LEAD_NS = 33'd128;
+  localparam [32:0] SECOND = 33'd1000000000;
+  localparam [3:0] STEP_HOLD_CYCLES = 4'd15;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{1'b0, clk, rst_n, ptp_time, ptp_step, next_valid, next_event};
-  /* verilator lint_on UNUSEDSIGNAL */
+  reg  [32:0] ns_s1;
+  reg  [47:0] sec_s1;
+  reg  [31:0] ns_s2;
+  reg  [24:0] low_s2;
+  reg  [23:0] high_s2;
+  reg  [79:0] lead_s3;
+  reg  [ 2:0] greater_s4;
+  reg  [ 2:0] equal_s4;
+  reg  [ 3:0] step_hold;
+
+  // Time plus the lead, then compare in three parts
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ns_s1 <= 33'd0;
+      sec_s1 <= 48'd0;
+      ns_s2 <= 32'd0;
+      low_s2 <= 25'd0;
+      high_s2 <= 24'd0;
+      lead_s3 <= 80'd0;
+      greater_s4 <= 3'd0;
+      equal_s4 <= 3'd0;
+      step_hold <= 4'd0;
+      wake <= 1'b0;
+    end else begin
+      ns_s1 <= {1'b0, ptp_time[31:0]} + WAKE_LEAD_NS;
+      sec_s1 <= ptp_time[79:32];
+
+      if (ns_s1 >= SECOND) begin
+        ns_s2 <= ns_s1[31:0] - SECOND[31:0];
+        low_s2 <= {1'b0, sec_s1[23:0]} + 25'd1;
+      end else begin
+        ns_s2 <= ns_s1[31:0];
+        low_s2 <= {1'b0, sec_s1[23:0]};
+      end
+      high_s2 <= sec_s1[47:24];
+
+      lead_s3 <= {high_s2 + {23'd0, low_s2[24]}, low_s2[23:0], ns_s2};
+
+      greater_s4 <= {lead_s3[79:56] > next_event[79:56], lead_s3[55:32] > next_event[55:32],
+                     lead_s3[31:0] > next_event[31:0]};
+      equal_s4 <= {lead_s3[79:56] == next_event[79:56], lead_s3[55:32] == next_event[55:32],
+                   lead_s3[31:0] == next_event[31:0]};
+
+      // Keep the slice awake a little after a step, until realignment shows
+      if (ptp_step) begin
+        step_hold <= STEP_HOLD_CYCLES;
+      end else if (step_hold != 4'd0) begin
+        step_hold <= step_hold - 4'd1;
+      end
+
+      wake <= ptp_step || (step_hold != 4'd0) || (next_valid && (greater_s4[2] ||
+              (equal_s4[2] && greater_s4[1]) ||
+              (equal_s4[2] && equal_s4[1] && (greater_s4[0] || equal_s4[0]))));
+    end
+  end
 
 endmodule

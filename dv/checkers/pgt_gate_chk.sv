@@ -1,0 +1,120 @@
+// Gate scheduler checker
+
+module pgt_gate_chk (
+    input logic          clk,
+    input logic          rst_n,
+    input logic          ptp_step,
+    input logic [   7:0] cfg_gate_enable,
+    input logic [   7:0] gcl_write,
+    input logic [   7:0] gsc_commit_pending,
+    input logic [   7:0] gsc_swap_armed,
+    input logic [   7:0] gsc_realigning,
+    input logic [  87:0] gsc_status,
+    input logic [   7:0] gsc_swap_done,
+    input logic [  63:0] gsc_open,
+    input logic [  63:0] gsc_open_early,
+    input logic [1535:0] gsc_until_close,
+    input logic [   7:0] gsc_hold,
+    input logic [   7:0] gsc_lpi
+);
+
+  `include "pgt_defs.vh"
+
+  // Flops start random, so no property holds before the first reset
+  bit rst_n_seen = 1'b0;
+  always @(negedge rst_n) rst_n_seen <= 1'b1;
+
+  // Cycles since the last time step
+  int unsigned since_step;
+  always @(posedge clk) begin
+    if (!rst_n || ptp_step) since_step <= 0;
+    else if (since_step < 100_000) since_step <= since_step + 1;
+  end
+
+  // Register writes come from one APB access at a time
+  a_one_write :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) $onehot0(gcl_write))
+  else $error("entry writes for more than one port in one cycle: %b", gcl_write);
+
+  for (genvar p = 0; p < PGT_PORTS; p++) begin : g_port
+    wire [7:0] open = gsc_open[p*8+:8];
+    wire [7:0] early = gsc_open_early[p*8+:8];
+
+    // A disabled port has every gate open and requests nothing
+    a_disabled_open :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        !cfg_gate_enable[p] |-> open == 8'hFF)
+    else $error("port %0d disabled with gates %h", p, open);
+
+    a_disabled_quiet :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        !cfg_gate_enable[p] && $past(!cfg_gate_enable[p]) |->
+        !gsc_hold[p] && !gsc_lpi[p] && early == 8'd0 && !gsc_swap_armed[p])
+    else $error("port %0d disabled with hold %b lpi %b early %h", p, gsc_hold[p], gsc_lpi[p],
+                early);
+
+    // Realignment closes every gate and drops the request for low-power idle
+    a_realign_closed :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        gsc_realigning[p] |-> open == 8'd0 && early == 8'd0 && !gsc_lpi[p])
+    else $error("port %0d realigning with gates %h lpi %b", p, open, gsc_lpi[p]);
+
+    a_realign_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        gsc_realigning[p] |-> since_step <= 100 * (p + 1))
+    else $error("port %0d still realigning %0d cycles after the step", p, since_step);
+
+    // An early opening is one of the open gates
+    a_early_open :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) (early & ~open) == 8'd0)
+    else $error("port %0d early %h outside open %h", p, early, open);
+
+    // A closed gate has no time left
+    for (genvar c = 0; c < PGT_CLASSES; c++) begin : g_class
+      a_closed_until :
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+          !open[c] |-> gsc_until_close[(p*8+c)*24+:24] == 24'd0)
+      else $error("port %0d class %0d closed with %0d ns left", p, c,
+                  gsc_until_close[(p*8+c)*24+:24]);
+    end
+
+    // Low-power idle is requested only inside a silent run, where hold is high
+    a_lpi_in_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) gsc_lpi[p] |-> gsc_hold[p])
+    else $error("port %0d requests low-power idle with hold low", p);
+
+    // A commit is pending or its swap armed, never both
+    a_pending_or_armed :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        !(gsc_commit_pending[p] && gsc_swap_armed[p]))
+    else $error("port %0d shows a pending commit and an armed swap", p);
+
+    // The swap pulse lasts one cycle
+    a_swap_pulse :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        gsc_swap_done[p] |=> !gsc_swap_done[p])
+    else $error("port %0d swap pulse longer than one cycle", p);
+
+    // Status mirrors hold and the low-power request, unused bits read 0
+    a_status :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        gsc_status[p*11+6+:2] == 2'd0 && gsc_status[p*11+9] == gsc_lpi[p] &&
+        gsc_status[p*11+10] == gsc_hold[p])
+    else $error("port %0d status %h", p, gsc_status[p*11+:11]);
+
+    c_swap :
+    cover property (@(posedge clk) gsc_swap_done[p]);
+
+    c_realign :
+    cover property (@(posedge clk) $fell(gsc_realigning[p]));
+
+    c_early :
+    cover property (@(posedge clk) early != 8'd0);
+
+    c_lpi :
+    cover property (@(posedge clk) gsc_lpi[p]);
+  end
+
+endmodule
+
+bind pgt_gate_sched pgt_gate_chk u_gate_chk (.*);

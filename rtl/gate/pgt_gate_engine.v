@@ -1,0 +1,563 @@
+// Gate event engine of one port
+
+module pgt_gate_engine (
+    clk,
+    rst_n,
+    now,
+    enable,
+    armed,
+    arm_event,
+    new_bank,
+    bank_last,
+    q_port_busy,
+    realign_freeze,
+    realign_load,
+    load_pseudo,
+    load_bank,
+    load_index,
+    load_start,
+    load_hold,
+    load_cycle_start,
+    realign_shown,
+    arm_busy,
+    request,
+    request_bank,
+    request_index,
+    request_start,
+    request_swap,
+    request_pseudo,
+    grant,
+    set_valid,
+    set_data,
+    swap_done,
+    cycle_start,
+    current_index,
+    event_valid,
+    event_start,
+    event_offset,
+    gate_open,
+    gate_open_early,
+    gate_open_time,
+    until_close,
+    close_lpi,
+    until_hold,
+    hold,
+    lpi
+);
+
+  `include "pgt_defs.vh"
+  `include "pgt_gate.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [79:0] now;
+
+  // List state from the scheduler
+  input wire enable;
+  input wire armed;
+  input wire arm_event;
+  input wire new_bank;
+  input wire [2*PGT_GCL_INDEX_WIDTH-1:0] bank_last;
+  input wire q_port_busy;
+
+  // Realignment
+  input wire realign_freeze;
+  input wire realign_load;
+  input wire load_pseudo;
+  input wire load_bank;
+  input wire [PGT_GCL_INDEX_WIDTH-1:0] load_index;
+  input wire [79:0] load_start;
+  input wire load_hold;
+  input wire [79:0] load_cycle_start;
+  output reg realign_shown;
+  output reg arm_busy;
+
+  // Entry reader
+  output wire request;
+  output reg request_bank;
+  output reg [PGT_GCL_INDEX_WIDTH-1:0] request_index;
+  output reg [79:0] request_start;
+  output reg request_swap;
+  output reg request_pseudo;
+  input wire grant;
+  input wire set_valid;
+  input wire [GSC_SET_WIDTH-1:0] set_data;
+
+  // Schedule state
+  output reg swap_done;
+  output reg [79:0] cycle_start;
+  output wire [PGT_GCL_INDEX_WIDTH-1:0] current_index;
+  output reg event_valid;
+  output reg [79:0] event_start;
+  output reg [33:0] event_offset;
+
+  // Gates and deadlines
+  output wire [7:0] gate_open;
+  output reg [7:0] gate_open_early;
+  output reg [PGT_RELEASE_WIDTH-1:0] gate_open_time;
+  output reg [8*PGT_UNTIL_WIDTH-1:0] until_close;
+  output reg [7:0] close_lpi;
+  output reg [PGT_UNTIL_WIDTH-1:0] until_hold;
+  output reg hold;
+  output reg lpi;
+
+  localparam integer TW = GSC_TIME_WIDTH;
+  localparam integer UW = PGT_UNTIL_WIDTH;
+  localparam integer IW = PGT_GCL_INDEX_WIDTH;
+  localparam integer SETTLE_CYCLES = 5;
+  localparam integer FRESH_CYCLES = 8;
+
+  // Until times of a port with an empty queue are not kept fresh
+  reg  [FRESH_CYCLES-1:0] fresh;
+
+  reg                       realigning;
+  integer                   class_index;
+
+  // Current and next entry
+  reg                       cur_valid;
+  reg  [ GSC_SET_WIDTH-1:0] cur;
+  reg                       pend_valid;
+  reg                       pend_ready;
+  reg  [ GSC_SET_WIDTH-1:0] pend;
+  reg  [            TW-1:0] pend_hold_at;
+  reg  [            TW-1:0] pend_lpi_at;
+  reg  [            TW-1:0] far_open_at;
+  reg  [        8*TW-1:0] far_close;
+  reg                       hold_carried;
+  reg                       epoch;
+  reg  [            TW-1:0] previous_length;
+
+  // Request to the entry reader
+  reg                       want;
+  reg                       outstanding;
+  reg                       discard;
+  reg                       want_cur;
+  reg                       waiting_cur;
+  reg  [               2:0] settle;
+
+  // Elapsed time in the current entry
+  wire [            TW-1:0] difference;
+  reg  [               2:0] epoch_delay;
+  reg  [            TW-1:0] elapsed;
+  reg                       elapsed_valid;
+
+  wire [            79:0] cur_start = cur[GSC_SET_START_LSB+:80];
+  wire [PGT_RELEASE_WIDTH-1:0] cur_open_time = {cur[GSC_SET_END_LSB+32], cur[GSC_SET_END_LSB+:30]};
+  wire [            TW-1:0] cur_length = cur[GSC_SET_EFF_LSB+:TW];
+  wire [            TW-1:0] cur_open_at = cur[GSC_SET_OPEN_AT_LSB+:TW];
+  wire [            TW-1:0] cur_switch_at = cur[GSC_SET_SWITCH_AT_LSB+:TW];
+  wire [            TW-1:0] cur_hold_at = cur[GSC_SET_HOLD_AT_LSB+:TW];
+  wire [            TW-1:0] cur_lpi_at = cur[GSC_SET_LPI_AT_LSB+:TW];
+  wire [            TW-1:0] cur_rise = cur[GSC_SET_RISE_LSB+:TW];
+  wire [               7:0] cur_gates = cur[GSC_SET_GATES_LSB+:8];
+  wire [               7:0] pend_gates = pend[GSC_SET_GATES_LSB+:8];
+  wire [               1:0] pend_op = pend[GSC_SET_OP_LSB+:2];
+  wire                      cur_pseudo = cur[GSC_SET_PSEUDO];
+  wire                      cur_bank = cur[GSC_SET_BANK];
+  wire [            IW-1:0] cur_index = cur[GSC_SET_INDEX_LSB+:IW];
+  wire                      settled = (settle == 3'd0);
+  wire                      running = cur_valid && settled && elapsed_valid;
+  wire                      ended = running && ($signed(elapsed) >= $signed(cur_length));
+  wire                      advance = ended && pend_valid && pend_ready && !realigning;
+  wire                      set_here = set_valid && !discard;
+  wire                      stop = !enable || realign_freeze;
+  wire                      epoch_next = advance ? ~epoch : epoch;
+  wire [            TW-1:0] length_next = advance ? cur_length : previous_length;
+
+  // Saturated time until an event, for the egress deadlines
+  function automatic [UW-1:0] until_of;
+    input [TW-1:0] event_time;
+    input [TW-1:0] now_offset;
+    reg [TW-1:0] left;
+    begin
+      left = event_time - now_offset;
+      if (event_time == GSC_NEVER) begin
+        until_of = {UW{1'b1}};
+      end else if (left[TW-1]) begin
+        until_of = {UW{1'b0}};
+      end else if (|left[TW-2:UW]) begin
+        until_of = {UW{1'b1}};
+      end else begin
+        until_of = left[UW-1:0];
+      end
+    end
+  endfunction
+
+  // Signed sum that keeps never
+  function automatic [TW-1:0] shift_time;
+    input [TW-1:0] base;
+    input [TW-1:0] offset;
+    begin
+      shift_time = (offset == GSC_NEVER) ? GSC_NEVER : base + offset;
+    end
+  endfunction
+
+  assign request = want && !outstanding;
+  assign current_index = cur_valid && !cur_pseudo ? cur_index : {IW{1'b0}};
+
+  // Elapsed time, corrected for an entry change in flight
+  pgt_gate_time_diff u_elapsed (
+      .clk       (clk),
+      .minuend   (now),
+      .subtrahend(cur_start),
+      .difference(difference)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      epoch_delay <= 3'd0;
+      elapsed <= {TW{1'b0}};
+      elapsed_valid <= 1'b0;
+      fresh <= {FRESH_CYCLES{1'b0}};
+    end else begin
+      epoch_delay <= {epoch_delay[1:0], epoch};
+      elapsed_valid <= cur_valid;
+      if (epoch_delay[2] != epoch_next) begin
+        elapsed <= difference - length_next;
+      end else if (difference[TW-1]) begin
+        elapsed <= {TW{1'b0}};
+      end else begin
+        elapsed <= difference;
+      end
+      fresh <= {fresh[FRESH_CYCLES-2:0], q_port_busy};
+    end
+  end
+
+  // Entry sequence
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_valid <= 1'b0;
+      cur <= {GSC_SET_WIDTH{1'b0}};
+      pend_valid <= 1'b0;
+      pend_ready <= 1'b0;
+      pend <= {GSC_SET_WIDTH{1'b0}};
+      pend_hold_at <= {TW{1'b0}};
+      pend_lpi_at <= {TW{1'b0}};
+      far_open_at <= {TW{1'b0}};
+      far_close <= {8 * TW{1'b0}};
+      hold_carried <= 1'b0;
+      epoch <= 1'b0;
+      previous_length <= {TW{1'b0}};
+      want <= 1'b0;
+      want_cur <= 1'b0;
+      waiting_cur <= 1'b0;
+      outstanding <= 1'b0;
+      discard <= 1'b0;
+      settle <= 3'd0;
+      request_bank <= 1'b0;
+      request_index <= {IW{1'b0}};
+      request_start <= 80'd0;
+      request_swap <= 1'b0;
+      request_pseudo <= 1'b0;
+      swap_done <= 1'b0;
+      cycle_start <= 80'd0;
+      realigning <= 1'b0;
+      arm_busy <= 1'b0;
+    end else begin
+      swap_done <= 1'b0;
+      pend_ready <= pend_valid;
+      if (arm_busy && cur_valid && settled && pend_ready && !waiting_cur && !want_cur) begin
+        arm_busy <= 1'b0;
+      end
+      if (settle != 3'd0) begin
+        settle <= settle - 3'd1;
+      end
+
+      // Track the request in flight
+      if (request && grant) begin
+        outstanding <= 1'b1;
+        want <= 1'b0;
+      end
+      if (set_valid) begin
+        outstanding <= 1'b0;
+        discard <= 1'b0;
+      end
+
+      if (stop) begin
+        // Drop the schedule and any set still in flight
+        cur_valid <= 1'b0;
+        pend_valid <= 1'b0;
+        want <= 1'b0;
+        waiting_cur <= 1'b0;
+        if (outstanding && !set_valid) begin
+          discard <= 1'b1;
+        end
+        if (request && grant) begin
+          discard <= 1'b1;
+        end
+        realigning <= realign_freeze && enable;
+        arm_busy <= 1'b0;
+      end else if (realign_load) begin
+        // Start again from the entry the realignment found
+        realigning <= 1'b1;
+        want <= 1'b1;
+        want_cur <= 1'b1;
+        request_bank <= load_bank;
+        request_index <= load_index;
+        request_start <= load_start;
+        request_swap <= armed && !load_pseudo && (load_bank != new_bank);
+        request_pseudo <= load_pseudo;
+        hold_carried <= load_hold;
+        cycle_start <= load_cycle_start;
+      end else if (!cur_valid && !waiting_cur && !want && !outstanding && armed) begin
+        // No list yet: run an open entry up to the base time
+        want <= 1'b1;
+        want_cur <= 1'b1;
+        arm_busy <= 1'b1;
+        request_bank <= ~new_bank;
+        request_index <= {IW{1'b0}};
+        request_start <= now;
+        request_swap <= 1'b1;
+        request_pseudo <= 1'b1;
+        hold_carried <= 1'b0;
+      end else if (arm_event && cur_valid) begin
+        // Take the new list's closes into the current entry
+        want <= 1'b1;
+        want_cur <= 1'b1;
+        arm_busy <= 1'b1;
+        pend_valid <= 1'b0;
+        request_bank <= cur_bank;
+        request_index <= cur_index;
+        request_start <= cur_start;
+        request_swap <= 1'b1;
+        request_pseudo <= cur_pseudo;
+        if (outstanding && !set_valid) begin
+          discard <= 1'b1;
+        end
+      end else if (set_here && waiting_cur) begin
+        // Current entry in place, fetch the next
+        waiting_cur <= 1'b0;
+        if (!cur_valid || cur_start != set_data[GSC_SET_START_LSB+:80]) begin
+          settle <= SETTLE_CYCLES[2:0];
+        end
+        cur_valid <= 1'b1;
+        cur <= set_data;
+        realigning <= 1'b0;
+        want <= 1'b1;
+        want_cur <= 1'b0;
+        request_start <= set_data[GSC_SET_END_LSB+:80];
+        if (set_data[GSC_SET_SWAP]) begin
+          request_bank <= new_bank;
+          request_index <= {IW{1'b0}};
+          request_swap <= 1'b0;
+          request_pseudo <= 1'b0;
+        end else if (set_data[GSC_SET_PSEUDO]) begin
+          request_swap <= armed;
+          request_pseudo <= 1'b1;
+        end else begin
+          request_bank <= set_data[GSC_SET_BANK];
+          request_index <= (set_data[GSC_SET_INDEX_LSB+:IW] ==
+                            bank_last[set_data[GSC_SET_BANK]*IW+:IW]) ? {IW{1'b0}} :
+              set_data[GSC_SET_INDEX_LSB+:IW] + 1'b1;
+          request_swap <= armed && (set_data[GSC_SET_BANK] != new_bank);
+          request_pseudo <= 1'b0;
+        end
+      end else if (set_here) begin
+        pend_valid <= 1'b1;
+        pend <= set_data;
+        pend_hold_at <= shift_time(cur_length, set_data[GSC_SET_HOLD_AT_LSB+:TW]);
+        pend_lpi_at <= shift_time(cur_length, set_data[GSC_SET_LPI_AT_LSB+:TW]);
+        far_open_at <= cur_length + set_data[GSC_SET_OPEN_AT_LSB+:TW];
+        for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
+          far_close[class_index*TW+:TW] <=
+              shift_time(cur_length, set_data[GSC_SET_CLOSE_LSB+class_index*TW+:TW]);
+        end
+      end else if (advance) begin
+        // Step into the next entry
+        cur <= pend;
+        pend_valid <= 1'b0;
+        pend_ready <= 1'b0;
+        epoch <= ~epoch;
+        previous_length <= cur_length;
+        if (pend_op == PGT_GCL_OP_SET_HOLD) begin
+          hold_carried <= 1'b1;
+        end else if (pend_op == PGT_GCL_OP_SET_RELEASE) begin
+          hold_carried <= 1'b0;
+        end
+        if (!pend[GSC_SET_PSEUDO] && pend[GSC_SET_INDEX_LSB+:IW] == {IW{1'b0}}) begin
+          cycle_start <= pend[GSC_SET_START_LSB+:80];
+        end
+        swap_done <= cur[GSC_SET_SWAP];
+        want <= 1'b1;
+        request_start <= pend[GSC_SET_END_LSB+:80];
+        if (pend[GSC_SET_SWAP]) begin
+          request_bank <= ~pend[GSC_SET_BANK];
+          request_index <= {IW{1'b0}};
+          request_swap <= 1'b0;
+          request_pseudo <= 1'b0;
+        end else if (pend[GSC_SET_PSEUDO]) begin
+          request_swap <= armed;
+          request_pseudo <= 1'b1;
+        end else begin
+          request_bank <= pend[GSC_SET_BANK];
+          request_index <= (pend[GSC_SET_INDEX_LSB+:IW] ==
+                            bank_last[pend[GSC_SET_BANK]*IW+:IW]) ? {IW{1'b0}} :
+              pend[GSC_SET_INDEX_LSB+:IW] + 1'b1;
+          request_swap <= armed && !cur[GSC_SET_SWAP] && (pend[GSC_SET_BANK] != new_bank);
+          request_pseudo <= 1'b0;
+        end
+      end
+
+      if (want && want_cur && request && grant) begin
+        waiting_cur <= 1'b1;
+      end
+    end
+  end
+
+  reg  [               7:0] open_q;
+
+  // Every gate opens as soon as the port is disabled
+  assign gate_open = open_q | {8{~enable}};
+
+  // Outputs of the current view
+  wire                      pend_silent = ~|pend_gates;
+  wire                      cur_silent = ~|cur_gates;
+  wire                      pend_carried = (pend_op == PGT_GCL_OP_SET_HOLD) ||
+      ((pend_op != PGT_GCL_OP_SET_RELEASE) && hold_carried);
+  wire                      stall = ended && !pend_ready;
+  wire [               7:0] cur_next_gates = cur[GSC_SET_NEXT_GATES_LSB+:8];
+  wire [               7:0] pend_next_gates = pend[GSC_SET_NEXT_GATES_LSB+:8];
+  wire                      early_window = $signed(elapsed) >= $signed(cur_open_at);
+  wire                      far_window = pend_ready && ($signed(elapsed) >= $signed(far_open_at));
+  wire [               7:0] near_gates = early_window ? (cur_next_gates & ~cur_gates) : 8'd0;
+  wire [               7:0] far_gates = far_window ?
+      (pend_next_gates & ~cur_gates & ~cur_next_gates) : 8'd0;
+  wire [               7:0] early_gates = near_gates | far_gates;
+  wire                      next_view = pend_ready && ($signed(elapsed) >= $signed(cur_switch_at));
+  wire                      cur_hold = cur_silent || hold_carried ||
+      ($signed(elapsed) >= $signed(cur_hold_at));
+  wire                      next_hold = pend_silent || pend_carried ||
+      ($signed(elapsed) >= $signed(pend_hold_at));
+  wire                      cur_lpi = cur[GSC_SET_ELIG] && ($signed(elapsed) < $signed(cur_lpi_at));
+  wire                      next_lpi = pend[GSC_SET_ELIG] &&
+      ($signed(elapsed) < $signed(pend_lpi_at));
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_q <= 8'hFF;
+      gate_open_early <= 8'd0;
+      gate_open_time <= {PGT_RELEASE_WIDTH{1'b0}};
+      until_close <= {8 * UW{1'b1}};
+      close_lpi <= 8'd0;
+      until_hold <= {UW{1'b1}};
+      hold <= 1'b0;
+      lpi <= 1'b0;
+      realign_shown <= 1'b0;
+    end else if (!enable || (!cur_valid && !realigning)) begin
+      realign_shown <= 1'b0;
+      // No list: every gate open, nothing scheduled
+      open_q <= 8'hFF;
+      gate_open_early <= 8'd0;
+      until_close <= {8 * UW{1'b1}};
+      close_lpi <= 8'd0;
+      until_hold <= {UW{1'b1}};
+      hold <= 1'b0;
+      lpi <= 1'b0;
+    end else if (realigning) begin
+      // Gates closed and no low-power idle while realigning, hold kept
+      realign_shown <= 1'b1;
+      open_q <= 8'd0;
+      gate_open_early <= 8'd0;
+      until_close <= {8 * UW{1'b0}};
+      close_lpi <= 8'd0;
+      until_hold <= {UW{1'b0}};
+      lpi <= 1'b0;
+    end else if (running) begin
+      realign_shown <= 1'b0;
+      open_q <= stall ? 8'd0 : (cur_gates | early_gates);
+      gate_open_early <= stall ? 8'd0 : early_gates;
+      gate_open_time <= cur_open_time;
+      for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
+        if (fresh[FRESH_CYCLES-1] && !stall &&
+            (cur_gates[class_index] || early_gates[class_index])) begin
+          until_close[class_index*UW+:UW] <= far_gates[class_index] ?
+              until_of(far_close[class_index*TW+:TW], elapsed) :
+              until_of(cur[GSC_SET_CLOSE_LSB+class_index*TW+:TW], elapsed);
+        end else begin
+          until_close[class_index*UW+:UW] <= {UW{1'b0}};
+        end
+      end
+      // Flag every close while a swap is armed. A hold chain that crosses the base
+      // time would need the new list's runs, and the whole-frame rule is always safe.
+      close_lpi <= cur[GSC_SET_M_LSB+:8] | {8{cur[GSC_SET_QR] | armed}};
+      until_hold <= (cur_silent || hold_carried) ? {UW{1'b0}} : until_of(cur_rise, elapsed);
+      hold <= next_view ? next_hold : cur_hold;
+      lpi <= !stall && (next_view ? next_lpi : cur_lpi);
+    end
+  end
+
+  // Next event of the port for the wake comparator, nearest first
+  reg  [7*TW-1:0] ahead_times;
+  reg  [4*TW-1:0] pair_times;
+  reg  [2*TW-1:0] quad_times;
+  reg             event_any;
+  reg  [     2:0] event_any_delay;
+  reg  [    79:0] start_delay;
+  reg  [    79:0] start_delay2;
+  reg  [    79:0] start_delay3;
+
+  function automatic [TW-1:0] ahead_of;
+    input [TW-1:0] event_time;
+    input [TW-1:0] now_offset;
+    begin
+      ahead_of = ($signed(event_time) > $signed(now_offset)) ? event_time : GSC_NEVER;
+    end
+  endfunction
+
+  function automatic [TW-1:0] earlier_of;
+    input [TW-1:0] first;
+    input [TW-1:0] second;
+    begin
+      earlier_of = ($signed(first) < $signed(second)) ? first : second;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_any <= 1'b0;
+      event_any_delay <= 3'd0;
+      event_valid <= 1'b0;
+      ahead_times <= {7 * TW{1'b0}};
+      pair_times <= {4 * TW{1'b0}};
+      quad_times <= {2 * TW{1'b0}};
+      event_offset <= {TW{1'b0}};
+      event_start <= 80'd0;
+      start_delay <= 80'd0;
+      start_delay2 <= 80'd0;
+      start_delay3 <= 80'd0;
+    end else begin
+      event_any <= enable && (cur_valid || armed || realigning);
+      event_any_delay <= {event_any_delay[1:0], event_any};
+      event_valid <= event_any_delay[2];
+      start_delay <= cur_start;
+      start_delay2 <= start_delay;
+      start_delay3 <= start_delay2;
+      event_start <= start_delay3;
+
+      // Keep the events still ahead, or now while the view is settling
+      if (!running || stall || realigning) begin
+        ahead_times <= {7 * TW{1'b0}};
+      end else begin
+        ahead_times[0*TW+:TW] <= ($signed(elapsed) < $signed(cur_length)) ? cur_open_at : GSC_NEVER;
+        ahead_times[1*TW+:TW] <= ahead_of(cur_switch_at, elapsed);
+        ahead_times[2*TW+:TW] <= ahead_of(cur_hold_at, elapsed);
+        ahead_times[3*TW+:TW] <= ahead_of(cur_lpi_at, elapsed);
+        ahead_times[4*TW+:TW] <= ahead_of(cur_length, elapsed);
+        ahead_times[5*TW+:TW] <= pend_ready ? ahead_of(pend_hold_at, elapsed) : GSC_NEVER;
+        ahead_times[6*TW+:TW] <= pend_ready ? earlier_of(ahead_of(pend_lpi_at, elapsed),
+                                                         ahead_of(far_open_at, elapsed)) :
+            GSC_NEVER;
+      end
+
+      // Reduce to the nearest
+      pair_times[0*TW+:TW] <= earlier_of(ahead_times[0*TW+:TW], ahead_times[1*TW+:TW]);
+      pair_times[1*TW+:TW] <= earlier_of(ahead_times[2*TW+:TW], ahead_times[3*TW+:TW]);
+      pair_times[2*TW+:TW] <= earlier_of(ahead_times[4*TW+:TW], ahead_times[5*TW+:TW]);
+      pair_times[3*TW+:TW] <= ahead_times[6*TW+:TW];
+      quad_times[0*TW+:TW] <= earlier_of(pair_times[0*TW+:TW], pair_times[1*TW+:TW]);
+      quad_times[1*TW+:TW] <= earlier_of(pair_times[2*TW+:TW], pair_times[3*TW+:TW]);
+      event_offset <= earlier_of(quad_times[0*TW+:TW], quad_times[1*TW+:TW]);
+    end
+  end
+
+endmodule

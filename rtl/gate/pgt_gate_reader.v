@@ -1,0 +1,414 @@
+// Shared gate entry reader
+
+module pgt_gate_reader (
+    clk,
+    rst_n,
+    request,
+    request_bank,
+    request_index,
+    request_start,
+    request_swap,
+    request_pseudo,
+    swap_base,
+    grant,
+    read_valid,
+    read_address,
+    read_data,
+    set_valid,
+    set_port,
+    set_data
+);
+
+  `include "pgt_defs.vh"
+  `include "pgt_gate.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Requests from the port engines
+  input wire [PGT_PORTS-1:0] request;
+  input wire [PGT_PORTS-1:0] request_bank;
+  input wire [PGT_PORTS*PGT_GCL_INDEX_WIDTH-1:0] request_index;
+  input wire [PGT_PORTS*80-1:0] request_start;
+  input wire [PGT_PORTS-1:0] request_swap;
+  input wire [PGT_PORTS-1:0] request_pseudo;
+  input wire [PGT_PORTS*80-1:0] swap_base;
+  output wire [PGT_PORTS-1:0] grant;
+
+  // Annotated entry reads
+  output wire read_valid;
+  output wire [GSC_RAM_ADDR_WIDTH-1:0] read_address;
+  input wire [GSC_AW_WIDTH-1:0] read_data;
+
+  // Event set of the entry, to the engine of its port
+  output reg set_valid;
+  output reg [PGT_PORT_WIDTH-1:0] set_port;
+  output wire [GSC_SET_WIDTH-1:0] set_data;
+
+  localparam integer TW = GSC_TIME_WIDTH;
+  localparam integer UW = PGT_UNTIL_WIDTH;
+  localparam integer IW = PGT_GCL_INDEX_WIDTH;
+  localparam [TW-1:0] OPEN_LEAD_XG = GSC_LMAX_XG_NS + GSC_PIPE_NS;
+  localparam [TW-1:0] OPEN_LEAD_GE = GSC_LMAX_GE_NS + GSC_PIPE_NS;
+  localparam [TW-1:0] SYNC_LEAD_XG = GSC_SYNC_XG_NS + GSC_PIPE_NS;
+  localparam [TW-1:0] SYNC_LEAD_GE = GSC_SYNC_GE_NS + GSC_PIPE_NS;
+  localparam [TW-1:0] PIPE_LEAD = GSC_PIPE_NS;
+  localparam [PGT_PORT_WIDTH-1:0] XG_PORTS = PGT_XG_PORTS[PGT_PORT_WIDTH-1:0];
+
+  // Saturating sum of two times that are not negative
+  function automatic [TW-1:0] sat_add;
+    input [TW-1:0] a;
+    input [TW-1:0] b;
+    reg [TW:0] sum;
+    begin
+      sum = {1'b0, a} + {1'b0, b};
+      if (a == GSC_NEVER || b == GSC_NEVER || sum[TW] || sum[TW-1]) begin
+        sat_add = GSC_NEVER;
+      end else begin
+        sat_add = sum[TW-1:0];
+      end
+    end
+  endfunction
+
+  // A time less a fixed lead, never kept as never
+  function automatic [TW-1:0] less_lead;
+    input [TW-1:0] time_value;
+    input [TW-1:0] lead;
+    begin
+      less_lead = (time_value == GSC_NEVER) ? GSC_NEVER : time_value - lead;
+    end
+  endfunction
+
+  // Close time from an entry end, as a linear time
+  function automatic [TW-1:0] close_time;
+    input [UW-1:0] close_after;
+    begin
+      close_time = (&close_after) ? GSC_NEVER : {{(TW - UW) {1'b0}}, close_after};
+    end
+  endfunction
+
+  reg                       slot_busy;
+  wire [     PGT_PORTS-1:0] pick;
+  reg  [PGT_PORT_WIDTH-1:0] pick_port;
+  integer                   port_index;
+  integer                   class_index;
+
+  // Stage 0: request accepted, entry read
+  reg                       valid_r1;
+  reg  [PGT_PORT_WIDTH-1:0] port_r1;
+  reg                       bank_r1;
+  reg  [            IW-1:0] index_r1;
+  reg  [              79:0] start_r1;
+  reg  [              79:0] base_r1;
+  reg                       swap_r1;
+  reg                       pseudo_r1;
+
+  // Stage 1: entry in, first entry of the new list read
+  reg                       valid_r2;
+  reg  [PGT_PORT_WIDTH-1:0] port_r2;
+  reg                       bank_r2;
+  reg  [            IW-1:0] index_r2;
+  reg  [              79:0] base_r2;
+  reg                       swap_r2;
+  reg                       pseudo_r2;
+  reg  [  GSC_AW_WIDTH-1:0] word_r2;
+
+  // Stage 2: first new entry in, close times from the entry start
+  reg                       valid_r3;
+  reg  [PGT_PORT_WIDTH-1:0] port_r3;
+  reg                       bank_r3;
+  reg  [            IW-1:0] index_r3;
+  reg  [              79:0] base_r3;
+  reg                       swap_r3;
+  reg                       pseudo_r3;
+  reg  [  GSC_AW_WIDTH-1:0] word_r3;
+  reg  [  GSC_AW_WIDTH-1:0] first_r3;
+  reg  [     8*TW-1:0] end_close_r3;
+
+  // Stage 3: swap position and comparisons
+  reg                       valid_r4;
+  reg  [PGT_PORT_WIDTH-1:0] port_r4;
+  reg                       bank_r4;
+  reg  [            IW-1:0] index_r4;
+  reg  [              79:0] base_r4;
+  reg                       swap_r4;
+  reg                       pseudo_r4;
+  reg                       swap_here_r4;
+  reg  [  GSC_AW_WIDTH-1:0] word_r4;
+  reg  [     8*TW-1:0] end_close_r4;
+  reg  [     8*TW-1:0] first_close_r4;
+  reg  [                7:0] close_before_r4;
+  reg                       rise_before_r4;
+  reg                       run_before_r4;
+  reg  [            TW-1:0] base_offset_r4;
+  reg  [            TW-1:0] first_rise_r4;
+  reg  [            TW-1:0] first_lpi_r4;
+  reg  [                7:0] first_flags_r4;
+  reg                       first_rise_quiet_r4;
+
+  // Stage 4: event times of the entry, capped by the swap
+  reg                       valid_r5;
+  reg  [PGT_PORT_WIDTH-1:0] port_r5;
+  reg                       bank_r5;
+  reg  [            IW-1:0] index_r5;
+  reg  [              79:0] base_r5;
+  reg                       swap_here_r5;
+  reg                       pseudo_r5;
+  reg  [  GSC_AW_WIDTH-1:0] word_r5;
+  reg  [     8*TW-1:0] close_r5;
+  reg  [            TW-1:0] rise_r5;
+  reg  [            TW-1:0] lpi_end_r5;
+  reg  [            TW-1:0] length_r5;
+  reg  [                7:0] first_gates_r4;
+  reg  [                7:0] first_gates_r5;
+
+  // Stage 5: leads
+  reg                       valid_r6;
+  reg  [PGT_PORT_WIDTH-1:0] port_r6;
+  reg  [     GSC_SET_WIDTH-1:0] set_r6;
+  reg  [              79:0] base_r6;
+  reg                       swap_here_r6;
+
+  reg  [              79:0] start_r2;
+  reg  [              79:0] start_r3;
+  reg  [              79:0] start_r4;
+  reg  [              79:0] start_r5;
+  reg  [              79:0] start_r6;
+  reg  [     GSC_SET_WIDTH-1:0] set_q;
+  wire [              79:0] entry_end;
+  wire                      end_valid;
+  wire                      end_tag;
+  wire [            TW-1:0] base_offset_r3;
+  wire [            IW-1:0] index_pick;
+  wire [              79:0] start_pick;
+  wire [              79:0] base_pick;
+
+  // Pick a port every second cycle, one read for the entry and one for the new list
+  pgt_rr_arbiter u_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .enable (!slot_busy),
+      .request(request),
+      .grant  (pick)
+  );
+
+  assign grant = pick;
+
+  always @(*) begin
+    pick_port = {PGT_PORT_WIDTH{1'b0}};
+    for (port_index = 0; port_index < PGT_PORTS; port_index = port_index + 1) begin
+      if (pick[port_index]) begin
+        pick_port = port_index[PGT_PORT_WIDTH-1:0];
+      end
+    end
+  end
+
+  assign index_pick = request_index[pick_port*IW+:IW];
+  assign start_pick = request_start[pick_port*80+:80];
+  assign base_pick = swap_base[pick_port*80+:80];
+
+  assign read_valid = (|pick) || valid_r1;
+  assign read_address = valid_r1 ? {port_r1, ~bank_r1, {IW{1'b0}}} :
+      {pick_port, request_bank[pick_port], index_pick};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_busy <= 1'b0;
+      valid_r1 <= 1'b0;
+      valid_r2 <= 1'b0;
+      valid_r3 <= 1'b0;
+      valid_r4 <= 1'b0;
+      valid_r5 <= 1'b0;
+      valid_r6 <= 1'b0;
+      set_valid <= 1'b0;
+    end else begin
+      slot_busy <= |pick;
+      valid_r1 <= |pick;
+      valid_r2 <= valid_r1;
+      valid_r3 <= valid_r2;
+      valid_r4 <= valid_r3;
+      valid_r5 <= valid_r4;
+      valid_r6 <= valid_r5;
+      set_valid <= valid_r6;
+    end
+  end
+
+  // Base time less entry start, ready in stage 3
+  pgt_gate_time_diff u_base_offset (
+      .clk       (clk),
+      .minuend   (base_pick),
+      .subtrahend(start_pick),
+      .difference(base_offset_r3)
+  );
+
+  // Entry end from its start, ready in stage 6
+  pgt_gate_time_add #(
+      .TAG_WIDTH(1)
+  ) u_entry_end (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (valid_r2),
+      .in_time  (start_r2),
+      .in_delta ({2'd0, word_r2[GSC_AW_EFF_LSB+:32]}),
+      .in_tag   (1'b0),
+      .out_valid(end_valid),
+      .out_time (entry_end),
+      .out_tag  (end_tag)
+  );
+
+  always @(posedge clk) begin
+    // Stage 0
+    port_r1 <= pick_port;
+    bank_r1 <= request_bank[pick_port];
+    index_r1 <= index_pick;
+    start_r1 <= start_pick;
+    base_r1 <= base_pick;
+    swap_r1 <= request_swap[pick_port];
+    pseudo_r1 <= request_pseudo[pick_port];
+
+    // Stage 1: an open pseudo entry stands in while no list runs
+    port_r2 <= port_r1;
+    bank_r2 <= bank_r1;
+    index_r2 <= index_r1;
+    start_r2 <= start_r1;
+    base_r2 <= base_r1;
+    swap_r2 <= swap_r1;
+    pseudo_r2 <= pseudo_r1;
+    word_r2 <= read_data;
+    if (pseudo_r1) begin
+      word_r2 <= {GSC_AW_WIDTH{1'b0}};
+      word_r2[GSC_AW_GATES_LSB+:8] <= 8'hFF;
+      word_r2[GSC_AW_EFF_LSB+:32] <= 32'hFFFFFFFF;
+      word_r2[GSC_AW_HR_LSB+:TW] <= GSC_NEVER;
+      word_r2[GSC_AW_LE_LSB+:TW] <= GSC_NEVER;
+      word_r2[GSC_AW_W_LSB+:8*UW] <= {8 * UW{1'b1}};
+    end
+
+    // Stage 2
+    port_r3 <= port_r2;
+    bank_r3 <= bank_r2;
+    index_r3 <= index_r2;
+    start_r3 <= start_r2;
+    base_r3 <= base_r2;
+    swap_r3 <= swap_r2;
+    pseudo_r3 <= pseudo_r2;
+    word_r3 <= word_r2;
+    first_r3 <= read_data;
+    for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
+      end_close_r3[class_index*TW+:TW] <= sat_add({2'd0, word_r2[GSC_AW_EFF_LSB+:32]},
+          close_time(word_r2[GSC_AW_W_LSB+class_index*UW+:UW]));
+    end
+
+    // Stage 3
+    port_r4 <= port_r3;
+    bank_r4 <= bank_r3;
+    index_r4 <= index_r3;
+    start_r4 <= start_r3;
+    base_r4 <= base_r3;
+    swap_r4 <= swap_r3;
+    pseudo_r4 <= pseudo_r3;
+    word_r4 <= word_r3;
+    end_close_r4 <= end_close_r3;
+    base_offset_r4 <= base_offset_r3[TW-1] ? {TW{1'b0}} : base_offset_r3;
+    swap_here_r4 <= swap_r3 && ($signed(base_offset_r3) <=
+                                $signed({2'd0, word_r3[GSC_AW_EFF_LSB+:32]}));
+    for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
+      close_before_r4[class_index] <= $signed(end_close_r3[class_index*TW+:TW]) <=
+          $signed(base_offset_r3);
+      first_close_r4[class_index*TW+:TW] <= first_r3[GSC_AW_GATES_LSB+class_index] ?
+          sat_add({2'd0, first_r3[GSC_AW_EFF_LSB+:32]},
+                  close_time(first_r3[GSC_AW_W_LSB+class_index*UW+:UW])) : {TW{1'b0}};
+    end
+    rise_before_r4 <= $signed(word_r3[GSC_AW_HR_LSB+:TW]) <= $signed(base_offset_r3);
+    run_before_r4 <= $signed(word_r3[GSC_AW_SE_LSB+:TW]) <= $signed(base_offset_r3);
+    first_rise_r4 <= first_r3[GSC_AW_HR_LSB+TW-1] ? {TW{1'b0}} : first_r3[GSC_AW_HR_LSB+:TW];
+    first_lpi_r4 <= first_r3[GSC_AW_LE_LSB+:TW];
+    first_rise_quiet_r4 <= first_r3[GSC_AW_QR];
+    first_gates_r4 <= first_r3[GSC_AW_GATES_LSB+:8];
+    for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
+      first_flags_r4[class_index] <= first_r3[GSC_AW_GATES_LSB+class_index] ?
+          first_r3[GSC_AW_M_LSB+class_index] : first_r3[GSC_AW_QUIET];
+    end
+
+    // Stage 4: closes, hold rise and run end after the base time come from the new list
+    port_r5 <= port_r4;
+    bank_r5 <= bank_r4;
+    index_r5 <= index_r4;
+    start_r5 <= start_r4;
+    base_r5 <= base_r4;
+    swap_here_r5 <= swap_here_r4;
+    pseudo_r5 <= pseudo_r4;
+    word_r5 <= word_r4;
+    for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
+      close_r5[class_index*TW+:TW] <= (swap_r4 && !close_before_r4[class_index]) ?
+          sat_add(base_offset_r4, first_close_r4[class_index*TW+:TW]) :
+          end_close_r4[class_index*TW+:TW];
+    end
+    rise_r5 <= (swap_r4 && !rise_before_r4) ? sat_add(base_offset_r4, first_rise_r4) :
+        word_r4[GSC_AW_HR_LSB+:TW];
+    for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
+      word_r5[GSC_AW_M_LSB+class_index] <= (swap_r4 && !close_before_r4[class_index]) ?
+          first_flags_r4[class_index] : word_r4[GSC_AW_M_LSB+class_index];
+    end
+    word_r5[GSC_AW_QR] <= (swap_r4 && !rise_before_r4) ? first_rise_quiet_r4 :
+        word_r4[GSC_AW_QR];
+    lpi_end_r5 <= (swap_r4 && !run_before_r4 && (|word_r4[GSC_AW_SE_LSB+:TW]) &&
+                   first_lpi_r4 != GSC_NEVER) ?
+        base_offset_r4 + first_lpi_r4 : word_r4[GSC_AW_LE_LSB+:TW];
+    length_r5 <= swap_here_r4 ? base_offset_r4 : {2'd0, word_r4[GSC_AW_EFF_LSB+:32]};
+    first_gates_r5 <= first_gates_r4;
+
+    // Stage 5: leads of the port
+    port_r6 <= port_r5;
+    start_r6 <= start_r5;
+    base_r6 <= base_r5;
+    swap_here_r6 <= swap_here_r5;
+    set_r6 <= {GSC_SET_WIDTH{1'b0}};
+    set_r6[GSC_SET_EFF_LSB+:TW] <= length_r5;
+    if (port_r5 < XG_PORTS) begin
+      set_r6[GSC_SET_OPEN_AT_LSB+:TW] <= length_r5 - OPEN_LEAD_XG;
+      set_r6[GSC_SET_SWITCH_AT_LSB+:TW] <= length_r5 - SYNC_LEAD_XG;
+      set_r6[GSC_SET_HOLD_AT_LSB+:TW] <= less_lead(rise_r5, SYNC_LEAD_XG);
+      set_r6[GSC_SET_LPI_AT_LSB+:TW] <= less_lead(lpi_end_r5, SYNC_LEAD_XG);
+    end else begin
+      set_r6[GSC_SET_OPEN_AT_LSB+:TW] <= length_r5 - OPEN_LEAD_GE;
+      set_r6[GSC_SET_SWITCH_AT_LSB+:TW] <= length_r5 - SYNC_LEAD_GE;
+      set_r6[GSC_SET_HOLD_AT_LSB+:TW] <= less_lead(rise_r5, SYNC_LEAD_GE);
+      set_r6[GSC_SET_LPI_AT_LSB+:TW] <= less_lead(lpi_end_r5, SYNC_LEAD_GE);
+    end
+    set_r6[GSC_SET_RISE_LSB+:TW] <= less_lead(rise_r5, PIPE_LEAD);
+    for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
+      set_r6[GSC_SET_CLOSE_LSB+class_index*TW+:TW] <=
+          less_lead(close_r5[class_index*TW+:TW], PIPE_LEAD);
+    end
+    set_r6[GSC_SET_GATES_LSB+:8] <= word_r5[GSC_AW_GATES_LSB+:8];
+    set_r6[GSC_SET_OP_LSB+:2] <= word_r5[GSC_AW_OP_LSB+:2];
+    set_r6[GSC_SET_M_LSB+:8] <= word_r5[GSC_AW_M_LSB+:8];
+    set_r6[GSC_SET_ELIG] <= word_r5[GSC_AW_ELIG];
+    set_r6[GSC_SET_QR] <= word_r5[GSC_AW_QR];
+    set_r6[GSC_SET_HC] <= word_r5[GSC_AW_HC];
+    set_r6[GSC_SET_SWAP] <= swap_here_r5;
+    set_r6[GSC_SET_PSEUDO] <= pseudo_r5;
+    set_r6[GSC_SET_BANK] <= bank_r5;
+    set_r6[GSC_SET_INDEX_LSB+:IW] <= index_r5;
+    set_r6[GSC_SET_NEXT_GATES_LSB+:8] <= swap_here_r5 ? first_gates_r5 :
+        word_r5[GSC_AW_NEXT_GATES_LSB+:8];
+
+    // Stage 6: the entry ends at the base time when the swap falls in it
+    set_port <= port_r6;
+  end
+
+  always @(posedge clk) begin
+    set_q <= set_r6;
+    set_q[GSC_SET_START_LSB+:80] <= start_r6;
+    set_q[GSC_SET_END_LSB+:80] <= swap_here_r6 ? base_r6 : entry_end;
+  end
+
+  assign set_data = set_q;
+
+  // The entry end is taken at a fixed stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_end = &{1'b0, end_valid, end_tag};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

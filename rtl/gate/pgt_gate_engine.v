@@ -124,6 +124,7 @@ module pgt_gate_engine (
   reg  [            TW-1:0] far_open_at;
   reg  [        8*TW-1:0] far_close;
   reg                       hold_carried;
+  reg                       swap_carry;
   reg                       epoch;
   reg  [            TW-1:0] previous_length;
 
@@ -143,6 +144,8 @@ module pgt_gate_engine (
 
   wire [            79:0] cur_start = cur[GSC_SET_START_LSB+:80];
   wire [PGT_RELEASE_WIDTH-1:0] cur_open_time = {cur[GSC_SET_END_LSB+32], cur[GSC_SET_END_LSB+:30]};
+  wire [PGT_RELEASE_WIDTH-1:0] pend_open_time = {pend[GSC_SET_END_LSB+32],
+                                                 pend[GSC_SET_END_LSB+:30]};
   wire [            TW-1:0] cur_length = cur[GSC_SET_EFF_LSB+:TW];
   wire [            TW-1:0] cur_open_at = cur[GSC_SET_OPEN_AT_LSB+:TW];
   wire [            TW-1:0] cur_switch_at = cur[GSC_SET_SWITCH_AT_LSB+:TW];
@@ -163,6 +166,14 @@ module pgt_gate_engine (
   wire                      stop = !enable || realign_freeze;
   wire                      epoch_next = advance ? ~epoch : epoch;
   wire [            TW-1:0] length_next = advance ? cur_length : previous_length;
+
+  wire                      pend_silent = ~|pend_gates;
+  wire                      cur_silent = ~|cur_gates;
+  // A hold carried over a swap also falls where the first silent run ends
+  wire                      carry_ends = (swap_carry || cur[GSC_SET_SWAP]) && cur_silent &&
+      !pend_silent;
+  wire                      pend_carried = (pend_op == PGT_GCL_OP_SET_HOLD) ||
+      ((pend_op != PGT_GCL_OP_SET_RELEASE) && hold_carried && !carry_ends);
 
   // Saturated time until an event, for the egress deadlines
   function automatic [UW-1:0] until_of;
@@ -236,6 +247,7 @@ module pgt_gate_engine (
       far_open_at <= {TW{1'b0}};
       far_close <= {8 * TW{1'b0}};
       hold_carried <= 1'b0;
+      swap_carry <= 1'b0;
       epoch <= 1'b0;
       previous_length <= {TW{1'b0}};
       want <= 1'b0;
@@ -298,6 +310,7 @@ module pgt_gate_engine (
         request_swap <= armed && !load_pseudo && (load_bank != new_bank);
         request_pseudo <= load_pseudo;
         hold_carried <= load_hold;
+        swap_carry <= 1'b0;
         cycle_start <= load_cycle_start;
       end else if (!cur_valid && !waiting_cur && !want && !outstanding && armed) begin
         // No list yet: run an open entry up to the base time
@@ -310,6 +323,7 @@ module pgt_gate_engine (
         request_swap <= 1'b1;
         request_pseudo <= 1'b1;
         hold_carried <= 1'b0;
+        swap_carry <= 1'b0;
       end else if (arm_event && cur_valid) begin
         // Take the new list's closes into the current entry
         want <= 1'b1;
@@ -369,11 +383,9 @@ module pgt_gate_engine (
         pend_ready <= 1'b0;
         epoch <= ~epoch;
         previous_length <= cur_length;
-        if (pend_op == PGT_GCL_OP_SET_HOLD) begin
-          hold_carried <= 1'b1;
-        end else if (pend_op == PGT_GCL_OP_SET_RELEASE) begin
-          hold_carried <= 1'b0;
-        end
+        hold_carried <= pend_carried;
+        swap_carry <= (cur[GSC_SET_SWAP] || swap_carry) && pend_carried &&
+            (pend_op != PGT_GCL_OP_SET_HOLD);
         if (!pend[GSC_SET_PSEUDO] && pend[GSC_SET_INDEX_LSB+:IW] == {IW{1'b0}}) begin
           cycle_start <= pend[GSC_SET_START_LSB+:80];
         end
@@ -410,10 +422,6 @@ module pgt_gate_engine (
   assign gate_open = open_q | {8{~enable}};
 
   // Outputs of the current view
-  wire                      pend_silent = ~|pend_gates;
-  wire                      cur_silent = ~|cur_gates;
-  wire                      pend_carried = (pend_op == PGT_GCL_OP_SET_HOLD) ||
-      ((pend_op != PGT_GCL_OP_SET_RELEASE) && hold_carried);
   wire                      stall = ended && !pend_ready;
   wire [               7:0] cur_next_gates = cur[GSC_SET_NEXT_GATES_LSB+:8];
   wire [               7:0] pend_next_gates = pend[GSC_SET_NEXT_GATES_LSB+:8];
@@ -466,7 +474,7 @@ module pgt_gate_engine (
       realign_shown <= 1'b0;
       open_q <= stall ? 8'd0 : (cur_gates | early_gates);
       gate_open_early <= stall ? 8'd0 : early_gates;
-      gate_open_time <= cur_open_time;
+      gate_open_time <= (far_gates != 8'd0 && near_gates == 8'd0) ? pend_open_time : cur_open_time;
       for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
         if (fresh[FRESH_CYCLES-1] && !stall &&
             (cur_gates[class_index] || early_gates[class_index])) begin

@@ -503,6 +503,7 @@ module pgt_gate_list (
 
     // Backward stage 2: run length, hold rise ahead of its entry
     word_b3 <= word_b2;
+    word_b3[GSC_AW_RB_LSB+:TW] <= run_before_b2;
     word_b3[GSC_AW_HC] <= carried_b2;
     word_b3[GSC_AW_LE_LSB+:TW] <= (silent_end_b2 == GSC_NEVER) ? GSC_NEVER :
         silent_end_b2 - wake_lead_q;

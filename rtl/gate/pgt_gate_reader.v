@@ -10,6 +10,7 @@ module pgt_gate_reader (
     request_swap,
     request_pseudo,
     swap_base,
+    swap_threshold,
     grant,
     read_valid,
     read_address,
@@ -33,6 +34,7 @@ module pgt_gate_reader (
   input wire [PGT_PORTS-1:0] request_swap;
   input wire [PGT_PORTS-1:0] request_pseudo;
   input wire [PGT_PORTS*80-1:0] swap_base;
+  input wire [PGT_PORTS*34-1:0] swap_threshold;
   output wire [PGT_PORTS-1:0] grant;
 
   // Annotated entry reads
@@ -160,6 +162,9 @@ module pgt_gate_reader (
   reg  [            TW-1:0] lpi_end_r5;
   reg  [            TW-1:0] length_r5;
   reg  [                7:0] first_gates_r4;
+  reg  [            TW-1:0] run_to_base_r4;
+  reg                       first_r4_silent_never;
+  reg  [            TW-1:0] run_threshold_r4;
   reg  [                7:0] first_gates_r5;
 
   // Stage 5: leads
@@ -324,7 +329,13 @@ module pgt_gate_reader (
     first_rise_r4 <= first_r3[GSC_AW_HR_LSB+TW-1] ? {TW{1'b0}} : first_r3[GSC_AW_HR_LSB+:TW];
     first_lpi_r4 <= first_r3[GSC_AW_LE_LSB+:TW];
     first_rise_quiet_r4 <= first_r3[GSC_AW_QR];
+    first_r4_silent_never <= ~|first_r3[GSC_AW_GATES_LSB+:8] &&
+        (first_r3[GSC_AW_SE_LSB+:TW] == GSC_NEVER);
     first_gates_r4 <= first_r3[GSC_AW_GATES_LSB+:8];
+    run_to_base_r4 <= sat_add(word_r3[GSC_AW_RB_LSB+:TW],
+                              base_offset_r3[TW-1] ? {TW{1'b0}} : base_offset_r3);
+    run_threshold_r4 <= swap_threshold[port_r3*TW+:TW] -
+        ((|first_r3[GSC_AW_GATES_LSB+:8]) ? {TW{1'b0}} : first_r3[GSC_AW_SE_LSB+:TW]);
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
       first_flags_r4[class_index] <= first_r3[GSC_AW_GATES_LSB+class_index] ?
           first_r3[GSC_AW_M_LSB+class_index] : first_r3[GSC_AW_QUIET];
@@ -352,6 +363,12 @@ module pgt_gate_reader (
     end
     word_r5[GSC_AW_QR] <= (swap_r4 && !rise_before_r4) ? first_rise_quiet_r4 :
         word_r4[GSC_AW_QR];
+
+    // A silent run cut or lengthened by the swap is judged again for low-power idle
+    if (swap_r4 && !run_before_r4 && ~|word_r4[GSC_AW_GATES_LSB+:8]) begin
+      word_r5[GSC_AW_ELIG] <= (first_r4_silent_never || $signed(run_to_base_r4) >
+                               $signed(run_threshold_r4));
+    end
     lpi_end_r5 <= (swap_r4 && !run_before_r4 && (|word_r4[GSC_AW_SE_LSB+:TW]) &&
                    first_lpi_r4 != GSC_NEVER) ?
         base_offset_r4 + first_lpi_r4 : word_r4[GSC_AW_LE_LSB+:TW];

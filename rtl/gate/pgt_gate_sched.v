@@ -162,6 +162,7 @@ module pgt_gate_sched (
   wire [    PGT_PORTS*80-1:0] engine_event_start;
   wire [    PGT_PORTS*34-1:0] engine_event_offset;
   wire [    PGT_PORTS*80-1:0] swap_base;
+  reg  [    PGT_PORTS*34-1:0] swap_threshold;
   reg  [        PGT_PORTS-1:0] align_freeze;
   reg  [        PGT_PORTS-1:0] align_load;
   reg                         load_pseudo;
@@ -720,6 +721,7 @@ module pgt_gate_sched (
       .request_swap  (engine_request_swap),
       .request_pseudo(engine_request_pseudo),
       .swap_base     (swap_base),
+      .swap_threshold(swap_threshold),
       .grant         (reader_grant),
       .read_valid    (reader_read),
       .read_address  (reader_address),
@@ -733,6 +735,15 @@ module pgt_gate_sched (
   generate
     for (gp = 0; gp < PGT_PORTS; gp = gp + 1) begin : g_engine
       assign swap_base[gp*80+:80] = arm_base[gp];
+
+      // Low-power idle threshold of the armed list
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          swap_threshold[gp*34+:34] <= 34'd0;
+        end else begin
+          swap_threshold[gp*34+:34] <= {2'd0, admin_wake_lead[gp]} + {10'd0, admin_min_sleep[gp]};
+        end
+      end
 
       pgt_gate_engine u_engine (
           .clk             (clk),
@@ -819,8 +830,8 @@ module pgt_gate_sched (
       .rst_n    (rst_n),
       .in_valid (scan_feed),
       .in_time  (gsc_commit_pending[scan_port] ? now_q : engine_event_start[scan_port*80+:80]),
-      .in_delta (gsc_commit_pending[scan_port] ? 34'd0 :
-                 engine_event_offset[scan_port*34+:34] - EVENT_MARGIN_NS),
+      .in_delta ((gsc_commit_pending[scan_port] ? 34'd0 : engine_event_offset[scan_port*34+:34]) -
+                 EVENT_MARGIN_NS),
       .in_tag   ({scan_port == LAST_PORT, gsc_commit_pending[scan_port] ||
                   (engine_event_valid[scan_port] &&
                    engine_event_offset[scan_port*34+:34] != GSC_NEVER)}),
@@ -863,12 +874,16 @@ module pgt_gate_sched (
         scan_high_equal <= scan_sum[79:40] == scan_best[79:40];
         scan_low_less <= scan_sum[39:0] < scan_best[39:0];
       end
-      if (commit_write || |gsc_commit_pending) begin
+      if ((commit_write || |gsc_commit_pending) && !next_valid_q) begin
         next_valid_q <= 1'b1;
         next_event_q <= now_q;
       end else if (scan_compare && scan_tag[1]) begin
-        next_valid_q <= scan_best_valid || scan_tag[0];
-        next_event_q <= scan_take ? scan_candidate : scan_best;
+        next_valid_q <= scan_best_valid || scan_tag[0] || |gsc_commit_pending;
+        if (scan_best_valid || scan_tag[0]) begin
+          next_event_q <= scan_take ? scan_candidate : scan_best;
+        end else begin
+          next_event_q <= now_q;
+        end
       end
       if (scan_compare) begin
         if (scan_tag[1]) begin
@@ -884,6 +899,6 @@ module pgt_gate_sched (
 
   // A commit write counts as an event at once, so the slice stays awake for the pass
   assign gsc_next_valid = next_valid_q || commit_write;
-  assign gsc_next_event = commit_write ? now_q : next_event_q;
+  assign gsc_next_event = (commit_write && !next_valid_q) ? now_q : next_event_q;
 
 endmodule

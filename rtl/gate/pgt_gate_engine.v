@@ -26,6 +26,7 @@ module pgt_gate_engine (
     request_start,
     request_swap,
     request_pseudo,
+    request_first,
     grant,
     set_valid,
     set_data,
@@ -79,6 +80,7 @@ module pgt_gate_engine (
   output reg [79:0] request_start;
   output reg request_swap;
   output reg request_pseudo;
+  output reg request_first;
   input wire grant;
   input wire set_valid;
   input wire [GSC_SET_WIDTH-1:0] set_data;
@@ -125,6 +127,7 @@ module pgt_gate_engine (
   reg  [        8*TW-1:0] far_close;
   reg                       hold_carried;
   reg                       swap_carry;
+  reg                       first_cycle;
   reg                       epoch;
   reg  [            TW-1:0] previous_length;
 
@@ -261,6 +264,8 @@ module pgt_gate_engine (
       request_start <= 80'd0;
       request_swap <= 1'b0;
       request_pseudo <= 1'b0;
+      request_first <= 1'b0;
+      first_cycle <= 1'b0;
       swap_done <= 1'b0;
       cycle_start <= 80'd0;
       realigning <= 1'b0;
@@ -311,6 +316,8 @@ module pgt_gate_engine (
         request_pseudo <= load_pseudo;
         hold_carried <= load_hold;
         swap_carry <= 1'b0;
+        first_cycle <= 1'b0;
+        request_first <= 1'b0;
         cycle_start <= load_cycle_start;
       end else if (!cur_valid && !waiting_cur && !want && !outstanding && armed) begin
         // No list yet: run an open entry up to the base time
@@ -324,6 +331,8 @@ module pgt_gate_engine (
         request_pseudo <= 1'b1;
         hold_carried <= 1'b0;
         swap_carry <= 1'b0;
+        first_cycle <= 1'b0;
+        request_first <= 1'b0;
       end else if (arm_event && cur_valid) begin
         // Take the new list's closes into the current entry
         want <= 1'b1;
@@ -335,6 +344,7 @@ module pgt_gate_engine (
         request_start <= cur_start;
         request_swap <= 1'b1;
         request_pseudo <= cur_pseudo;
+        request_first <= first_cycle && (cur_index != {IW{1'b0}});
         if (outstanding && !set_valid) begin
           discard <= 1'b1;
         end
@@ -355,9 +365,11 @@ module pgt_gate_engine (
           request_index <= {IW{1'b0}};
           request_swap <= 1'b0;
           request_pseudo <= 1'b0;
+          request_first <= 1'b1;
         end else if (set_data[GSC_SET_PSEUDO]) begin
           request_swap <= armed;
           request_pseudo <= 1'b1;
+          request_first <= 1'b0;
         end else begin
           request_bank <= set_data[GSC_SET_BANK];
           request_index <= (set_data[GSC_SET_INDEX_LSB+:IW] ==
@@ -365,6 +377,8 @@ module pgt_gate_engine (
               set_data[GSC_SET_INDEX_LSB+:IW] + 1'b1;
           request_swap <= armed && (set_data[GSC_SET_BANK] != new_bank);
           request_pseudo <= 1'b0;
+          request_first <= first_cycle && (set_data[GSC_SET_INDEX_LSB+:IW] !=
+                                           bank_last[set_data[GSC_SET_BANK]*IW+:IW]);
         end
       end else if (set_here) begin
         pend_valid <= 1'b1;
@@ -390,17 +404,27 @@ module pgt_gate_engine (
           cycle_start <= pend[GSC_SET_START_LSB+:80];
         end
         swap_done <= cur[GSC_SET_SWAP];
+        if (cur[GSC_SET_SWAP]) begin
+          first_cycle <= 1'b1;
+        end else if (pend[GSC_SET_INDEX_LSB+:IW] == {IW{1'b0}}) begin
+          first_cycle <= 1'b0;
+        end
         want <= 1'b1;
         request_start <= pend[GSC_SET_END_LSB+:80];
         if (pend[GSC_SET_SWAP]) begin
-          request_bank <= ~pend[GSC_SET_BANK];
+          request_bank <= new_bank;
           request_index <= {IW{1'b0}};
           request_swap <= 1'b0;
           request_pseudo <= 1'b0;
+          request_first <= 1'b1;
         end else if (pend[GSC_SET_PSEUDO]) begin
           request_swap <= armed;
           request_pseudo <= 1'b1;
+          request_first <= 1'b0;
         end else begin
+          request_first <= (cur[GSC_SET_SWAP] || (first_cycle &&
+                            pend[GSC_SET_INDEX_LSB+:IW] != {IW{1'b0}})) &&
+              (pend[GSC_SET_INDEX_LSB+:IW] != bank_last[pend[GSC_SET_BANK]*IW+:IW]);
           request_bank <= pend[GSC_SET_BANK];
           request_index <= (pend[GSC_SET_INDEX_LSB+:IW] ==
                             bank_last[pend[GSC_SET_BANK]*IW+:IW]) ? {IW{1'b0}} :

@@ -9,6 +9,7 @@ module pgt_gate_reader (
     request_start,
     request_swap,
     request_pseudo,
+    request_first,
     swap_base,
     swap_threshold,
     grant,
@@ -33,6 +34,7 @@ module pgt_gate_reader (
   input wire [PGT_PORTS*80-1:0] request_start;
   input wire [PGT_PORTS-1:0] request_swap;
   input wire [PGT_PORTS-1:0] request_pseudo;
+  input wire [PGT_PORTS-1:0] request_first;
   input wire [PGT_PORTS*80-1:0] swap_base;
   input wire [PGT_PORTS*34-1:0] swap_threshold;
   output wire [PGT_PORTS-1:0] grant;
@@ -104,6 +106,11 @@ module pgt_gate_reader (
   reg  [              79:0] base_r1;
   reg                       swap_r1;
   reg                       pseudo_r1;
+  reg                       first_cycle_r1;
+  reg                       first_cycle_r2;
+  reg                       first_cycle_r3;
+  reg                       first_cycle_r4;
+  reg  [            TW-1:0] run_first_r4;
 
   // Stage 1: entry in, first entry of the new list read
   reg                       valid_r2;
@@ -270,6 +277,7 @@ module pgt_gate_reader (
     base_r1 <= base_pick;
     swap_r1 <= request_swap[pick_port];
     pseudo_r1 <= request_pseudo[pick_port];
+    first_cycle_r1 <= request_first[pick_port];
 
     // Stage 1: an open pseudo entry stands in while no list runs
     port_r2 <= port_r1;
@@ -279,6 +287,7 @@ module pgt_gate_reader (
     base_r2 <= base_r1;
     swap_r2 <= swap_r1;
     pseudo_r2 <= pseudo_r1;
+    first_cycle_r2 <= first_cycle_r1;
     word_r2 <= read_data;
     if (pseudo_r1) begin
       word_r2 <= {GSC_AW_WIDTH{1'b0}};
@@ -297,6 +306,7 @@ module pgt_gate_reader (
     base_r3 <= base_r2;
     swap_r3 <= swap_r2;
     pseudo_r3 <= pseudo_r2;
+    first_cycle_r3 <= first_cycle_r2;
     word_r3 <= word_r2;
     first_r3 <= read_data;
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
@@ -312,6 +322,8 @@ module pgt_gate_reader (
     base_r4 <= base_r3;
     swap_r4 <= swap_r3;
     pseudo_r4 <= pseudo_r3;
+    first_cycle_r4 <= first_cycle_r3 && word_r3[GSC_AW_LEAD_SILENT];
+    run_first_r4 <= sat_add({2'd0, word_r3[GSC_AW_OFFSET_LSB+:32]}, word_r3[GSC_AW_SE_LSB+:TW]);
     word_r4 <= word_r3;
     end_close_r4 <= end_close_r3;
     base_offset_r4 <= base_offset_r3[TW-1] ? {TW{1'b0}} : base_offset_r3;
@@ -363,6 +375,11 @@ module pgt_gate_reader (
     end
     word_r5[GSC_AW_QR] <= (swap_r4 && !rise_before_r4) ? first_rise_quiet_r4 :
         word_r4[GSC_AW_QR];
+
+    // In the first cycle after a swap, a leading silent run has no wrapped part
+    if (first_cycle_r4) begin
+      word_r5[GSC_AW_ELIG] <= $signed(run_first_r4) > $signed(swap_threshold[port_r4*TW+:TW]);
+    end
 
     // A silent run cut or lengthened by the swap is judged again for low-power idle
     if (swap_r4 && !run_before_r4 && ~|word_r4[GSC_AW_GATES_LSB+:8]) begin

@@ -149,6 +149,7 @@ module pgt_gate_sched (
   wire [    PGT_PORTS*80-1:0] engine_request_start;
   wire [        PGT_PORTS-1:0] engine_request_swap;
   wire [        PGT_PORTS-1:0] engine_request_pseudo;
+  wire [        PGT_PORTS-1:0] engine_request_first;
   wire [        PGT_PORTS-1:0] reader_grant;
   wire                        set_valid;
   wire [              PW-1:0] set_port;
@@ -720,6 +721,7 @@ module pgt_gate_sched (
       .request_start (engine_request_start),
       .request_swap  (engine_request_swap),
       .request_pseudo(engine_request_pseudo),
+      .request_first (engine_request_first),
       .swap_base     (swap_base),
       .swap_threshold(swap_threshold),
       .grant         (reader_grant),
@@ -771,6 +773,7 @@ module pgt_gate_sched (
           .request_start   (engine_request_start[gp*80+:80]),
           .request_swap    (engine_request_swap[gp]),
           .request_pseudo  (engine_request_pseudo[gp]),
+          .request_first   (engine_request_first[gp]),
           .grant           (reader_grant[gp]),
           .set_valid       (set_valid && set_port == gp),
           .set_data        (set_data),

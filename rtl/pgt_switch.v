@@ -186,12 +186,17 @@ module pgt_switch (
   wire [                  PGT_PORTS-1:0] egr_start_ready;
   wire [    PGT_PORTS*PGT_CLASS_WIDTH-1:0] egr_start_class;
   wire [                  PGT_PORTS-1:0] egr_start_path;
+  wire [                  PGT_PORTS-1:0] egr_start_timed;
+  wire [  PGT_PORTS*PGT_RELEASE_WIDTH-1:0] egr_start_release;
   wire [               PGT_CONTEXTS-1:0] ctx_busy;
+  wire [               PGT_CONTEXTS-1:0] ctx_timed;
   wire [                  PGT_PORTS-1:0] txw_valid;
   wire                                   txw_path;
   wire                                   txw_first;
   wire                                   txw_last;
   wire [             PGT_WORD_WIDTH-1:0] txw_data;
+  wire                                   txw_timed;
+  wire [          PGT_RELEASE_WIDTH-1:0] txw_release;
   wire [               PGT_CONTEXTS-1:0] txw_credit;
   wire [                  PGT_PORTS-1:0] txb_abort;
   wire [                  PGT_PORTS-1:0] preempt_active;
@@ -544,12 +549,17 @@ module pgt_switch (
       .egr_start_ready    (egr_start_ready),
       .egr_start_class    (egr_start_class),
       .egr_start_path     (egr_start_path),
+      .egr_start_timed    (egr_start_timed),
+      .egr_start_release  (egr_start_release),
       .ctx_busy           (ctx_busy),
+      .ctx_timed          (ctx_timed),
       .txw_valid          (txw_valid),
       .txw_path           (txw_path),
       .txw_first          (txw_first),
       .txw_last           (txw_last),
       .txw_data           (txw_data),
+      .txw_timed          (txw_timed),
+      .txw_release        (txw_release),
       .txw_credit         (txw_credit),
       .txb_abort          (txb_abort),
       .cfg_port_enable    (cfg_port_enable),
@@ -639,12 +649,16 @@ module pgt_switch (
           .start_ready     (egr_start_ready[gp]),
           .start_class     (egr_start_class[gp*PGT_CLASS_WIDTH+:PGT_CLASS_WIDTH]),
           .start_path      (egr_start_path[gp]),
+          .start_timed     (egr_start_timed[gp]),
+          .start_release   (egr_start_release[gp*PGT_RELEASE_WIDTH+:PGT_RELEASE_WIDTH]),
           .cfg_port_enable (cfg_port_enable[gp]),
           .cfg_backbone    (cfg_port_role[gp]),
           .cfg_path_map    (cfg_path_map[gp*PGT_CLASSES+:PGT_CLASSES]),
           .preempt_active  (preempt_active[gp]),
           .abort           (txb_abort[gp]),
           .gsc_open        (gsc_open[gp*PGT_CLASSES+:PGT_CLASSES]),
+          .gsc_open_early  (gsc_open_early[gp*PGT_CLASSES+:PGT_CLASSES]),
+          .gsc_open_time   (gsc_open_time[gp*PGT_RELEASE_WIDTH+:PGT_RELEASE_WIDTH]),
           .gsc_until_close (gsc_until_close[gp*PGT_CLASSES*PGT_UNTIL_WIDTH+:PGT_CLASSES*PGT_UNTIL_WIDTH]),
           .gsc_hold        (gsc_hold[gp]),
           .gsc_until_hold  (gsc_until_hold[gp*PGT_UNTIL_WIDTH+:PGT_UNTIL_WIDTH]),
@@ -665,7 +679,11 @@ module pgt_switch (
             .txw_first        (txw_first),
             .txw_last         (txw_last),
             .txw_data         (txw_data),
+            .txw_timed        (txw_timed),
+            .txw_release      (txw_release),
             .txw_credit       (txw_credit[gp*PGT_PATHS+:PGT_PATHS]),
+            .ctx_busy         (ctx_busy[gp*PGT_PATHS+:PGT_PATHS]),
+            .ctx_timed        (ctx_timed[gp*PGT_PATHS+:PGT_PATHS]),
             .txb_abort        (txb_abort[gp]),
             .cfg_port_enable  (cfg_port_enable[gp]),
             .cfg_backbone     (cfg_port_role[gp]),
@@ -714,7 +732,11 @@ module pgt_switch (
             .txw_first        (txw_first),
             .txw_last         (txw_last),
             .txw_data         (txw_data),
+            .txw_timed        (txw_timed),
+            .txw_release      (txw_release),
             .txw_credit       (txw_credit[gp*PGT_PATHS+:PGT_PATHS]),
+            .ctx_busy         (ctx_busy[gp*PGT_PATHS+:PGT_PATHS]),
+            .ctx_timed        (ctx_timed[gp*PGT_PATHS+:PGT_PATHS]),
             .txb_abort        (txb_abort[gp]),
             .cfg_port_enable  (cfg_port_enable[gp]),
             .cfg_backbone     (cfg_port_role[gp]),
@@ -772,8 +794,6 @@ module pgt_switch (
     pprot,
     test_en,
     rx_reset_active,
-    gsc_open_early,
-    gsc_open_time,
     gsc_wake,
     frer_busy,
     bank_usable

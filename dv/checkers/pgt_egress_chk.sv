@@ -14,12 +14,16 @@ module pgt_egress_chk #(
     input logic            start_ready,
     input logic [     2:0] start_class,
     input logic            start_path,
+    input logic            start_timed,
+    input logic [    30:0] start_release,
     input logic            cfg_port_enable,
     input logic            cfg_backbone,
     input logic [     7:0] cfg_path_map,
     input logic            preempt_active,
     input logic            abort,
     input logic [     7:0] gsc_open,
+    input logic [     7:0] gsc_open_early,
+    input logic [    30:0] gsc_open_time,
     input logic [8*24-1:0] gsc_until_close,
     input logic            gsc_hold,
     input logic [    23:0] gsc_until_hold,
@@ -125,12 +129,18 @@ module pgt_egress_chk #(
   bit rst_n_seen = 1'b0;
   always @(negedge rst_n) rst_n_seen <= 1'b1;
 
+  // An offer may be withdrawn only when its gate closes, or when hold rises
+  // over a preemptable offer
   a_start_held :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
       start_valid && !start_ready && !abort && cfg_port_enable |=>
-      start_valid && $stable(
-      {start_class, start_path}
-  ))
+      (start_valid && $stable(
+      {start_class, start_path, start_timed, start_release}
+  )) || !gsc_open[$past(
+      start_class
+  )] || ($past(
+      start_path
+  ) == PATH_PREEMPT && gsc_hold))
   else $error("start withdrawn or changed before it was accepted");
 
   a_start_enabled :
@@ -155,6 +165,30 @@ module pgt_egress_chk #(
       accept && start_path == PATH_PREEMPT |-> !gsc_hold)
   else $error("preemptable start of class %0d while hold is raised", start_class);
 
+  // Check that an offer carries the release of a gate that is open only early
+  logic [ 7:0] open_early_past;
+  logic [30:0] open_time_past;
+
+  always_ff @(posedge clk) begin
+    open_early_past <= gsc_open_early;
+    open_time_past  <= gsc_open_time;
+  end
+
+  a_offer_release :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) start_valid && !$past(
+      start_valid
+  ) |-> start_timed == open_early_past[start_class] &&
+      (!start_timed || start_release == open_time_past))
+  else
+    $error(
+        "class %0d: offer timed %0d release %0h against an early gate %0d at %0h",
+        start_class,
+        start_timed,
+        start_release,
+        open_early_past[start_class],
+        open_time_past
+    );
+
   // Check the guard band at the decision, when the offer is made
   a_guard_band :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) start_valid && !$past(
@@ -175,6 +209,13 @@ module pgt_egress_chk #(
 
   c_preempt_start :
   cover property (@(posedge clk) accept && start_path == PATH_PREEMPT);
+
+  c_timed_start :
+  cover property (@(posedge clk) accept && start_timed);
+
+  c_withdrawn :
+  cover property (@(posedge clk) disable iff (!rst_n) $past(start_valid) && !$past(start_ready) &&
+      !start_valid && !abort && cfg_port_enable);
 
 endmodule
 

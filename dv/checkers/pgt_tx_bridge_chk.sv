@@ -30,6 +30,7 @@ module pgt_tx_bridge_chk #(
     input logic                    tx_p_last,
     input logic                    tx_p_error,
     input logic                    tx_p_ready,
+    input logic                    tx_hold,
     input logic                    tx_lpi_req,
     input logic                    ets_valid,
     input logic                    ets_ready,
@@ -39,7 +40,14 @@ module pgt_tx_bridge_chk #(
     input logic [             1:0] txb_fifo_wr_valid,
     input logic [             1:0] txb_fifo_wr_ready,
     input logic [             1:0] txb_desc_wr_valid,
-    input logic [             1:0] txb_desc_wr_ready
+    input logic [             1:0] txb_desc_wr_ready,
+    input logic [             1:0] txb_desc_rd_ready,
+    // Only the release fields of the descriptors are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [           147:0] txb_desc_rd_data,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic [            79:0] txb_port_time,
+    input logic                    txb_port_time_valid
 );
 
   // Flops start random, so no property holds before the first reset
@@ -54,6 +62,16 @@ module pgt_tx_bridge_chk #(
 
   localparam int KEEP_WIDTH = DATA_WIDTH / 8;
   localparam int CREDITS = PGT_TXF_CREDITS;
+
+  // Descriptor release fields, the edge tolerance G in whole nanoseconds and
+  // the limit past which a release is treated as stale after a time step
+  localparam int TXD_WIDTH = 74;
+  localparam int TXD_TIMED = 42;
+  localparam int TXD_RELEASE_LSB = 43;
+  localparam longint EDGE_NS = DATA_WIDTH == PGT_XG_DATA_WIDTH ? 12 : 16;
+  localparam longint AHEAD_NS = 4096;
+  localparam longint SECOND_NS = 1_000_000_000;
+  localparam longint JUMP_NS = 16;
 
   // Credits held by the buffer, as seen at the bridge boundary
   int credits[2];
@@ -215,6 +233,65 @@ module pgt_tx_bridge_chk #(
     cover property (@(posedge tx_clk) disable iff (!tx_rst_n || !tx_rst_n_seen)
         client_valid[path] && client_ready[path] && client_last[path] && client_error[path]);
   end
+
+  // Track jumps of the follower, which come from time steps
+  longint port_ns;
+  longint port_ns_past;
+  int     jump_age;
+
+  assign port_ns = longint'(txb_port_time[47:32]) * SECOND_NS + longint'(txb_port_time[31:0]);
+
+  always_ff @(posedge tx_clk or negedge tx_rst_n) begin
+    if (!tx_rst_n) begin
+      port_ns_past <= 0;
+      jump_age <= 8;
+    end else begin
+      port_ns_past <= port_ns;
+      if (port_ns - port_ns_past > 2 * JUMP_NS || port_ns - port_ns_past < 0) jump_age <= 8;
+      else if (jump_age > 0) jump_age <= jump_age - 1;
+    end
+  end
+
+  // Gap from the follower time to a release time of bit 0 of the seconds
+  // and 30 bits of nanoseconds
+  function automatic longint release_gap(logic [30:0] release_time);
+    longint gap;
+    gap = longint'(release_time[29:0]) - longint'(txb_port_time[29:0]);
+    if (release_time[30] != txb_port_time[32]) gap += gap < 0 ? SECOND_NS : -SECOND_NS;
+    return gap;
+  endfunction
+
+  // Check the first beat of a timed frame against its release
+  for (genvar path = 0; path < 2; path++) begin : g_release
+    logic                     timed;
+    logic [             30:0] release_time;
+    longint                   gap;
+
+    assign timed = txb_desc_rd_data[path*TXD_WIDTH+TXD_TIMED];
+    assign release_time = txb_desc_rd_data[path*TXD_WIDTH+TXD_RELEASE_LSB+:31];
+    assign gap = release_gap(release_time);
+
+    a_release_not_early :
+    assert property (@(posedge tx_clk) disable iff (!txb_port_rst_n || !tx_rst_n_seen || jump_age != 0)
+        txb_desc_rd_ready[path] && timed && txb_port_time_valid |-> gap <= EDGE_NS || gap > AHEAD_NS)
+    else
+      $error(
+          "port %0d path %0d: timed frame presented %0d ns before its release %0h",
+          PORT,
+          path,
+          gap,
+          release_time
+      );
+
+    c_timed_frame :
+    cover property (@(posedge tx_clk) disable iff (!txb_port_rst_n)
+        txb_desc_rd_ready[path] && timed && txb_port_time_valid);
+  end
+
+  a_levels_low_in_reset :
+  assert property (@(posedge tx_clk) disable iff (!tx_rst_n_seen)
+      !$past(txb_port_rst_n) && !txb_port_rst_n |-> !tx_hold && !tx_lpi_req)
+  else $error("port %0d: hold or LPI request raised while the datapath is in reset", PORT);
 
   a_lpi_only_idle :
   assert property (@(posedge tx_clk) disable iff (!tx_rst_n || !tx_rst_n_seen)

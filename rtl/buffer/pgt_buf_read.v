@@ -9,11 +9,14 @@ module pgt_buf_read (
     input [7:0] txb_abort,
     input       buf_room,
 
-    input  [ 7:0] egr_start_valid,
-    output [ 7:0] egr_start_ready,
-    input  [23:0] egr_start_class,
-    input  [ 7:0] egr_start_path,
-    output [15:0] ctx_busy,
+    input  [  7:0] egr_start_valid,
+    output [  7:0] egr_start_ready,
+    input  [ 23:0] egr_start_class,
+    input  [  7:0] egr_start_path,
+    input  [  7:0] egr_start_timed,
+    input  [247:0] egr_start_release,
+    output [ 15:0] ctx_busy,
+    output [ 15:0] ctx_timed,
 
     input [     63:0] buf_head_valid,
     input [64*10-1:0] buf_head_first,
@@ -57,6 +60,8 @@ module pgt_buf_read (
     output             txw_first,
     output             txw_last,
     output reg [127:0] txw_data,
+    output reg         txw_timed,
+    output reg [ 30:0] txw_release,
     output reg [ 15:0] evt_tx_frame
 );
 
@@ -79,6 +84,8 @@ module pgt_buf_read (
   wire [      PGT_CONTEXTS*PGT_CELL_WIDTH-1:0] buf_ctx_cell;
   wire [ PGT_CONTEXTS*PGT_CELL_WORD_WIDTH-1:0] buf_ctx_word;
   wire [                     PGT_CONTEXTS-1:0] buf_ctx_last;
+  wire [                     PGT_CONTEXTS-1:0] buf_ctx_timed;
+  wire [   PGT_CONTEXTS*PGT_RELEASE_WIDTH-1:0] buf_ctx_release;
   wire [                     PGT_CONTEXTS-1:0] buf_ctx_linked;
   wire [                     PGT_CONTEXTS-1:0] buf_ctx_opening;
   wire [                     PGT_CONTEXTS-1:0] buf_ctx_leading;
@@ -201,6 +208,8 @@ module pgt_buf_read (
       reg                             buf_active;
       reg  [     PGT_CLASS_WIDTH-1:0] buf_frame_class;
       reg  [      PGT_CELL_WIDTH-1:0] buf_frame_first;
+      reg                             buf_frame_timed;
+      reg  [   PGT_RELEASE_WIDTH-1:0] buf_frame_release;
       reg  [PGT_CELL_COUNT_WIDTH-1:0] buf_frame_cells;
       reg  [      PGT_CELL_WIDTH-1:0] buf_current_cell;
       reg  [ PGT_CELL_WORD_WIDTH-1:0] buf_word;
@@ -228,15 +237,17 @@ module pgt_buf_read (
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          buf_active <= 1'b0;
-          buf_left   <= {LEFT_WIDTH{1'b0}};
-          buf_lead   <= {LEAD_WIDTH{1'b0}};
-          buf_word   <= {PGT_CELL_WORD_WIDTH{1'b0}};
+          buf_active      <= 1'b0;
+          buf_left        <= {LEFT_WIDTH{1'b0}};
+          buf_lead        <= {LEAD_WIDTH{1'b0}};
+          buf_word        <= {PGT_CELL_WORD_WIDTH{1'b0}};
+          buf_frame_timed <= 1'b0;
         end else if (buf_loaded[c]) begin
-          buf_active <= 1'b1;
-          buf_left   <= buf_words;
-          buf_lead   <= 2'd2;
-          buf_word   <= {PGT_CELL_WORD_WIDTH{1'b0}};
+          buf_active      <= 1'b1;
+          buf_left        <= buf_words;
+          buf_lead        <= 2'd2;
+          buf_word        <= {PGT_CELL_WORD_WIDTH{1'b0}};
+          buf_frame_timed <= egr_start_timed[PORT];
         end else if (buf_granted) begin
           buf_active <= !buf_ctx_last[c];
           buf_left   <= buf_left - 1'b1;
@@ -249,10 +260,11 @@ module pgt_buf_read (
 
       always @(posedge clk) begin
         if (buf_loaded[c]) begin
-          buf_frame_class  <= egr_start_class[PORT*PGT_CLASS_WIDTH+:PGT_CLASS_WIDTH];
-          buf_frame_first  <= buf_head_first[buf_queue*PGT_CELL_WIDTH+:PGT_CELL_WIDTH];
-          buf_frame_cells  <= buf_head_cells[buf_queue*PGT_CELL_COUNT_WIDTH+:PGT_CELL_COUNT_WIDTH];
-          buf_current_cell <= buf_head_first[buf_queue*PGT_CELL_WIDTH+:PGT_CELL_WIDTH];
+          buf_frame_class   <= egr_start_class[PORT*PGT_CLASS_WIDTH+:PGT_CLASS_WIDTH];
+          buf_frame_first   <= buf_head_first[buf_queue*PGT_CELL_WIDTH+:PGT_CELL_WIDTH];
+          buf_frame_release <= egr_start_release[PORT*PGT_RELEASE_WIDTH+:PGT_RELEASE_WIDTH];
+          buf_frame_cells   <= buf_head_cells[buf_queue*PGT_CELL_COUNT_WIDTH+:PGT_CELL_COUNT_WIDTH];
+          buf_current_cell  <= buf_head_first[buf_queue*PGT_CELL_WIDTH+:PGT_CELL_WIDTH];
         end else if (buf_granted && (buf_word == {PGT_CELL_WORD_WIDTH{1'b1}})) begin
           buf_current_cell <= buf_next_cell;
         end
@@ -287,13 +299,16 @@ module pgt_buf_read (
           (!buf_ctx_last[c] || buf_room);
       assign buf_ctx_class[c*PGT_CLASS_WIDTH+:PGT_CLASS_WIDTH] = buf_frame_class;
       assign buf_ctx_first[c*PGT_CELL_WIDTH+:PGT_CELL_WIDTH] = buf_frame_first;
+      assign buf_ctx_timed[c] = buf_active && buf_frame_timed;
+      assign buf_ctx_release[c*PGT_RELEASE_WIDTH+:PGT_RELEASE_WIDTH] = buf_frame_release;
       assign buf_ctx_cells[c*PGT_CELL_COUNT_WIDTH+:PGT_CELL_COUNT_WIDTH] = buf_frame_cells;
       assign buf_ctx_cell[c*PGT_CELL_WIDTH+:PGT_CELL_WIDTH] = buf_current_cell;
       assign buf_ctx_word[c*PGT_CELL_WORD_WIDTH+:PGT_CELL_WORD_WIDTH] = buf_word;
     end
   endgenerate
 
-  assign ctx_busy = buf_busy;
+  assign ctx_busy  = buf_busy;
+  assign ctx_timed = buf_ctx_timed;
 
   // Release the frame at its last word
   always @(posedge clk or negedge rst_n) begin
@@ -409,6 +424,18 @@ module pgt_buf_read (
   always @(posedge clk) begin
     if (buf_valid_s2) begin
       txw_data <= buf_bank_read_data;
+    end
+  end
+
+  // Send the release time of a timed start with its header word. The context
+  // keeps it until its last word is granted, well after the header leaves.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txw_timed   <= 1'b0;
+      txw_release <= {PGT_RELEASE_WIDTH{1'b0}};
+    end else if (buf_valid_s2 && buf_first_s2) begin
+      txw_timed   <= buf_ctx_timed[buf_ctx_s2];
+      txw_release <= buf_ctx_release[buf_ctx_s2*PGT_RELEASE_WIDTH+:PGT_RELEASE_WIDTH];
     end
   end
 

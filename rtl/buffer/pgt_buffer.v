@@ -25,17 +25,22 @@ module pgt_buffer (
     output [     63:0] q_head_rtag,
     output [     63:0] q_head_seq_valid,
 
-    input  [ 7:0] egr_start_valid,
-    output [ 7:0] egr_start_ready,
-    input  [23:0] egr_start_class,
-    input  [ 7:0] egr_start_path,
-    output [15:0] ctx_busy,
+    input  [  7:0] egr_start_valid,
+    output [  7:0] egr_start_ready,
+    input  [ 23:0] egr_start_class,
+    input  [  7:0] egr_start_path,
+    input  [  7:0] egr_start_timed,
+    input  [247:0] egr_start_release,
+    output [ 15:0] ctx_busy,
+    output [ 15:0] ctx_timed,
 
     output [  7:0] txw_valid,
     output         txw_path,
     output         txw_first,
     output         txw_last,
     output [127:0] txw_data,
+    output         txw_timed,
+    output [ 30:0] txw_release,
     input  [ 15:0] txw_credit,
     input  [  7:0] txb_abort,
 
@@ -340,7 +345,10 @@ module pgt_buffer (
       .egr_start_ready        (egr_start_ready),
       .egr_start_class        (egr_start_class),
       .egr_start_path         (egr_start_path),
+      .egr_start_timed        (egr_start_timed),
+      .egr_start_release      (egr_start_release),
       .ctx_busy               (ctx_busy),
+      .ctx_timed              (ctx_timed),
       .buf_head_valid         (q_nonempty),
       .buf_head_first         (buf_head_first),
       .buf_head_length        (q_head_len),
@@ -375,6 +383,8 @@ module pgt_buffer (
       .txw_first              (txw_first),
       .txw_last               (txw_last),
       .txw_data               (txw_data),
+      .txw_timed              (txw_timed),
+      .txw_release            (txw_release),
       .evt_tx_frame           (evt_tx_frame)
   );
 

@@ -14,6 +14,8 @@ module pgt_egress_select #(
     input  wire            start_ready,
     output wire [     2:0] start_class,
     output wire            start_path,
+    output wire            start_timed,
+    output wire [    30:0] start_release,
     input  wire            cfg_port_enable,
     input  wire            cfg_backbone,
     input  wire [     7:0] cfg_path_map,
@@ -23,6 +25,8 @@ module pgt_egress_select #(
     input  wire            abort,
     /* verilator lint_on SYMRSVDWORD */
     input  wire [     7:0] gsc_open,
+    input  wire [     7:0] gsc_open_early,
+    input  wire [    30:0] gsc_open_time,
     input  wire [8*24-1:0] gsc_until_close,
     input  wire            gsc_hold,
     input  wire [    23:0] gsc_until_hold,
@@ -85,76 +89,81 @@ module pgt_egress_select #(
   localparam integer MIN_WIRE_TOTAL = PGT_FRAME_MIN + PGT_WIRE_OVERHEAD_BYTES;
   localparam [PGT_LENGTH_WIDTH-1:0] MIN_WIRE_BYTES = MIN_WIRE_TOTAL[PGT_LENGTH_WIDTH-1:0];
 
-  integer                    class_index;
+  integer                         class_index;
 
   // Per-class results
-  wire    [8*WIRE_WIDTH-1:0] egr_wire_s3_all;
-  wire    [             7:0] egr_fit_s6_all;
-  wire    [             7:0] egr_head_ready;
+  wire    [     8*WIRE_WIDTH-1:0] egr_wire_s3_all;
+  wire    [                  7:0] egr_fit_s6_all;
+  wire    [                  7:0] egr_head_ready;
 
   // Guard band
-  reg     [  TIME_WIDTH-1:0] egr_hold_until_s3;
-  reg     [  TIME_WIDTH-1:0] egr_lmax_express_s3;
-  reg     [  TIME_WIDTH-1:0] egr_tail_block_s3;
-  reg     [  TIME_WIDTH-1:0] egr_preempt_s3;
-  reg                        egr_preempt_active_s3;
-  reg     [  TIME_WIDTH-1:0] egr_free_express_s4;
-  reg     [  TIME_WIDTH-1:0] egr_free_preempt_s4;
+  reg     [       TIME_WIDTH-1:0] egr_hold_until_s3;
+  reg     [       TIME_WIDTH-1:0] egr_lmax_express_s3;
+  reg     [       TIME_WIDTH-1:0] egr_tail_block_s3;
+  reg     [       TIME_WIDTH-1:0] egr_preempt_s3;
+  reg                             egr_preempt_active_s3;
+  reg     [       TIME_WIDTH-1:0] egr_free_express_s4;
+  reg     [       TIME_WIDTH-1:0] egr_free_preempt_s4;
 
   // Projected wire-free times
-  reg     [  TIME_WIDTH-1:0] egr_express_left;
-  reg     [  TIME_WIDTH-1:0] egr_preempt_left;
+  reg     [       TIME_WIDTH-1:0] egr_express_left;
+  reg     [       TIME_WIDTH-1:0] egr_preempt_left;
 
   // Start update
-  reg                        egr_upd_valid_s1;
-  reg                        egr_upd_path_s1;
-  reg                        egr_upd_side_s1;
-  reg     [  TIME_WIDTH-1:0] egr_upd_free_s1;
-  reg     [  TIME_WIDTH-1:0] egr_upd_left_s1;
-  reg     [  TIME_WIDTH-1:0] egr_upd_block_s1;
-  reg     [  WIRE_WIDTH-1:0] egr_upd_wire_s1;
-  reg                        egr_upd_valid_s2;
-  reg                        egr_upd_path_s2;
-  reg                        egr_upd_side_s2;
-  reg     [  TIME_WIDTH-1:0] egr_upd_gap_s2;
-  reg     [  TIME_WIDTH-1:0] egr_upd_tail_s2;
-  reg     [  WIRE_WIDTH-1:0] egr_upd_delay_s2;
-  reg                        egr_upd_valid_s3;
-  reg                        egr_upd_path_s3;
-  reg                        egr_upd_side_s3;
-  reg     [  TIME_WIDTH-1:0] egr_upd_grow_s3;
-  reg     [  WIRE_WIDTH-1:0] egr_upd_delay_s3;
+  reg                             egr_upd_valid_s1;
+  reg                             egr_upd_path_s1;
+  reg                             egr_upd_side_s1;
+  reg     [       TIME_WIDTH-1:0] egr_upd_free_s1;
+  reg     [       TIME_WIDTH-1:0] egr_upd_left_s1;
+  reg     [       TIME_WIDTH-1:0] egr_upd_block_s1;
+  reg     [       WIRE_WIDTH-1:0] egr_upd_wire_s1;
+  reg                             egr_upd_valid_s2;
+  reg                             egr_upd_path_s2;
+  reg                             egr_upd_side_s2;
+  reg     [       TIME_WIDTH-1:0] egr_upd_gap_s2;
+  reg     [       TIME_WIDTH-1:0] egr_upd_tail_s2;
+  reg     [       WIRE_WIDTH-1:0] egr_upd_delay_s2;
+  reg                             egr_upd_valid_s3;
+  reg                             egr_upd_path_s3;
+  reg                             egr_upd_side_s3;
+  reg     [       TIME_WIDTH-1:0] egr_upd_grow_s3;
+  reg     [       WIRE_WIDTH-1:0] egr_upd_delay_s3;
 
   // Decision
-  reg     [   AGE_WIDTH-1:0] egr_settle;
-  reg                        egr_backbone_q;
-  reg     [             7:0] egr_path_map_q;
-  reg                        egr_preempt_active_q;
-  reg     [             7:0] egr_close_lpi_q;
-  reg                        egr_offer_valid;
-  reg     [             2:0] egr_offer_class;
-  reg                        egr_offer_path;
+  reg     [        AGE_WIDTH-1:0] egr_settle;
+  reg                             egr_backbone_q;
+  reg     [                  7:0] egr_path_map_q;
+  reg                             egr_preempt_active_q;
+  reg     [                  7:0] egr_close_lpi_q;
+  reg                             egr_offer_valid;
+  reg     [                  2:0] egr_offer_class;
+  reg                             egr_offer_path;
+  reg     [                  7:0] egr_offer_select;
+  reg                             egr_offer_timed;
+  reg     [PGT_RELEASE_WIDTH-1:0] egr_offer_release;
+  reg                             egr_abort_q;
 
-  reg     [             7:0] egr_eligible;
-  reg                        egr_express_found;
-  reg     [             2:0] egr_express_class;
-  reg                        egr_preempt_found;
-  reg     [             2:0] egr_preempt_class;
+  reg     [                  7:0] egr_eligible;
+  reg                             egr_express_found;
+  reg     [                  2:0] egr_express_class;
+  reg                             egr_preempt_found;
+  reg     [                  2:0] egr_preempt_class;
 
-  wire                       egr_accept;
-  wire                       egr_config_changed;
-  wire                       egr_can_offer;
-  wire    [  TIME_WIDTH-1:0] egr_lmax_express_now;
-  wire    [  TIME_WIDTH-1:0] egr_tail_block_now;
-  wire    [  TIME_WIDTH-1:0] egr_all_free_now;
-  wire    [  TIME_WIDTH-1:0] egr_all_free_s3;
-  wire    [  WIRE_WIDTH-1:0] egr_upd_wire_now;
-  wire                       egr_upd_tail_now;
-  wire                       egr_upd_express_s3;
-  wire                       egr_upd_preempt_s3;
-  wire                       egr_express_busy;
+  wire                            egr_accept;
+  wire                            egr_offer_allowed;
+  wire                            egr_config_changed;
+  wire                            egr_can_offer;
+  wire    [       TIME_WIDTH-1:0] egr_lmax_express_now;
+  wire    [       TIME_WIDTH-1:0] egr_tail_block_now;
+  wire    [       TIME_WIDTH-1:0] egr_all_free_now;
+  wire    [       TIME_WIDTH-1:0] egr_all_free_s3;
+  wire    [       WIRE_WIDTH-1:0] egr_upd_wire_now;
+  wire                            egr_upd_tail_now;
+  wire                            egr_upd_express_s3;
+  wire                            egr_upd_preempt_s3;
+  wire                            egr_express_busy;
 
-  assign egr_accept = egr_offer_valid & start_ready;
+  assign egr_accept = start_valid & start_ready;
 
   genvar c;
   generate
@@ -489,8 +498,19 @@ module pgt_egress_select #(
     end
   end
 
+  // Register the transmit abort. It comes straight from the bridge's reset
+  // synchronizer, whose net also resets the whole core side of the bridge.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_abort_q <= 1'b1;
+    end else begin
+      egr_abort_q <= abort;
+    end
+  end
+
   // Pick the highest eligible class on each path
-  assign egr_can_offer = ~egr_offer_valid & cfg_port_enable & ~abort & (egr_settle >= START_SETTLE);
+  assign egr_can_offer = ~egr_offer_valid & cfg_port_enable & ~egr_abort_q &
+      (egr_settle >= START_SETTLE);
 
   always @(*) begin
     egr_express_found = 1'b0;
@@ -513,29 +533,45 @@ module pgt_egress_select #(
   end
 
   // Offer one start, express first. An offer is withdrawn while the port
-  // aborts or is disabled, because the buffer takes no start then.
+  // aborts or is disabled, because the buffer takes no start then, and when
+  // its gate closes or hold rises over a preemptable offer before the buffer
+  // takes it.
+  assign egr_offer_allowed = (|(gsc_open & egr_offer_select)) &
+      ~((egr_offer_path == PATH_PREEMPT) & gsc_hold);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      egr_offer_valid   <= 1'b0;
+      egr_offer_class   <= 3'd0;
+      egr_offer_path    <= 1'b0;
+      egr_offer_select  <= 8'd0;
+      egr_offer_timed   <= 1'b0;
+      egr_offer_release <= {PGT_RELEASE_WIDTH{1'b0}};
+    end else if (egr_abort_q || !cfg_port_enable) begin
       egr_offer_valid <= 1'b0;
-      egr_offer_class <= 3'd0;
-      egr_offer_path  <= 1'b0;
-    end else if (abort || !cfg_port_enable) begin
-      egr_offer_valid <= 1'b0;
-    end else if (egr_accept) begin
+    end else if (egr_accept || (egr_offer_valid && !egr_offer_allowed)) begin
       egr_offer_valid <= 1'b0;
     end else if (egr_can_offer && egr_express_found) begin
-      egr_offer_valid <= 1'b1;
-      egr_offer_class <= egr_express_class;
-      egr_offer_path  <= PATH_EXPRESS;
+      egr_offer_valid   <= 1'b1;
+      egr_offer_class   <= egr_express_class;
+      egr_offer_path    <= PATH_EXPRESS;
+      egr_offer_select  <= 8'd1 << egr_express_class;
+      egr_offer_timed   <= gsc_open_early[egr_express_class];
+      egr_offer_release <= gsc_open_time;
     end else if (egr_can_offer && egr_preempt_found) begin
-      egr_offer_valid <= 1'b1;
-      egr_offer_class <= egr_preempt_class;
-      egr_offer_path  <= PATH_PREEMPT;
+      egr_offer_valid   <= 1'b1;
+      egr_offer_class   <= egr_preempt_class;
+      egr_offer_path    <= PATH_PREEMPT;
+      egr_offer_select  <= 8'd1 << egr_preempt_class;
+      egr_offer_timed   <= gsc_open_early[egr_preempt_class];
+      egr_offer_release <= gsc_open_time;
     end
   end
 
-  assign start_valid = egr_offer_valid;
-  assign start_class = egr_offer_class;
-  assign start_path  = egr_offer_path;
+  assign start_valid   = egr_offer_valid & egr_offer_allowed;
+  assign start_class   = egr_offer_class;
+  assign start_path    = egr_offer_path;
+  assign start_timed   = egr_offer_timed;
+  assign start_release = egr_offer_release;
 
 endmodule

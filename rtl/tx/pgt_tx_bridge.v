@@ -10,7 +10,11 @@ module pgt_tx_bridge (
     txw_first,
     txw_last,
     txw_data,
+    txw_timed,
+    txw_release,
     txw_credit,
+    ctx_busy,
+    ctx_timed,
     txb_abort,
     cfg_port_enable,
     cfg_backbone,
@@ -64,9 +68,14 @@ module pgt_tx_bridge (
   // Transmit FIFO word and frame descriptor
   localparam integer TXF_WIDTH = 133;
   localparam integer TXF_DEPTH_LOG2 = PGT_TXF_CREDIT_WIDTH - 1;
-  localparam integer TXD_WIDTH = 42;
+  localparam integer TXD_WIDTH = 74;
   localparam integer TXD_DEPTH_LOG2 = 3;
   localparam integer ETS_DEPTH_LOG2 = 2;
+
+  // Core cycles that a finished read keeps the port busy for low-power idle,
+  // so that the level covers the frame until its descriptor has crossed
+  localparam integer SENDING_WIDTH = 4;
+  localparam [SENDING_WIDTH-1:0] SENDING_STRETCH = {SENDING_WIDTH{1'b1}};
 
   input wire clk;
   input wire rst_n;
@@ -77,7 +86,11 @@ module pgt_tx_bridge (
   input wire txw_first;
   input wire txw_last;
   input wire [PGT_WORD_WIDTH-1:0] txw_data;
+  input wire txw_timed;
+  input wire [PGT_RELEASE_WIDTH-1:0] txw_release;
   output wire [PGT_PATHS-1:0] txw_credit;
+  input wire [PGT_PATHS-1:0] ctx_busy;
+  input wire [PGT_PATHS-1:0] ctx_timed;
   output wire txb_abort;
   input wire cfg_port_enable;
   input wire cfg_backbone;
@@ -107,75 +120,78 @@ module pgt_tx_bridge (
   output wire evt_tx_underrun;
 
   // Resets
-  reg                        txb_enable_q;
-  wire                       txb_joint_rst_n;
-  wire                       txb_port_rst_n;
-  wire                       txb_core_rst_n;
+  reg                          txb_enable_q;
+  wire                         txb_joint_rst_n;
+  wire                         txb_port_rst_n;
+  wire                         txb_core_rst_n;
 
   // Input word
-  reg                        txb_valid_s1;
-  reg                        txb_path_s1;
-  reg                        txb_first_s1;
-  reg                        txb_last_s1;
-  reg  [              127:0] txb_data_s1;
+  reg                          txb_valid_s1;
+  reg                          txb_path_s1;
+  reg                          txb_first_s1;
+  reg                          txb_last_s1;
+  reg  [                127:0] txb_data_s1;
+  reg                          txb_timed_s1;
+  reg  [PGT_RELEASE_WIDTH-1:0] txb_release_s1;
 
   // Write ready and fill levels are only checked. Credits keep every word
   // write within the free space, and the frame count bounds the descriptors.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                1:0] txb_fifo_wr_ready;
-  wire [                1:0] txb_desc_wr_ready;
-  wire [                9:0] txb_fifo_wr_used;
-  wire [                7:0] txb_desc_wr_used;
-  wire [                7:0] txb_desc_rd_used;
-  wire [                2:0] txb_ets_wr_used;
-  wire [                2:0] txb_ets_rd_used;
+  wire [                  1:0] txb_fifo_wr_ready;
+  wire [                  1:0] txb_desc_wr_ready;
+  wire [                  9:0] txb_fifo_wr_used;
+  wire [                  7:0] txb_desc_wr_used;
+  wire [                  7:0] txb_desc_rd_used;
+  wire [                  2:0] txb_ets_wr_used;
+  wire [                  2:0] txb_ets_rd_used;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Express and preemptable paths, index PGT_PATH_*
-  wire [                1:0] txb_fifo_wr_valid;
-  wire [    2*TXF_WIDTH-1:0] txb_fifo_wr_data;
-  wire [                1:0] txb_fifo_rd_valid;
-  wire [                1:0] txb_fifo_rd_ready;
-  wire [    2*TXF_WIDTH-1:0] txb_fifo_rd_data;
-  wire [                9:0] txb_fifo_rd_used;
-  wire [                1:0] txb_desc_wr_valid;
-  wire [    2*TXD_WIDTH-1:0] txb_desc_wr_data;
-  wire [                1:0] txb_desc_rd_valid;
-  wire [                1:0] txb_desc_rd_ready;
-  wire [    2*TXD_WIDTH-1:0] txb_desc_rd_data;
-  wire [                9:0] txb_read_count_gray;
-  wire [                1:0] txb_client_valid;
-  wire [   2*DATA_WIDTH-1:0] txb_client_data;
-  wire [   2*KEEP_WIDTH-1:0] txb_client_keep;
-  wire [                1:0] txb_client_last;
-  wire [                1:0] txb_client_error;
-  wire [                1:0] txb_client_ready;
-  wire [                1:0] txb_stamp_valid;
-  wire [                5:0] txb_stamp_class;
-  wire [               63:0] txb_stamp_ns;
-  wire [                1:0] txb_underrun;
-  wire [                1:0] txb_idle;
+  wire [                  1:0] txb_fifo_wr_valid;
+  wire [      2*TXF_WIDTH-1:0] txb_fifo_wr_data;
+  wire [                  1:0] txb_fifo_rd_valid;
+  wire [                  1:0] txb_fifo_rd_ready;
+  wire [      2*TXF_WIDTH-1:0] txb_fifo_rd_data;
+  wire [                  9:0] txb_fifo_rd_used;
+  wire [                  1:0] txb_desc_wr_valid;
+  wire [      2*TXD_WIDTH-1:0] txb_desc_wr_data;
+  wire [                  1:0] txb_desc_rd_valid;
+  wire [                  1:0] txb_desc_rd_ready;
+  wire [      2*TXD_WIDTH-1:0] txb_desc_rd_data;
+  wire [                  9:0] txb_read_count_gray;
+  wire [                  1:0] txb_client_valid;
+  wire [     2*DATA_WIDTH-1:0] txb_client_data;
+  wire [     2*KEEP_WIDTH-1:0] txb_client_keep;
+  wire [                  1:0] txb_client_last;
+  wire [                  1:0] txb_client_error;
+  wire [                  1:0] txb_client_ready;
+  wire [                  1:0] txb_stamp_valid;
+  wire [                  5:0] txb_stamp_class;
+  wire [                 63:0] txb_stamp_ns;
+  wire [                  1:0] txb_underrun;
+  wire [                  1:0] txb_idle;
 
   // Egress timestamp records
-  wire [ PGT_TIME_WIDTH-1:0] txb_port_time;
-  // A record taken before the first time snapshot carries zero time
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire                       txb_port_time_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [                1:0] txb_records_valid;
-  wire [2*PGT_ETS_WIDTH-1:0] txb_records;
-  wire                       txb_record_path;
-  wire                       txb_ets_wr_valid;
-  wire                       txb_ets_wr_ready;
-  wire [  PGT_ETS_WIDTH-1:0] txb_ets_wr_data;
+  wire [   PGT_TIME_WIDTH-1:0] txb_port_time;
+  wire                         txb_port_time_valid;
+  wire [                  1:0] txb_records_valid;
+  wire [  2*PGT_ETS_WIDTH-1:0] txb_records;
+  wire                         txb_record_path;
+  wire                         txb_ets_wr_valid;
+  wire                         txb_ets_wr_ready;
+  wire [    PGT_ETS_WIDTH-1:0] txb_ets_wr_data;
 
   // Levels
-  wire                       txb_hold_sync;
-  wire                       txb_lpi_sync;
-  reg                        txb_lpi_req;
-  wire                       txb_underrun_busy;
-  reg  [                1:0] txb_underrun_count;
-  wire                       txb_underrun_send;
+  wire                         txb_hold_sync;
+  wire                         txb_lpi_sync;
+  wire                         txb_sending;
+  reg  [    SENDING_WIDTH-1:0] txb_sending_count;
+  reg                          txb_sending_level;
+  wire                         txb_sending_sync;
+  reg                          txb_lpi_req;
+  wire                         txb_underrun_busy;
+  reg  [                  1:0] txb_underrun_count;
+  wire                         txb_underrun_send;
 
   // Join the resets. A reset of either domain, or a disabled port, resets the
   // FIFOs and the port-side datapath on both sides, and the core side is
@@ -208,17 +224,21 @@ module pgt_tx_bridge (
   always @(posedge clk or negedge txb_core_rst_n) begin
     if (!txb_core_rst_n) begin
       txb_valid_s1 <= 1'b0;
-      txb_path_s1  <= 1'b0;
+      txb_path_s1 <= 1'b0;
       txb_first_s1 <= 1'b0;
-      txb_last_s1  <= 1'b0;
-      txb_data_s1  <= 128'd0;
+      txb_last_s1 <= 1'b0;
+      txb_data_s1 <= 128'd0;
+      txb_timed_s1 <= 1'b0;
+      txb_release_s1 <= {PGT_RELEASE_WIDTH{1'b0}};
     end else begin
       txb_valid_s1 <= txw_valid;
       if (txw_valid) begin
-        txb_path_s1  <= txw_path;
+        txb_path_s1 <= txw_path;
         txb_first_s1 <= txw_first;
-        txb_last_s1  <= txw_last;
-        txb_data_s1  <= txw_data;
+        txb_last_s1 <= txw_last;
+        txb_data_s1 <= txw_data;
+        txb_timed_s1 <= txw_timed;
+        txb_release_s1 <= txw_release;
       end
     end
   end
@@ -237,6 +257,8 @@ module pgt_tx_bridge (
           .word_first     (txb_first_s1),
           .word_last      (txb_last_s1),
           .word_data      (txb_data_s1),
+          .word_timed     (txb_timed_s1),
+          .word_release   (txb_release_s1),
           .cfg_backbone   (cfg_backbone),
           .fifo_wr_valid  (txb_fifo_wr_valid[path]),
           .fifo_wr_data   (txb_fifo_wr_data[path*TXF_WIDTH+:TXF_WIDTH]),
@@ -300,6 +322,8 @@ module pgt_tx_bridge (
           .desc_rd_ready  (txb_desc_rd_ready[path]),
           .desc_rd_data   (txb_desc_rd_data[path*TXD_WIDTH+:TXD_WIDTH]),
           .read_count_gray(txb_read_count_gray[path*5+:5]),
+          .port_time      ({txb_port_time[PGT_NS_WIDTH], txb_port_time[PGT_RELEASE_WIDTH-2:0]}),
+          .port_time_valid(txb_port_time_valid),
           .client_valid   (txb_client_valid[path]),
           .client_data    (txb_client_data[path*DATA_WIDTH+:DATA_WIDTH]),
           .client_keep    (txb_client_keep[path*KEEP_WIDTH+:KEEP_WIDTH]),
@@ -388,22 +412,41 @@ module pgt_tx_bridge (
       .rd_used (txb_ets_rd_used)
   );
 
-  // Pass hold and the low-power request to the port as levels, low while
-  // the core is in reset or the port is disabled
+  // Flag frames started in the core that go out without waiting for a
+  // release, until their descriptors are surely at the port side
+  assign txb_sending = |(ctx_busy & ~ctx_timed);
+
+  always @(posedge clk or negedge txb_core_rst_n) begin
+    if (!txb_core_rst_n) begin
+      txb_sending_count <= {SENDING_WIDTH{1'b0}};
+      txb_sending_level <= 1'b0;
+    end else begin
+      if (txb_sending) begin
+        txb_sending_count <= SENDING_STRETCH;
+      end else if (txb_sending_count != {SENDING_WIDTH{1'b0}}) begin
+        txb_sending_count <= txb_sending_count - 1'b1;
+      end
+      txb_sending_level <= txb_sending | (txb_sending_count != {SENDING_WIDTH{1'b0}});
+    end
+  end
+
+  // Pass hold, the low-power request and the sending flag to the port as
+  // levels, low while the core is in reset or the port is disabled
   pgt_sync_bit #(
-      .WIDTH(2)
+      .WIDTH(3)
   ) u_level_sync (
       .clk  (tx_clk),
       .rst_n(txb_port_rst_n),
-      .d    ({gsc_lpi, gsc_hold}),
-      .q    ({txb_lpi_sync, txb_hold_sync})
+      .d    ({txb_sending_level, gsc_lpi, gsc_hold}),
+      .q    ({txb_sending_sync, txb_lpi_sync, txb_hold_sync})
   );
 
+  // Withhold the low-power request while a frame of either path is in flight
   always @(posedge tx_clk or negedge txb_port_rst_n) begin
     if (!txb_port_rst_n) begin
       txb_lpi_req <= 1'b0;
     end else begin
-      txb_lpi_req <= txb_lpi_sync & (&txb_idle);
+      txb_lpi_req <= txb_lpi_sync & ~txb_sending_sync & (&txb_idle);
     end
   end
 

@@ -7,11 +7,13 @@ module pgt_tx_core (
     input  wire         word_first,
     input  wire         word_last,
     input  wire [127:0] word_data,
+    input  wire         word_timed,
+    input  wire [ 30:0] word_release,
     input  wire         cfg_backbone,
     output wire         fifo_wr_valid,
     output wire [132:0] fifo_wr_data,
     output wire         desc_wr_valid,
-    output wire [ 41:0] desc_wr_data,
+    output wire [ 73:0] desc_wr_data,
     input  wire [  4:0] read_count_gray,
     output wire         credit
 );
@@ -27,7 +29,9 @@ module pgt_tx_core (
   localparam integer TXD_WORDS_WIDTH = 7;
   localparam integer TXD_NS_LSB = 7;
   localparam integer TXD_CLASS_LSB = 39;
-  localparam integer TXD_WIDTH = 42;
+  localparam integer TXD_TIMED = 42;
+  localparam integer TXD_RELEASE_LSB = 43;
+  localparam integer TXD_WIDTH = 74;
   localparam integer COUNT_WIDTH = PGT_TXF_CREDIT_WIDTH;
 
   // Edit modes
@@ -260,6 +264,8 @@ module pgt_tx_core (
         txc_desc_data[TXD_WORDS_LSB+:TXD_WORDS_WIDTH] <= hdr_out_words;
         txc_desc_data[TXD_NS_LSB+:PGT_NS_WIDTH] <= hdr_ns;
         txc_desc_data[TXD_CLASS_LSB+:PGT_CLASS_WIDTH] <= hdr_class;
+        txc_desc_data[TXD_TIMED] <= word_timed;
+        txc_desc_data[TXD_RELEASE_LSB+:PGT_RELEASE_WIDTH] <= word_release;
       end
     end
   end

@@ -13,8 +13,10 @@ module pgt_tx_port #(
     input  wire [             4:0] fifo_rd_used,
     input  wire                    desc_rd_valid,
     output wire                    desc_rd_ready,
-    input  wire [            41:0] desc_rd_data,
+    input  wire [            73:0] desc_rd_data,
     output wire [             4:0] read_count_gray,
+    input  wire [            30:0] port_time,
+    input  wire                    port_time_valid,
     output wire                    client_valid,
     output wire [  DATA_WIDTH-1:0] client_data,
     output wire [DATA_WIDTH/8-1:0] client_keep,
@@ -38,7 +40,24 @@ module pgt_tx_port #(
   localparam integer TXD_WORDS_WIDTH = 7;
   localparam integer TXD_NS_LSB = 7;
   localparam integer TXD_CLASS_LSB = 39;
+  localparam integer TXD_TIMED = 42;
+  localparam integer TXD_RELEASE_LSB = 43;
   localparam integer COUNT_WIDTH = PGT_TXF_CREDIT_WIDTH;
+
+  // Release of a timed frame. The gap to the release is three port cycles
+  // old when it is used, and the beat is taken at the end of the cycle, so a
+  // frame goes once the gap is at most 3.5 port cycles (22 ns at 10G, 28 ns
+  // at 1G). That puts its first beat on the port edge nearest the release.
+  localparam integer GAP_WIDTH = 32;
+  localparam integer NS_FIELD_WIDTH = PGT_RELEASE_WIDTH - 1;
+  localparam integer DUE_LEAD_NS = (DATA_WIDTH == PGT_XG_DATA_WIDTH) ? 22 : 28;
+  localparam [GAP_WIDTH-1:0] DUE_LEAD = DUE_LEAD_NS;
+  localparam [GAP_WIDTH-1:0] ONE_SECOND = 32'd1_000_000_000;
+  localparam [1:0] GAP_SETTLED = 2'd3;
+
+  // A release more than this far ahead comes from a time step, and the
+  // frame goes at once rather than hold the path
+  localparam [GAP_WIDTH-1:0] AHEAD_LIMIT = 32'd4096;
 
   // Client beats per word
   localparam integer KEEP_WIDTH = DATA_WIDTH / 8;
@@ -55,6 +74,17 @@ module pgt_tx_port #(
   wire [                3:0] head_count_m1 = fifo_rd_data[TXF_COUNT_LSB+:4];
   wire [              127:0] head_data = fifo_rd_data[TXF_DATA_LSB+:128];
   wire [TXD_WORDS_WIDTH-1:0] desc_words = desc_rd_data[TXD_WORDS_LSB+:TXD_WORDS_WIDTH];
+  wire                       desc_timed = desc_rd_data[TXD_TIMED];
+  wire [ NS_FIELD_WIDTH-1:0] desc_release_ns = desc_rd_data[TXD_RELEASE_LSB+:NS_FIELD_WIDTH];
+  wire                       desc_release_sec = desc_rd_data[TXD_RELEASE_LSB+NS_FIELD_WIDTH];
+
+  // Release of the head frame
+  reg  [      GAP_WIDTH-1:0] txp_gap_s1;
+  reg                        txp_wrap_s1;
+  reg  [      GAP_WIDTH-1:0] txp_gap_s2;
+  reg                        txp_due_s3;
+  reg  [                1:0] txp_gap_age;
+  wire                       release_wait;
 
   // Read side
   reg                        txp_active;
@@ -95,10 +125,59 @@ module pgt_tx_port #(
   wire                       next_last;
   wire                       next_error;
 
+  // Measure the gap from the port time to the release of the head frame
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_gap_s1  <= {GAP_WIDTH{1'b0}};
+      txp_wrap_s1 <= 1'b0;
+    end else begin
+      txp_gap_s1  <= {2'b00, desc_release_ns} - {2'b00, port_time[NS_FIELD_WIDTH-1:0]};
+      txp_wrap_s1 <= desc_release_sec ^ port_time[NS_FIELD_WIDTH];
+    end
+  end
+
+  // Correct the gap across a second boundary
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_gap_s2 <= {GAP_WIDTH{1'b0}};
+    end else if (!txp_wrap_s1) begin
+      txp_gap_s2 <= txp_gap_s1;
+    end else if (txp_gap_s1[GAP_WIDTH-1]) begin
+      txp_gap_s2 <= txp_gap_s1 + ONE_SECOND;
+    end else begin
+      txp_gap_s2 <= txp_gap_s1 - ONE_SECOND;
+    end
+  end
+
+  // Decide whether the release is due
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_due_s3 <= 1'b0;
+    end else begin
+      txp_due_s3 <= ($signed(txp_gap_s2) <= $signed(DUE_LEAD)) |
+          ($signed(txp_gap_s2) > $signed(AHEAD_LIMIT));
+    end
+  end
+
+  // Count the cycles since the head descriptor changed
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      txp_gap_age <= 2'd0;
+    end else if (!desc_rd_valid || desc_rd_ready) begin
+      txp_gap_age <= 2'd0;
+    end else if (txp_gap_age != GAP_SETTLED) begin
+      txp_gap_age <= txp_gap_age + 2'd1;
+    end
+  end
+
+  // Hold a timed frame until its release. Without a loaded time follower the
+  // frame goes at once.
+  assign release_wait = desc_timed & port_time_valid & ~((txp_gap_age == GAP_SETTLED) & txp_due_s3);
+
   // Start once the whole frame, or its preload, is here
   assign start_need = (desc_words < START_THRESHOLD) ? desc_words : START_THRESHOLD;
   assign start_ok = ~txp_active & ~txp_drain & ~txp_open & desc_rd_valid & fifo_rd_valid &
-      ({{(TXD_WORDS_WIDTH - 5) {1'b0}}, fifo_rd_used} >= start_need);
+      ~release_wait & ({{(TXD_WORDS_WIDTH - 5) {1'b0}}, fifo_rd_used} >= start_need);
 
   // Cut the head word into beats
   assign beat_final = head_last ? head_count_m1[3:KEEP_LOG2] : BEAT_FINAL;
@@ -210,7 +289,9 @@ module pgt_tx_port #(
   assign stamp_ns = txp_hold_valid ? txp_ns : desc_rd_data[TXD_NS_LSB+:32];
   assign underrun = txp_underrun;
 
-  assign idle = ~txp_active & ~txp_drain & ~desc_rd_valid & ~fifo_rd_valid & ~txp_hold_valid &
-      ~txp_open;
+  // A frame held for a later release does not count as in flight, because the
+  // schedule ends low-power idle ahead of its gate opening
+  assign idle = ~txp_active & ~txp_drain & ~txp_hold_valid & ~txp_open &
+      ~(desc_rd_valid & ~release_wait) & ~(fifo_rd_valid & ~desc_rd_valid);
 
 endmodule

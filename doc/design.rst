@@ -107,6 +107,14 @@ an uncontested start reaches the transmit bridge four cycles after the start is
 accepted, and a commit's first replica reaches its queue head five cycles after
 the commit.
 
+A start for a gate that is open only by the early evaluation is timed. Its
+context keeps the release time from egress selection, and the read engine puts
+it on the transmit bus beside the frame's header word (``txw_timed`` and
+``txw_release``). Because it rides with the header, it can never be taken by
+the frame before or after it on the same path. The engine also reports which
+busy contexts hold a timed frame (``ctx_timed``), which the transmit bridge
+needs for low-power idle.
+
 Egress selection
 ----------------
 
@@ -124,6 +132,52 @@ crossing. Gate times reach the comparators five cycles late, so 5 core cycles
 are added to the edge tolerance of two port cycles. The highest passing class
 on a free path is offered, express first, and no new offer is made for eight
 cycles after a start.
+
+An express candidate is tested from ``max(t + L_max, Ex)`` plus the part of the
+preemptable projection that cannot be preempted (at most ``Np``), or from the
+later of that and ``Pp`` when preemption is not active. A preemptable
+candidate is tested from the later of ``t + L_max``, ``Ex`` and ``Pp`` against
+the earlier of its close and the next hold rise. It needs only its first
+``min(D, Np)`` to fit when preemption is active and ``gsc_close_lpi`` is low
+for its class, and the whole frame otherwise. ``Pp`` stops counting down
+while hold is high, so a paused frame keeps its unsent remainder, and while an
+express frame is projected with preemption active.
+
+An offer is held until the buffer takes it, except in two cases. It is
+withdrawn in the cycle its gate closes, and a preemptable offer is withdrawn in
+the cycle hold rises. The valid is masked at once and the offer is cleared in
+the next cycle, so no preemptable start is ever taken while ``gsc_hold`` is
+high. When the offered class is open only early (``gsc_open_early``), the offer
+carries ``gsc_open_time`` as its release time.
+
+The abort level of the transmit bridge comes from the reset synchronizer of its
+core side, whose net resets every core-side flop of the bridge. The selector
+samples it in a flop of its own before any start logic uses it, so that net
+ends at one data pin per port. An offer can therefore still be made in the
+first cycle of an abort, and the buffer, which refuses starts on its own
+registered copy, never takes it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 12 60
+
+   * - Signal
+     - Width
+     - Meaning
+   * - ``start_timed``
+     - 1
+     - The offered class is open only early, and the frame is held for its
+       opening
+   * - ``start_release``
+     - 31
+     - Release time of a timed start, bit 0 of the PTP seconds above 30 bits of
+       nanoseconds (``PGT_RELEASE_WIDTH``)
+   * - ``ctx_timed``
+     - 16
+     - Per context, a busy context holds a timed frame
+   * - ``txw_timed``, ``txw_release``
+     - 1, 31
+     - Release of the frame whose header word is on the transmit bus
 
 Transmit bridge
 ---------------
@@ -145,6 +199,31 @@ after the last preload word is read. If the FIFO runs dry, or the core is
 reset or the port disabled in mid-frame, the next beat carries ``last`` and
 ``error``, and the rest of that frame is discarded.
 
+The release time of a timed frame travels in the frame's descriptor. The port
+side compares it with the port's time follower in three registered steps: the
+nanosecond difference, a correction of one second when bit 0 of the seconds
+differs, and the decision. The result is three port cycles old, and the beat
+is sampled at the end of the cycle in which it is shown, so the frame is
+presented once the gap is at most 3.5 port cycles (22 ns at 10G, 28 ns at
+1G). Its first beat then falls on the port edge nearest the opening. The
+decision is used only after the descriptor has been at the head for three
+cycles. A frame is presented at once when its release has passed, when the
+follower has not loaded its first snapshot, or when the release lies more than
+4,096 ns ahead. A legal release is at most ``L_max`` ahead, so a larger gap
+can only come from a time step, and the path must not wait for it. A frame
+without a release time is presented as soon as its preload is in.
+
+``tx_hold`` is ``gsc_hold`` through a two-flop synchronizer. ``tx_lpi_req``
+follows ``gsc_lpi`` through the same synchronizer, but it rises only while no
+frame of the port is in flight, and it falls in the cycle a frame appears. A
+frame is in flight from its start in the core until its last beat has been
+taken. The core side raises a sending level while a read context of the port
+holds a frame that is not timed, and keeps it for 15 core cycles after the
+last read, so that it overlaps the descriptor's arrival at the port side. A
+timed frame waiting for its release does not count, because the schedule ends
+low-power idle ``WAKE_LEAD`` ahead of the opening it waits for. A paused
+preemptable frame counts, because its beat is still presented.
+
 Register file
 -------------
 
@@ -164,4 +243,6 @@ Units not built yet
 The FRER unit, the gate scheduler, bank sleep and the slice clock gating are
 not in this release. At the top level the gate outputs are tied open, FRER
 commands are answered with zeros, every bank stays awake and every slice
-clock enable is held high.
+clock enable is held high. With the gates tied open no start is timed, so the
+release path and the hold and low-power levels are built but not exercised
+by the top-level tests.

@@ -1012,6 +1012,12 @@ once its preload is in. Hold and LPI edges are evaluated early by their own
 synchronizer latency and reach the client within ``G`` of the schedule. Closes
 are enforced by the guard band.
 
+A frame that waits for its opening does not keep ``lpi_req`` low. Every other
+frame of the port keeps ``lpi_req`` low from the core cycle in which it is
+started until its last beat has transferred, so ``lpi_req`` rises later than
+the schedule when such a frame is still in flight at the start of a silent
+run.
+
 Commit and swap
 ~~~~~~~~~~~~~~~
 
@@ -1056,11 +1062,14 @@ within 1.33 µs. Then gates, hold and LPI take the values the schedule has at
 the new time.
 
 Edges that a step jumps over are not replayed, and edges that time passes
-again after a backward step happen again. The guard band is checked only for
-frames started after realignment ends. If a step moves the time past the base
-time of an armed swap, the swap happens at the realignment, and the position
-is taken from the new base time. A step during a commit is applied after the
-commit, and the port is then realigned like the others.
+again after a backward step happen again. A frame already held for an opening
+is presented when the port's follower reaches the opening time, or at once if
+that time has passed or lies more than 4,096 ns ahead. The guard band is
+checked only for frames started after realignment ends. If a step moves the
+time past the base time of an armed swap, the swap happens at the
+realignment, and the position is taken from the new base time. A step during a
+commit is applied after the commit, and the port is then realigned like the
+others.
 
 Power
 -----

@@ -32,7 +32,7 @@ BUFFER_TOP := tb_buffer
 BUFFER_SOURCES := -f rtl/lib.f $(wildcard rtl/buffer/*.v) $(LIB_CHECKERS) \
   dv/checkers/pgt_buffer_chk.sv dv/tb/buffer/tb_buffer.sv
 BUFFER_TESTS := replicate order burst7 enq_deq threshold desc_exhaust free_walker bank_conflict \
-  bad_status abort flush reset held_word desc_count
+  bad_status abort flush reset held_word desc_count bank_idle bank_fill bank_holdoff
 
 TOP_TOP := pgt_tb_top
 TOP_SOURCES := -f $(RTL_LIST) $(wildcard dv/checkers/*.sv) -f dv/tb/top/pgt_tb.f

@@ -51,6 +51,10 @@ module pgt_ram_sp_chk #(
   assert property (@(posedge clk) enable !== 1'b0 |-> !$isunknown({enable, write, address}))
   else $error("X on enable, write or address");
 
+  a_sleep_known :
+  assert property (@(posedge clk) !$isunknown(sleep))
+  else $error("X on sleep");
+
   a_address_range :
   assert property (@(posedge clk) enable |-> in_range)
   else $error("address %0d beyond depth %0d", address, DEPTH);
@@ -76,6 +80,9 @@ module pgt_ram_sp_chk #(
 
   c_write_then_read :
   cover property (@(posedge clk) enable && write ##1 read);
+
+  c_sleep :
+  cover property (@(posedge clk) $rose(sleep));
 
   c_wake :
   cover property (@(posedge clk) $fell(sleep) ##WAKE_CYCLES enable);

@@ -18,6 +18,13 @@ module pgt_buf_alloc (
     output reg [9:0] buf_link_write_address,
     output reg [9:0] buf_link_write_data,
 
+    input [10:0] cfg_bank_low,
+    input [10:0] cfg_bank_high,
+    input [ 7:0] cfg_bank_wake_lead,
+    input [ 7:0] cfg_bank_holdoff,
+
+    output reg [ 7:0] bank_sleep,
+    output reg [ 7:0] bank_usable,
     output reg [10:0] free_cells
 );
 
@@ -27,6 +34,11 @@ module pgt_buf_alloc (
   localparam integer GROUPS = PGT_CELLS_PER_BANK / GROUP_BITS;
   localparam integer GROUP_WIDTH = 4;
   localparam integer LOW_WIDTH = 3;
+  localparam integer COUNT_WIDTH = PGT_BANK_CELL_WIDTH + 1;
+  localparam integer TIMER_WIDTH = 8;
+  localparam [COUNT_WIDTH-1:0] BANK_FULL = PGT_CELLS_PER_BANK[COUNT_WIDTH-1:0];
+  localparam [PGT_CELL_WIDTH:0] BANK_CELLS = PGT_CELLS_PER_BANK[PGT_CELL_WIDTH:0];
+  localparam [PGT_CELL_WIDTH+1:0] BANK_CELLS_WIDE = PGT_CELLS_PER_BANK[PGT_CELL_WIDTH+1:0];
 
   wire [                    PGT_BANKS-1:0] buf_found_valid;
   wire [PGT_BANKS*PGT_BANK_CELL_WIDTH-1:0] buf_found_index;
@@ -40,6 +52,17 @@ module pgt_buf_alloc (
   wire                                     buf_grant_valid;
   wire                                     buf_grant_ok;
   wire [               PGT_CELL_WIDTH-1:0] buf_grant_cell;
+  wire [                    PGT_BANKS-1:0] buf_bank_has_cell;
+  wire [                    PGT_BANKS-1:0] buf_sleep_ready;
+  wire [                    PGT_BANKS-1:0] buf_wake_bit;
+  wire [                    PGT_BANKS-1:0] buf_sleep_bit;
+  reg  [               PGT_BANK_WIDTH-1:0] buf_wake_bank;
+  reg  [               PGT_BANK_WIDTH-1:0] buf_sleep_bank;
+  reg  [                 PGT_CELL_WIDTH:0] buf_awake_cells;
+  reg  [               PGT_CELL_WIDTH+1:0] buf_awake_high;
+  wire                                     buf_wake_go;
+  wire                                     buf_sleep_go;
+  wire                                     buf_cell_coming;
   genvar b;
 
   function automatic [GROUP_WIDTH-1:0] lowest_group;
@@ -68,6 +91,19 @@ module pgt_buf_alloc (
     end
   endfunction
 
+  function automatic [LOW_WIDTH-1:0] highest_bit;
+    input [GROUP_BITS-1:0] value;
+    integer k;
+    begin
+      highest_bit = {LOW_WIDTH{1'b0}};
+      for (k = 0; k < GROUP_BITS; k = k + 1) begin
+        if (value[k]) begin
+          highest_bit = k[LOW_WIDTH-1:0];
+        end
+      end
+    end
+  endfunction
+
   // Keep one free cell found per bank
   generate
     for (b = 0; b < PGT_BANKS; b = b + 1) begin : g_bank
@@ -83,6 +119,10 @@ module pgt_buf_alloc (
       wire                           buf_returned;
       wire [ PGT_CELLS_PER_BANK-1:0] buf_claim_bit;
       wire [ PGT_CELLS_PER_BANK-1:0] buf_return_bit;
+      reg  [        COUNT_WIDTH-1:0] buf_bank_free;
+      reg  [        TIMER_WIDTH-1:0] buf_idle_count;
+      reg  [        TIMER_WIDTH-1:0] buf_wake_count;
+      wire                           buf_idle_now;
       genvar g;
 
       for (g = 0; g < GROUPS; g = g + 1) begin : g_group
@@ -121,16 +161,79 @@ module pgt_buf_alloc (
 
       assign buf_found_valid[b] = buf_ready;
 
+      // Count the free cells of the bank
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          buf_bank_free <= BANK_FULL;
+        end else if (buf_pop != buf_returned) begin
+          buf_bank_free <= buf_pop ? buf_bank_free - 1'b1 : buf_bank_free + 1'b1;
+        end
+      end
+
+      assign buf_bank_has_cell[b] = (buf_bank_free != {COUNT_WIDTH{1'b0}});
+
+      // Time the sleep hold-off, restarted by any allocation from the bank
+      assign buf_idle_now = !bank_sleep[b] && bank_usable[b] && (buf_bank_free == BANK_FULL) &&
+          !buf_pop && ({1'b0, buf_awake_cells} >= buf_awake_high);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          buf_idle_count <= {TIMER_WIDTH{1'b0}};
+        end else if (!buf_idle_now) begin
+          buf_idle_count <= {TIMER_WIDTH{1'b0}};
+        end else if (buf_idle_count != {TIMER_WIDTH{1'b1}}) begin
+          buf_idle_count <= buf_idle_count + 1'b1;
+        end
+      end
+
+      assign buf_sleep_ready[b] = buf_idle_now && (buf_idle_count >= cfg_bank_holdoff);
+
+      // Sleep, wake, and count the wake lead down to usable
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          bank_sleep[b]  <= 1'b0;
+          bank_usable[b] <= 1'b1;
+          buf_wake_count <= {TIMER_WIDTH{1'b0}};
+        end else if (buf_wake_bit[b]) begin
+          bank_sleep[b]  <= 1'b0;
+          bank_usable[b] <= (cfg_bank_wake_lead == {TIMER_WIDTH{1'b0}});
+          buf_wake_count <= cfg_bank_wake_lead;
+        end else if (buf_sleep_bit[b]) begin
+          bank_sleep[b]  <= 1'b1;
+          bank_usable[b] <= 1'b0;
+        end else if (!bank_sleep[b] && !bank_usable[b]) begin
+          bank_usable[b] <= (buf_wake_count <= {{(TIMER_WIDTH - 1) {1'b0}}, 1'b1});
+          buf_wake_count <= buf_wake_count - 1'b1;
+        end
+      end
+
       assign buf_found_index[b*PGT_BANK_CELL_WIDTH+:PGT_BANK_CELL_WIDTH] = buf_ready_index;
     end
   endgenerate
 
-  // Serve the lowest bank with a cell
+  // Wake the lowest sleeping bank below the low mark
   always @(*) begin
-    buf_grant_bank = lowest_bit(buf_found_valid);
+    buf_wake_bank = lowest_bit(bank_sleep);
   end
 
-  assign buf_any_found = |buf_found_valid;
+  assign buf_wake_go = (|bank_sleep) && (buf_awake_cells < cfg_bank_low);
+  assign buf_wake_bit = {{(PGT_BANKS - 1) {1'b0}}, buf_wake_go} << buf_wake_bank;
+
+  // Put the highest ready bank to sleep, never in a cycle that wakes one
+  always @(*) begin
+    buf_sleep_bank = highest_bit(buf_sleep_ready);
+  end
+
+  assign buf_sleep_go = (|buf_sleep_ready) && !buf_wake_go;
+  assign buf_sleep_bit = {{(PGT_BANKS - 1) {1'b0}}, buf_sleep_go} << buf_sleep_bank;
+
+  // Serve the lowest usable bank with a cell
+  always @(*) begin
+    buf_grant_bank = lowest_bit(buf_found_valid & bank_usable);
+  end
+
+  assign buf_any_found = |(buf_found_valid & bank_usable);
+  assign buf_cell_coming = (|(buf_bank_has_cell & ~bank_sleep)) || buf_wake_go;
   assign buf_grant_cell = {
     buf_grant_bank, buf_found_index[buf_grant_bank*PGT_BANK_CELL_WIDTH+:PGT_BANK_CELL_WIDTH]
   };
@@ -144,9 +247,10 @@ module pgt_buf_alloc (
     buf_grant_port = lowest_bit(buf_rr_request);
   end
 
-  // Refuse a request only when no cell is free. Right after reset, or after a
-  // bank gives up its last found cell, a request waits a cycle instead.
-  assign buf_grant_valid = (|buf_eligible) && (buf_any_found || !(|free_cells));
+  // Refuse a request only when no usable or waking bank has a free cell and
+  // none is being woken. A request also waits while a bank finds its next
+  // cell, for a cycle after reset or after it gave up its found cell.
+  assign buf_grant_valid = (|buf_eligible) && (buf_any_found || !buf_cell_coming);
   assign buf_grant_ok    = buf_grant_valid && buf_any_found;
 
   // Answer and link the new cell
@@ -158,6 +262,8 @@ module pgt_buf_alloc (
       alc_cell             <= {PGT_PORTS * PGT_CELL_WIDTH{1'b0}};
       buf_link_write_valid <= 1'b0;
       free_cells           <= PGT_CELLS[PGT_CELL_WIDTH:0];
+      buf_awake_cells      <= PGT_CELLS[PGT_CELL_WIDTH:0];
+      buf_awake_high       <= BANK_CELLS_WIDE;
     end else begin
       alc_ack              <= {{(PGT_PORTS - 1) {1'b0}}, buf_grant_valid} << buf_grant_port;
       buf_link_write_valid <= buf_grant_ok && !alc_first[buf_grant_port];
@@ -168,6 +274,20 @@ module pgt_buf_alloc (
       end
       free_cells <= free_cells - {{PGT_CELL_WIDTH{1'b0}}, buf_grant_ok} +
           {{PGT_CELL_WIDTH{1'b0}}, buf_free_valid};
+
+      // Count a woken bank in full at once. Freed cells always return to an
+      // awake bank.
+      buf_awake_high <= {1'b0, cfg_bank_high} + BANK_CELLS_WIDE;
+      if (buf_wake_go) begin
+        buf_awake_cells <= buf_awake_cells + BANK_CELLS - {{PGT_CELL_WIDTH{1'b0}}, buf_grant_ok} +
+            {{PGT_CELL_WIDTH{1'b0}}, buf_free_valid};
+      end else if (buf_sleep_go) begin
+        buf_awake_cells <= buf_awake_cells - BANK_CELLS - {{PGT_CELL_WIDTH{1'b0}}, buf_grant_ok} +
+            {{PGT_CELL_WIDTH{1'b0}}, buf_free_valid};
+      end else begin
+        buf_awake_cells <= buf_awake_cells - {{PGT_CELL_WIDTH{1'b0}}, buf_grant_ok} +
+            {{PGT_CELL_WIDTH{1'b0}}, buf_free_valid};
+      end
     end
   end
 

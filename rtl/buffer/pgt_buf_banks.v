@@ -13,6 +13,8 @@ module pgt_buf_banks (
     input [2:0] buf_read_bank,
     input [9:0] buf_read_address,
 
+    input [7:0] bank_sleep,
+
     output [127:0] buf_read_data
 );
 
@@ -41,7 +43,7 @@ module pgt_buf_banks (
           .address   (buf_bank_write ? buf_write_address : buf_read_address),
           .write_data(buf_write_data),
           .read_data (buf_bank_data[b*PGT_WORD_WIDTH+:PGT_WORD_WIDTH]),
-          .sleep     (1'b0)
+          .sleep     (bank_sleep[b])
       );
     end
   endgenerate

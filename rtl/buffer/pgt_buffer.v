@@ -41,13 +41,10 @@ module pgt_buffer (
 
     input [      7:0] cfg_port_enable,
     input [64*11-1:0] cfg_queue_threshold,
-    // Bank sleep is not built yet, so its controls are not read
-    /* verilator lint_off UNUSEDSIGNAL */
     input [     10:0] cfg_bank_low,
     input [     10:0] cfg_bank_high,
     input [      7:0] cfg_bank_wake_lead,
     input [      7:0] cfg_bank_holdoff,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output [ 7:0] bank_sleep,
     output [ 7:0] bank_usable,
@@ -159,10 +156,6 @@ module pgt_buffer (
     end
   end
 
-  // Every bank stays awake
-  assign bank_sleep  = {PGT_BANKS{1'b0}};
-  assign bank_usable = {PGT_BANKS{1'b1}};
-
   // Cell allocation and links
   pgt_buf_alloc u_alloc (
       .clk                   (clk),
@@ -178,6 +171,12 @@ module pgt_buffer (
       .buf_link_write_valid  (buf_link_write_valid),
       .buf_link_write_address(buf_link_write_address),
       .buf_link_write_data   (buf_link_write_data),
+      .cfg_bank_low          (cfg_bank_low),
+      .cfg_bank_high         (cfg_bank_high),
+      .cfg_bank_wake_lead    (cfg_bank_wake_lead),
+      .cfg_bank_holdoff      (cfg_bank_holdoff),
+      .bank_sleep            (bank_sleep),
+      .bank_usable           (bank_usable),
       .free_cells            (free_cells)
   );
 
@@ -247,6 +246,7 @@ module pgt_buffer (
       .buf_read_valid   (buf_bank_read_valid),
       .buf_read_bank    (buf_bank_read_bank),
       .buf_read_address (buf_bank_read_address),
+      .bank_sleep       (bank_sleep),
       .buf_read_data    (buf_bank_read_data)
   );
 

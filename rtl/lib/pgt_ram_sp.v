@@ -31,6 +31,18 @@ module pgt_ram_sp #(
   assign access = enable & ~sleep;
   assign read   = access & ~write;
 
+`ifndef SYNTHESIS
+`ifndef PGT_ASAP7
+  // Report an access that sleep refused
+  always @(posedge clk) begin
+    if (enable && sleep) begin
+      $display("%m: error: %s of address %0d refused in light sleep", write ? "write" : "read",
+               address);
+    end
+  end
+`endif
+`endif
+
   generate
     if (USE_MACRO) begin : g_macro
       localparam ROWS = DEPTH / MACRO_DEPTH;

@@ -71,6 +71,10 @@ module tb_buffer;
   logic [7:0] txb_abort;
   logic [7:0] cfg_port_enable;
   logic [64*11-1:0] cfg_queue_threshold;
+  logic [10:0] cfg_bank_low;
+  logic [10:0] cfg_bank_high;
+  logic [7:0] cfg_bank_wake_lead;
+  logic [7:0] cfg_bank_holdoff;
   wire [7:0] bank_sleep;
   wire [7:0] bank_usable;
   wire [10:0] free_cells;
@@ -139,10 +143,10 @@ module tb_buffer;
       .txb_abort          (txb_abort),
       .cfg_port_enable    (cfg_port_enable),
       .cfg_queue_threshold(cfg_queue_threshold),
-      .cfg_bank_low       (11'd0),
-      .cfg_bank_high      (11'd0),
-      .cfg_bank_wake_lead (8'd0),
-      .cfg_bank_holdoff   (8'd0),
+      .cfg_bank_low       (cfg_bank_low),
+      .cfg_bank_high      (cfg_bank_high),
+      .cfg_bank_wake_lead (cfg_bank_wake_lead),
+      .cfg_bank_holdoff   (cfg_bank_holdoff),
       .bank_sleep         (bank_sleep),
       .bank_usable        (bank_usable),
       .free_cells         (free_cells),
@@ -650,6 +654,120 @@ module tb_buffer;
       if (dut.buf_pick_valid && dut.buf_grant_denied && !dut.buf_hdr_valid) write_won++;
       if (dut.buf_hdr_valid && dut.buf_grant_denied) header_won++;
       if (dut.u_commit.buf_valid_s1 && dut.u_commit.buf_wait_s1) commit_waits++;
+    end
+  end
+
+  // ------------------------------------------------------------------------
+  // Bank sleep model
+  //
+  // The rules of buffer bank sleep, checked as the cells are granted. A bank
+  // is usable exactly the wake lead after its sleep output falls. While
+  // bank_track is set no cell is freed, so the granted count of each bank is
+  // its allocated count, and then every grant comes from the lowest usable
+  // bank with a free cell, a request is refused only with every cell taken,
+  // and a bank is woken, lowest first, only below the low mark.
+
+  localparam int BANK_RESET_LOW = 64;
+  localparam int BANK_RESET_HIGH = 192;
+  localparam int BANK_RESET_LEAD = 16;
+  localparam int BANK_RESET_HOLDOFF = 16;
+
+  bit bank_track;
+  bit bank_full_seen;
+  int bank_taken[PGT_BANKS];
+  longint bank_fell_at[PGT_BANKS];
+  longint bank_rose_at[PGT_BANKS];
+  int sleep_log[$];
+  logic [7:0] sleep_seen;
+  logic [7:0] usable_seen;
+  int model_awake_free;
+  int bank_waits;
+
+  function automatic int awake_free_model(logic [7:0] asleep);
+    int total;
+    total = 0;
+    for (int b = 0; b < PGT_BANKS; b++) begin
+      if (!asleep[b]) total += PGT_CELLS_PER_BANK - bank_taken[b];
+    end
+    return total;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sleep_seen <= '0;
+      usable_seen <= '1;
+    end else begin
+      // Check the wake lead and log sleep entries
+      for (int b = 0; b < PGT_BANKS; b++) begin
+        if (bank_sleep[b] && bank_usable[b]) fail($sformatf("bank %0d usable while asleep", b));
+        if (sleep_seen[b] && !bank_sleep[b]) begin
+          bank_fell_at[b] = cycle;
+          if (bank_track) begin
+            if (model_awake_free >= int'(cfg_bank_low)) begin
+              fail($sformatf("bank %0d woken with %0d free cells awake, low mark %0d", b,
+                             model_awake_free, cfg_bank_low));
+            end
+            for (int a = 0; a < b; a++) begin
+              if (sleep_seen[a]) fail($sformatf("bank %0d woken before bank %0d", b, a));
+            end
+          end
+          $display("[%0d] %s: bank %0d wakes", cycle, test_name, b);
+        end
+        if (!sleep_seen[b] && bank_sleep[b]) begin
+          sleep_log.push_back(b);
+          bank_rose_at[b] = cycle;
+          if (bank_track && bank_taken[b] != 0) begin
+            fail($sformatf("bank %0d sleeps holding %0d cells", b, bank_taken[b]));
+          end
+        end
+        if (!usable_seen[b] && bank_usable[b] && cycle - bank_fell_at[b] != cfg_bank_wake_lead) begin
+          fail($sformatf("bank %0d usable %0d cycles after waking, wake lead %0d", b,
+                         cycle - bank_fell_at[b], cfg_bank_wake_lead));
+        end
+      end
+
+      // Check each answer against the banks as they were at the grant
+      for (int p = 0; p < PGT_PORTS; p++) begin
+        if (alc_ack[p] && alc_ok[p]) begin
+          int bank;
+          bank = int'(alc_cell[p*10+7+:3]);
+          if (bank_track) begin
+            if (!usable_seen[bank]) fail($sformatf("cell granted from bank %0d, not usable", bank));
+            for (int a = 0; a < bank; a++) begin
+              if (usable_seen[a] && bank_taken[a] < PGT_CELLS_PER_BANK) begin
+                fail($sformatf("cell granted from bank %0d while bank %0d has %0d free", bank, a,
+                               PGT_CELLS_PER_BANK - bank_taken[a]));
+              end
+            end
+          end
+          bank_taken[bank]++;
+        end else if (alc_ack[p] && bank_track) begin
+          for (int b = 0; b < PGT_BANKS; b++) begin
+            if (bank_taken[b] < PGT_CELLS_PER_BANK) begin
+              fail($sformatf("cell refused to port %0d while bank %0d has %0d free", p, b,
+                             PGT_CELLS_PER_BANK - bank_taken[b]));
+            end
+          end
+
+          // Stop here, because the refused frame will return its cells
+          bank_full_seen = 1'b1;
+          bank_track = 1'b0;
+        end
+      end
+
+      // Count requests held back while every usable bank is full
+      if (bank_track && (alc_req & ~alc_ack) != 0) begin
+        bit usable_free;
+        usable_free = 1'b0;
+        for (int b = 0; b < PGT_BANKS; b++) begin
+          if (bank_usable[b] && bank_taken[b] < PGT_CELLS_PER_BANK) usable_free = 1'b1;
+        end
+        if (!usable_free) bank_waits++;
+      end
+
+      model_awake_free = awake_free_model(bank_sleep);
+      sleep_seen <= bank_sleep;
+      usable_seen <= bank_usable;
     end
   end
 
@@ -1182,6 +1300,148 @@ module tb_buffer;
   endtask
 
   // ------------------------------------------------------------------------
+  // Bank sleep tests
+
+  // Check that the idle buffer keeps the marks with banks 0 and 1, the rest
+  // going to sleep highest first once the hold-off has passed
+  task automatic check_idle_banks(longint since);
+    if (bank_sleep != 8'hFC || bank_usable != 8'h03) begin
+      fail($sformatf("idle banks: sleep %h usable %h, expected fc and 03", bank_sleep, bank_usable));
+    end
+    for (int k = 1; k < sleep_log.size(); k++) begin
+      if (sleep_log[k] > sleep_log[k-1]) begin
+        fail($sformatf("bank %0d slept after bank %0d", sleep_log[k], sleep_log[k-1]));
+      end
+    end
+    for (int b = 2; b < PGT_BANKS; b++) begin
+      if (bank_rose_at[b] - since < cfg_bank_holdoff) begin
+        fail($sformatf("bank %0d slept %0d cycles after going idle, hold-off %0d", b,
+                       bank_rose_at[b] - since, cfg_bank_holdoff));
+      end
+    end
+  endtask
+
+  task automatic test_bank_idle();
+    longint start;
+    start = cycle;
+    bank_track = 1'b1;
+    repeat (4) @(posedge clk);
+    if (bank_sleep != 0) fail($sformatf("banks %h asleep before the hold-off", bank_sleep));
+    repeat (200) @(posedge clk);
+    $display("[%0d] %s: sleep %h usable %h, slept in order %p", cycle, test_name, bank_sleep,
+             bank_usable, sleep_log);
+    check_idle_banks(start);
+    if (sleep_log.size() != 6) fail($sformatf("%0d banks went to sleep, expected 6", sleep_log.size()));
+    if (free_cells != PGT_CELLS) fail($sformatf("free_cells %0d", free_cells));
+  endtask
+
+  // Fill the whole buffer with frames held in their queues, then drain it
+  task automatic test_bank_fill();
+    int offered;
+    int cells;
+    repeat (200) @(posedge clk);
+    bank_track = 1'b1;
+    offered = 0;
+    cells = 0;
+    while (cells < PGT_CELLS + 20 && !bank_full_seen) begin
+      frame_t f;
+      int ingress;
+      ingress = $urandom_range(0, PGT_PORTS - 1);
+      f = make_frame(ingress, 1518, 8'h01 << ((ingress + 1) % PGT_PORTS), $urandom_range(0, 7));
+      cells += frame_cells(f.length);
+      pace(8);
+      queue_frame(f);
+      offered++;
+    end
+    settle_commits();
+    $display("[%0d] %s: %0d frames offered, %0d refused, sleep %h usable %h, %0d cycles waited",
+             cycle, test_name, offered, refused, bank_sleep, bank_usable, bank_waits);
+    if (!bank_full_seen || refused == 0) fail("no request was refused with the buffer full");
+    if (bank_waits == 0) fail("no request waited for a waking bank");
+    bank_track = 1'b0;
+    drain_and_audit();
+    sleep_log.delete();
+    repeat (200) @(posedge clk);
+    $display("[%0d] %s: after the drain sleep %h usable %h", cycle, test_name, bank_sleep,
+             bank_usable);
+    if ($countones(bank_sleep) != 6 || bank_usable != ~bank_sleep) begin
+      fail($sformatf("drained banks: sleep %h usable %h, expected two banks awake", bank_sleep,
+                     bank_usable));
+    end
+  endtask
+
+  // Restart a hold-off by an allocation, let every bank sleep, then wake one
+  // for a waiting request
+  task automatic test_bank_holdoff();
+    longint granted_at;
+    frame_t f;
+    cfg_bank_low <= 11'd0;
+    cfg_bank_high <= 11'd0;
+    cfg_bank_holdoff <= 8'd200;
+    cfg_bank_wake_lead <= 8'd40;
+    repeat (100) @(posedge clk);
+
+    // Take one cell from bank 0 and give it back through a bad frame
+    port_alc_req[2]   <= 1'b1;
+    port_alc_first[2] <= 1'b1;
+    do @(posedge clk); while (!alc_ack[2]);
+    port_alc_req[2] <= 1'b0;
+    granted_at = cycle;
+    if (!alc_ok[2]) begin
+      fail("first request refused with every bank awake");
+      return;
+    end
+    f = make_frame(2, 64, 8'h08, 0);
+    f.first = alc_cell[2*10+:10];
+    f.cells = 1;
+    f.status = PGT_STATUS_RX_ERROR;
+    commit_queue.push_back(f);
+    $display("[%0d] %s: cell %0d taken and returned", cycle, test_name, f.first);
+    repeat (600) @(posedge clk);
+    $display("[%0d] %s: sleep %h, slept in order %p", cycle, test_name, bank_sleep, sleep_log);
+    if (bank_sleep != 8'hFF) fail($sformatf("banks %h asleep with both marks at 0", bank_sleep));
+    if (bank_rose_at[0] < granted_at + 200) begin
+      fail($sformatf("bank 0 slept %0d cycles after its allocation, hold-off 200",
+                     bank_rose_at[0] - granted_at));
+    end
+    for (int b = 1; b < PGT_BANKS; b++) begin
+      if (bank_rose_at[b] > bank_rose_at[0]) fail($sformatf("bank %0d slept after bank 0", b));
+    end
+
+    // No bank is usable or waking, so a request fails at once
+    bank_track = 1'b1;
+    port_alc_req[4]   <= 1'b1;
+    port_alc_first[4] <= 1'b1;
+    do @(posedge clk); while (!alc_ack[4]);
+    port_alc_req[4] <= 1'b0;
+    if (alc_ok[4]) fail("cell granted with every bank asleep");
+    bank_track = 1'b0;
+
+    // Raise the low mark, so bank 0 wakes and the request waits for it
+    cfg_bank_low <= 11'd64;
+    cfg_bank_high <= 11'd64;
+    @(posedge clk);
+    port_alc_req[4]   <= 1'b1;
+    port_alc_first[4] <= 1'b1;
+    do @(posedge clk); while (!alc_ack[4]);
+    port_alc_req[4] <= 1'b0;
+    $display("[%0d] %s: request answered ok %0d cell %0d, %0d cycles after bank 0 woke", cycle,
+             test_name, alc_ok[4], alc_cell[4*10+:10], cycle - bank_fell_at[0]);
+    if (!alc_ok[4]) fail("request refused while bank 0 was waking");
+    else if (alc_cell[4*10+7+:3] != 3'd0) fail("cell not taken from bank 0");
+    if (cycle - bank_fell_at[0] <= 40) fail("cell granted within the wake lead");
+    if (bank_sleep != 8'hFE) fail($sformatf("banks %h asleep, expected fe", bank_sleep));
+    f = make_frame(4, 64, 8'h08, 0);
+    f.first = alc_cell[4*10+:10];
+    f.cells = 1;
+    f.status = PGT_STATUS_RX_ERROR;
+    commit_queue.push_back(f);
+    settle_commits();
+    repeat (100) @(posedge clk);
+    if (free_cells != PGT_CELLS) fail($sformatf("free_cells %0d at the end", free_cells));
+  endtask
+
+  // ------------------------------------------------------------------------
   // Run one test from reset
 
   task automatic reset_all(bit request_at_release = 1'b0);
@@ -1192,6 +1452,19 @@ module tb_buffer;
     txb_abort <= '0;
     cfg_port_enable <= '1;
     cfg_queue_threshold <= {PGT_QUEUES{11'(THRESHOLD_MAX)}};
+    cfg_bank_low <= 11'(BANK_RESET_LOW);
+    cfg_bank_high <= 11'(BANK_RESET_HIGH);
+    cfg_bank_wake_lead <= 8'(BANK_RESET_LEAD);
+    cfg_bank_holdoff <= 8'(BANK_RESET_HOLDOFF);
+    bank_track = 1'b0;
+    bank_full_seen = 1'b0;
+    bank_waits = 0;
+    sleep_log.delete();
+    for (int b = 0; b < PGT_BANKS; b++) begin
+      bank_taken[b] = 0;
+      bank_fell_at[b] = 0;
+      bank_rose_at[b] = 0;
+    end
     for (int p = 0; p < PGT_PORTS; p++) begin
       port_alc_req[p] <= 1'b0;
       port_alc_first[p] <= 1'b0;
@@ -1254,6 +1527,9 @@ module tb_buffer;
       "reset": test_reset();
       "held_word": test_held_word();
       "desc_count": test_desc_count();
+      "bank_idle": test_bank_idle();
+      "bank_fill": test_bank_fill();
+      "bank_holdoff": test_bank_holdoff();
       default: fail($sformatf("unknown test %s", name));
     endcase
   endtask

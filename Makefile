@@ -19,7 +19,7 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SYN
   -I$(INCLUDE) -j $(JOBS)
 
 # Benches: top module, sources and tests
-LIB_BENCHES := pgt_async_fifo_tb pgt_sync_tb pgt_ram_tb
+LIB_BENCHES := pgt_async_fifo_tb pgt_sync_tb pgt_ram_tb pgt_clock_gate_tb
 LIB_SOURCES := -f rtl/lib.f $(LIB_CHECKERS)
 
 LOOKUP_TOP := pgt_lookup_tb

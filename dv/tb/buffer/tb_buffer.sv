@@ -670,7 +670,7 @@ module tb_buffer;
   localparam int BANK_RESET_LOW = 64;
   localparam int BANK_RESET_HIGH = 192;
   localparam int BANK_RESET_LEAD = 16;
-  localparam int BANK_RESET_HOLDOFF = 16;
+  localparam int BANK_RESET_HOLDOFF = 64;
 
   bit bank_track;
   bit bank_full_seen;

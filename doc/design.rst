@@ -158,10 +158,95 @@ event counters are flops that take one pulse per event and wrap at 2^32.
 Egress timestamp records are taken one at a time from each transmit bridge
 into a holding register, which reading DATA3 frees.
 
+Power control
+-------------
+
+Bank sleep is decided in the allocator. It keeps a free count per bank and a
+count of the free cells in awake banks, which changes by one cell per grant or
+return and by 128 when a bank wakes or sleeps, so no adder tree over the banks
+is needed. A bank is woken in the cycle the awake count is below the low mark,
+and it is counted as awake from that cycle on. A request that finds no usable
+bank with a free cell waits while any awake bank still has one or a bank is
+being woken. Each bank counts the cycles for which it has been entirely free
+with the high mark met without it. When that count reaches the hold-off, the
+highest such bank goes to sleep, one per cycle. A grant from the bank resets the
+count. ``bank_sleep[b]`` drives the sleep input of the bank's RAM wrapper, whose
+simulation model refuses and reports any access while it is high.
+
+Note that the end state of an idle buffer depends on its history. After reset
+banks 0 and 1 stay awake, but after traffic the two banks that emptied last
+stay awake, because an emptied bank sleeps as soon as the high mark allows.
+The receive bridges each hold a spare cell, even while their port is disabled,
+and the bank holding such a cell cannot sleep.
+
+Every unit in the core runs on one of the 21 slice clocks. ``pgt_power_ctrl``
+holds the enables, one ``pgt_clock_gate`` per slice, the FRER scan tick and the
+aging interval counter. An enable is a flop that is set by the work signals of
+its slice and stays set for a short hold time after them, to cover pipeline
+stages that the work signals do not show. Every enable is high out of reset,
+so the table clear and the strap capture run, and ``test_en`` holds them all
+high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 60 20
+
+   * - Slice
+     - Work signals
+     - Hold (cycles)
+   * - Ingress ``p``
+     - Receive FIFO not empty, lookup request or response outstanding, cell
+       request, buffer write, commit, change of the port reset level
+     - 16
+   * - Egress ``p``
+     - Queue of the port not empty, read context busy, offer or projected
+       frame in the selector, change of ``txb_abort``
+     - 12
+   * - Lookup
+     - Pipeline or table clear busy, port request, table command outstanding,
+       aging visit due, APB access
+     - 4
+   * - FRER
+     - Commit at the arbiter or FRER, ``frer_busy``, command outstanding, scan
+       tick due, APB access
+     - 4
+   * - Buffer
+     - Any valid between the buffer's own stages, cell request, write,
+       commit, start, read context busy, flush of a disabled port, bank
+       hold-off or wake lead running, APB access
+     - 16
+   * - Gate scheduler
+     - ``gsc_wake``, time step, queue not empty, commit or realignment
+       pending, APB access
+     - 16
+   * - Register file
+     - APB access, timestamp record waiting, underrun event, command
+       outstanding, and any other slice enabled
+     - 4
+
+Every transfer between two slices is masked with the enables of both sides,
+so a handshake completes only at an edge that clocks both. A pulse from a
+slice is masked with that slice's enable and is therefore seen exactly once.
+The consumer of a pulse is clocked because it either waits for it (a lookup
+response, a cell answer) or has the producer's work in its own (the register
+file for events, the egress slice for read words). Strobes from always-on
+logic (aging tick, scan tick, time step, underrun events) are held until their
+slice is clocked. The receive FIFO read side, the transmit FIFO write side, the
+reset synchronizers and the time followers stay on the free-running clock, and
+a FIFO takes a pop or a push only in a cycle whose slice enable is high.
+
+In simulation the gated clock is ``clk`` ANDed with a latched enable. Verilator
+evaluates this clock in the same step as ``clk``, so a flop on a gated clock
+samples the value from before the edge, like every other flop. The lib test
+``pgt_clock_gate_tb`` checks this in both directions.
+
+``port_clk_en[p]`` rises in the cycle after ``PORT_ENABLE[p]`` is set. After
+the bit is cleared it stays high until the transmit side reports its abort and
+40 more core cycles have passed, so the port clocks run long enough to end a
+frame on the client with the error flag.
+
 Units not built yet
 -------------------
 
-The FRER unit, the gate scheduler, bank sleep and the slice clock gating are
-not in this release. At the top level the gate outputs are tied open, FRER
-commands are answered with zeros, every bank stays awake and every slice
-clock enable is held high.
+The FRER unit and the gate scheduler are not in this release. At the top level
+the gate outputs are tied open and FRER commands are answered with zeros.

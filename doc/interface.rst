@@ -1088,7 +1088,9 @@ core reset all banks are awake and usable.
 * A bank that holds an allocated cell never sleeps.
 
 The high mark must be at least the low mark. With the reset marks (64 and 192),
-an idle buffer keeps banks 0 and 1 awake.
+an idle buffer keeps two banks awake. After reset these are banks 0 and 1.
+After traffic they are the banks that emptied last, because an emptied bank
+sleeps as soon as the marks allow.
 
 Slice clock enables
 ~~~~~~~~~~~~~~~~~~~

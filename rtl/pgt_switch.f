@@ -39,4 +39,5 @@ rtl/rx/pgt_rx_port.v
 rtl/tx/pgt_tx_bridge.v
 rtl/tx/pgt_tx_core.v
 rtl/tx/pgt_tx_port.v
+rtl/power/pgt_power_ctrl.v
 rtl/pgt_switch.v

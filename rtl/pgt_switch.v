@@ -226,6 +226,50 @@ module pgt_switch (
   wire                                   frer_busy;
   wire                                   frer_scan_tick;
 
+  // Slice clocks and the signals that cross between slices
+  wire [                 PGT_SLICES-1:0] slice_clk;
+  wire [                 PGT_SLICES-1:0] slice_en;
+  wire [                  PGT_PORTS-1:0] ing_en;
+  wire [                  PGT_PORTS-1:0] egr_en;
+  wire                                   lkp_en;
+  wire                                   frer_en;
+  wire                                   buf_en;
+  wire                                   gate_en;
+  wire                                   reg_en;
+  wire [                  PGT_PORTS-1:0] rx_word_valid;
+  wire [                  PGT_PORTS-1:0] lkp_req_valid_lkp;
+  wire [                  PGT_PORTS-1:0] lkp_req_ready_ing;
+  wire [                  PGT_PORTS-1:0] lkp_rsp_valid_ing;
+  wire [                  PGT_PORTS-1:0] alc_req_buf;
+  wire [                  PGT_PORTS-1:0] alc_ack_ing;
+  wire [                  PGT_PORTS-1:0] bwr_valid_buf;
+  wire [                  PGT_PORTS-1:0] bwr_ready_ing;
+  wire [                  PGT_PORTS-1:0] port_cmt_valid_arb;
+  wire [                  PGT_PORTS-1:0] port_cmt_ready_ing;
+  wire                                   frer_out_valid_buf;
+  wire                                   cmt_ready_frer;
+  wire [                  PGT_PORTS-1:0] egr_start_valid_buf;
+  wire [                  PGT_PORTS-1:0] egr_start_ready_egr;
+  wire [                  PGT_PORTS-1:0] txw_valid_egr;
+  wire                                   atbl_cmd_valid_lkp;
+  wire                                   atbl_cmd_done_reg;
+  wire                                   stbl_cmd_valid_lkp;
+  wire                                   stbl_cmd_done_reg;
+  wire                                   frer_cmd_valid_frer;
+  wire                                   frer_cmd_done_reg;
+  wire [                  PGT_PORTS-1:0] gcl_write_gate;
+  wire [                  PGT_PORTS-1:0] gcl_commit_gate;
+  wire [                  PGT_PORTS-1:0] ets_ready_egr;
+  wire [                  PGT_PORTS-1:0] evt_tx_underrun_reg;
+  wire                                   age_tick;
+  wire                                   gate_ptp_step;
+  wire                                   lkp_busy;
+  wire                                   buf_busy;
+  wire [                  PGT_PORTS-1:0] egr_busy;
+  wire [                  PGT_PORTS-1:0] tx_pending;
+  wire [               PGT_CONTEXTS-1:0] txw_credit_egr;
+  reg  [               PGT_CONTEXTS-1:0] txw_credit_en;
+
   // Events and status
   wire [   PGT_PORTS*PGT_CNT_PER_PORT-1:0] rx_evt_port;
   wire [   PGT_PORTS*PGT_LENGTH_WIDTH-1:0] evt_rx_length;
@@ -248,7 +292,7 @@ module pgt_switch (
 
   // Register file
   pgt_regfile u_regfile (
-      .clk                  (clk),
+      .clk                  (slice_clk[PGT_SLICE_REGFILE]),
       .rst_n                (rst_n),
       .strap                (strap),
       .psel                 (psel),
@@ -284,7 +328,7 @@ module pgt_switch (
       .atbl_cmd_set         (atbl_cmd_set),
       .atbl_cmd_way         (atbl_cmd_way),
       .atbl_cmd_entry       (atbl_cmd_entry),
-      .atbl_cmd_done        (atbl_cmd_done),
+      .atbl_cmd_done        (atbl_cmd_done_reg),
       .atbl_rsp_entry       (atbl_rsp_entry),
       .atbl_rsp_hit         (atbl_rsp_hit),
       .atbl_rsp_set         (atbl_rsp_set),
@@ -293,14 +337,14 @@ module pgt_switch (
       .stbl_cmd_op          (stbl_cmd_op),
       .stbl_cmd_index       (stbl_cmd_index),
       .stbl_cmd_entry       (stbl_cmd_entry),
-      .stbl_cmd_done        (stbl_cmd_done),
+      .stbl_cmd_done        (stbl_cmd_done_reg),
       .stbl_rsp_entry       (stbl_rsp_entry),
       .frer_cmd_valid       (frer_cmd_valid),
       .frer_cmd_op          (frer_cmd_op),
       .frer_cmd_handle      (frer_cmd_handle),
       .frer_cmd_counter     (frer_cmd_counter),
       .frer_cmd_cfg         (frer_cmd_cfg),
-      .frer_cmd_done        (frer_cmd_done),
+      .frer_cmd_done        (frer_cmd_done_reg),
       .frer_rsp_cfg         (frer_rsp_cfg),
       .frer_rsp_state       (frer_rsp_state),
       .frer_rsp_count       (frer_rsp_count),
@@ -318,14 +362,14 @@ module pgt_switch (
       .gsc_swap_armed       (gsc_swap_armed),
       .gsc_realigning       (gsc_realigning),
       .gsc_status           (gsc_status),
-      .gsc_swap_done        (gsc_swap_done),
+      .gsc_swap_done        (gsc_swap_done & {PGT_PORTS{gate_en}}),
       .ets_valid            (ets_valid),
       .ets_ready            (ets_ready),
       .ets_data             (ets_data),
       .evt_port             (evt_port),
       .evt_rx_length        (evt_rx_length),
-      .evt_learn_fail       (evt_learn_fail),
-      .evt_frer_latent      (evt_frer_latent),
+      .evt_learn_fail       (evt_learn_fail & lkp_en),
+      .evt_frer_latent      (evt_frer_latent & frer_en),
       .bank_sleep           (bank_sleep),
       .bank_usable          (bank_usable),
       .free_cells           (free_cells),
@@ -343,6 +387,8 @@ module pgt_switch (
         ) u_rx_bridge (
             .clk               (clk),
             .rst_n             (rst_n),
+            .slice_clk         (slice_clk[PGT_SLICE_INGRESS_LSB+gp]),
+            .slice_en          (ing_en[gp]),
             .rx_clk            (xg_rx_clk[gp]),
             .rx_rst_n          (xg_rx_rst_n[gp]),
             .rx_valid          (xg_rx_valid[gp]),
@@ -357,30 +403,31 @@ module pgt_switch (
             .cfg_pcp           (cfg_pcp[gp*PGT_PCP_WIDTH+:PGT_PCP_WIDTH]),
             .cfg_learn_enable  (cfg_learn_enable & cfg_port_learn[gp]),
             .lkp_req_valid     (lkp_req_valid[gp]),
-            .lkp_req_ready     (lkp_req_ready[gp]),
+            .lkp_req_ready     (lkp_req_ready_ing[gp]),
             .lkp_req_learn     (lkp_req_learn[gp]),
             .lkp_req_mac       (lkp_req_mac[gp*PGT_MAC_WIDTH+:PGT_MAC_WIDTH]),
             .lkp_req_vid       (lkp_req_vid[gp*PGT_VID_WIDTH+:PGT_VID_WIDTH]),
-            .lkp_rsp_valid     (lkp_rsp_valid[gp]),
+            .lkp_rsp_valid     (lkp_rsp_valid_ing[gp]),
             .lkp_rsp_mask      (lkp_rsp_mask[gp*PGT_PORTS+:PGT_PORTS]),
             .lkp_rsp_stream_hit(lkp_rsp_stream_hit[gp]),
             .lkp_rsp_handle    (lkp_rsp_handle[gp*PGT_STREAM_WIDTH+:PGT_STREAM_WIDTH]),
             .alc_req           (alc_req[gp]),
             .alc_first         (alc_first[gp]),
             .alc_prev          (alc_prev[gp*PGT_CELL_WIDTH+:PGT_CELL_WIDTH]),
-            .alc_ack           (alc_ack[gp]),
+            .alc_ack           (alc_ack_ing[gp]),
             .alc_ok            (alc_ok[gp]),
             .alc_cell          (alc_cell[gp*PGT_CELL_WIDTH+:PGT_CELL_WIDTH]),
             .bwr_valid         (bwr_valid[gp]),
-            .bwr_ready         (bwr_ready[gp]),
+            .bwr_ready         (bwr_ready_ing[gp]),
             .bwr_addr          (bwr_addr[gp*PGT_WORD_ADDR_WIDTH+:PGT_WORD_ADDR_WIDTH]),
             .bwr_data          (bwr_data[gp*PGT_WORD_WIDTH+:PGT_WORD_WIDTH]),
             .cmt_valid         (port_cmt_valid[gp]),
-            .cmt_ready         (port_cmt_ready[gp]),
+            .cmt_ready         (port_cmt_ready_ing[gp]),
             .cmt_data          (port_cmt_data[gp*PGT_CMT_WIDTH+:PGT_CMT_WIDTH]),
             .evt_port          (rx_evt_port[gp*PGT_CNT_PER_PORT+:PGT_CNT_PER_PORT]),
             .evt_rx_length     (evt_rx_length[gp*PGT_LENGTH_WIDTH+:PGT_LENGTH_WIDTH]),
-            .rx_reset_active   (rx_reset_active[gp])
+            .rx_reset_active   (rx_reset_active[gp]),
+            .rx_word_valid     (rx_word_valid[gp])
         );
       end else begin : g_ge
         localparam integer GE = gp - PGT_XG_PORTS;
@@ -391,6 +438,8 @@ module pgt_switch (
         ) u_rx_bridge (
             .clk               (clk),
             .rst_n             (rst_n),
+            .slice_clk         (slice_clk[PGT_SLICE_INGRESS_LSB+gp]),
+            .slice_en          (ing_en[gp]),
             .rx_clk            (ge_rx_clk[GE]),
             .rx_rst_n          (ge_rx_rst_n[GE]),
             .rx_valid          (ge_rx_valid[GE]),
@@ -405,30 +454,31 @@ module pgt_switch (
             .cfg_pcp           (cfg_pcp[gp*PGT_PCP_WIDTH+:PGT_PCP_WIDTH]),
             .cfg_learn_enable  (cfg_learn_enable & cfg_port_learn[gp]),
             .lkp_req_valid     (lkp_req_valid[gp]),
-            .lkp_req_ready     (lkp_req_ready[gp]),
+            .lkp_req_ready     (lkp_req_ready_ing[gp]),
             .lkp_req_learn     (lkp_req_learn[gp]),
             .lkp_req_mac       (lkp_req_mac[gp*PGT_MAC_WIDTH+:PGT_MAC_WIDTH]),
             .lkp_req_vid       (lkp_req_vid[gp*PGT_VID_WIDTH+:PGT_VID_WIDTH]),
-            .lkp_rsp_valid     (lkp_rsp_valid[gp]),
+            .lkp_rsp_valid     (lkp_rsp_valid_ing[gp]),
             .lkp_rsp_mask      (lkp_rsp_mask[gp*PGT_PORTS+:PGT_PORTS]),
             .lkp_rsp_stream_hit(lkp_rsp_stream_hit[gp]),
             .lkp_rsp_handle    (lkp_rsp_handle[gp*PGT_STREAM_WIDTH+:PGT_STREAM_WIDTH]),
             .alc_req           (alc_req[gp]),
             .alc_first         (alc_first[gp]),
             .alc_prev          (alc_prev[gp*PGT_CELL_WIDTH+:PGT_CELL_WIDTH]),
-            .alc_ack           (alc_ack[gp]),
+            .alc_ack           (alc_ack_ing[gp]),
             .alc_ok            (alc_ok[gp]),
             .alc_cell          (alc_cell[gp*PGT_CELL_WIDTH+:PGT_CELL_WIDTH]),
             .bwr_valid         (bwr_valid[gp]),
-            .bwr_ready         (bwr_ready[gp]),
+            .bwr_ready         (bwr_ready_ing[gp]),
             .bwr_addr          (bwr_addr[gp*PGT_WORD_ADDR_WIDTH+:PGT_WORD_ADDR_WIDTH]),
             .bwr_data          (bwr_data[gp*PGT_WORD_WIDTH+:PGT_WORD_WIDTH]),
             .cmt_valid         (port_cmt_valid[gp]),
-            .cmt_ready         (port_cmt_ready[gp]),
+            .cmt_ready         (port_cmt_ready_ing[gp]),
             .cmt_data          (port_cmt_data[gp*PGT_CMT_WIDTH+:PGT_CMT_WIDTH]),
             .evt_port          (rx_evt_port[gp*PGT_CNT_PER_PORT+:PGT_CNT_PER_PORT]),
             .evt_rx_length     (evt_rx_length[gp*PGT_LENGTH_WIDTH+:PGT_LENGTH_WIDTH]),
-            .rx_reset_active   (rx_reset_active[gp])
+            .rx_reset_active   (rx_reset_active[gp]),
+            .rx_word_valid     (rx_word_valid[gp])
         );
       end
     end
@@ -436,9 +486,9 @@ module pgt_switch (
 
   // Lookup
   pgt_lookup u_lookup (
-      .clk               (clk),
+      .clk               (slice_clk[PGT_SLICE_LOOKUP]),
       .rst_n             (rst_n),
-      .lkp_req_valid     (lkp_req_valid),
+      .lkp_req_valid     (lkp_req_valid_lkp),
       .lkp_req_ready     (lkp_req_ready),
       .lkp_req_learn     (lkp_req_learn),
       .lkp_req_mac       (lkp_req_mac),
@@ -449,8 +499,9 @@ module pgt_switch (
       .lkp_rsp_handle    (lkp_rsp_handle),
       .cfg_aging_enable  (cfg_aging_enable),
       .cfg_age_period    (cfg_age_period),
+      .age_tick          (age_tick),
       .cfg_nonstream_mask(cfg_nonstream_mask),
-      .atbl_cmd_valid    (atbl_cmd_valid),
+      .atbl_cmd_valid    (atbl_cmd_valid_lkp),
       .atbl_cmd_op       (atbl_cmd_op),
       .atbl_cmd_set      (atbl_cmd_set),
       .atbl_cmd_way      (atbl_cmd_way),
@@ -460,7 +511,7 @@ module pgt_switch (
       .atbl_rsp_hit      (atbl_rsp_hit),
       .atbl_rsp_set      (atbl_rsp_set),
       .atbl_rsp_way      (atbl_rsp_way),
-      .stbl_cmd_valid    (stbl_cmd_valid),
+      .stbl_cmd_valid    (stbl_cmd_valid_lkp),
       .stbl_cmd_op       (stbl_cmd_op),
       .stbl_cmd_index    (stbl_cmd_index),
       .stbl_cmd_entry    (stbl_cmd_entry),
@@ -468,14 +519,15 @@ module pgt_switch (
       .stbl_rsp_entry    (stbl_rsp_entry),
       .evt_learn_fail    (evt_learn_fail),
       .evt_flooded       (evt_flooded),
-      .evt_filtered      (evt_filtered)
+      .evt_filtered      (evt_filtered),
+      .lkp_busy          (lkp_busy)
   );
 
   // Commit order
   pgt_commit_arb u_commit_arb (
-      .clk      (clk),
+      .clk      (slice_clk[PGT_SLICE_FRER]),
       .rst_n    (rst_n),
-      .in_valid (port_cmt_valid),
+      .in_valid (port_cmt_valid_arb),
       .in_ready (port_cmt_ready),
       .in_data  (port_cmt_data),
       .out_valid(cmt_valid),
@@ -483,30 +535,20 @@ module pgt_switch (
       .out_data (cmt_data)
   );
 
-  // FRER scan tick
-  pgt_tick #(
-      .WIDTH(24)
-  ) u_frer_tick (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .enable(1'b1),
-      .period(cfg_frer_tick),
-      .tick  (frer_scan_tick)
-  );
 
   // Frame replication and elimination
   pgt_frer u_frer (
-      .clk             (clk),
+      .clk             (slice_clk[PGT_SLICE_FRER]),
       .rst_n           (rst_n),
       .in_valid        (cmt_valid),
       .in_ready        (cmt_ready),
       .in_data         (cmt_data),
       .out_valid       (frer_out_valid),
-      .out_ready       (frer_out_ready),
+      .out_ready       (cmt_ready_frer),
       .out_data        (frer_out_data),
       .cfg_frer_latent (cfg_frer_latent),
       .scan_tick       (frer_scan_tick),
-      .frer_cmd_valid  (frer_cmd_valid),
+      .frer_cmd_valid  (frer_cmd_valid_frer),
       .frer_cmd_op     (frer_cmd_op),
       .frer_cmd_handle (frer_cmd_handle),
       .frer_cmd_counter(frer_cmd_counter),
@@ -521,26 +563,26 @@ module pgt_switch (
 
   // Shared buffer
   pgt_buffer u_buffer (
-      .clk                (clk),
+      .clk                (slice_clk[PGT_SLICE_BUFFER]),
       .rst_n              (rst_n),
-      .alc_req            (alc_req),
+      .alc_req            (alc_req_buf),
       .alc_first          (alc_first),
       .alc_prev           (alc_prev),
       .alc_ack            (alc_ack),
       .alc_ok             (alc_ok),
       .alc_cell           (alc_cell),
-      .bwr_valid          (bwr_valid),
+      .bwr_valid          (bwr_valid_buf),
       .bwr_ready          (bwr_ready),
       .bwr_addr           (bwr_addr),
       .bwr_data           (bwr_data),
-      .cmt_valid          (frer_out_valid),
+      .cmt_valid          (frer_out_valid_buf),
       .cmt_ready          (frer_out_ready),
       .cmt_data           (frer_out_data),
       .q_nonempty         (q_nonempty),
       .q_head_len         (q_head_len),
       .q_head_rtag        (q_head_rtag),
       .q_head_seq_valid   (q_head_seq_valid),
-      .egr_start_valid    (egr_start_valid),
+      .egr_start_valid    (egr_start_valid_buf),
       .egr_start_ready    (egr_start_ready),
       .egr_start_class    (egr_start_class),
       .egr_start_path     (egr_start_path),
@@ -560,6 +602,7 @@ module pgt_switch (
       .cfg_bank_holdoff   (cfg_bank_holdoff),
       .bank_sleep         (bank_sleep),
       .bank_usable        (bank_usable),
+      .buf_busy           (buf_busy),
       .free_cells         (free_cells),
       .free_desc          (free_desc),
       .evt_drop_queue     (evt_drop_queue),
@@ -578,10 +621,10 @@ module pgt_switch (
 
   // Gate scheduler
   pgt_gate_sched u_gate_sched (
-      .clk                  (clk),
+      .clk                  (slice_clk[PGT_SLICE_GATE]),
       .rst_n                (rst_n),
       .ptp_time             (ptp_time),
-      .ptp_step             (ptp_step),
+      .ptp_step             (gate_ptp_step),
       .cfg_gate_enable      (cfg_gate_enable),
       .cfg_gate_base        (cfg_gate_base),
       .cfg_gate_cycle       (cfg_gate_cycle),
@@ -589,10 +632,10 @@ module pgt_switch (
       .cfg_gate_hold_advance(cfg_gate_hold_advance),
       .cfg_gate_wake_lead   (cfg_gate_wake_lead),
       .cfg_min_sleep        (cfg_min_sleep),
-      .gcl_write            (gcl_write),
+      .gcl_write            (gcl_write_gate),
       .gcl_index            (gcl_index),
       .gcl_entry            (gcl_entry),
-      .gcl_commit           (gcl_commit),
+      .gcl_commit           (gcl_commit_gate),
       .gsc_commit_pending   (gsc_commit_pending),
       .gsc_swap_armed       (gsc_swap_armed),
       .gsc_realigning       (gsc_realigning),
@@ -628,7 +671,7 @@ module pgt_switch (
       pgt_egress_select #(
           .XG((gp < PGT_XG_PORTS) ? 1 : 0)
       ) u_egress_select (
-          .clk             (clk),
+          .clk             (slice_clk[PGT_SLICE_EGRESS_LSB+gp]),
           .rst_n           (rst_n),
           .q_nonempty      (q_nonempty[gp*PGT_CLASSES+:PGT_CLASSES]),
           .q_head_len      (q_head_len[gp*PGT_CLASSES*PGT_LENGTH_WIDTH+:PGT_CLASSES*PGT_LENGTH_WIDTH]),
@@ -636,7 +679,7 @@ module pgt_switch (
           .q_head_seq_valid(q_head_seq_valid[gp*PGT_CLASSES+:PGT_CLASSES]),
           .ctx_busy        (ctx_busy[gp*PGT_PATHS+:PGT_PATHS]),
           .start_valid     (egr_start_valid[gp]),
-          .start_ready     (egr_start_ready[gp]),
+          .start_ready     (egr_start_ready_egr[gp]),
           .start_class     (egr_start_class[gp*PGT_CLASS_WIDTH+:PGT_CLASS_WIDTH]),
           .start_path      (egr_start_path[gp]),
           .cfg_port_enable (cfg_port_enable[gp]),
@@ -648,7 +691,8 @@ module pgt_switch (
           .gsc_until_close (gsc_until_close[gp*PGT_CLASSES*PGT_UNTIL_WIDTH+:PGT_CLASSES*PGT_UNTIL_WIDTH]),
           .gsc_hold        (gsc_hold[gp]),
           .gsc_until_hold  (gsc_until_hold[gp*PGT_UNTIL_WIDTH+:PGT_UNTIL_WIDTH]),
-          .gsc_close_lpi   (gsc_close_lpi[gp*PGT_CLASSES+:PGT_CLASSES])
+          .gsc_close_lpi   (gsc_close_lpi[gp*PGT_CLASSES+:PGT_CLASSES]),
+          .busy            (egr_busy[gp])
       );
 
       if (gp < PGT_XG_PORTS) begin : g_xg
@@ -658,14 +702,16 @@ module pgt_switch (
         ) u_tx_bridge (
             .clk              (clk),
             .rst_n            (rst_n),
+            .slice_clk        (slice_clk[PGT_SLICE_EGRESS_LSB+gp]),
+            .slice_en         (egr_en[gp]),
             .tx_clk           (xg_tx_clk[gp]),
             .tx_rst_n         (xg_tx_rst_n[gp]),
-            .txw_valid        (txw_valid[gp]),
+            .txw_valid        (txw_valid_egr[gp]),
             .txw_path         (txw_path),
             .txw_first        (txw_first),
             .txw_last         (txw_last),
             .txw_data         (txw_data),
-            .txw_credit       (txw_credit[gp*PGT_PATHS+:PGT_PATHS]),
+            .txw_credit       (txw_credit_egr[gp*PGT_PATHS+:PGT_PATHS]),
             .txb_abort        (txb_abort[gp]),
             .cfg_port_enable  (cfg_port_enable[gp]),
             .cfg_backbone     (cfg_port_role[gp]),
@@ -690,9 +736,10 @@ module pgt_switch (
             .tx_lpi_req       (xg_tx_lpi_req[gp]),
             .tx_preempt_active(xg_tx_preempt_active[gp]),
             .ets_valid        (ets_valid[gp]),
-            .ets_ready        (ets_ready[gp]),
+            .ets_ready        (ets_ready_egr[gp]),
             .ets_data         (ets_data[gp*PGT_ETS_WIDTH+:PGT_ETS_WIDTH]),
-            .evt_tx_underrun  (evt_tx_underrun[gp])
+            .evt_tx_underrun  (evt_tx_underrun[gp]),
+            .tx_pending       (tx_pending[gp])
         );
       end else begin : g_ge
         localparam integer GE = gp - PGT_XG_PORTS;
@@ -707,14 +754,16 @@ module pgt_switch (
         ) u_tx_bridge (
             .clk              (clk),
             .rst_n            (rst_n),
+            .slice_clk        (slice_clk[PGT_SLICE_EGRESS_LSB+gp]),
+            .slice_en         (egr_en[gp]),
             .tx_clk           (ge_tx_clk[GE]),
             .tx_rst_n         (ge_tx_rst_n[GE]),
-            .txw_valid        (txw_valid[gp]),
+            .txw_valid        (txw_valid_egr[gp]),
             .txw_path         (txw_path),
             .txw_first        (txw_first),
             .txw_last         (txw_last),
             .txw_data         (txw_data),
-            .txw_credit       (txw_credit[gp*PGT_PATHS+:PGT_PATHS]),
+            .txw_credit       (txw_credit_egr[gp*PGT_PATHS+:PGT_PATHS]),
             .txb_abort        (txb_abort[gp]),
             .cfg_port_enable  (cfg_port_enable[gp]),
             .cfg_backbone     (cfg_port_role[gp]),
@@ -739,9 +788,10 @@ module pgt_switch (
             .tx_lpi_req       (ge_tx_lpi_req[GE]),
             .tx_preempt_active(ge_tx_preempt_active[GE]),
             .ets_valid        (ets_valid[gp]),
-            .ets_ready        (ets_ready[gp]),
+            .ets_ready        (ets_ready_egr[gp]),
             .ets_data         (ets_data[gp*PGT_ETS_WIDTH+:PGT_ETS_WIDTH]),
-            .evt_tx_underrun  (evt_tx_underrun[gp])
+            .evt_tx_underrun  (evt_tx_underrun[gp]),
+            .tx_pending       (tx_pending[gp])
         );
       end
     end
@@ -750,38 +800,122 @@ module pgt_switch (
   // Merge counter events
   integer port_index;
   always @(*) begin
-    evt_port = rx_evt_port;
     for (port_index = 0; port_index < PGT_PORTS; port_index = port_index + 1) begin
+      evt_port[port_index*PGT_CNT_PER_PORT+:PGT_CNT_PER_PORT] =
+          rx_evt_port[port_index*PGT_CNT_PER_PORT+:PGT_CNT_PER_PORT] &
+          {PGT_CNT_PER_PORT{ing_en[port_index]}};
       evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_TX_EXPRESS] =
-          evt_tx_frame[port_index*PGT_PATHS+PGT_PATH_EXPRESS];
+          evt_tx_frame[port_index*PGT_PATHS+PGT_PATH_EXPRESS] & buf_en;
       evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_TX_PREEMPT] =
-          evt_tx_frame[port_index*PGT_PATHS+PGT_PATH_PREEMPT];
-      evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_DROP_QUEUE] = evt_drop_queue[port_index];
-      evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_DROP_DESC] = evt_drop_desc[port_index];
-      evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_TX_UNDERRUN] = evt_tx_underrun[port_index];
-      evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_FLOODED] = evt_flooded[port_index];
-      evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_FILTERED] = evt_filtered[port_index];
-      evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_DROP_NO_PORT] = evt_drop_no_port[port_index];
+          evt_tx_frame[port_index*PGT_PATHS+PGT_PATH_PREEMPT] & buf_en;
+      evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_DROP_QUEUE] = evt_drop_queue[port_index] & buf_en;
+      evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_DROP_DESC] = evt_drop_desc[port_index] & buf_en;
+      evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_TX_UNDERRUN] = evt_tx_underrun_reg[port_index];
+      evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_FLOODED] = evt_flooded[port_index] & lkp_en;
+      evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_FILTERED] = evt_filtered[port_index] & lkp_en;
+      evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_DROP_NO_PORT] =
+          evt_drop_no_port[port_index] & buf_en;
     end
   end
 
   // Sink signals whose consumers are not built yet
   /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_inputs = &{
-    1'b0,
-    pprot,
-    test_en,
-    rx_reset_active,
-    gsc_open_early,
-    gsc_open_time,
-    gsc_wake,
-    frer_busy,
-    bank_usable
-  };
+  wire unused_inputs = &{1'b0, pprot, gsc_open_early, gsc_open_time};
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Power status
-  assign port_clk_en  = cfg_port_enable;
-  assign slice_clk_en = {PGT_SLICES{1'b1}};
+  // Mask every transfer between slices with the enables of both sides, so
+  // that it takes effect only at an edge that clocks both
+  assign ing_en  = slice_en[PGT_SLICE_INGRESS_LSB+:PGT_PORTS];
+  assign egr_en  = slice_en[PGT_SLICE_EGRESS_LSB+:PGT_PORTS];
+  assign lkp_en  = slice_en[PGT_SLICE_LOOKUP];
+  assign frer_en = slice_en[PGT_SLICE_FRER];
+  assign buf_en  = slice_en[PGT_SLICE_BUFFER];
+  assign gate_en = slice_en[PGT_SLICE_GATE];
+  assign reg_en  = slice_en[PGT_SLICE_REGFILE];
+
+  assign lkp_req_valid_lkp   = lkp_req_valid & ing_en;
+  assign lkp_req_ready_ing   = lkp_req_ready & {PGT_PORTS{lkp_en}};
+  assign lkp_rsp_valid_ing   = lkp_rsp_valid & {PGT_PORTS{lkp_en}};
+  assign alc_req_buf         = alc_req & ing_en;
+  assign alc_ack_ing         = alc_ack & {PGT_PORTS{buf_en}};
+  assign bwr_valid_buf       = bwr_valid & ing_en;
+  assign bwr_ready_ing       = bwr_ready & {PGT_PORTS{buf_en}};
+  assign port_cmt_valid_arb  = port_cmt_valid & ing_en;
+  assign port_cmt_ready_ing  = port_cmt_ready & {PGT_PORTS{frer_en}};
+  assign frer_out_valid_buf  = frer_out_valid & frer_en;
+  assign cmt_ready_frer      = frer_out_ready & buf_en;
+  assign egr_start_valid_buf = egr_start_valid & egr_en;
+  assign egr_start_ready_egr = egr_start_ready & {PGT_PORTS{buf_en}};
+  assign txw_valid_egr       = txw_valid & {PGT_PORTS{buf_en}};
+  assign txw_credit          = txw_credit_egr & txw_credit_en;
+  assign atbl_cmd_valid_lkp  = atbl_cmd_valid & reg_en;
+  assign atbl_cmd_done_reg   = atbl_cmd_done & lkp_en;
+  assign stbl_cmd_valid_lkp  = stbl_cmd_valid & reg_en;
+  assign stbl_cmd_done_reg   = stbl_cmd_done & lkp_en;
+  assign frer_cmd_valid_frer = frer_cmd_valid & reg_en;
+  assign frer_cmd_done_reg   = frer_cmd_done & frer_en;
+  assign gcl_write_gate      = gcl_write & {PGT_PORTS{reg_en}};
+  assign gcl_commit_gate     = gcl_commit & {PGT_PORTS{reg_en}};
+  assign ets_ready_egr       = ets_ready & {PGT_PORTS{reg_en}};
+
+  // Widen the egress enables to both paths for the credit returns
+  integer credit_port;
+  always @(*) begin
+    for (credit_port = 0; credit_port < PGT_PORTS; credit_port = credit_port + 1) begin
+      txw_credit_en[credit_port*PGT_PATHS+:PGT_PATHS] = {PGT_PATHS{egr_en[credit_port]}};
+    end
+  end
+
+  // Slice clock enables and gates
+  pgt_power_ctrl u_power_ctrl (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .test_en           (test_en),
+      .psel              (psel),
+      .ptp_step          (ptp_step),
+      .rx_word_valid     (rx_word_valid),
+      .rx_reset_active   (rx_reset_active),
+      .lkp_req_valid     (lkp_req_valid),
+      .lkp_req_fire      (lkp_req_valid_lkp & lkp_req_ready_ing),
+      .lkp_rsp_seen      (lkp_rsp_valid_ing),
+      .alc_req           (alc_req),
+      .bwr_valid         (bwr_valid),
+      .port_cmt_valid    (port_cmt_valid),
+      .lkp_busy          (lkp_busy),
+      .atbl_cmd_seen     (atbl_cmd_valid_lkp),
+      .atbl_done_seen    (atbl_cmd_done_reg),
+      .stbl_cmd_seen     (stbl_cmd_valid_lkp),
+      .stbl_done_seen    (stbl_cmd_done_reg),
+      .cfg_aging_enable  (cfg_aging_enable),
+      .cfg_age_period    (cfg_age_period),
+      .age_tick          (age_tick),
+      .cmt_valid         (cmt_valid),
+      .frer_out_valid    (frer_out_valid),
+      .frer_busy         (frer_busy),
+      .frer_cmd_seen     (frer_cmd_valid_frer),
+      .frer_done_seen    (frer_cmd_done_reg),
+      .cfg_frer_tick     (cfg_frer_tick),
+      .frer_scan_tick    (frer_scan_tick),
+      .buf_busy          (buf_busy),
+      .egr_start_valid   (egr_start_valid),
+      .ctx_busy          (ctx_busy),
+      .q_port_busy       (q_port_busy),
+      .txb_abort         (txb_abort),
+      .cfg_port_enable   (cfg_port_enable),
+      .egr_busy          (egr_busy),
+      .tx_pending        (tx_pending),
+      .gsc_wake          (gsc_wake),
+      .gsc_commit_pending(gsc_commit_pending),
+      .gsc_realigning    (gsc_realigning),
+      .gate_ptp_step     (gate_ptp_step),
+      .ets_waiting       (ets_valid & ets_ready),
+      .evt_tx_underrun   (evt_tx_underrun),
+      .reg_tx_underrun   (evt_tx_underrun_reg),
+      .port_clk_en       (port_clk_en),
+      .slice_en          (slice_en),
+      .slice_clk         (slice_clk)
+  );
+
+  assign slice_clk_en = slice_en;
 
 endmodule

@@ -698,12 +698,17 @@ task automatic test_regs();
   logic [31:0] value;
   logic [15:0] addresses[$] = '{PGT_REG_CTRL, PGT_REG_PORT_ENABLE, PGT_REG_PORT_ROLE,
       PGT_REG_IRQ_STATUS, PGT_REG_IRQ_ENABLE, PGT_REG_AGE_PERIOD, PGT_REG_LEARN_FAIL,
-      PGT_REG_BANK_MARKS, PGT_REG_BANK_TIMING, PGT_REG_BANK_STATUS, PGT_REG_FRER_TICK,
+      PGT_REG_BANK_MARKS, PGT_REG_BANK_TIMING, PGT_REG_FRER_TICK,
       PGT_REG_FRER_LATENT, PGT_REG_FREE_CELLS, PGT_REG_FREE_DESC, PGT_REG_MIN_SLEEP,
       PGT_REG_PORT_CFG + 16'd4, PGT_REG_NONSTREAM_MASK + 16'd4, PGT_REG_QUEUE_THRESHOLD + 16'd8};
   foreach (addresses[i])
     reg_check(addresses[i], pgt_model_pkg::reset_value(addresses[i]), 32'hFFFF_FFFF,
               "reset value");
+
+  // An idle buffer with the reset marks keeps banks 0 and 1 awake once the
+  // sleep hold-off has passed
+  wait_ns(200);
+  reg_check(PGT_REG_BANK_STATUS, 32'h0000_03FC, 32'hFFFF_FFFF, "BANK_STATUS of an idle buffer");
 
   // Error responses without effect
   u_apb.write(PGT_REG_CTRL, 32'h0, 1, 4'h3);

@@ -25,6 +25,7 @@ module pgt_buf_alloc (
 
     output reg [ 7:0] bank_sleep,
     output reg [ 7:0] bank_usable,
+    output            bank_busy,
     output reg [10:0] free_cells
 );
 
@@ -54,6 +55,7 @@ module pgt_buf_alloc (
   wire [               PGT_CELL_WIDTH-1:0] buf_grant_cell;
   wire [                    PGT_BANKS-1:0] buf_bank_has_cell;
   wire [                    PGT_BANKS-1:0] buf_sleep_ready;
+  wire [                    PGT_BANKS-1:0] buf_bank_timing;
   wire [                    PGT_BANKS-1:0] buf_wake_bit;
   wire [                    PGT_BANKS-1:0] buf_sleep_bit;
   reg  [               PGT_BANK_WIDTH-1:0] buf_wake_bank;
@@ -187,6 +189,7 @@ module pgt_buf_alloc (
       end
 
       assign buf_sleep_ready[b] = buf_idle_now && (buf_idle_count >= cfg_bank_holdoff);
+      assign buf_bank_timing[b] = buf_idle_now || (!bank_sleep[b] && !bank_usable[b]);
 
       // Sleep, wake, and count the wake lead down to usable
       always @(posedge clk or negedge rst_n) begin
@@ -226,6 +229,9 @@ module pgt_buf_alloc (
 
   assign buf_sleep_go = (|buf_sleep_ready) && !buf_wake_go;
   assign buf_sleep_bit = {{(PGT_BANKS - 1) {1'b0}}, buf_sleep_go} << buf_sleep_bank;
+
+  // Keep the clock while a hold-off or a wake lead is counted
+  assign bank_busy = |buf_bank_timing;
 
   // Serve the lowest usable bank with a cell
   always @(*) begin

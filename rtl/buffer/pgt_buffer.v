@@ -48,6 +48,7 @@ module pgt_buffer (
 
     output [ 7:0] bank_sleep,
     output [ 7:0] bank_usable,
+    output        buf_busy,
     output [10:0] free_cells,
     output [11:0] free_desc,
 
@@ -144,6 +145,7 @@ module pgt_buffer (
   wire                                        buf_free_push_valid;
   wire [                  PGT_CELL_WIDTH-1:0] buf_free_push_first;
   wire [            PGT_CELL_COUNT_WIDTH-1:0] buf_free_push_cells;
+  wire                                        buf_bank_busy;
 
   // Register the port controls
   always @(posedge clk or negedge rst_n) begin
@@ -177,6 +179,7 @@ module pgt_buffer (
       .cfg_bank_holdoff      (cfg_bank_holdoff),
       .bank_sleep            (bank_sleep),
       .bank_usable           (bank_usable),
+      .bank_busy             (buf_bank_busy),
       .free_cells            (free_cells)
   );
 
@@ -424,5 +427,15 @@ module pgt_buffer (
       .buf_free_valid       (buf_cell_free_valid),
       .buf_free_cell        (buf_cell_free)
   );
+
+  // Report work in flight for the clock enable. The stages between these
+  // valids are covered by the hold time of the enable.
+  assign buf_busy = buf_bank_busy | cmt_valid | buf_reserve_valid | buf_hdr_valid |
+      buf_commit_op_valid | buf_enq_valid | (|buf_hold_full) | buf_pick_valid |
+      buf_bank_read_valid | buf_link_write_valid | (|ctx_busy) | (|txw_valid) | (|alc_ack) |
+      buf_read_release_valid | buf_abort_release_valid | buf_flush_release_valid |
+      buf_release_valid | buf_free_push_valid | buf_cell_free_valid | !buf_free_room |
+      (|evt_tx_frame) | (|evt_drop_queue) | (|evt_drop_desc) | (|evt_drop_no_port) |
+      (buf_port_enable != cfg_port_enable) | (buf_abort != txb_abort);
 
 endmodule

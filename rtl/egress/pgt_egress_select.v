@@ -26,7 +26,8 @@ module pgt_egress_select #(
     input  wire [8*24-1:0] gsc_until_close,
     input  wire            gsc_hold,
     input  wire [    23:0] gsc_until_hold,
-    input  wire [     7:0] gsc_close_lpi
+    input  wire [     7:0] gsc_close_lpi,
+    output wire            busy
 );
 
   `include "pgt_defs.vh"
@@ -537,5 +538,10 @@ module pgt_egress_select #(
   assign start_valid = egr_offer_valid;
   assign start_class = egr_offer_class;
   assign start_path  = egr_offer_path;
+
+  // Report an offer or a projected frame for the clock enable. The wire-free
+  // projection counts down in core cycles, so it must keep its clock.
+  assign busy = egr_offer_valid | egr_express_busy | (egr_preempt_left != {TIME_WIDTH{1'b0}}) |
+      egr_upd_valid_s1 | egr_upd_valid_s2 | egr_upd_valid_s3;
 
 endmodule

@@ -14,6 +14,7 @@ module pgt_lookup (
     lkp_rsp_handle,
     cfg_aging_enable,
     cfg_age_period,
+    age_tick,
     cfg_nonstream_mask,
     atbl_cmd_valid,
     atbl_cmd_op,
@@ -33,7 +34,8 @@ module pgt_lookup (
     stbl_rsp_entry,
     evt_learn_fail,
     evt_flooded,
-    evt_filtered
+    evt_filtered,
+    lkp_busy
 );
 
   `include "pgt_defs.vh"
@@ -57,6 +59,7 @@ module pgt_lookup (
   output wire [PGT_PORTS*PGT_STREAM_WIDTH-1:0] lkp_rsp_handle;
   input wire cfg_aging_enable;
   input wire [23:0] cfg_age_period;
+  input wire age_tick;
   input wire [PGT_PORTS*PGT_PORTS-1:0] cfg_nonstream_mask;
   input wire atbl_cmd_valid;
   input wire [1:0] atbl_cmd_op;
@@ -77,6 +80,7 @@ module pgt_lookup (
   output wire evt_learn_fail;
   output reg [PGT_PORTS-1:0] evt_flooded;
   output reg [PGT_PORTS-1:0] evt_filtered;
+  output wire lkp_busy;
 
   // Stream match
   wire                          match_valid;
@@ -114,6 +118,7 @@ module pgt_lookup (
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SLICES*SLICE_WIDTH-1:0] ram_read_wide;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire                          table_busy;
 
   genvar slice;
 
@@ -127,6 +132,7 @@ module pgt_lookup (
       .lkp_req_vid     (lkp_req_vid),
       .cfg_aging_enable(cfg_aging_enable),
       .cfg_age_period  (cfg_age_period),
+      .age_tick        (age_tick),
       .atbl_cmd_valid  (atbl_cmd_valid),
       .atbl_cmd_op     (atbl_cmd_op),
       .atbl_cmd_set    (atbl_cmd_set),
@@ -149,7 +155,8 @@ module pgt_lookup (
       .ram_write       (ram_write),
       .ram_address     (ram_address),
       .ram_write_data  (ram_write_data),
-      .ram_read_data   (ram_read_data)
+      .ram_read_data   (ram_read_data),
+      .table_busy      (table_busy)
   );
 
   pgt_lookup_stream u_stream (
@@ -240,5 +247,8 @@ module pgt_lookup (
   assign lkp_rsp_mask       = {PGT_PORTS{rsp_mask_s5}};
   assign lkp_rsp_stream_hit = {PGT_PORTS{rsp_stream_hit_s5}};
   assign lkp_rsp_handle     = {PGT_PORTS{rsp_handle_s5}};
+
+  // Report work in flight for the clock enable
+  assign lkp_busy = table_busy | (|rsp_valid_s5) | (|evt_flooded) | (|evt_filtered);
 
 endmodule

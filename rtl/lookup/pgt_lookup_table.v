@@ -10,6 +10,7 @@ module pgt_lookup_table (
     lkp_req_vid,
     cfg_aging_enable,
     cfg_age_period,
+    age_tick,
     atbl_cmd_valid,
     atbl_cmd_op,
     atbl_cmd_set,
@@ -32,6 +33,7 @@ module pgt_lookup_table (
     ram_write,
     ram_address,
     ram_write_data,
+    table_busy,
     ram_read_data
 );
 
@@ -61,6 +63,7 @@ module pgt_lookup_table (
   input wire [PGT_PORTS*PGT_VID_WIDTH-1:0] lkp_req_vid;
   input wire cfg_aging_enable;
   input wire [AGE_WIDTH-1:0] cfg_age_period;
+  input wire age_tick;
   input wire atbl_cmd_valid;
   input wire [1:0] atbl_cmd_op;
   input wire [PGT_ATBL_SET_WIDTH-1:0] atbl_cmd_set;
@@ -83,6 +86,7 @@ module pgt_lookup_table (
   output wire ram_write;
   output wire [PGT_ATBL_SET_WIDTH-1:0] ram_address;
   output wire [ROW_WIDTH-1:0] ram_write_data;
+  output wire table_busy;
   input wire [ROW_WIDTH-1:0] ram_read_data;
 
   // Keep the lowest set bit of a way vector
@@ -126,11 +130,9 @@ module pgt_lookup_table (
   reg  [     PGT_ATE_WIDTH-1:0] apb_entry;
 
   // Aging scan
-  reg  [         AGE_WIDTH-1:0] age_timer;
   reg  [        OWED_WIDTH-1:0] age_owed;
   reg  [PGT_ATBL_SET_WIDTH-1:0] age_set;
   wire                          age_running;
-  wire                          age_tick;
 
   // Issue
   wire                          slot_free;
@@ -243,19 +245,9 @@ module pgt_lookup_table (
     end
   end
 
-  // Count aging periods
+  // Run aging while it is enabled. The interval is counted outside, on the
+  // free-running clock, and arrives as age_tick.
   assign age_running = cfg_aging_enable && (cfg_age_period != {AGE_WIDTH{1'b0}});
-  assign age_tick    = age_running && (age_timer >= cfg_age_period);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      age_timer <= {{(AGE_WIDTH - 1) {1'b0}}, 1'b1};
-    end else if (!age_running || age_tick) begin
-      age_timer <= {{(AGE_WIDTH - 1) {1'b0}}, 1'b1};
-    end else begin
-      age_timer <= age_timer + 1'b1;
-    end
-  end
 
   // Track visits that are due but not yet issued, so a late visit is never lost
   always @(posedge clk or negedge rst_n) begin
@@ -582,5 +574,9 @@ module pgt_lookup_table (
   assign result_group_s4 = group_s4;
   assign result_hit_s4   = hit_s4;
   assign result_mask_s4  = entry_s4[PGT_ATE_MASK_LSB+:PGT_PORTS];
+
+  // Report work in flight for the clock enable
+  assign table_busy = clear_active | apb_pending | (age_owed != {OWED_WIDTH{1'b0}}) | valid_s1 |
+      valid_s2 | valid_s3 | valid_s4 | atbl_cmd_done | evt_learn_fail;
 
 endmodule

@@ -3,6 +3,8 @@
 module pgt_rx_bridge (
     clk,
     rst_n,
+    slice_clk,
+    slice_en,
     rx_clk,
     rx_rst_n,
     rx_valid,
@@ -40,7 +42,8 @@ module pgt_rx_bridge (
     cmt_data,
     evt_port,
     evt_rx_length,
-    rx_reset_active
+    rx_reset_active,
+    rx_word_valid
 );
 
   parameter integer PORT = 0;
@@ -71,6 +74,8 @@ module pgt_rx_bridge (
 
   input wire clk;
   input wire rst_n;
+  input wire slice_clk;
+  input wire slice_en;
   input wire rx_clk;
   // rx_rst_n is also sampled as data, on purpose, to give the core side its
   // reset level. The level falls a port cycle or more before the first entry
@@ -114,6 +119,7 @@ module pgt_rx_bridge (
   output wire [PGT_CNT_PER_PORT-1:0] evt_port;
   output wire [PGT_LENGTH_WIDTH-1:0] evt_rx_length;
   output reg rx_reset_active;
+  output wire rx_word_valid;
 
   // Resets and levels
   wire                            core_alive_port;
@@ -287,14 +293,18 @@ module pgt_rx_bridge (
       .rd_clk  (clk),
       .rd_rst_n(fifo_rd_rst_n),
       .rd_valid(fifo_rd_valid),
-      .rd_ready(fifo_rd_ready),
+      .rd_ready(fifo_rd_ready & slice_en),
       .rd_data (fifo_rd_entry),
       .rd_used (fifo_rd_used)
   );
 
+  // Read the FIFO on the free-running clock, and pop only in a cycle that
+  // clocks the frame engine
+  assign rx_word_valid = fifo_rd_valid;
+
   // Parse, store and close frames
   pgt_rx_core u_core (
-      .clk              (clk),
+      .clk              (slice_clk),
       .rst_n            (rst_n),
       .rx_reset         (rx_reset_active),
       .fifo_rd_valid    (fifo_rd_valid),
@@ -344,7 +354,7 @@ module pgt_rx_bridge (
   pgt_rx_commit #(
       .PORT(PORT)
   ) u_commit (
-      .clk               (clk),
+      .clk               (slice_clk),
       .rst_n             (rst_n),
       .cfg_learn_enable  (cfg_learn_enable),
       .look_valid        (look_valid),

@@ -3,6 +3,8 @@
 module pgt_tx_bridge (
     clk,
     rst_n,
+    slice_clk,
+    slice_en,
     tx_clk,
     tx_rst_n,
     txw_valid,
@@ -37,7 +39,8 @@ module pgt_tx_bridge (
     ets_valid,
     ets_ready,
     ets_data,
-    evt_tx_underrun
+    evt_tx_underrun,
+    tx_pending
 );
 
   // PORT only names the instance for the checker and in waveforms
@@ -70,6 +73,8 @@ module pgt_tx_bridge (
 
   input wire clk;
   input wire rst_n;
+  input wire slice_clk;
+  input wire slice_en;
   input wire tx_clk;
   input wire tx_rst_n;
   input wire txw_valid;
@@ -105,6 +110,7 @@ module pgt_tx_bridge (
   input wire ets_ready;
   output wire [PGT_ETS_WIDTH-1:0] ets_data;
   output wire evt_tx_underrun;
+  output wire tx_pending;
 
   // Resets
   reg                        txb_enable_q;
@@ -205,7 +211,7 @@ module pgt_tx_bridge (
   assign txb_abort = ~txb_core_rst_n;
 
   // Register the read bus
-  always @(posedge clk or negedge txb_core_rst_n) begin
+  always @(posedge slice_clk or negedge txb_core_rst_n) begin
     if (!txb_core_rst_n) begin
       txb_valid_s1 <= 1'b0;
       txb_path_s1  <= 1'b0;
@@ -231,7 +237,7 @@ module pgt_tx_bridge (
 
       // Edit the frame in the core domain
       pgt_tx_core u_core (
-          .clk            (clk),
+          .clk            (slice_clk),
           .rst_n          (txb_core_rst_n),
           .word_valid     (txb_valid_s1 & (txb_path_s1 == path)),
           .word_first     (txb_first_s1),
@@ -246,14 +252,15 @@ module pgt_tx_bridge (
           .credit         (txw_credit[path])
       );
 
-      // Cross the words
+      // Cross the words. The FIFOs run on the free-running clock, and take a
+      // write only in a cycle that clocks the frame editor.
       pgt_async_fifo #(
           .WIDTH     (TXF_WIDTH),
           .DEPTH_LOG2(TXF_DEPTH_LOG2)
       ) u_word_fifo (
           .wr_clk  (clk),
           .wr_rst_n(txb_core_rst_n),
-          .wr_valid(txb_fifo_wr_valid[path]),
+          .wr_valid(txb_fifo_wr_valid[path] & slice_en),
           .wr_ready(txb_fifo_wr_ready[path]),
           .wr_data (txb_fifo_wr_data[path*TXF_WIDTH+:TXF_WIDTH]),
           .wr_used (txb_fifo_wr_used[path*5+:5]),
@@ -272,7 +279,7 @@ module pgt_tx_bridge (
       ) u_desc_fifo (
           .wr_clk  (clk),
           .wr_rst_n(txb_core_rst_n),
-          .wr_valid(txb_desc_wr_valid[path]),
+          .wr_valid(txb_desc_wr_valid[path] & slice_en),
           .wr_ready(txb_desc_wr_ready[path]),
           .wr_data (txb_desc_wr_data[path*TXD_WIDTH+:TXD_WIDTH]),
           .wr_used (txb_desc_wr_used[path*4+:4]),
@@ -443,5 +450,8 @@ module pgt_tx_bridge (
       .dst_rst_n(txb_core_rst_n),
       .dst_pulse(evt_tx_underrun)
   );
+
+  // Report words not yet sent, whose slots still owe credits to the core
+  assign tx_pending = (|txb_fifo_wr_used) | (|txb_desc_wr_used);
 
 endmodule

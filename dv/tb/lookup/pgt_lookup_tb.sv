@@ -94,6 +94,8 @@ module pgt_lookup_tb;
   longint                                       longest_wait;
   bit                                           model_aging;
   int                                           model_age_timer;
+  logic                                         age_tick;
+  int                                           age_count;
 
   pgt_lookup dut (
       .clk               (clk),
@@ -109,6 +111,7 @@ module pgt_lookup_tb;
       .lkp_rsp_handle    (lkp_rsp_handle),
       .cfg_aging_enable  (cfg_aging_enable),
       .cfg_age_period    (cfg_age_period),
+      .age_tick          (age_tick),
       .cfg_nonstream_mask(cfg_nonstream_mask),
       .atbl_cmd_valid    (atbl_cmd_valid),
       .atbl_cmd_op       (atbl_cmd_op),
@@ -128,8 +131,25 @@ module pgt_lookup_tb;
       .stbl_rsp_entry    (stbl_rsp_entry),
       .evt_learn_fail    (evt_learn_fail),
       .evt_flooded       (evt_flooded),
-      .evt_filtered      (evt_filtered)
+      .evt_filtered      (evt_filtered),
+      .lkp_busy          ()
   );
+
+  // Strobe the aging interval, as the always-on tick of the switch does
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      age_count = 0;
+      age_tick <= 1'b0;
+    end else if (!cfg_aging_enable || cfg_age_period == 0) begin
+      age_count = 0;
+      age_tick <= 1'b0;
+    end else if (++age_count >= cfg_age_period) begin
+      age_count = 0;
+      age_tick <= 1'b1;
+    end else begin
+      age_tick <= 1'b0;
+    end
+  end
 
   // Run the core clock at 600 MHz
   initial begin

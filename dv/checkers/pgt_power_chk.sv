@@ -1,0 +1,205 @@
+// Slice clock enable checker
+
+module pgt_power_chk (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        test_en,
+    input logic [20:0] slice_en,
+    input logic [20:0] slice_work,
+    input logic [ 7:0] port_clk_en,
+    input logic [ 7:0] cfg_port_enable,
+    input logic [ 7:0] txb_abort,
+
+    // Transfers into the ingress slices
+    input logic [7:0] lkp_rsp_valid,
+    input logic [7:0] alc_ack,
+
+    // Transfers into the lookup, FRER and gate slices
+    input logic       atbl_cmd_valid,
+    input logic       stbl_cmd_valid,
+    input logic       frer_cmd_valid,
+    input logic [7:0] gcl_write,
+    input logic [7:0] gcl_commit,
+
+    // Transfers into the egress slices
+    input logic [7:0] txw_valid,
+
+    // Transfers into the register file
+    input logic [63:0] evt_port,
+    input logic        atbl_cmd_done,
+    input logic        stbl_cmd_done,
+    input logic        frer_cmd_done,
+    input logic [ 7:0] ets_valid,
+    input logic [ 7:0] ets_ready,
+
+    // Slice outputs that must hold while the slice sleeps
+    input logic [ 7:0] lkp_req_valid,
+    input logic [ 7:0] alc_req,
+    input logic [ 7:0] bwr_valid,
+    input logic [ 7:0] port_cmt_valid,
+    input logic [ 7:0] egr_start_valid,
+    input logic [63:0] q_nonempty,
+    input logic [15:0] ctx_busy,
+    input logic [10:0] free_cells
+);
+
+  `include "pgt_defs.vh"
+
+  wire [7:0] ing_en = slice_en[PGT_SLICE_INGRESS_LSB+:PGT_PORTS];
+  wire [7:0] egr_en = slice_en[PGT_SLICE_EGRESS_LSB+:PGT_PORTS];
+  wire lkp_en = slice_en[PGT_SLICE_LOOKUP];
+  wire frer_en = slice_en[PGT_SLICE_FRER];
+  wire buf_en = slice_en[PGT_SLICE_BUFFER];
+  wire gate_en = slice_en[PGT_SLICE_GATE];
+  wire reg_en = slice_en[PGT_SLICE_REGFILE];
+
+  // Flops start random, so no property holds before the first reset
+  bit rst_n_seen = 1'b0;
+  always @(negedge rst_n) rst_n_seen <= 1'b1;
+
+  // Count the cycles each enable is high, for the report at the end
+  longint cycles;
+  longint high_cycles[PGT_SLICES];
+
+  always @(posedge clk) begin
+    if (rst_n && rst_n_seen) begin
+      cycles++;
+      for (int s = 0; s < PGT_SLICES; s++) high_cycles[s] += longint'(slice_en[s]);
+    end
+  end
+
+  final begin
+    string line;
+    line = "";
+    for (int s = 0; s < PGT_SLICES; s++) begin
+      line = {line, $sformatf(" %0d:%.1f", s, cycles == 0 ? 0.0 : 100.0 * high_cycles[s] / cycles)};
+    end
+    $display("power: slice enable duty in percent over %0d cycles:%s", cycles, line);
+  end
+
+  // Check the enable rules of every slice
+  for (genvar s = 0; s < PGT_SLICES; s++) begin : g_slice
+    a_work_enables :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        slice_work[s] |=> slice_en[s])
+    else $error("slice %0d had work but its enable stayed low", s);
+
+    a_test_enables :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        test_en |=> slice_en[s])
+    else $error("slice %0d enable low under test_en", s);
+
+    c_sleeps :
+    cover property (@(posedge clk) disable iff (!rst_n) $fell(slice_en[s]));
+
+    c_wakes :
+    cover property (@(posedge clk) disable iff (!rst_n) $rose(slice_en[s]));
+  end
+
+  // A transfer into a slice takes effect only in a cycle that clocks it
+  for (genvar p = 0; p < PGT_PORTS; p++) begin : g_port
+    a_response_clocked :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        lkp_rsp_valid[p] && lkp_en |-> ing_en[p])
+    else $error("lookup response to port %0d with its ingress slice asleep", p);
+
+    a_cell_clocked :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        alc_ack[p] && buf_en |-> ing_en[p])
+    else $error("cell answer to port %0d with its ingress slice asleep", p);
+
+    a_word_clocked :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        txw_valid[p] && buf_en |-> egr_en[p])
+    else $error("read word for port %0d with its egress slice asleep", p);
+
+    a_gate_write_clocked :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        (gcl_write[p] || gcl_commit[p]) && reg_en |-> gate_en)
+    else $error("gate list write for port %0d with the scheduler asleep", p);
+
+    // A sleeping slice holds its outputs
+    a_ingress_holds :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        !ing_en[p] |=> $stable(
+        {lkp_req_valid[p], alc_req[p], bwr_valid[p], port_cmt_valid[p]}
+    ))
+    else $error("ingress slice %0d changed its requests while asleep", p);
+
+    a_egress_holds :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        !egr_en[p] |=> $stable(egr_start_valid[p]))
+    else $error("egress slice %0d changed its start while asleep", p);
+
+    // Port clock enables
+    a_port_clock_rises :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        $rose(cfg_port_enable[p]) |=> port_clk_en[p])
+    else $error("port_clk_en[%0d] late after the port was enabled", p);
+
+    a_port_clock_falls :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        $fell(port_clk_en[p]) |-> $past(!cfg_port_enable[p] && txb_abort[p]))
+    else $error("port_clk_en[%0d] fell before the transmit side was aborted", p);
+
+    c_port_clock_off :
+    cover property (@(posedge clk) disable iff (!rst_n) $fell(port_clk_en[p]));
+  end
+
+  a_command_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      reg_en && (atbl_cmd_valid || stbl_cmd_valid) |-> lkp_en)
+  else $error("table command with the lookup asleep");
+
+  a_frer_command_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      reg_en && frer_cmd_valid |-> frer_en)
+  else $error("FRER command with the FRER slice asleep");
+
+  a_event_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      (|evt_port) || (lkp_en && (atbl_cmd_done || stbl_cmd_done)) || (frer_en && frer_cmd_done)
+      |-> reg_en)
+  else $error("event or command answer with the register file asleep");
+
+  a_buffer_holds :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      !buf_en |=> $stable(
+      {alc_ack, q_nonempty, ctx_busy, free_cells}
+  ))
+  else $error("buffer changed its state while asleep");
+
+endmodule
+
+bind pgt_switch pgt_power_chk u_power_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .test_en        (test_en),
+    .slice_en       (slice_en),
+    .slice_work     (u_power_ctrl.pwr_work),
+    .port_clk_en    (port_clk_en),
+    .cfg_port_enable(cfg_port_enable),
+    .txb_abort      (txb_abort),
+    .lkp_rsp_valid  (lkp_rsp_valid),
+    .alc_ack        (alc_ack),
+    .atbl_cmd_valid (atbl_cmd_valid),
+    .stbl_cmd_valid (stbl_cmd_valid),
+    .frer_cmd_valid (frer_cmd_valid),
+    .gcl_write      (gcl_write),
+    .gcl_commit     (gcl_commit),
+    .txw_valid      (txw_valid),
+    .evt_port       (evt_port),
+    .atbl_cmd_done  (atbl_cmd_done),
+    .stbl_cmd_done  (stbl_cmd_done),
+    .frer_cmd_done  (frer_cmd_done),
+    .ets_valid      (ets_valid),
+    .ets_ready      (ets_ready),
+    .lkp_req_valid  (lkp_req_valid),
+    .alc_req        (alc_req),
+    .bwr_valid      (bwr_valid),
+    .port_cmt_valid (port_cmt_valid),
+    .egr_start_valid(egr_start_valid),
+    .q_nonempty     (q_nonempty),
+    .ctx_busy       (ctx_busy),
+    .free_cells     (free_cells)
+);

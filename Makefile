@@ -19,7 +19,7 @@ SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SYN
   --coverage-line --coverage-user -I$(INCLUDE) -j $(JOBS)
 
 # Benches: top module, sources and tests
-LIB_BENCHES := pgt_async_fifo_tb pgt_sync_tb pgt_ram_tb
+LIB_BENCHES := pgt_async_fifo_tb pgt_sync_tb pgt_ram_tb pgt_clock_gate_tb
 LIB_SOURCES := -f rtl/lib.f $(LIB_CHECKERS)
 
 LOOKUP_TOP := pgt_lookup_tb
@@ -32,7 +32,7 @@ BUFFER_TOP := tb_buffer
 BUFFER_SOURCES := -f rtl/lib.f $(wildcard rtl/buffer/*.v) $(LIB_CHECKERS) \
   dv/checkers/pgt_buffer_chk.sv dv/tb/buffer/tb_buffer.sv
 BUFFER_TESTS := replicate order burst7 enq_deq threshold desc_exhaust free_walker bank_conflict \
-  bad_status abort flush reset held_word desc_count
+  bad_status abort flush reset held_word desc_count bank_idle bank_fill bank_holdoff
 
 TOP_TOP := pgt_tb_top
 TOP_SOURCES := -f $(RTL_LIST) $(wildcard dv/checkers/*.sv) -f dv/tb/top/pgt_tb.f

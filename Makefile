@@ -63,8 +63,9 @@ elab:
 	@mkdir -p build/elab
 	yosys -q -l build/elab/yosys.log -p "read_slang -I$(INCLUDE) -f $(RTL_LIST) --top pgt_switch; \
 	  hierarchy -top pgt_switch; proc; opt_clean; check -assert; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
-	@echo "elab: no latch, loop, undriven or multiply driven net"
+	  select -assert-none t:\$$dlatch t:\$$adlatch %u t:\$$dlatchsr %u t:\$$sr %u \
+	    a:src=*pgt_clock_gate.v* %d"
+	@echo "elab: no latch outside the clock-gate cells, no loop, undriven or multiply driven net"
 
 # Simulation binaries
 define LIB_BENCH_RULE

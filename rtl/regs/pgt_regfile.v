@@ -120,7 +120,10 @@ module pgt_regfile (
     end
   end
 
-  wire strap_zone = (strap == PGT_STRAP_ZONE);
+  // Take the reserved strap value 3 as the zone strap
+  wire strap_zone = strap[1];
+  wire [1:0] strap_now = init_done_q ? strap_q : strap;
+  wire [7:0] port_role_strap = strap_zone ? 8'h03 : 8'hFF;
 
   // Decode the access
   wire        setup_phase = psel && !penable;
@@ -218,7 +221,7 @@ module pgt_regfile (
       cfg_min_sleep <= 24'd10000;
       irq_enable_q <= {IRQ_BITS{1'b0}};
     end else if (!init_done_q) begin
-      cfg_port_role <= strap_zone ? 8'h03 : 8'hFF;
+      cfg_port_role <= port_role_strap;
     end else if (write_strobe) begin
       case (word_address)
         PGT_REG_CTRL: begin
@@ -248,6 +251,7 @@ module pgt_regfile (
   // Per-port and per-queue registers
   reg [31:0] port_cfg_q[0:PGT_PORTS-1];
   reg [ 7:0] nonstream_q[0:PGT_PORTS-1];
+  wire [PGT_PORTS*PGT_PORTS-1:0] nonstream_strap;
   reg [10:0] threshold_q[0:PGT_QUEUES-1];
 
   genvar gp;
@@ -258,7 +262,7 @@ module pgt_regfile (
           port_cfg_q[gp] <= {7'd0, 1'b1, 8'd0, 4'd0, 12'd1};
           nonstream_q[gp] <= 8'h00;
         end else if (!init_done_q) begin
-          nonstream_q[gp] <= !strap_zone ? 8'hFF : ((gp == 1) ? 8'hFC : 8'hFD);
+          nonstream_q[gp] <= nonstream_strap[gp*PGT_PORTS+:PGT_PORTS];
         end else if (write_strobe && in_port_cfg && (port_field_global == gp)) begin
           port_cfg_q[gp] <= {7'd0, pwdata[24:16], 1'b0, pwdata[14:0]};
         end else if (write_strobe && in_nonstream && (port_field_global == gp)) begin
@@ -270,6 +274,8 @@ module pgt_regfile (
       assign cfg_pcp[gp*PGT_PCP_WIDTH+:PGT_PCP_WIDTH] = port_cfg_q[gp][14:12];
       assign cfg_path_map[gp*PGT_CLASSES+:PGT_CLASSES] = port_cfg_q[gp][23:16];
       assign cfg_port_learn[gp] = port_cfg_q[gp][24];
+      assign nonstream_strap[gp*PGT_PORTS+:PGT_PORTS] = !strap_zone ? 8'hFF :
+          ((gp == 1) ? 8'hFC : 8'hFD);
       assign cfg_nonstream_mask[gp*PGT_PORTS+:PGT_PORTS] = nonstream_q[gp];
     end
 
@@ -529,14 +535,16 @@ module pgt_regfile (
 
   assign irq = |(irq_status & irq_enable_q);
 
-  // Read data
+  // Read data. A read set up in the strap cycle returns the values loaded at
+  // its end, as if it had not waited.
   reg [31:0] read_mux;
   always @(*) begin
     read_mux = 32'd0;
     if (in_port_cfg) begin
       read_mux = port_cfg_q[port_field_global];
     end else if (in_nonstream) begin
-      read_mux = {24'd0, nonstream_q[port_field_global]};
+      read_mux = {24'd0, init_done_q ? nonstream_q[port_field_global] :
+          nonstream_strap[port_field_global*PGT_PORTS+:PGT_PORTS]};
     end else if (in_threshold) begin
       read_mux = {21'd0, threshold_q[queue_field]};
     end else if (in_ets) begin
@@ -557,10 +565,10 @@ module pgt_regfile (
       read_mux = gate_read[port_field_block];
     end else begin
       case (word_address)
-        PGT_REG_ID: read_mux = {PGT_ID_MAGIC, PGT_ID_VERSION, 6'd0, strap_q};
+        PGT_REG_ID: read_mux = {PGT_ID_MAGIC, PGT_ID_VERSION, 6'd0, strap_now};
         PGT_REG_CTRL: read_mux = {30'd0, cfg_aging_enable, cfg_learn_enable};
         PGT_REG_PORT_ENABLE: read_mux = {24'd0, cfg_port_enable};
-        PGT_REG_PORT_ROLE: read_mux = {24'd0, cfg_port_role};
+        PGT_REG_PORT_ROLE: read_mux = {24'd0, init_done_q ? cfg_port_role : port_role_strap};
         PGT_REG_IRQ_STATUS: read_mux = {19'd0, irq_status};
         PGT_REG_IRQ_ENABLE: read_mux = {19'd0, irq_enable_q};
         PGT_REG_AGE_PERIOD: read_mux = {8'd0, cfg_age_period};

@@ -117,6 +117,12 @@ module pgt_frer_chk (
         live[frer_handle_s4] = 1'b0;
         epoch[frer_handle_s4] = epoch[frer_handle_s4] + 1;
       end
+
+      // Forget earlier passes at a configuration write, because a longer
+      // history can bring a passed number back into the window
+      if (frer_kind_s4 == PGT_FRER_KIND_CONFIG) begin
+        epoch[frer_handle_s4] = epoch[frer_handle_s4] + 1;
+      end
       if (pass_s4) begin
         int h;
         int key;

@@ -78,7 +78,7 @@ module pgt_frer (
   reg  [    QUEUE_COUNT_WIDTH-1:0] frer_inflight;
   wire [    QUEUE_COUNT_WIDTH-1:0] frer_queue_count;
 
-  // Hold a command until it enters, which is the cycle after it arrives
+  // Hold a command until it enters
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frer_cmd_pending <= 1'b0;

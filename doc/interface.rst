@@ -714,10 +714,12 @@ passed before the reset. This adds up to ``H - 1`` to LOST per reset.
 Recovery reset and timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A tick is ``FRER_TICK`` core cycles (600,000, or 1 ms, after reset). On every
-tick a background scan visits all 256 handles. For a handle with ``cfg.recover``
-set, ``take_any`` = 0 and ``cfg.timeout`` not zero, it decrements ``remaining``,
-and when ``remaining`` reaches 0 it performs a recovery reset::
+A tick is ``FRER_TICK`` core cycles (600,000, or 1 ms, after reset). After a
+write to ``FRER_TICK``, the next tick comes at most the new number of core
+cycles later. On every tick a background scan visits all 256 handles. For a
+handle with ``cfg.recover`` set, ``take_any`` = 0 and ``cfg.timeout`` not zero,
+it decrements ``remaining``, and when ``remaining`` reaches 0 it performs a
+recovery reset::
 
     take_any = 1; recov_seq = 0xFFFF; history = 0; RESETS += 1
 

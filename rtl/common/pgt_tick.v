@@ -23,6 +23,11 @@ module pgt_tick #(
     end else if (tick_count <= {{(WIDTH - 1) {1'b0}}, 1'b1}) begin
       tick_count <= period;
       tick       <= (tick_count == {{(WIDTH - 1) {1'b0}}, 1'b1});
+    end else if (tick_count > period) begin
+      // Cut the count to a shorter new period, so that the next tick comes
+      // within one new period of the write rather than after the old one
+      tick_count <= period;
+      tick       <= 1'b0;
     end else begin
       tick_count <= tick_count - 1'b1;
       tick       <= 1'b0;

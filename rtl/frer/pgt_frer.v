@@ -219,7 +219,9 @@ module pgt_frer (
       .queue_count(frer_queue_count)
   );
 
-  assign frer_busy = frer_cmd_pending || frer_sweep_busy || frer_state_busy || frer_count_busy ||
-      out_valid;
+  // Count arriving work as well, so that the slice clock stays on from the
+  // cycle in which it arrives
+  assign frer_busy = in_valid || scan_tick || frer_cmd_valid || frer_cmd_pending ||
+      frer_sweep_busy || frer_state_busy || frer_count_busy || out_valid;
 
 endmodule

@@ -230,7 +230,9 @@ the 256 handles in order in cycles that no commit or command uses. Every
 ``FRER_LATENT[15:0]``-th scan also runs the latent test. After core reset the
 unit writes the initial word and a zero row to every handle in 256 cycles.
 During that clear ``in_ready`` is low and a command waits, so the first
-commit after reset can be held for up to 256 cycles. Note that ``in_ready``
+commit after reset can be held for up to 256 cycles. ``frer_busy`` is high from
+the cycle in which a commit, a tick or a command arrives until no operation,
+waiting tick or queued record is left. Note that ``in_ready``
 and ``out_valid`` are gated by ``rst_n`` directly, because the flops behind
 them are not yet defined before the first clock edge in reset.
 

@@ -78,7 +78,7 @@ module pgt_frer (
   reg  [    QUEUE_COUNT_WIDTH-1:0] frer_inflight;
   wire [    QUEUE_COUNT_WIDTH-1:0] frer_queue_count;
 
-  // Hold a command until it enters, which is the cycle after it arrives
+  // Hold a command until it enters
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frer_cmd_pending <= 1'b0;
@@ -219,7 +219,9 @@ module pgt_frer (
       .queue_count(frer_queue_count)
   );
 
-  assign frer_busy = frer_cmd_pending || frer_sweep_busy || frer_state_busy || frer_count_busy ||
-      out_valid;
+  // Count arriving work as well, so that the slice clock stays on from the
+  // cycle in which it arrives
+  assign frer_busy = in_valid || scan_tick || frer_cmd_valid || frer_cmd_pending ||
+      frer_sweep_busy || frer_state_busy || frer_count_busy || out_valid;
 
 endmodule

@@ -158,10 +158,173 @@ event counters are flops that take one pulse per event and wrap at 2^32.
 Egress timestamp records are taken one at a time from each transmit bridge
 into a holding register, which reading DATA3 frees.
 
+Gate scheduler
+--------------
+
+The gate scheduler (``pgt_gate_sched``) runs the gate control lists of all
+eight ports against ``ptp_time``. It is split into the units below, all in
+``rtl/gate``.
+
+==================  ============================================================
+Module              Contents
+==================  ============================================================
+pgt_gate_list       Admin entry RAM, annotated entry RAM and the annotation pass
+pgt_gate_reader     Shared round-robin entry reader that turns an annotated
+                    entry into the event set of one port
+pgt_gate_engine     Event engine of one port, eight instances
+pgt_gate_modulo     Shared bit-serial unit for the position in the cycle
+pgt_gate_time_add   PTP time plus a signed offset, four stages
+pgt_gate_time_diff  Difference of two PTP times in ns, saturating, three stages
+pgt_gate_wake       Always-on comparator that raises ``wake``
+==================  ============================================================
+
+Lists and annotation
+~~~~~~~~~~~~~~~~~~~~
+
+Entries written through ``GATE(p)`` ENTRY and INTERVAL go into a 1R1W RAM of
+8 ports by 2 banks by 64 entries, in the bank that is not operating. A commit
+takes the list settings and queues the port for the annotation pass, which
+serves one port at a time. The pass reads the admin list forward once and
+computes each entry's start offset, its effective interval (the last entry
+reached runs to the cycle end), the silent run before it and the carried
+programmed hold. It then walks back from the last entry reached, twice around
+the list, and writes the annotated entry into a second RAM of the same shape.
+Every recurrence sits in its own pipeline stage with a one-cycle loop, so the
+pass takes one entry per cycle and at most one 32-bit add per stage. A port's
+pass takes about three list lengths plus 20 cycles (at most about 215 cycles),
+so eight commits at once finish within 2,000 cycles. The entry reader has
+priority on the read port and the pass simply skips the cycles it loses.
+
+An annotated entry holds, all times from the entry start and saturating:
+
+===================  ==========================================================
+Field                Meaning
+===================  ==========================================================
+Gates, next gates    Gate states of the entry and of the entry after it
+Effective interval   Interval as run, cut at the cycle end
+Offset               Start offset in the cycle, for realignment
+Silent end           End of the silent run, never for an all-silent list
+LPI end              Silent end less the wake lead
+Hold rise            Next rise of programmed or silent hold, which may be
+                     negative when the rise is a hold advance before the start
+Carried hold         The last set-and-hold or set-and-release entry was set
+                     and hold
+Eligible             The entry lies in a silent run longer than wake lead plus
+                     minimum sleep
+Close (per class)    Time from the entry end to the class's close, 24 bits
+Close flags          Close starts a hold that lasts into an eligible run
+===================  ==========================================================
+
+Programmed hold is high from ``HOLD_ADVANCE`` before each set-and-hold entry
+until the start of the first set-and-release entry after it, and the hold
+intervals of several set-and-hold entries add up. A release entry that falls
+between a hold's early rise and its set-and-hold entry therefore does not drop
+it.
+
+Entry reader and event sets
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each engine asks for one entry at a time: the current one after a swap or a
+realignment, otherwise the next one. The reader picks a port round robin every
+second cycle. It reads the entry and entry 0 of the other bank, and seven
+cycles later it hands the engine an event set with the entry start and end
+(PTP format) and these offsets from the start: entry length, opening lead
+point, hold and LPI view switch, hold rise, LPI end and one close time per
+class. With the minimum interval of 512 ns the next set arrives long before
+the ``L_max`` lead of the following entry begins, even when all ports step at
+once.
+
+While a swap is armed, the reader caps every set with the new list. If the
+base time falls inside the entry, the entry ends there and its next gates are
+those of the new entry 0. A close, hold rise or silent run end after the base
+time is replaced by the base time plus the value of the new entry 0. A silent
+run cut or lengthened by the swap is judged again for low-power idle, and so
+is a leading silent run in the first cycle after a swap, which has no wrapped
+part yet. No modulo is used on the swap path.
+
+Port engine
+~~~~~~~~~~~
+
+The engine holds the current set and the next set. Every cycle it computes the
+time elapsed since the current entry start from ``ptp_time`` (one stage for
+the input register, three for the difference, one for an entry change in
+flight) and compares it with the offsets of the set. All outputs are
+registered, seven cycles after ``ptp_time``, and every lead below includes
+those 12 ns.
+
+====================  ==================  ==================  =================
+Lead                  10G ports           1G ports            Applied to
+====================  ==================  ==================  =================
+Opening               406 ns + 12 ns      411 ns + 12 ns      ``gsc_open``,
+                                                              ``gsc_open_early``
+Synchronizer          13 ns + 12 ns       16 ns + 12 ns       ``gsc_hold``,
+                                                              ``gsc_lpi``
+Close and hold times  12 ns               12 ns               ``gsc_until_*``
+====================  ==================  ==================  =================
+
+The opening lead is ``L_max`` rounded up to whole ns. The synchronizer lead is
+two port cycles. It assumes that the transmit bridge passes hold through a
+two-flop synchronizer in the port domain, which takes one to two port cycles,
+and low-power idle through the same synchronizer and one more register, which
+takes two to three port cycles. Both edges then reach the client within one
+port cycle of the schedule.
+
+An opening is shown when the current entry ends within the opening lead and
+the next entry has the class open. When the next entry is shorter than the
+lead (a last entry cut at the cycle end, or an entry cut by a swap), the
+gates of the entry after it open at their own lead point. ``gsc_open_time``
+carries the end of the current entry, or of the next entry when only such
+later openings are shown. ``gsc_until_close`` is the close time of the
+class's window less the time elapsed, and it is 0 for a closed class and for a
+port whose queues have been empty in the last 8 cycles. ``gsc_until_hold`` is 0
+while hold is high. If the next set has not arrived when the current entry
+ends, every gate of the port is closed until it does.
+
+Hold and LPI are taken from the current set, or from the next set once the
+view switch point is passed. A hold carried over a swap falls at the new
+list's first set-and-release entry or at the end of its first silent run.
+While a swap is armed, every close of the port is flagged for the whole-frame
+rule, because a hold chain that crosses the base time would need the new
+list's silent runs.
+
+Commit, swap and realignment
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the pass, the modulo unit computes ``1 s mod C`` for the list and, for a
+base time that is not in the future, ``(now - B) mod C``. The base time then
+moves to ``now + C - position`` (or ``now`` when the position is 0). CTRL bit
+1 stays set until the engine holds a set capped by the armed list, which is
+some 20 cycles after the pass. A port without a list runs an open pseudo entry
+up to the base time, so frames started before the first swap already fit the
+new list's closes. At the base time the engine steps into entry 0 of the new
+bank, pulses ``gsc_swap_done`` and the bank flips.
+
+A time step freezes every port with an operating list or an armed swap (gates
+closed, LPI low, hold kept) and realigns them one after another from port 0.
+For each port the modulo unit finds the position from the engine's current
+cycle start, or from the armed base time when the step has passed it, in which
+case the swap happens at the realignment. The position is found among the
+entry offsets by bisection (six reads at most), and the engine restarts from
+that entry. The modulo unit runs the nanosecond residue and the seconds in
+parallel, one bit per cycle, so a port takes about 75 cycles. Only a seconds
+count of more than 30 bits since the cycle start (a step of decades) adds one
+cycle per further bit.
+
+Wake comparator
+~~~~~~~~~~~~~~~
+
+Each engine reports the nearest event still ahead in its sets. A scan visits
+one port every second cycle, adds the offset to the entry start and keeps the
+earliest time, which becomes ``gsc_next_event`` 64 ns early. A commit or a
+pending pass reports the current time. ``pgt_gate_wake`` adds a lead of 128
+ns to ``ptp_time``, compares it with the event in three parts over two stages,
+and raises ``wake``. It also raises ``wake`` on ``ptp_step`` and for 15 cycles
+after it.
+
 Units not built yet
 -------------------
 
-The FRER unit, the gate scheduler, bank sleep and the slice clock gating are
-not in this release. At the top level the gate outputs are tied open, FRER
-commands are answered with zeros, every bank stays awake and every slice
-clock enable is held high.
+The FRER unit, bank sleep and the slice clock gating are not in this release.
+At the top level FRER commands are answered with zeros, every bank stays
+awake, every slice clock enable is held high and the gate scheduler's
+``wake`` output is not used.

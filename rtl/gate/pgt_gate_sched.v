@@ -67,19 +67,6 @@ module pgt_gate_sched (
   localparam [2:0] COMMIT_BASE = 3'd5;
   localparam [2:0] COMMIT_ARMED = 3'd6;
 
-  localparam [3:0] ALIGN_IDLE = 4'd0;
-  localparam [3:0] ALIGN_SCAN = 4'd1;
-  localparam [3:0] ALIGN_COMPARE = 4'd2;
-  localparam [3:0] ALIGN_CHOOSE = 4'd3;
-  localparam [3:0] ALIGN_MODULO = 4'd4;
-  localparam [3:0] ALIGN_WAIT = 4'd5;
-  localparam [3:0] ALIGN_SEARCH = 4'd6;
-  localparam [3:0] ALIGN_READ = 4'd7;
-  localparam [3:0] ALIGN_ENTRY = 4'd8;
-  localparam [3:0] ALIGN_START = 4'd9;
-  localparam [3:0] ALIGN_TIMES = 4'd10;
-  localparam [3:0] ALIGN_LOAD = 4'd11;
-
   integer port_index;
   genvar gp;
 
@@ -139,8 +126,18 @@ module pgt_gate_sched (
   wire [GSC_RAM_ADDR_WIDTH-1:0] reader_address;
   wire [      GSC_AW_WIDTH-1:0] list_data;
   wire                        align_read;
-  reg  [GSC_RAM_ADDR_WIDTH-1:0] align_address;
-  reg                         align_want_read;
+  wire [GSC_RAM_ADDR_WIDTH-1:0] align_address;
+  wire                        align_want_read;
+  wire                        align_wants_modulo;
+  wire [                79:0] align_now;
+  wire [                79:0] align_base;
+  wire [                31:0] align_cycle;
+  wire [                31:0] align_k;
+  wire [        PGT_PORTS-1:0] align_swap_pulse;
+  wire [    PGT_PORTS*32-1:0] admin_cycle_flat;
+  wire [    PGT_PORTS*32-1:0] admin_k_flat;
+  wire [    PGT_PORTS*32-1:0] op_cycle_flat;
+  wire [    PGT_PORTS*32-1:0] op_k_flat;
 
   // Engines
   wire [        PGT_PORTS-1:0] engine_request;
@@ -164,14 +161,14 @@ module pgt_gate_sched (
   wire [    PGT_PORTS*34-1:0] engine_event_offset;
   wire [    PGT_PORTS*80-1:0] swap_base;
   reg  [    PGT_PORTS*34-1:0] swap_threshold;
-  reg  [        PGT_PORTS-1:0] align_freeze;
-  reg  [        PGT_PORTS-1:0] align_load;
-  reg                         load_pseudo;
-  reg                         load_bank;
-  reg  [              IW-1:0] load_index;
-  reg  [                79:0] load_start;
-  reg                         load_hold;
-  reg  [                79:0] load_cycle_start;
+  wire [        PGT_PORTS-1:0] align_freeze;
+  wire [        PGT_PORTS-1:0] align_load;
+  wire                        load_pseudo;
+  wire                        load_bank;
+  wire [              IW-1:0] load_index;
+  wire [                79:0] load_start;
+  wire                        load_hold;
+  wire [                79:0] load_cycle_start;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -205,36 +202,6 @@ module pgt_gate_sched (
   reg  [                31:0] admin_hold_advance[0:PGT_PORTS-1];
   reg  [                31:0] admin_wake_lead   [0:PGT_PORTS-1];
   reg  [                23:0] admin_min_sleep   [0:PGT_PORTS-1];
-
-  // Realignment state
-  reg  [                 3:0] align_state;
-  reg  [        PGT_PORTS-1:0] align_todo;
-  reg  [              PW-1:0] align_port;
-  reg                         align_swap;
-  reg  [                79:0] align_now;
-  reg  [                79:0] align_base;
-  reg  [                31:0] align_cycle;
-  reg  [                31:0] align_k;
-  reg                         align_bank;
-  reg  [                31:0] align_position;
-  reg  [              IW-1:0] align_low;
-  reg  [              IW-1:0] align_high;
-  reg  [              IW-1:0] align_mid;
-  reg                         align_final;
-  reg  [                31:0] align_offset;
-  reg                         align_hold;
-  reg  [                 2:0] align_greater;
-  reg  [                 2:0] align_equal;
-  reg  [                 2:0] align_results;
-  reg                         align_add_valid;
-  reg  [                79:0] align_add_time;
-  reg  [                33:0] align_add_delta;
-  reg                         align_add_tag;
-  wire                        align_sum_valid;
-  wire [                79:0] align_sum;
-  wire                        align_sum_tag;
-  reg  [        PGT_PORTS-1:0] align_swap_pulse;
-  wire                        align_wants_modulo = (align_state == ALIGN_MODULO);
 
   reg  [        PGT_PORTS-1:0] pass_wait;
   reg  [        PGT_PORTS-1:0] position_wait;
@@ -483,233 +450,48 @@ module pgt_gate_sched (
     end
   end
 
-  // Realignment after a time step, one port after another from port 0
-  assign align_read = (align_state == ALIGN_READ) && !reader_read;
-  reg  [              PW-1:0] align_next_port;
-  reg                         align_any;
-
-  always @(*) begin
-    align_next_port = {PW{1'b0}};
-    align_any = 1'b0;
-    for (port_index = PGT_PORTS - 1; port_index >= 0; port_index = port_index - 1) begin
-      if (align_todo[port_index]) begin
-        align_next_port = port_index[PW-1:0];
-        align_any = 1'b1;
-      end
-    end
-  end
-
-  always @(*) begin
-    align_address = {align_port, align_bank, align_mid};
-    align_want_read = (align_state == ALIGN_READ);
-  end
-
-  pgt_gate_time_add #(
-      .TAG_WIDTH(1)
-  ) u_align_add (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (align_add_valid),
-      .in_time  (align_add_time),
-      .in_delta (align_add_delta),
-      .in_tag   (align_add_tag),
-      .out_valid(align_sum_valid),
-      .out_time (align_sum),
-      .out_tag  (align_sum_tag)
+  // Realignment after a time step
+  pgt_gate_align u_align (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .ptp_step        (ptp_step),
+      .now             (now_q),
+      .enable          (cfg_gate_enable),
+      .active          (active),
+      .armed           (armed),
+      .op_bank         (op_bank),
+      .arm_base        (swap_base),
+      .admin_cycle     (admin_cycle_flat),
+      .admin_k         (admin_k_flat),
+      .op_cycle        (op_cycle_flat),
+      .op_k            (op_k_flat),
+      .cycle_start     (engine_cycle_start),
+      .bank_last       (bank_last),
+      .modulo_want     (align_wants_modulo),
+      .modulo_taken    (modulo_request && modulo_for_align),
+      .modulo_done     (modulo_done && modulo_for_align),
+      .modulo_past     (modulo_past),
+      .modulo_residue  (modulo_residue),
+      .align_now       (align_now),
+      .align_base      (align_base),
+      .align_cycle     (align_cycle),
+      .align_k         (align_k),
+      .reader_read     (reader_read),
+      .read            (align_read),
+      .read_want       (align_want_read),
+      .read_address    (align_address),
+      .read_offset     (list_data[GSC_AW_OFFSET_LSB+:32]),
+      .read_hold       (list_data[GSC_AW_HC]),
+      .freeze          (align_freeze),
+      .load            (align_load),
+      .load_pseudo     (load_pseudo),
+      .load_bank       (load_bank),
+      .load_index      (load_index),
+      .load_start      (load_start),
+      .load_hold       (load_hold),
+      .load_cycle_start(load_cycle_start),
+      .swap_pulse      (align_swap_pulse)
   );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      align_state <= ALIGN_IDLE;
-      align_todo <= {PGT_PORTS{1'b0}};
-      align_freeze <= {PGT_PORTS{1'b0}};
-      align_load <= {PGT_PORTS{1'b0}};
-      align_swap_pulse <= {PGT_PORTS{1'b0}};
-      align_port <= {PW{1'b0}};
-      align_swap <= 1'b0;
-      align_now <= 80'd0;
-      align_base <= 80'd0;
-      align_cycle <= 32'd0;
-      align_k <= 32'd0;
-      align_bank <= 1'b0;
-      align_position <= 32'd0;
-      align_low <= {IW{1'b0}};
-      align_high <= {IW{1'b0}};
-      align_mid <= {IW{1'b0}};
-      align_final <= 1'b0;
-      align_offset <= 32'd0;
-      align_hold <= 1'b0;
-      align_greater <= 3'd0;
-      align_equal <= 3'd0;
-      align_results <= 3'd0;
-      align_add_valid <= 1'b0;
-      align_add_time <= 80'd0;
-      align_add_delta <= 34'd0;
-      align_add_tag <= 1'b0;
-      load_pseudo <= 1'b0;
-      load_bank <= 1'b0;
-      load_index <= {IW{1'b0}};
-      load_start <= 80'd0;
-      load_hold <= 1'b0;
-      load_cycle_start <= 80'd0;
-    end else begin
-      align_load <= {PGT_PORTS{1'b0}};
-      align_swap_pulse <= {PGT_PORTS{1'b0}};
-      align_add_valid <= 1'b0;
-      align_freeze <= align_freeze & cfg_gate_enable;
-
-      if (ptp_step) begin
-        // Start over from port 0 on every step
-        align_todo <= cfg_gate_enable & (active | armed);
-        align_freeze <= cfg_gate_enable & (active | armed);
-        align_state <= ALIGN_SCAN;
-      end else begin
-        case (align_state)
-          ALIGN_SCAN: begin
-            if (align_any) begin
-              align_port <= align_next_port;
-              align_now <= now_q;
-              align_state <= ALIGN_COMPARE;
-            end else begin
-              align_state <= ALIGN_IDLE;
-            end
-          end
-
-          // Has the step passed the base time of an armed swap
-          ALIGN_COMPARE: begin
-            align_greater <= {align_now[79:56] > arm_base[align_port][79:56],
-                              align_now[55:32] > arm_base[align_port][55:32],
-                              align_now[31:0] > arm_base[align_port][31:0]};
-            align_equal <= {align_now[79:56] == arm_base[align_port][79:56],
-                            align_now[55:32] == arm_base[align_port][55:32],
-                            align_now[31:0] == arm_base[align_port][31:0]};
-            align_state <= ALIGN_CHOOSE;
-          end
-
-          ALIGN_CHOOSE: begin
-            if (!cfg_gate_enable[align_port]) begin
-              align_todo[align_port] <= 1'b0;
-              align_state <= ALIGN_SCAN;
-            end else if (armed[align_port] && (align_greater[2] ||
-                         (align_equal[2] && align_greater[1]) ||
-                         (align_equal[2] && align_equal[1] && (align_greater[0] ||
-                                                               align_equal[0])))) begin
-              align_swap <= 1'b1;
-              align_bank <= ~op_bank[align_port];
-              align_base <= arm_base[align_port];
-              align_cycle <= admin_cycle[align_port];
-              align_k <= admin_k[align_port];
-              align_state <= ALIGN_MODULO;
-            end else if (active[align_port]) begin
-              align_swap <= 1'b0;
-              align_bank <= op_bank[align_port];
-              align_base <= engine_cycle_start[align_port*80+:80];
-              align_cycle <= op_cycle[align_port];
-              align_k <= op_k[align_port];
-              align_state <= ALIGN_MODULO;
-            end else begin
-              // No list yet: restart the open entry before the base time
-              align_swap <= 1'b0;
-              load_pseudo <= 1'b1;
-              load_bank <= op_bank[align_port];
-              load_index <= {IW{1'b0}};
-              load_start <= align_now;
-              load_hold <= 1'b0;
-              load_cycle_start <= align_now;
-              align_state <= ALIGN_LOAD;
-            end
-          end
-
-          ALIGN_MODULO: begin
-            if (modulo_request && modulo_for_align) begin
-              align_state <= ALIGN_WAIT;
-            end
-          end
-
-          ALIGN_WAIT: begin
-            if (modulo_done && modulo_for_align) begin
-              align_position <= (modulo_past || modulo_residue == 32'd0) ? modulo_residue :
-                  align_cycle - modulo_residue;
-              align_low <= {IW{1'b0}};
-              align_high <= bank_last[({29'd0, align_port}*2+{31'd0, align_bank})*IW+:IW];
-              align_state <= ALIGN_SEARCH;
-            end
-          end
-
-          // Bisect the entry start offsets for the position
-          ALIGN_SEARCH: begin
-            align_final <= (align_low == align_high);
-            align_mid <= (align_low == align_high) ? align_low :
-                align_low + ((align_high - align_low + 1'b1) >> 1);
-            align_state <= ALIGN_READ;
-          end
-
-          ALIGN_READ: begin
-            if (align_read) begin
-              align_state <= ALIGN_ENTRY;
-            end
-          end
-
-          ALIGN_ENTRY: begin
-            if (align_final) begin
-              align_offset <= list_data[GSC_AW_OFFSET_LSB+:32];
-              align_hold <= list_data[GSC_AW_HC];
-              align_state <= ALIGN_START;
-            end else begin
-              if (list_data[GSC_AW_OFFSET_LSB+:32] <= align_position) begin
-                align_low <= align_mid;
-              end else begin
-                align_high <= align_mid - 1'b1;
-              end
-              align_state <= ALIGN_SEARCH;
-            end
-          end
-
-          // Entry start and cycle start from the position
-          ALIGN_START: begin
-            align_add_valid <= 1'b1;
-            align_add_time <= align_now;
-            align_add_delta <= {2'd0, align_offset} - {2'd0, align_position};
-            align_add_tag <= 1'b0;
-            align_state <= ALIGN_TIMES;
-            align_results <= 3'd0;
-          end
-
-          ALIGN_TIMES: begin
-            if (align_results == 3'd0) begin
-              align_add_valid <= 1'b1;
-              align_add_time <= align_now;
-              align_add_delta <= 34'd0 - {2'd0, align_position};
-              align_add_tag <= 1'b1;
-              align_results <= 3'd1;
-            end
-            if (align_sum_valid) begin
-              if (align_sum_tag) begin
-                load_cycle_start <= align_sum;
-                align_state <= ALIGN_LOAD;
-              end else begin
-                load_start <= align_sum;
-              end
-            end
-            load_pseudo <= 1'b0;
-            load_bank <= align_bank;
-            load_index <= align_low;
-            load_hold <= align_hold;
-          end
-
-          ALIGN_LOAD: begin
-            align_load[align_port] <= 1'b1;
-            align_freeze[align_port] <= 1'b0;
-            align_todo[align_port] <= 1'b0;
-            align_swap_pulse[align_port] <= align_swap;
-            align_state <= ALIGN_SCAN;
-          end
-
-          default: ;
-        endcase
-      end
-    end
-  end
 
   // Shared entry reader
   pgt_gate_reader u_reader (
@@ -737,6 +519,10 @@ module pgt_gate_sched (
   generate
     for (gp = 0; gp < PGT_PORTS; gp = gp + 1) begin : g_engine
       assign swap_base[gp*80+:80] = arm_base[gp];
+      assign admin_cycle_flat[gp*32+:32] = admin_cycle[gp];
+      assign admin_k_flat[gp*32+:32] = admin_k[gp];
+      assign op_cycle_flat[gp*32+:32] = op_cycle[gp];
+      assign op_k_flat[gp*32+:32] = op_k[gp];
 
       // Low-power idle threshold of the armed list
       always @(posedge clk or negedge rst_n) begin

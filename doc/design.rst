@@ -199,6 +199,12 @@ after the last preload word is read. If the FIFO runs dry, or the core is
 reset or the port disabled in mid-frame, the next beat carries ``last`` and
 ``error``, and the rest of that frame is discarded.
 
+A frame is counted in TX_EXPRESS or TX_PREEMPT when its last beat transfers
+without the error flag. The port side counts these per path and carries each
+one to the core through a pulse synchronizer, as it does for underruns. A frame
+that has been read whole but is cut while it waits in the FIFO, for its
+release or behind a stalled client, is therefore not counted.
+
 The release time of a timed frame travels in the frame's descriptor. The port
 side compares it with the port's time follower in three registered steps: the
 nanosecond difference, a correction of one second when bit 0 of the seconds

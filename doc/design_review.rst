@@ -33,7 +33,7 @@ covering test is still to be written.
      - high
      - For a preemptable frame the deadline is the next hold rise, and no
        preemptable frame starts while hold is high.
-     - no test yet
+     - Bound assertion in the egress checker. No test raises hold yet.
    * - R3
      - Close times seen only one entry ahead are too short when a class stays
        open over many short entries, so long frames never start. A long
@@ -142,8 +142,10 @@ covering test is still to be written.
      - Openings are evaluated ``L_max`` early, every start preloads enough
        words to cover the worst read wait, and the port side presents the
        frame at the gate time.
-     - Not built yet. The rule is in the specification, and the case is
-       listed in the test plan as gate_all_open
+     - Built in the read engine and the transmit bridge, with a bound
+       assertion that no timed frame is presented before its release less
+       ``G``. The case is listed in the test plan as gate_all_open, which has
+       no test yet.
    * - R15
      - On a 1G port saturated with preemptable frames, a frame paused by hold
        keeps its projected end in the future, so a short express frame fails

@@ -242,6 +242,7 @@ module pgt_switch (
   wire [                  PGT_PORTS-1:0] evt_drop_desc;
   wire [                  PGT_PORTS-1:0] evt_drop_no_port;
   wire [               PGT_CONTEXTS-1:0] evt_tx_frame;
+  wire [               PGT_CONTEXTS-1:0] txb_evt_frame;
   wire [                  PGT_PORTS-1:0] evt_tx_underrun;
   reg  [   PGT_PORTS*PGT_CNT_PER_PORT-1:0] evt_port;
   wire [                  PGT_PORTS-1:0] ets_valid;
@@ -710,7 +711,8 @@ module pgt_switch (
             .ets_valid        (ets_valid[gp]),
             .ets_ready        (ets_ready[gp]),
             .ets_data         (ets_data[gp*PGT_ETS_WIDTH+:PGT_ETS_WIDTH]),
-            .evt_tx_underrun  (evt_tx_underrun[gp])
+            .evt_tx_underrun  (evt_tx_underrun[gp]),
+            .evt_tx_frame     (txb_evt_frame[gp*PGT_PATHS+:PGT_PATHS])
         );
       end else begin : g_ge
         localparam integer GE = gp - PGT_XG_PORTS;
@@ -763,7 +765,8 @@ module pgt_switch (
             .ets_valid        (ets_valid[gp]),
             .ets_ready        (ets_ready[gp]),
             .ets_data         (ets_data[gp*PGT_ETS_WIDTH+:PGT_ETS_WIDTH]),
-            .evt_tx_underrun  (evt_tx_underrun[gp])
+            .evt_tx_underrun  (evt_tx_underrun[gp]),
+            .evt_tx_frame     (txb_evt_frame[gp*PGT_PATHS+:PGT_PATHS])
         );
       end
     end
@@ -775,9 +778,9 @@ module pgt_switch (
     evt_port = rx_evt_port;
     for (port_index = 0; port_index < PGT_PORTS; port_index = port_index + 1) begin
       evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_TX_EXPRESS] =
-          evt_tx_frame[port_index*PGT_PATHS+PGT_PATH_EXPRESS];
+          txb_evt_frame[port_index*PGT_PATHS+PGT_PATH_EXPRESS];
       evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_TX_PREEMPT] =
-          evt_tx_frame[port_index*PGT_PATHS+PGT_PATH_PREEMPT];
+          txb_evt_frame[port_index*PGT_PATHS+PGT_PATH_PREEMPT];
       evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_DROP_QUEUE] = evt_drop_queue[port_index];
       evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_DROP_DESC] = evt_drop_desc[port_index];
       evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_TX_UNDERRUN] = evt_tx_underrun[port_index];
@@ -786,6 +789,12 @@ module pgt_switch (
       evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_DROP_NO_PORT] = evt_drop_no_port[port_index];
     end
   end
+
+  // Transmitted frames are counted at the clients, so the read engine's count
+  // at the last word read is not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_read_count = &{1'b0, evt_tx_frame};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Sink signals whose consumers are not built yet
   /* verilator lint_off UNUSEDSIGNAL */

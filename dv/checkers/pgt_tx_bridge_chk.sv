@@ -272,8 +272,10 @@ module pgt_tx_bridge_chk #(
     assign gap = release_gap(release_time);
 
     a_release_not_early :
-    assert property (@(posedge tx_clk) disable iff (!txb_port_rst_n || !tx_rst_n_seen || jump_age != 0)
-        txb_desc_rd_ready[path] && timed && txb_port_time_valid |-> gap <= EDGE_NS || gap > AHEAD_NS)
+    assert property (@(posedge tx_clk)
+        disable iff (!txb_port_rst_n || !tx_rst_n_seen || jump_age != 0)
+        txb_desc_rd_ready[path] && timed && txb_port_time_valid |->
+        gap <= EDGE_NS || gap > AHEAD_NS)
     else
       $error(
           "port %0d path %0d: timed frame presented %0d ns before its release %0h",

@@ -41,7 +41,8 @@ module pgt_tx_bridge (
     ets_valid,
     ets_ready,
     ets_data,
-    evt_tx_underrun
+    evt_tx_underrun,
+    evt_tx_frame
 );
 
   // PORT only names the instance for the checker and in waveforms
@@ -118,6 +119,7 @@ module pgt_tx_bridge (
   input wire ets_ready;
   output wire [PGT_ETS_WIDTH-1:0] ets_data;
   output wire evt_tx_underrun;
+  output wire [PGT_PATHS-1:0] evt_tx_frame;
 
   // Resets
   reg                          txb_enable_q;
@@ -192,6 +194,7 @@ module pgt_tx_bridge (
   wire                         txb_underrun_busy;
   reg  [                  1:0] txb_underrun_count;
   wire                         txb_underrun_send;
+  wire [                  1:0] txb_frame_done;
 
   // Join the resets. A reset of either domain, or a disabled port, resets the
   // FIFOs and the port-side datapath on both sides, and the core side is
@@ -476,6 +479,39 @@ module pgt_tx_bridge (
   end
 
   assign txb_underrun_send = (txb_underrun_count != 2'd0) & ~txb_underrun_busy;
+
+  // Count each frame whose last beat transferred without the error flag. A
+  // frame cut after its last word was read is therefore not counted.
+  assign txb_frame_done = txb_client_valid & txb_client_ready & txb_client_last & ~txb_client_error;
+
+  generate
+    for (path = 0; path < 2; path = path + 1) begin : g_frame_count
+      reg  [1:0] txb_frame_count;
+      wire       txb_frame_busy;
+      wire       txb_frame_send;
+
+      always @(posedge tx_clk or negedge txb_port_rst_n) begin
+        if (!txb_port_rst_n) begin
+          txb_frame_count <= 2'd0;
+        end else begin
+          txb_frame_count <= txb_frame_count + {1'b0, txb_frame_done[path]} -
+              {1'b0, txb_frame_send};
+        end
+      end
+
+      assign txb_frame_send = (txb_frame_count != 2'd0) & ~txb_frame_busy;
+
+      pgt_sync_pulse u_frame_sync (
+          .src_clk  (tx_clk),
+          .src_rst_n(txb_port_rst_n),
+          .src_pulse(txb_frame_send),
+          .src_busy (txb_frame_busy),
+          .dst_clk  (clk),
+          .dst_rst_n(txb_core_rst_n),
+          .dst_pulse(evt_tx_frame[path])
+      );
+    end
+  endgenerate
 
   pgt_sync_pulse u_underrun_sync (
       .src_clk  (tx_clk),

@@ -286,6 +286,7 @@ module pgt_switch (
   wire [                  PGT_PORTS-1:0] evt_drop_desc;
   wire [                  PGT_PORTS-1:0] evt_drop_no_port;
   wire [               PGT_CONTEXTS-1:0] evt_tx_frame;
+  wire [               PGT_CONTEXTS-1:0] txb_evt_frame;
   wire [                  PGT_PORTS-1:0] evt_tx_underrun;
   reg  [   PGT_PORTS*PGT_CNT_PER_PORT-1:0] evt_port;
   wire [                  PGT_PORTS-1:0] ets_valid;
@@ -757,7 +758,8 @@ module pgt_switch (
             .ets_ready        (ets_ready_egr[gp]),
             .ets_data         (ets_data[gp*PGT_ETS_WIDTH+:PGT_ETS_WIDTH]),
             .evt_tx_underrun  (evt_tx_underrun[gp]),
-            .tx_pending       (tx_pending[gp])
+            .tx_pending       (tx_pending[gp]),
+            .evt_tx_frame     (txb_evt_frame[gp*PGT_PATHS+:PGT_PATHS])
         );
       end else begin : g_ge
         localparam integer GE = gp - PGT_XG_PORTS;
@@ -813,7 +815,8 @@ module pgt_switch (
             .ets_ready        (ets_ready_egr[gp]),
             .ets_data         (ets_data[gp*PGT_ETS_WIDTH+:PGT_ETS_WIDTH]),
             .evt_tx_underrun  (evt_tx_underrun[gp]),
-            .tx_pending       (tx_pending[gp])
+            .tx_pending       (tx_pending[gp]),
+            .evt_tx_frame     (txb_evt_frame[gp*PGT_PATHS+:PGT_PATHS])
         );
       end
     end
@@ -827,9 +830,9 @@ module pgt_switch (
           rx_evt_port[port_index*PGT_CNT_PER_PORT+:PGT_CNT_PER_PORT] &
           {PGT_CNT_PER_PORT{ing_en[port_index]}};
       evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_TX_EXPRESS] =
-          evt_tx_frame[port_index*PGT_PATHS+PGT_PATH_EXPRESS] & buf_en;
+          txb_evt_frame[port_index*PGT_PATHS+PGT_PATH_EXPRESS];
       evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_TX_PREEMPT] =
-          evt_tx_frame[port_index*PGT_PATHS+PGT_PATH_PREEMPT] & buf_en;
+          txb_evt_frame[port_index*PGT_PATHS+PGT_PATH_PREEMPT];
       evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_DROP_QUEUE] = evt_drop_queue[port_index] & buf_en;
       evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_DROP_DESC] = evt_drop_desc[port_index] & buf_en;
       evt_port[port_index*PGT_CNT_PER_PORT+PGT_CNT_TX_UNDERRUN] = evt_tx_underrun_reg[port_index];
@@ -839,6 +842,12 @@ module pgt_switch (
           evt_drop_no_port[port_index] & buf_en;
     end
   end
+
+  // Transmitted frames are counted at the clients, so the read engine's count
+  // at the last word read is not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_read_count = &{1'b0, evt_tx_frame};
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Sink signals whose consumers are not built yet
   /* verilator lint_off UNUSEDSIGNAL */

@@ -57,14 +57,17 @@ lint:
 	slang -I$(INCLUDE) -f $(RTL_LIST) --top pgt_switch -q
 	@echo "lint: passed"
 
-# Elaboration checks
+# Elaboration checks. The behavioural clock gate holds the one intended latch
+# of each slice, and a slice whose clock has no load loses its latch.
+PGT_SLICE_COUNT := 21
 elab:
 	@echo "elab: yosys read_slang, proc, check"
 	@mkdir -p build/elab
 	yosys -q -l build/elab/yosys.log -p "read_slang -I$(INCLUDE) -f $(RTL_LIST) --top pgt_switch; \
 	  hierarchy -top pgt_switch; proc; opt_clean; check -assert; \
-	  select -assert-none t:\$$dlatch t:\$$adlatch t:\$$dlatchsr t:\$$sr"
-	@echo "elab: no latch, loop, undriven or multiply driven net"
+	  select -assert-none t:\$$dlatch a:src=*pgt_clock_gate.v* %d t:\$$adlatch %u t:\$$dlatchsr %u t:\$$sr %u; \
+	  select -assert-max $(PGT_SLICE_COUNT) t:\$$dlatch a:src=*pgt_clock_gate.v* %i"
+	@echo "elab: no latch but the $(PGT_SLICE_COUNT) clock gates, no loop, undriven or multiply driven net"
 
 # Simulation binaries
 define LIB_BENCH_RULE

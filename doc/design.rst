@@ -173,11 +173,10 @@ highest such bank goes to sleep, one per cycle. A grant from the bank resets the
 count. ``bank_sleep[b]`` drives the sleep input of the bank's RAM wrapper, whose
 simulation model refuses and reports any access while it is high.
 
-Note that the end state of an idle buffer depends on its history. After reset
-banks 0 and 1 stay awake, but after traffic the two banks that emptied last
-stay awake, because an emptied bank sleeps as soon as the high mark allows.
-The receive bridges each hold a spare cell, even while their port is disabled,
-and the bank holding such a cell cannot sleep.
+Note that every receive bridge holds a spare cell, even while its port is
+disabled, and the bank that holds it cannot sleep. After reset these cells are
+all in bank 0, which the reset marks keep awake anyway. After heavy traffic
+they can sit in any bank and keep it awake.
 
 Every unit in the core runs on one of the 21 slice clocks. ``pgt_power_ctrl``
 holds the enables, one ``pgt_clock_gate`` per slice, the FRER scan tick and the

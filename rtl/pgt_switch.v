@@ -876,7 +876,7 @@ module pgt_switch (
       .rx_word_valid     (rx_word_valid),
       .rx_reset_active   (rx_reset_active),
       .lkp_req_valid     (lkp_req_valid),
-      .lkp_req_fire      (lkp_req_valid_lkp & lkp_req_ready_ing),
+      .lkp_req_fire      (lkp_req_valid_lkp & lkp_req_ready_ing & ~lkp_req_learn),
       .lkp_rsp_seen      (lkp_rsp_valid_ing),
       .alc_req           (alc_req),
       .bwr_valid         (bwr_valid),

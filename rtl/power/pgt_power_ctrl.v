@@ -103,7 +103,8 @@ module pgt_power_ctrl (
   integer p;
   genvar s;
 
-  // Count lookups in flight per port
+  // Count lookups in flight per port. A learn gets no response, so the fire
+  // input leaves learns out.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (p = 0; p < PGT_PORTS; p = p + 1) begin

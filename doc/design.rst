@@ -199,7 +199,8 @@ high.
      - 16
    * - Egress ``p``
      - Queue of the port not empty, read context busy, offer or projected
-       frame in the selector, change of ``txb_abort``
+       frame in the selector, words in the transmit FIFOs, change of
+       ``txb_abort``
      - 12
    * - Lookup
      - Pipeline or table clear busy, port request, table command outstanding,
@@ -212,7 +213,8 @@ high.
    * - Buffer
      - Any valid between the buffer's own stages, cell request, write,
        commit, start, read context busy, flush of a disabled port, bank
-       hold-off or wake lead running, APB access
+       hold-off or wake lead running, APB access, and any egress slice
+       enabled (it returns read credits)
      - 16
    * - Gate scheduler
      - ``gsc_wake``, time step, queue not empty, commit or realignment
@@ -222,6 +224,12 @@ high.
      - APB access, timestamp record waiting, underrun event, command
        outstanding, and any other slice enabled
      - 4
+
+The register file is the one exception to the registered enable. Its gate also
+opens while ``psel`` is high, because the APB slave registers the read data in
+the setup phase, which is the cycle the enable could first react to. This
+relies on ``psel`` coming from a flop in the APB master, so that it is stable
+while ``clk`` is low.
 
 Every transfer between two slices is masked with the enables of both sides,
 so a handshake completes only at an edge that clocks both. A pulse from a

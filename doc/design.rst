@@ -389,11 +389,10 @@ highest such bank goes to sleep, one per cycle. A grant from the bank resets the
 count. ``bank_sleep[b]`` drives the sleep input of the bank's RAM wrapper, whose
 simulation model refuses and reports any access while it is high.
 
-Note that the end state of an idle buffer depends on its history. After reset
-banks 0 and 1 stay awake, but after traffic the two banks that emptied last
-stay awake, because an emptied bank sleeps as soon as the high mark allows.
-The receive bridges each hold a spare cell, even while their port is disabled,
-and the bank holding such a cell cannot sleep.
+Note that every receive bridge holds a spare cell, even while its port is
+disabled, and the bank that holds it cannot sleep. After reset these cells are
+all in bank 0, which the reset marks keep awake anyway. After heavy traffic
+they can sit in any bank and keep it awake.
 
 Every unit in the core runs on one of the 21 slice clocks. ``pgt_power_ctrl``
 holds the enables, one ``pgt_clock_gate`` per slice, the FRER scan tick and the
@@ -416,7 +415,8 @@ high.
      - 16
    * - Egress ``p``
      - Queue of the port not empty, read context busy, offer or projected
-       frame in the selector, change of ``txb_abort``
+       frame in the selector, words in the transmit FIFOs, change of
+       ``txb_abort``
      - 12
    * - Lookup
      - Pipeline or table clear busy, port request, table command outstanding,
@@ -429,7 +429,8 @@ high.
    * - Buffer
      - Any valid between the buffer's own stages, cell request, write,
        commit, start, read context busy, flush of a disabled port, bank
-       hold-off or wake lead running, APB access
+       hold-off or wake lead running, APB access, and any egress slice
+       enabled (it returns read credits)
      - 16
    * - Gate scheduler
      - ``gsc_wake``, time step, queue not empty, commit or realignment
@@ -439,6 +440,12 @@ high.
      - APB access, timestamp record waiting, underrun event, command
        outstanding, and any other slice enabled
      - 4
+
+The register file is the one exception to the registered enable. Its gate also
+opens while ``psel`` is high, because the APB slave registers the read data in
+the setup phase, which is the cycle the enable could first react to. This
+relies on ``psel`` coming from a flop in the APB master, so that it is stable
+while ``clk`` is low.
 
 Every transfer between two slices is masked with the enables of both sides,
 so a handshake completes only at an edge that clocks both. A pulse from a

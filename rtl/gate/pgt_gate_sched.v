@@ -608,10 +608,6 @@ module pgt_gate_sched (
   reg                         next_valid_q;
   reg  [                79:0] next_event_q;
   wire                        commit_write = |(gcl_commit & cfg_gate_enable);
-
-  // A port with a pass pending counts as due now, unless its running list has an event
-  wire                        scan_now = gsc_commit_pending[scan_port] &&
-      !(engine_event_valid[scan_port] && engine_event_offset[scan_port*34+:34] != GSC_NEVER);
   reg                         scan_best_valid;
   wire                        scan_take = scan_tag[0] &&
       (!scan_best_valid || scan_high_less || (scan_high_equal && scan_low_less));
@@ -622,8 +618,9 @@ module pgt_gate_sched (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (scan_feed),
-      .in_time  (scan_now ? now_q : engine_event_start[scan_port*80+:80]),
-      .in_delta ((scan_now ? 34'd0 : engine_event_offset[scan_port*34+:34]) - EVENT_MARGIN_NS),
+      .in_time  (gsc_commit_pending[scan_port] ? now_q : engine_event_start[scan_port*80+:80]),
+      .in_delta ((gsc_commit_pending[scan_port] ? 34'd0 : engine_event_offset[scan_port*34+:34]) -
+                 EVENT_MARGIN_NS),
       .in_tag   ({scan_port == LAST_PORT, gsc_commit_pending[scan_port] ||
                   (engine_event_valid[scan_port] &&
                    engine_event_offset[scan_port*34+:34] != GSC_NEVER)}),

@@ -34,12 +34,21 @@ BUFFER_SOURCES := -f rtl/lib.f $(wildcard rtl/buffer/*.v) $(LIB_CHECKERS) \
 BUFFER_TESTS := replicate order burst7 enq_deq threshold desc_exhaust free_walker bank_conflict \
   bad_status abort flush reset held_word desc_count
 
+FRER_TOP := pgt_frer_tb
+FRER_SOURCES := -Idv/tb/frer -f rtl/lib.f $(wildcard rtl/frer/*.v) $(LIB_CHECKERS) \
+  $(wildcard dv/checkers/pgt_frer*.sv) dv/tb/top/pgt_tb_pkg.sv dv/model/pgt_model_pkg.sv \
+  dv/tb/frer/pgt_frer_tb.sv
+FRER_TESTS := pass_through untagged_discard generate_numbers generate_wrap back_to_back \
+  history_lengths seq_wrap timeout_reset scan_meets_commit commands_in_traffic latent_errors \
+  window_invariant reset_clear directed_cases
+
 TOP_TOP := pgt_tb_top
 TOP_SOURCES := -f $(RTL_LIST) $(wildcard dv/checkers/*.sv) -f dv/tb/top/pgt_tb.f
 TOP_TESTS_BASE := smoke flood xg vlan_pcp errors limits descriptors replicate order reset_core \
   reset_rx reset_tx audit rtag rate regs
 TOP_TESTS_GATE :=
-TOP_TESTS_FRER :=
+TOP_TESTS_FRER := frer_end_to_end frer_wrap_reset frer_replica_drop frer_timeout frer_latent \
+  bad_status_then_good_twin
 TOP_TESTS_POWER :=
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
@@ -88,6 +97,13 @@ build/buffer/obj/V$(BUFFER_TOP): $(filter-out -f rtl/lib.f,$(BUFFER_SOURCES)) $(
 	verilator $(SIM_FLAGS) $(BUFFER_SOURCES) --top-module $(BUFFER_TOP) \
 	  -Mdir build/buffer/obj -o V$(BUFFER_TOP) >build/buffer/build.log 2>&1 || (tail -20 build/buffer/build.log; false)
 
+build/frer/obj/V$(FRER_TOP): $(filter-out -I% -f rtl/lib.f,$(FRER_SOURCES)) dv/tb/frer/pgt_frer_tests.svh \
+  $(wildcard $(INCLUDE)/*.vh)
+	@echo "build: frer bench"
+	@mkdir -p build/frer
+	verilator $(SIM_FLAGS) $(FRER_SOURCES) --top-module $(FRER_TOP) \
+	  -Mdir build/frer/obj -o V$(FRER_TOP) >build/frer/build.log 2>&1 || (tail -20 build/frer/build.log; false)
+
 build/top/obj/V$(TOP_TOP): $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* dv/model/* dv/tests/*.sv*)
 	@echo "build: top bench"
 	@mkdir -p build/top
@@ -98,9 +114,11 @@ build/top/obj/V$(TOP_TOP): $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* 
 RUN := dv/scripts/run_tests.sh run
 BENCH_BINARY_lookup := build/lookup/obj/V$(LOOKUP_TOP)
 BENCH_BINARY_buffer := build/buffer/obj/V$(BUFFER_TOP)
+BENCH_BINARY_frer := build/frer/obj/V$(FRER_TOP)
 BENCH_BINARY_top := build/top/obj/V$(TOP_TOP)
 BENCH_TESTS_lookup := $(LOOKUP_TESTS)
 BENCH_TESTS_buffer := $(BUFFER_TESTS)
+BENCH_TESTS_frer := $(FRER_TESTS)
 BENCH_TESTS_top := $(TOP_TESTS)
 BENCH_ARGS_top := +verilator+error+limit+100000 +WATCHDOG=4000000
 
@@ -110,7 +128,7 @@ test:
 	  $(MAKE) -s build/lib/$$tb/V$$tb || true; \
 	  $(RUN) lib build/lib/$$tb/V$$tb $(SEED) $$tb; \
 	done
-	@for bench in lookup buffer top; do \
+	@for bench in lookup buffer frer top; do \
 	  $(MAKE) -s test-bench BENCH=$$bench || true; \
 	done
 	@dv/scripts/run_tests.sh summary

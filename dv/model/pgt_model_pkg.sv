@@ -32,8 +32,37 @@ package pgt_model_pkg;
     bit        take_any;
     bit [15:0] recov_seq;
     bit [31:0] history;
+    int        remaining;
+    bit [31:0] base;
+    int        epoch;
     bit [31:0] counts[9];
   } frer_state_t;
+
+  // FRER counter selects
+  localparam int FRER_PASSED = 0;
+  localparam int FRER_DISCARDED = 1;
+  localparam int FRER_OUT_OF_ORDER = 2;
+  localparam int FRER_ROGUE = 3;
+  localparam int FRER_LOST = 4;
+  localparam int FRER_TAGGED = 5;
+  localparam int FRER_UNTAGGED = 6;
+  localparam int FRER_RESETS = 7;
+  localparam int FRER_LATENT = 8;
+
+  // Verdicts of one commit
+  typedef enum int {
+    FRER_BYPASS,
+    FRER_GENERATE,
+    FRER_PASS,
+    FRER_DISCARD
+  } frer_verdict_t;
+
+  // Number passed by recovery, kept by frame for the delivery check
+  typedef struct {
+    int handle;
+    int epoch;
+    bit [15:0] seq;
+  } frer_pass_t;
 
   // Stored frame shared by its replicas
   class pgt_stored;
@@ -59,6 +88,8 @@ package pgt_model_pkg;
   bit [31:0] atbl_data[3];
   bit [31:0] stbl_data[3];
   bit [31:0] frer_cfg_reg;
+  bit [31:0] frer_tick;
+  bit [31:0] frer_latent;
 
   // Tables and state
   address_entry_t atbl[512][4];
@@ -107,6 +138,15 @@ package pgt_model_pkg;
   int frame_serial = 0;
   bit trace = 0;
 
+  // Recovery passes by frame and the numbers delivered per port and stream
+  frer_pass_t frer_passes[int];
+  int frer_delivered[string];
+  int frer_repeats = 0;
+
+  // Frames seen at the clients, kept per port while capture is on
+  bit [7:0] capture_enable = 0;
+  pgt_frame captured[8][$];
+
   function automatic void error(string text);
     errors++;
     if (errors <= log_limit) $display("ERROR model: %s", text);
@@ -140,6 +180,10 @@ package pgt_model_pkg;
     atbl_data = '{default: 0};
     stbl_data = '{default: 0};
     frer_cfg_reg = 0;
+    frer_tick = 32'h0009_27C0;
+    frer_latent = 32'h0010_03E8;
+    frer_passes.delete();
+    frer_delivered.delete();
     for (int p = 0; p < 8; p++) begin
       port_cfg[p] = 32'h0100_0001;
       nonstream_mask[p] = zone ? (p == 1 ? 8'hFC : 8'hFD) : 8'hFF;
@@ -158,10 +202,7 @@ package pgt_model_pkg;
     for (int s = 0; s < 512; s++) for (int w = 0; w < 4; w++) atbl[s][w] = '{default: 0};
     for (int i = 0; i < 256; i++) begin
       stbl[i] = '{default: 0};
-      frer[i] = '{default: 0};
-      frer[i].take_any = 1;
-      frer[i].recov_seq = 16'hFFFF;
-      frer[i].history_length = 1;
+      frer[i] = frer_reset_state();
     end
     free_cells = PGT_CELLS - PGT_PORTS;
     free_desc = PGT_DESCRIPTORS;
@@ -210,7 +251,9 @@ package pgt_model_pkg;
       atbl_data[(address-PGT_REG_ATBL_DATA0)/4] = value;
     else if (address >= PGT_REG_STBL_DATA0 && address <= PGT_REG_STBL_DATA2)
       stbl_data[(address-PGT_REG_STBL_DATA0)/4] = value;
-    else if (address == PGT_REG_FRER_CFG) frer_cfg_reg = value;
+    else if (address == PGT_REG_FRER_CFG) frer_cfg_reg = value & 32'hFFFF_1F03;
+    else if (address == PGT_REG_FRER_TICK) frer_tick = value & 32'h00FF_FFFF;
+    else if (address == PGT_REG_FRER_LATENT) frer_latent = value;
     else if (address == PGT_REG_ATBL_CMD && value[25:24] == PGT_TBL_OP_WRITE) begin
       address_entry_t entry;
       entry.mac = {atbl_data[1][15:0], atbl_data[0]};
@@ -230,22 +273,134 @@ package pgt_model_pkg;
       stbl[value[7:0]] = entry;
     end else if (address == PGT_REG_FRER_CMD) begin
       int handle = int'(value[7:0]);
-      if (value[25:24] == 2'd2) begin
-        frer[handle].generate_seq = frer_cfg_reg[0];
-        frer[handle].recover = frer_cfg_reg[1];
-        frer[handle].history_length = int'(frer_cfg_reg[12:8]) + 1;
-        frer[handle].timeout = int'(frer_cfg_reg[31:16]);
-      end else if (value[25:24] == 2'd3) begin
-        recovery_reset(handle);
-      end
+      if (value[25:24] == 2'd2) frer_configure(frer[handle], frer_cfg_reg);
+      else if (value[25:24] == 2'd3) frer_reset(frer[handle]);
     end
   endfunction
 
   function automatic void recovery_reset(int handle);
-    frer[handle].take_any = 1;
-    frer[handle].recov_seq = 16'hFFFF;
-    frer[handle].history = 0;
-    frer[handle].counts[7]++;
+    frer_reset(frer[handle]);
+  endfunction
+
+  // FRER state after core reset
+  function automatic frer_state_t frer_reset_state();
+    frer_state_t state = '{default: 0};
+    state.take_any = 1;
+    state.recov_seq = 16'hFFFF;
+    state.history_length = 1;
+    return state;
+  endfunction
+
+  function automatic bit [31:0] frer_cfg_word(frer_state_t state);
+    return {16'(state.timeout), 3'd0, 5'(state.history_length - 1), 6'd0, state.recover,
+            state.generate_seq};
+  endfunction
+
+  function automatic void frer_configure(inout frer_state_t state, input bit [31:0] cfg);
+    state.generate_seq = cfg[0];
+    state.recover = cfg[1];
+    state.history_length = int'(cfg[12:8]) + 1;
+    state.timeout = int'(cfg[31:16]);
+  endfunction
+
+  // Recovery reset by timeout or command
+  function automatic void frer_reset(inout frer_state_t state);
+    state.take_any = 1;
+    state.recov_seq = 16'hFFFF;
+    state.history = 0;
+    state.remaining = 0;
+    state.epoch++;
+    state.counts[FRER_RESETS]++;
+  endfunction
+
+  // Vector recovery of one tagged frame, returns 1 to pass
+  function automatic bit frer_judge(inout frer_state_t state, input bit [15:0] seq);
+    int d;
+    int h = state.history_length;
+    state.counts[FRER_TAGGED]++;
+    if (state.take_any) begin
+      state.take_any = 0;
+      state.recov_seq = seq;
+      state.history = 1;
+      state.remaining = state.timeout;
+      state.counts[FRER_PASSED]++;
+      return 1;
+    end
+    d = int'(16'(seq - state.recov_seq));
+    if (d >= 32768) d -= 65536;
+    if (d >= h || d <= -h) begin
+      state.counts[FRER_ROGUE]++;
+      return 0;
+    end
+    if (d <= 0) begin
+      if (state.history[-d]) begin
+        state.counts[FRER_DISCARDED]++;
+        return 0;
+      end
+      state.history[-d] = 1;
+      state.counts[FRER_OUT_OF_ORDER]++;
+      state.remaining = state.timeout;
+      state.counts[FRER_PASSED]++;
+      return 1;
+    end
+    if (d != 1) state.counts[FRER_OUT_OF_ORDER]++;
+    for (int i = h - d; i <= h - 1; i++) if (!state.history[i]) state.counts[FRER_LOST]++;
+    state.history = 32'(((64'(state.history) << d) | 64'd1) & ((64'd1 << h) - 64'd1));
+    state.recov_seq = seq;
+    state.remaining = state.timeout;
+    state.counts[FRER_PASSED]++;
+    return 1;
+  endfunction
+
+  // One good commit of a stream frame, with the number it carries or takes
+  function automatic frer_verdict_t frer_commit(inout frer_state_t state, input bit rtag,
+                                                inout bit [15:0] seq);
+    if (state.generate_seq && !rtag) begin
+      seq = state.generated;
+      state.generated++;
+      return FRER_GENERATE;
+    end
+    if (!state.recover) return FRER_BYPASS;
+    if (!rtag) begin
+      state.counts[FRER_UNTAGGED]++;
+      return FRER_DISCARD;
+    end
+    return frer_judge(state, seq) ? FRER_PASS : FRER_DISCARD;
+  endfunction
+
+  // One scan visit, with the latent error test when this tick carries it
+  function automatic bit frer_visit(inout frer_state_t state, input bit latent_test,
+                                    input bit [15:0] threshold);
+    bit latent = 0;
+    if (state.recover && !state.take_any && state.timeout != 0) begin
+      state.remaining--;
+      if (state.remaining <= 0) frer_reset(state);
+    end
+    if (latent_test && state.recover) begin
+      bit [31:0] now = state.counts[FRER_PASSED] - state.counts[FRER_DISCARDED];
+      int diff = int'(now - state.base);
+      if (diff > int'(threshold) || -diff > int'(threshold)) begin
+        state.counts[FRER_LATENT]++;
+        latent = 1;
+      end
+      state.base = now;
+    end
+    return latent;
+  endfunction
+
+  // Scan of every handle at one tick, for tests that know no commit meets it
+  function automatic int frer_scan(bit latent_test);
+    int events = 0;
+    for (int h = 0; h < 256; h++) begin
+      int resets_before = frer[h].counts[FRER_RESETS];
+      if (frer_visit(frer[h], latent_test, frer_latent[31:16])) begin
+        events++;
+        irq_status[9] = 1;
+      end
+      if (trace && frer[h].counts[FRER_RESETS] != resets_before)
+        $display("[%0t] model: handle %0d reset by timeout", $time, h);
+    end
+    return events;
   endfunction
 
   // Frame fields
@@ -336,41 +491,6 @@ package pgt_model_pkg;
     return 8'hFF & nonstream_mask[port];
   endfunction
 
-  // Vector recovery, returns 1 to pass
-  function automatic bit recovery(int handle, bit [15:0] seq);
-    int d;
-    int h = frer[handle].history_length;
-    frer[handle].counts[5]++;
-    if (frer[handle].take_any) begin
-      frer[handle].take_any = 0;
-      frer[handle].recov_seq = seq;
-      frer[handle].history = 1;
-      frer[handle].counts[0]++;
-      return 1;
-    end
-    d = int'(16'(seq - frer[handle].recov_seq));
-    if (d >= 32768) d -= 65536;
-    if (d >= h || d <= -h) begin
-      frer[handle].counts[3]++;
-      return 0;
-    end
-    if (d <= 0) begin
-      if (frer[handle].history[-d]) begin
-        frer[handle].counts[1]++;
-        return 0;
-      end
-      frer[handle].history[-d] = 1;
-      frer[handle].counts[2]++;
-      frer[handle].counts[0]++;
-      return 1;
-    end
-    if (d != 1) frer[handle].counts[2]++;
-    for (int i = h - d; i <= h - 1; i++) if (!frer[handle].history[i]) frer[handle].counts[4]++;
-    frer[handle].history = ((frer[handle].history << d) | 1) & ((64'd1 << h) - 1);
-    frer[handle].recov_seq = seq;
-    frer[handle].counts[0]++;
-    return 1;
-  endfunction
 
   // R-tag edit by egress role
   function automatic pgt_frame egress_copy(pgt_frame frame, int port, bit generated,
@@ -472,17 +592,14 @@ package pgt_model_pkg;
     if (offset >= 0) seq = half_at(frame, offset + 4);
     if (stream >= 0) begin
       int handle = stbl[stream].handle;
-      if (frer[handle].generate_seq && offset < 0) begin
-        generated = 1;
-        seq = frer[handle].generated;
-        frer[handle].generated++;
-      end else if (frer[handle].recover) begin
-        if (offset < 0) begin
-          frer[handle].counts[6]++;
-          return;
-        end
-        if (!recovery(handle, seq)) return;
-      end
+      frer_verdict_t verdict = frer_commit(frer[handle], offset >= 0, seq);
+      if (trace && verdict != FRER_BYPASS)
+        $display("[%0t] model: frame %0d handle %0d number %0d %s", $time, frame.id, handle, seq,
+                 verdict.name());
+      if (verdict == FRER_DISCARD) return;
+      generated = verdict == FRER_GENERATE;
+      if (verdict == FRER_PASS)
+        frer_passes[frame.id] = '{handle: handle, epoch: frer[handle].epoch, seq: seq};
     end
 
     // Commit to the queues
@@ -537,6 +654,21 @@ package pgt_model_pkg;
     if (stored.references != 0) free_cells -= cells;
   endfunction
 
+  // A number passed by recovery reaches each port once between two resets of its stream
+  function automatic void check_window(int port, int id);
+    frer_pass_t pass;
+    string key;
+    if (!frer_passes.exists(id)) return;
+    pass = frer_passes[id];
+    key = $sformatf("%0d/%0d/%0d/%0d", port, pass.handle, pass.epoch, pass.seq);
+    if (frer_delivered.exists(key)) begin
+      frer_repeats++;
+      error($sformatf("port %0d: number %0d of handle %0d delivered twice within its window", port,
+                      pass.seq, pass.handle));
+    end
+    frer_delivered[key] = id;
+  endfunction
+
   // Expected list line for the pcap check
   function automatic void list_frame(pgt_frame frame, int port, int path);
     string dst;
@@ -566,6 +698,7 @@ package pgt_model_pkg;
 
     // Frames ended with the error flag stay out of the pcap files
     if (pcap_fd[port][path] != 0 && !frame.error) pcap_write(pcap_fd[port][path], frame, $time);
+    if (capture_enable[port] && !frame.error) captured[port].push_back(frame.copy());
     if (frame.error) begin
       if (aborts_allowed[port]) begin
         aborted_seen++;
@@ -624,6 +757,7 @@ package pgt_model_pkg;
                              time_ns: $time});
     list_frame(expected[port][best_class][best_index], port, path);
     expected[port][best_class].delete(best_index);
+    check_window(port, frame.id);
     matched++;
     count(port, path == 0 ? PGT_CNT_TX_EXPRESS : PGT_CNT_TX_PREEMPT);
 

@@ -169,13 +169,61 @@ Tests
      - R-tag insertion on backbone ports, removal on edge ports, FRER
        counters and the next generated number
    * - ``rate``
-     - Minimum-size frames on all eight ports at line rate for 20 µs
-       (``+WINDOW_NS``), each port paired with another of its speed
-     - Measured lookup rate against 38.7 Mpps, no frame lost
+     - Minimum-size frames on all eight ports at line rate, each port paired
+       with another of its speed, with every port clock 500 ppm fast. The
+       rate counts the frames whose first beat entered in a window of 30
+       periods of 672 ns (``+RATE_PERIODS``), so each port contributes a
+       whole number of frames.
+     - Every offered frame forwarded, rate at least 38.7 Mpps with no
+       tolerance
    * - ``regs``
-     - Reset values, PSLVERR on partial writes and unmapped or unaligned
-       addresses, read-only registers and reserved bits
-     - Register map reset column
+     - Reset values of every mapped register for each of the four straps,
+       with an ID read in the first core cycle after each reset. Ones, zeros
+       and a random pattern through every read-write register. Table and
+       FRER commands through their data registers. PSLVERR and a zero read
+       on unmapped and unaligned addresses and on partial writes. Writes to
+       read-only registers. A receive reset of every port with a frame
+       starting in its first cycle, and a transmit reset of every port with a
+       frame queued behind the cut one.
+     - Register map reset column, ``NONSTREAM_MASK`` at the zone strap,
+       reserved bits, commands, each reset alone
+   * - ``frer_end_to_end``
+     - Zone strap. A talker stream of 64 frames from edge port 2 is numbered
+       and split onto both backbone ports. The testbench keeps both planes'
+       output, restarts the switch as a listener and feeds the planes back
+       into ports 0 and 1, with loss, duplication, a swap and a delay of two
+       numbers on plane B and a few losses on plane A
+     - Every number reaches port 5 exactly once, FRER counters and port
+       counters of both instances
+   * - ``frer_wrap_reset``
+     - Numbers 0xFFFC to 0xFFFF on both planes, a recovery reset by command
+       at 0xFFFF, numbers across the wrap, then a reset by timeout just past
+       the wrap and numbers from before it again
+     - TakeAny after each reset whatever the number, twins eliminated
+       across the wrap, RESETS
+   * - ``frer_replica_drop``
+     - Talker frames of 12 cells with plane B stalled at a one-frame
+       threshold, then the listener fed with the lone plane A replicas. Then
+       the listener queue stalled at a one-frame threshold
+     - DROP_QUEUE at the plane, the twin delivered, one number taken per
+       frame, LOST only behind the first pass, and at the listener the twin
+       of a dropped pass discarded
+   * - ``frer_timeout``
+     - A tick of 10 µs and a timeout of 2 ticks. Twins within a tick, then a
+       late replica after an idle period, then idle periods in TakeAny
+     - RESETS once per idle period, the late replica passed again
+   * - ``frer_latent``
+     - A tick of 5 µs, latent test every tick with a threshold of 2. Five
+       numbers on plane A alone, then both planes after the bit is cleared
+     - LATENT, ``IRQ_STATUS[9]`` and ``irq`` raised once and cleared
+   * - ``bad_status_then_good_twin``
+     - Eight numbers, every second one with a bad FCS on plane A ahead of its
+       good twin on plane B
+     - Every number delivered once, bad replicas outside TAGGED
+
+Every test that carries a recovered stream also checks, in the reference
+model, that no number passed by recovery reaches a port twice between two
+resets of its stream.
 
 Cases waiting for the gate scheduler
 ------------------------------------
@@ -225,8 +273,73 @@ states the rule that avoids it.
      - All ports idle with lists running. The slice clock enables are active
        in fewer than 5% of core cycles.
 
-The FRER unit's directed cases, derived from the Murphi models, are listed in
-the model-checking document under "FRER directed cases".
+FRER unit testbench
+-------------------
+
+The FRER unit has its own testbench (``dv/tb/frer``), which drives the commit
+port, the scan tick and the command port directly and checks every commit
+that leaves against the FRER functions of the reference model. Where the
+specification leaves an order free (a scan visit or a command against a
+commit of the same handle), the testbench keeps every state that a legal
+order gives and drops those that disagree with what the unit shows. It checks
+that ``frer_busy`` is high whenever a commit or command is in flight, that
+no number passes twice on one handle between two resets, and that the
+latent pulses match the model. Latent tests are modelled for a period of 0
+or 1 tick only, because the specification does not fix which tick carries
+the first test. You run it with ``make test-one BENCH=frer``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``pass_through``
+     - Non-stream commits with random fields and every bad status on a
+       recovered and a talker stream pass untouched. The good twin of a bad
+       replica passes.
+   * - ``untagged_discard``
+     - Tagged and untagged frames on recovering, generating and combined
+       configurations
+   * - ``generate_numbers``
+     - 400 commits on two talker streams under 50% output backpressure
+   * - ``generate_wrap``
+     - 65,540 generated numbers, across the 16-bit wrap
+   * - ``back_to_back``
+     - Twins and the sequence 1, 2, 0 in consecutive cycles, a bad replica
+       right in front of its twin, two interleaved streams, a tick right
+       behind a first pass, and random bursts near the window
+   * - ``history_lengths``
+     - Both window edges and a random walk for every history length from 1
+       to 32
+   * - ``seq_wrap``
+     - Twins across 0xFFFF to 0, a stream in step at 0xFFFF, resets by
+       command and by timeout at the wrap
+   * - ``timeout_reset``
+     - Expiry after exactly the configured ticks, one expiry per idle
+       period, re-arming by a pass, configuration writes keeping the state
+   * - ``scan_meets_commit``
+     - Ticks placed at random inside commit bursts on streams with a
+       timeout of one tick
+   * - ``commands_in_traffic``
+     - 150 reads, configuration writes and resets during 600 commits
+   * - ``latent_errors``
+     - Differences above, at and below the threshold, and no test with a
+       period of 0
+   * - ``window_invariant``
+     - 1,500 numbers on four streams over two planes with loss, duplication,
+       delay, reordering, bad replicas and ticks
+   * - ``reset_clear``
+     - Every handle read while the state RAM clears after reset, then a
+       reset in mid-traffic with a commit and a command waiting in the first
+       cycle after it
+   * - ``directed_cases``
+     - The FRER directed cases of the model-checking document, each on its
+       own handle with the passed numbers and counters of the table
+
+Note that a configuration write that lengthens the history of a live stream
+can bring numbers passed before back into the window, so they pass again.
+The testbench restarts its check for repeated numbers on such a write.
 
 Status
 ------

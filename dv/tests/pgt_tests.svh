@@ -659,66 +659,457 @@ task automatic test_rtag();
   check_frer(2);
 endtask
 
+// First-beat times at every receive client, for the rate window
+real rate_starts[8][$];
+bit rate_monitor = 0;
+
+for (genvar port = 0; port < PGT_XG_PORTS; port++) begin : g_rate_xg
+  bit in_frame = 0;
+  always @(posedge rx_clk[port]) begin
+    if (xg_rx_valid[port] && !in_frame && rate_monitor) rate_starts[port].push_back($realtime);
+    in_frame <= xg_rx_valid[port] && !xg_rx_last[port];
+  end
+end
+
+for (genvar index = 0; index < PGT_GE_PORTS; index++) begin : g_rate_ge
+  bit in_frame = 0;
+  always @(posedge rx_clk[index+PGT_XG_PORTS]) begin
+    if (ge_rx_valid[index] && !in_frame && rate_monitor)
+      rate_starts[index+PGT_XG_PORTS].push_back($realtime);
+    in_frame <= ge_rx_valid[index] && !ge_rx_last[index];
+  end
+end
+
 // Lookup rate with minimum frames on every port at line rate
 task automatic test_rate();
-  longint start_ns;
-  longint stop_ns;
-  longint window_ns = 20_000;
-  int received_before;
-  int frames = 0;
+  real scale = 1.0 + 500.0e-6;
+  real period = 672.0 / scale;
+  real window_ns;
+  real start_ns;
+  int periods = 30;
+  longint stream_ns;
+  int offered = 0;
+  int counted = 0;
+  int missing = 0;
   real rate;
+  bit forwarded[string];
   int templates[8][$];
   load_case("rate");
   learn_stations();
-  void'($value$plusargs("WINDOW_NS=%d", window_ns));
+  void'($value$plusargs("RATE_PERIODS=%d", periods));
   foreach (case_frames[i]) if (case_frames[i].phase == 1) templates[case_frames[i].port].push_back(i);
 
-  // Keep every sender busy for the window
-  received_before = pgt_model_pkg::matched;
-  start_ns = $time;
+  // Run every port clock 500 ppm fast, the top of its tolerance. At nominal clocks the
+  // minimum-frame load of the eight ports is 38.69 Mpps, just under the 38.7 Mpps figure.
+  for (int port = 0; port < 8; port++) begin
+    rx_period[port] = (port < PGT_XG_PORTS ? XG_PERIOD : GE_PERIOD) / scale;
+    tx_period[port] = rx_period[port];
+  end
+  wait_ns(2000);
+
+  // Keep every sender busy for the window and a margin on either side
+  window_ns = periods * period;
+  stream_ns = longint'(window_ns) + 6000;
+  pgt_model_pkg::capture_enable = 8'hFF;
+  rate_monitor = 1;
   for (int port = 0; port < 8; port++) begin
     pgt_frame list[$];
     foreach (templates[port][i]) list.push_back(case_frames[templates[port][i]]);
-    rx_stream(port, list, start_ns + window_ns);
+    rx_stream(port, list, $time + stream_ns);
   end
-  wait_ns(window_ns);
-  stop_ns = $time;
+  wait_ns(stream_ns);
   while (rx_busy() != 0) wait_ns(100);
-  frames = pgt_model_pkg::frame_serial;
+  rate_monitor = 0;
   drain();
-  frames = pgt_model_pkg::matched - received_before;
-  rate = frames * 1000.0 / (stop_ns - start_ns);
-  $display("[%0t] %s: %0d frames forwarded in %0d ns, %.2f Mpps against 38.7 Mpps", $time,
-           test_name, frames, stop_ns - start_ns, rate);
-  if (rate < 38.7 * 0.97) fail($sformatf("measured %.2f Mpps, below 38.7 Mpps", rate));
+  pgt_model_pkg::capture_enable = 0;
+
+  // Every frame that was offered must have been forwarded
+  for (int port = 0; port < 8; port++) begin
+    foreach (pgt_model_pkg::captured[port][i]) begin
+      pgt_frame frame = pgt_model_pkg::captured[port][i];
+      forwarded[$sformatf("%0d/%0d", frame.data[10], {frame.data[14], frame.data[15]})] = 1;
+    end
+    offered += rate_starts[port].size();
+  end
+  for (int port = 0; port < 8; port++) begin
+    foreach (rate_starts[port][turn]) begin
+      if (!forwarded.exists($sformatf("%0d/%0d", port, turn))) begin
+        missing++;
+        if (missing <= 5) fail($sformatf("frame %0d of port %0d was not forwarded", turn, port));
+      end
+    end
+  end
+
+  // Place the window clear of every first beat, then count the frames that start in it
+  start_ns = rate_starts[0][0] + 2000.0;
+  for (int attempt = 0; attempt < 100; attempt++) begin
+    bit clear = 1;
+    for (int port = 0; port < 8; port++)
+      foreach (rate_starts[port][i]) begin
+        real offset = rate_starts[port][i] - start_ns;
+        if ((offset > -0.05 && offset < 0.05) ||
+            (offset - window_ns > -0.05 && offset - window_ns < 0.05)) clear = 0;
+      end
+    if (clear) break;
+    start_ns += 0.37;
+  end
+  for (int port = 0; port < 8; port++)
+    foreach (rate_starts[port][i])
+      if (rate_starts[port][i] >= start_ns && rate_starts[port][i] < start_ns + window_ns)
+        counted++;
+  rate = counted * 1000.0 / window_ns;
+  $display("[%0t] %s: %0d frames offered, %0d not forwarded, %0d started in a %.1f ns window",
+           $time, test_name, offered, missing, counted, window_ns);
+  $display("[%0t] %s: %.3f Mpps forwarded against 38.7 Mpps", $time, test_name, rate);
+  if (missing != 0) fail($sformatf("%0d of %0d offered frames not forwarded", missing, offered));
+  if (rate < 38.7) fail($sformatf("measured %.3f Mpps, below 38.7 Mpps", rate));
 endtask
 
-// Register reset values and error responses
-task automatic test_regs();
-  logic [31:0] value;
-  logic [15:0] addresses[$] = '{PGT_REG_CTRL, PGT_REG_PORT_ENABLE, PGT_REG_PORT_ROLE,
-      PGT_REG_IRQ_STATUS, PGT_REG_IRQ_ENABLE, PGT_REG_AGE_PERIOD, PGT_REG_LEARN_FAIL,
-      PGT_REG_BANK_MARKS, PGT_REG_BANK_TIMING, PGT_REG_BANK_STATUS, PGT_REG_FRER_TICK,
-      PGT_REG_FRER_LATENT, PGT_REG_FREE_CELLS, PGT_REG_FREE_DESC, PGT_REG_MIN_SLEEP,
-      PGT_REG_PORT_CFG + 16'd4, PGT_REG_NONSTREAM_MASK + 16'd4, PGT_REG_QUEUE_THRESHOLD + 16'd8};
-  foreach (addresses[i])
+// Register map: writable bits of every read-write register
+typedef struct {
+  bit [15:0] address;
+  bit [31:0] mask;
+} reg_field_t;
+
+function automatic void add_fields(ref reg_field_t list[$], input bit [15:0] address,
+                                   input bit [31:0] mask);
+  list.push_back('{address: address, mask: mask});
+endfunction
+
+function automatic void writable_fields(ref reg_field_t list[$]);
+  add_fields(list, PGT_REG_CTRL, 32'h0000_0003);
+  add_fields(list, PGT_REG_PORT_ENABLE, 32'h0000_00FF);
+  add_fields(list, PGT_REG_PORT_ROLE, 32'h0000_00FF);
+  add_fields(list, PGT_REG_IRQ_ENABLE, 32'h0000_1FFF);
+  add_fields(list, PGT_REG_AGE_PERIOD, 32'h00FF_FFFF);
+  add_fields(list, PGT_REG_BANK_MARKS, 32'h07FF_07FF);
+  add_fields(list, PGT_REG_BANK_TIMING, 32'h00FF_00FF);
+  add_fields(list, PGT_REG_FRER_TICK, 32'h00FF_FFFF);
+  add_fields(list, PGT_REG_FRER_LATENT, 32'hFFFF_FFFF);
+  add_fields(list, PGT_REG_MIN_SLEEP, 32'h00FF_FFFF);
+  for (int p = 0; p < 8; p++) begin
+    add_fields(list, PGT_REG_PORT_CFG + 16'(4 * p), 32'h01FF_7FFF);
+    add_fields(list, PGT_REG_NONSTREAM_MASK + 16'(4 * p), 32'h0000_00FF);
+  end
+  for (int q = 0; q < 64; q++) add_fields(list, PGT_REG_QUEUE_THRESHOLD + 16'(4 * q), 32'h7FF);
+  add_fields(list, PGT_REG_ATBL_DATA0, 32'hFFFF_FFFF);
+  add_fields(list, PGT_REG_ATBL_DATA1, 32'h0FFF_FFFF);
+  add_fields(list, PGT_REG_ATBL_DATA2, 32'h0000_07FF);
+  add_fields(list, PGT_REG_STBL_DATA0, 32'hFFFF_FFFF);
+  add_fields(list, PGT_REG_STBL_DATA1, 32'h8FFF_FFFF);
+  add_fields(list, PGT_REG_STBL_DATA2, 32'h0000_FFFF);
+  add_fields(list, PGT_REG_FRER_CFG, 32'hFFFF_1F03);
+  for (int p = 0; p < 8; p++) begin
+    bit [15:0] block = PGT_REG_GATE + 16'(p) * PGT_REG_GATE_STRIDE;
+    add_fields(list, block + PGT_REG_GATE_BASE_NS, 32'hFFFF_FFFF);
+    add_fields(list, block + PGT_REG_GATE_BASE_SEC_LO, 32'hFFFF_FFFF);
+    add_fields(list, block + PGT_REG_GATE_BASE_SEC_HI, 32'h0000_FFFF);
+    add_fields(list, block + PGT_REG_GATE_CYCLE, 32'hFFFF_FFFF);
+    add_fields(list, block + PGT_REG_GATE_LENGTH, 32'h0000_007F);
+    add_fields(list, block + PGT_REG_GATE_HOLD_ADVANCE, 32'hFFFF_FFFF);
+    add_fields(list, block + PGT_REG_GATE_WAKE_LEAD, 32'hFFFF_FFFF);
+    add_fields(list, block + PGT_REG_GATE_INDEX, 32'h0000_003F);
+    add_fields(list, block + PGT_REG_GATE_ENTRY, 32'h0000_03FF);
+  end
+endfunction
+
+// Every mapped address with its reset value under the current strap
+function automatic void mapped_registers(ref bit [15:0] addresses[$]);
+  for (int a = 0; a <= 'h3C; a += 4) addresses.push_back(16'(a));
+  for (int a = 'h40; a < 'h80; a += 4) addresses.push_back(16'(a));
+  for (int q = 0; q < 64; q++) addresses.push_back(PGT_REG_QUEUE_THRESHOLD + 16'(4 * q));
+  for (int a = 'h200; a <= 'h20C; a += 4) addresses.push_back(16'(a));
+  for (int a = 'h220; a <= 'h22C; a += 4) addresses.push_back(16'(a));
+  for (int a = 'h240; a <= 'h24C; a += 4) addresses.push_back(16'(a));
+  for (int p = 0; p < 8; p++) begin
+    for (int a = 0; a <= 'h10; a += 4) addresses.push_back(PGT_REG_ETS + 16'(p * 'h20 + a));
+    for (int a = 0; a <= 'h2C; a += 4) addresses.push_back(PGT_REG_GATE + 16'(p * 'h40 + a));
+    for (int k = 0; k < PGT_CNT_PER_PORT; k++) addresses.push_back(counter_address(p, k));
+  end
+endfunction
+
+// Reset every domain, with an ID read whose access phase falls in the first core cycle
+task automatic reset_with_access(logic [1:0] new_strap);
+  strap = new_strap;
+  #(0.1);
+  core_rst_n = 0;
+  rx_rst_n = '0;
+  tx_rst_n = '0;
+  pgt_model_pkg::core_reset(new_strap);
+  core_cycles(20);
+  @(posedge clk);
+  fork
+    u_apb.check(PGT_REG_ID, {PGT_ID_MAGIC, PGT_ID_VERSION, 6'd0, new_strap}, 32'hFFFF_FFFF,
+                "ID read in the first cycle after the core reset");
+    begin
+      @(posedge clk);
+      core_rst_n <= 1;
+    end
+  join
+
+  // Read the bank status before any bank can fall asleep
+  reg_check(PGT_REG_BANK_STATUS, 32'h0000_FF00, 32'hFFFF_FFFF, "BANK_STATUS after reset");
+  for (int port = 0; port < 8; port++) begin
+    rx_edge(port);
+    rx_rst_n[port] <= 1;
+    tx_edge(port);
+    tx_rst_n[port] <= 1;
+  end
+  core_cycles(700);
+endtask
+
+// Reset values of every register under one strap
+task automatic check_reset_values(logic [1:0] new_strap);
+  bit [15:0] addresses[$];
+  int errors_before = u_apb.errors;
+  $display("[%0t] %s: reset values with strap %0d", $time, test_name, new_strap);
+  reset_with_access(new_strap);
+  mapped_registers(addresses);
+  foreach (addresses[i]) begin
+    if (addresses[i] == PGT_REG_BANK_STATUS) continue;
     reg_check(addresses[i], pgt_model_pkg::reset_value(addresses[i]), 32'hFFFF_FFFF,
-              "reset value");
+              $sformatf("reset value, strap %0d", new_strap));
+  end
+  if (u_apb.errors != errors_before)
+    fail($sformatf("%0d reset values differ with strap %0d", u_apb.errors - errors_before, new_strap));
+endtask
 
-  // Error responses without effect
-  u_apb.write(PGT_REG_CTRL, 32'h0, 1, 4'h3);
-  reg_check(PGT_REG_CTRL, 32'h3, 32'hFFFF_FFFF, "CTRL after a partial write");
-  u_apb.write(16'h0002, 32'h0, 1);
-  u_apb.read(16'h0400, value, 1);
-  if (value !== 0) fail($sformatf("failed read returns 0x%08x", value));
-  u_apb.read(PGT_REG_COUNTERS + 16'h3C, value, 1);
-  u_apb.read(PGT_REG_ETS + 16'h14, value, 1);
+// Write ones, zeros and a pattern into every writable field and read them back
+task automatic check_fields();
+  reg_field_t fields[$];
+  logic [31:0] value;
+  writable_fields(fields);
+  $display("[%0t] %s: %0d read-write registers", $time, test_name, fields.size());
+  foreach (fields[i]) begin
+    logic [31:0] pattern = $urandom;
+    logic [31:0] original;
+    reg_read(fields[i].address, original);
+    for (int k = 0; k < 3; k++) begin
+      logic [31:0] written;
+      written = k == 0 ? 32'hFFFF_FFFF : k == 1 ? 32'h0 : pattern;
+      reg_write(fields[i].address, written);
+      reg_check(fields[i].address, written & fields[i].mask, 32'hFFFF_FFFF,
+                "read back with reserved bits clear");
+    end
+    reg_write(fields[i].address, original);
+  end
 
-  // Read-only registers ignore writes
+  // Clear every sticky interrupt bit and leave the waiting-record bits alone
+  reg_write(PGT_REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  reg_check(PGT_REG_IRQ_STATUS, 32'h0, 32'hFFFF_FFFF, "IRQ_STATUS after write 1 to clear");
+
+  // Writing INTERVAL stores the entry and advances INDEX, wrapping from 63
+  for (int p = 0; p < 8; p++) begin
+    bit [15:0] block = PGT_REG_GATE + 16'(p) * PGT_REG_GATE_STRIDE;
+    reg_write(block + PGT_REG_GATE_INDEX, 32'd63);
+    reg_write(block + PGT_REG_GATE_ENTRY, 32'h2A5);
+    reg_write(block + PGT_REG_GATE_INTERVAL, 32'h0001_0000 + p);
+    reg_check(block + PGT_REG_GATE_INDEX, 32'd0, 32'hFFFF_FFFF, "INDEX after INTERVAL at 63");
+    reg_check(block + PGT_REG_GATE_ENTRY, 32'h2A5, 32'hFFFF_FFFF, "ENTRY after INTERVAL");
+    reg_check(block + PGT_REG_GATE_INTERVAL, 32'h0001_0000 + p, 32'hFFFF_FFFF,
+              "INTERVAL read back");
+    reg_write(block + PGT_REG_GATE_CTRL, 32'h1);
+    reg_check(block + PGT_REG_GATE_CTRL, 32'h1, 32'h1, "gate enable");
+    reg_write(block + PGT_REG_GATE_CTRL, 32'h0);
+    reg_check(block + PGT_REG_GATE_CTRL, 32'h0, 32'hF, "gate disable");
+  end
+endtask
+
+// Table and FRER commands through their data registers
+task automatic check_commands();
+  logic [31:0] value;
+  int set = pgt_model_pkg::set_index(12'd7, 48'h0200_0000_7777);
+  $display("[%0t] %s: table and FRER commands", $time, test_name);
+
+  // Address table write, read and find
+  reg_write(PGT_REG_ATBL_DATA0, 32'h0000_7777);
+  reg_write(PGT_REG_ATBL_DATA1, {4'd0, 12'd7, 16'h0200});
+  reg_write(PGT_REG_ATBL_DATA2, 32'h0000_0310);
+  reg_write(PGT_REG_ATBL_CMD, {6'd0, PGT_TBL_OP_WRITE, 6'd0, 2'd2, 7'd0, 9'(set)});
+  wait_command(PGT_REG_ATBL_CMD);
+  for (int i = 0; i < 3; i++) reg_write(PGT_REG_ATBL_DATA0 + 16'(4 * i), 32'h0);
+  reg_write(PGT_REG_ATBL_CMD, {6'd0, PGT_TBL_OP_READ, 6'd0, 2'd2, 7'd0, 9'(set)});
+  wait_command(PGT_REG_ATBL_CMD);
+  reg_check(PGT_REG_ATBL_CMD, {6'd0, PGT_TBL_OP_READ, 6'd0, 2'd2, 7'd0, 9'(set)}, 32'h8303_01FF,
+            "ATBL_CMD after a read");
+  reg_check(PGT_REG_ATBL_DATA0, 32'h0000_7777, 32'hFFFF_FFFF, "ATBL_DATA0 read");
+  reg_check(PGT_REG_ATBL_DATA1, {4'd0, 12'd7, 16'h0200}, 32'hFFFF_FFFF, "ATBL_DATA1 read");
+  reg_check(PGT_REG_ATBL_DATA2, 32'h0000_0310, 32'hFFFF_FFFF, "ATBL_DATA2 read");
+  reg_write(PGT_REG_ATBL_CMD, {6'd0, PGT_TBL_OP_FIND, 24'd0});
+  wait_command(PGT_REG_ATBL_CMD);
+  reg_check(PGT_REG_ATBL_CMD, {2'b01, 4'd0, PGT_TBL_OP_FIND, 6'd0, 2'd2, 7'd0, 9'(set)},
+            32'hC303_01FF, "ATBL_CMD after a find hit");
+
+  // Find miss clears the data and reports the key's set
+  reg_write(PGT_REG_ATBL_DATA0, 32'h0000_7778);
+  reg_write(PGT_REG_ATBL_CMD, {6'd0, PGT_TBL_OP_FIND, 24'd0});
+  wait_command(PGT_REG_ATBL_CMD);
+  reg_check(PGT_REG_ATBL_CMD,
+            {2'b00, 4'd0, PGT_TBL_OP_FIND, 16'd0, 7'd0,
+             9'(pgt_model_pkg::set_index(12'd7, 48'h0200_0000_7778))}, 32'hC303_01FF,
+            "ATBL_CMD after a find miss");
+  for (int i = 0; i < 3; i++)
+    reg_check(PGT_REG_ATBL_DATA0 + 16'(4 * i), 32'h0, 32'hFFFF_FFFF, "ATBL data after a miss");
+
+  // Stream table write and read
+  stream_write(200, 48'h0180_C200_3000, 12'd30, 8'hA5, 8'd77);
+  for (int i = 0; i < 3; i++) reg_write(PGT_REG_STBL_DATA0 + 16'(4 * i), 32'h0);
+  reg_write(PGT_REG_STBL_CMD, {6'd0, PGT_TBL_OP_READ, 16'd0, 8'd200});
+  wait_command(PGT_REG_STBL_CMD);
+  reg_check(PGT_REG_STBL_DATA0, 32'hC200_3000, 32'hFFFF_FFFF, "STBL_DATA0 read");
+  reg_check(PGT_REG_STBL_DATA1, {1'b1, 3'd0, 12'd30, 16'h0180}, 32'hFFFF_FFFF, "STBL_DATA1 read");
+  reg_check(PGT_REG_STBL_DATA2, {16'd0, 8'd77, 8'hA5}, 32'hFFFF_FFFF, "STBL_DATA2 read");
+  for (int i = 0; i < 3; i++) reg_write(PGT_REG_STBL_DATA0 + 16'(4 * i), 32'h0);
+  reg_write(PGT_REG_STBL_CMD, {6'd0, PGT_TBL_OP_WRITE, 16'd0, 8'd200});
+  wait_command(PGT_REG_STBL_CMD);
+
+  // FRER configuration, state and the counter selects
+  reg_write(PGT_REG_FRER_CFG, 32'h1234_1703);
+  frer_command(99, 2, 0, value);
+  reg_write(PGT_REG_FRER_CFG, 32'h0);
+  for (int select = 0; select < 16; select++) begin
+    frer_command(99, 1, select, value);
+    if (value !== 0) fail($sformatf("FRER counter select %0d reads %0d", select, value));
+    reg_check(PGT_REG_FRER_CFG, 32'h1234_1703, 32'hFFFF_FFFF, "FRER_CFG loaded by a read");
+    reg_check(PGT_REG_FRER_STATE, 32'hFFFF_0000, 32'hFFFF_FFFF, "FRER_STATE loaded by a read");
+  end
+  reg_check(PGT_REG_FRER_CMD, {6'd0, 2'd1, 4'd0, 4'd15, 8'd0, 8'd99}, 32'h830F_00FF,
+            "FRER_CMD after a read");
+  frer_command(99, 3, 7, value);
+  frer_command(99, 1, 7, value);
+  if (value !== 1) fail($sformatf("RESETS reads %0d after a reset command", value));
+  reg_write(PGT_REG_FRER_CFG, 32'h0);
+  frer_command(99, 2, 0, value);
+  frer_command(99, 0, 0, value);
+endtask
+
+task automatic wait_command(bit [15:0] address);
+  logic [31:0] value;
+  for (int i = 0; i < 100; i++) begin
+    reg_read(address, value);
+    if (!value[31]) return;
+  end
+  fail($sformatf("command at 0x%03x stays busy", address));
+endtask
+
+// Error responses without effect
+task automatic check_errors();
+  logic [31:0] value;
+  bit [15:0] unmapped[$] = '{16'h0080, 16'h00FC, 16'h0210, 16'h021C, 16'h0230, 16'h023C,
+      16'h0250, 16'h0300, 16'h07FC, 16'h0814, 16'h0818, 16'h081C, 16'h08F4, 16'h0900,
+      16'h0C30, 16'h0C3C, 16'h0DF0, 16'h0E00, 16'h103C, 16'h11FC, 16'h1200, 16'h4000,
+      16'h8000, 16'hFFFC};
+  bit [15:0] unaligned[$] = '{16'h0001, 16'h0006, 16'h0043, 16'h0242, 16'h1001};
+  logic [3:0] strobes[$] = '{4'h0, 4'h1, 4'h3, 4'h7, 4'h8, 4'hE};
+  $display("[%0t] %s: PSLVERR on unmapped, unaligned and partial accesses", $time, test_name);
+  foreach (unmapped[i]) begin
+    u_apb.read(unmapped[i], value, 1);
+    if (value !== 0) fail($sformatf("failed read of 0x%04x returns 0x%08x", unmapped[i], value));
+    u_apb.write(unmapped[i], 32'hFFFF_FFFF, 1);
+  end
+  foreach (unaligned[i]) begin
+    u_apb.read(unaligned[i], value, 1);
+    if (value !== 0) fail($sformatf("failed read of 0x%04x returns 0x%08x", unaligned[i], value));
+    u_apb.write(unaligned[i], 32'hFFFF_FFFF, 1);
+  end
+  reg_check(PGT_REG_CTRL, pgt_model_pkg::ctrl, 32'hFFFF_FFFF, "CTRL after unaligned writes");
+  reg_check(PGT_REG_PORT_CFG, pgt_model_pkg::port_cfg[0], 32'hFFFF_FFFF,
+            "PORT_CFG after unaligned writes");
+  foreach (strobes[i]) begin
+    u_apb.write(PGT_REG_AGE_PERIOD, 32'h0000_1234, 1, strobes[i]);
+    reg_check(PGT_REG_AGE_PERIOD, 32'h0001_0000, 32'hFFFF_FFFF, "AGE_PERIOD after a partial write");
+  end
+
+  // Read-only registers ignore writes without an error
+  u_apb.write(PGT_REG_ID, 32'h0);
   u_apb.write(PGT_REG_FREE_CELLS, 32'h0);
+  u_apb.write(PGT_REG_LEARN_FAIL, 32'hFFFF_FFFF);
+  u_apb.write(PGT_REG_FRER_STATE, 32'h0);
+  u_apb.write(PGT_REG_ETS + PGT_REG_ETS_DATA3, 32'hFFFF_FFFF);
+  u_apb.write(PGT_REG_GATE + PGT_REG_GATE_STATUS, 32'hFFFF_FFFF);
+  u_apb.write(counter_address(3, PGT_CNT_RX_FRAMES), 32'hFFFF_FFFF);
+  reg_check(PGT_REG_ID, {PGT_ID_MAGIC, PGT_ID_VERSION, 6'd0, strap}, 32'hFFFF_FFFF,
+            "ID after a write");
   reg_check(PGT_REG_FREE_CELLS, 32'd1016, 32'hFFFF_FFFF, "FREE_CELLS after a write");
-  reg_write(PGT_REG_PORT_CFG + 16'd12, 32'hFFFF_FFFF);
-  reg_check(PGT_REG_PORT_CFG + 16'd12, 32'h01FF_7FFF, 32'hFFFF_FFFF, "PORT_CFG reserved bits");
+  reg_check(PGT_REG_LEARN_FAIL, 32'd0, 32'hFFFF_FFFF, "LEARN_FAIL after a write");
+  reg_check(counter_address(3, PGT_CNT_RX_FRAMES), 32'd0, 32'hFFFF_FFFF, "counter after a write");
+endtask
+
+// A frame in the first receive cycle and a queued frame in the first transmit cycle
+task automatic check_port_resets();
+  pgt_frame learned[8];
+  load_case("frer");
+  foreach (case_frames[i]) if (case_frames[i].phase == 0) learned[case_frames[i].port] = case_frames[i];
+  reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
+  wait_ns(500);
+  run_phase(0);
+  for (int port = 0; port < 8; port++) begin
+    int source = port == 2 ? 3 : 2;
+    pgt_frame frame;
+    longint release_ns;
+    longint first_ns = -1;
+
+    // Receive reset, with the first beat of a frame in the first cycle after it
+    $display("[%0t] %s: receive reset of port %0d", $time, test_name, port);
+    #(0.7);
+    rx_rst_n[port] = 0;
+    repeat (8) rx_edge(port);
+    frame = learned[port].copy();
+    for (int b = 0; b < 6; b++) frame.data[b] = learned[source].data[6+b];
+    rx_ignore_reset(port, 1);
+    rx_send(port, frame);
+    rx_edge(port);
+    rx_rst_n[port] <= 1;
+    while (rx_pending(port) != 0) rx_edge(port);
+    rx_ignore_reset(port, 0);
+    drain(200_000, 1000);
+
+    // Transmit reset with one frame cut on the client and one queued behind it
+    $display("[%0t] %s: transmit reset of port %0d", $time, test_name, port);
+    pgt_model_pkg::aborts_allowed[port] = 1;
+    tx_stall(port, 1);
+    for (int i = 0; i < 2; i++) begin
+      frame = learned[source].copy();
+      for (int b = 0; b < 6; b++) frame.data[b] = learned[port].data[6+b];
+      frame.data[20] = 8'(i);
+      rx_send(source, frame);
+    end
+    while (rx_busy() != 0) wait_ns(200);
+    wait_ns(2000);
+    pgt_model_pkg::mark_port_optional(port);
+    pgt_model_pkg::tx_down[port] = 1;
+    pgt_model_pkg::abort_port(port);
+    #(0.2);
+    tx_rst_n[port] = 0;
+    wait_ns(500);
+    tx_stall(port, 0);
+    tx_edge(port);
+    tx_rst_n[port] <= 1;
+    release_ns = $time;
+    pgt_model_pkg::tx_down[port] = 0;
+    while (first_ns < 0 && $time < release_ns + 5000) begin
+      tx_edge(port);
+      if (port < 2 ? (xg_tx_e_valid[port] || xg_tx_p_valid[port]) :
+                     (ge_tx_e_valid[port-2] || ge_tx_p_valid[port-2]))
+        first_ns = $time;
+    end
+    if (first_ns < 0) fail($sformatf("no frame on port %0d within 5 us of its transmit reset", port));
+    else if (first_ns - release_ns > 411 + 16)
+      fail($sformatf("port %0d: first beat %0d ns after the transmit reset", port,
+                     first_ns - release_ns));
+    drain(200_000, 1000);
+    pgt_model_pkg::aborts_allowed[port] = 0;
+  end
+endtask
+
+// Register map, reset values for every strap, errors and resets of each domain
+task automatic test_regs();
+  for (int s = 0; s < 4; s++) check_reset_values(2'(s));
+  check_reset_values(PGT_STRAP_ZONE);
+  check_fields();
+  check_commands();
+  check_errors();
+  check_port_resets();
 endtask
 
 // One process per test keeps each test body in its own coroutine

@@ -212,7 +212,18 @@ def rate():
     listing.write()
 
 
+def frer():
+    listing = Listing("frer")
+    ports = list(range(8))
+    learn_all(listing, 0, ports)
+    talker = "01:80:c2:00:20:00"
+    for index in range(64):
+        listing.add(1, 2, frame(talker, station(2), 100, vid=20, pcp=6, fill=index), gap=40)
+    listing.add(2, 0, frame(talker, station(0), 106, vid=20, pcp=6, seq=0, fill=0))
+    listing.write()
+
+
 if __name__ == "__main__":
     for build in (smoke, flood, xg, vlan_pcp, errors, limits, descriptors, replicate, order,
-                  resets, rtag, rate):
+                  resets, rtag, rate, frer):
         build()

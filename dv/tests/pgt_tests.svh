@@ -945,7 +945,7 @@ task automatic check_commands();
   reg_write(PGT_REG_ATBL_CMD, {6'd0, PGT_TBL_OP_FIND, 24'd0});
   wait_command(PGT_REG_ATBL_CMD);
   reg_check(PGT_REG_ATBL_CMD,
-            {2'b00, 4'd0, PGT_TBL_OP_FIND, 16'd0, 7'd0,
+            {2'b00, 4'd0, PGT_TBL_OP_FIND, 6'd0, 2'd0, 7'd0,
              9'(pgt_model_pkg::set_index(12'd7, 48'h0200_0000_7778))}, 32'hC303_01FF,
             "ATBL_CMD after a find miss");
   for (int i = 0; i < 3; i++)
@@ -1057,6 +1057,9 @@ task automatic check_port_resets();
     frame = learned[port].copy();
     for (int b = 0; b < 6; b++) frame.data[b] = learned[source].data[6+b];
     rx_ignore_reset(port, 1);
+
+    // Queue the frame between two edges, so that its first beat goes out with the release
+    #(0.3);
     rx_send(port, frame);
     rx_edge(port);
     rx_rst_n[port] <= 1;
@@ -1064,7 +1067,8 @@ task automatic check_port_resets();
     rx_ignore_reset(port, 0);
     drain(200_000, 1000);
 
-    // Transmit reset with one frame cut on the client and one queued behind it
+    // Transmit reset with one frame cut on the client and one queued behind it. The cut
+    // frame is too long for the transmit FIFO, so the second one cannot have started.
     $display("[%0t] %s: transmit reset of port %0d", $time, test_name, port);
     pgt_model_pkg::aborts_allowed[port] = 1;
     tx_stall(port, 1);
@@ -1072,6 +1076,7 @@ task automatic check_port_resets();
       frame = learned[source].copy();
       for (int b = 0; b < 6; b++) frame.data[b] = learned[port].data[6+b];
       frame.data[20] = 8'(i);
+      while (i == 0 && frame.data.size() < 1500) frame.data.push_back(8'(frame.data.size()));
       rx_send(source, frame);
     end
     while (rx_busy() != 0) wait_ns(200);

@@ -315,6 +315,18 @@ task automatic test_scan_meets_commit();
   for (int h = 80; h < 84; h++) read_all(h);
 endtask
 
+// Wait for the commits that may sit on either side of the last command. Overlapping
+// commands would multiply the orders the model has to keep.
+task automatic settle_command();
+  longint done_cycle = cycle;
+  bit waiting = 1;
+  while (waiting) begin
+    waiting = 0;
+    foreach (in_flight[i]) if (in_flight[i].in_cycle <= done_cycle) waiting = 1;
+    if (waiting) @(posedge clk);
+  end
+endtask
+
 // Commands on the same handles while commits flow
 task automatic test_commands_in_traffic();
   int seq[4];
@@ -343,6 +355,7 @@ task automatic test_commands_in_traffic();
         else if (op == OP_RESET && $urandom % 3 == 0)
           command(OP_RESET, h, 0, 0, response);
         else command(OP_READ, h, $urandom % 16, 0, response);
+        settle_command();
         cycles($urandom % 6);
       end
     end

@@ -15,13 +15,23 @@ typedef struct {
 } frer_arrival_t;
 
 frer_arrival_t frer_schedule[$];
+longint frer_restart_ns = 0;
 
 // Restart the switch with another strap and every port enabled
 task automatic restart(logic [1:0] new_strap, logic [7:0] ports = 8'hFF);
   $display("[%0t] %s: restart with strap %0d", $time, test_name, new_strap);
   reset_all(new_strap);
+  frer_restart_ns = $time;
   reg_write(PGT_REG_PORT_ENABLE, {24'd0, ports});
   wait_ns(500);
+endtask
+
+// A new FRER_TICK takes effect after the tick in progress, which after a core reset is
+// the first tick of the reset period (1 ms). Wait for it and one new period.
+task automatic wait_first_tick(longint period_ns);
+  longint due = frer_restart_ns + 1_000_000 + 2 * period_ns;
+  $display("[%0t] %s: waiting for the first tick of the new period", $time, test_name);
+  while ($time < due) wait_ns(1000);
 endtask
 
 task automatic frer_configure(int handle, bit generate_seq, bit recover, int history = 8,
@@ -239,6 +249,7 @@ task automatic test_frer_wrap_reset();
   // Let the timeout reset the stream just past the wrap
   $display("[%0t] %s: recovery reset by timeout after the wrap", $time, test_name);
   reg_write(PGT_REG_FRER_TICK, 32'd3000);
+  wait_first_tick(5000);
   wait_ns(40_000);
   for (int i = 0; i < 4; i++) void'(pgt_model_pkg::frer_scan(0));
   expect_frer(FRER_LISTENER, 7, 2, "reset by timeout");
@@ -338,6 +349,7 @@ task automatic test_frer_timeout();
   reg_write(PGT_REG_FRER_TICK, 32'd6000);
   setup_listener(4, 2);
   pgt_model_pkg::capture_enable = 8'(1 << FRER_EDGE);
+  wait_first_tick(10_000);
 
   // Twins well inside one tick are eliminated
   schedule(slot++, 0, tagged_frame(16'd10));
@@ -381,6 +393,7 @@ task automatic test_frer_latent();
   reg_write(PGT_REG_IRQ_ENABLE, 32'h200);
   setup_listener(8);
   pgt_model_pkg::capture_enable = 8'(1 << FRER_EDGE);
+  wait_first_tick(5000);
   wait_ns(20_000);
   reg_check(PGT_REG_IRQ_STATUS, 32'h0, 32'h200, "latent error before traffic");
 

@@ -236,6 +236,8 @@ module pgt_frer_tb;
   endfunction
 
   // Apply one pending event, returns 0 when a known response disagrees
+  bit lenient = 0;
+
   function automatic bit apply_event(pgt_candidate c, int index);
     event_t work = c.events[index];
     c.events.delete(index);
@@ -250,7 +252,7 @@ module pgt_frer_tb;
         response.cfg = frer_cfg_word(c.state);
         response.state = {c.state.recov_seq, c.state.generated};
         response.count = work.counter < 9 ? c.state.counts[work.counter] : 32'd0;
-        if (observed.exists(work.id)) return response == observed[work.id];
+        if (observed.exists(work.id)) return lenient || response == observed[work.id];
         c.responses.push_back(response);
       end
       OP_WRITE: frer_configure(c.state, work.cfg);
@@ -400,8 +402,24 @@ module pgt_frer_tb;
       end
     end
     if (result.size() == 0) begin
-      fail($sformatf("handle %0d: no order of scan visits and commands gives the responses seen",
-                     handle));
+      pgt_candidate first = candidates[handle][0];
+      string text = "";
+      foreach (first.events[j]) begin
+        if (first.events[j].kind == EVENT_COMMAND && observed.exists(first.events[j].id)) begin
+          response_t seen = observed[first.events[j].id];
+          text = $sformatf("%s command %0d (op %0d select %0d) read cfg %08h state %08h count %0d,",
+                           text, first.events[j].id, first.events[j].op, first.events[j].counter,
+                           seen.cfg, seen.state, seen.count);
+        end
+      end
+      fail($sformatf("handle %0d: no order of scan visits and commands gives what was seen:%s model cfg %08h state %04h_%04h counts %p",
+                     handle, text, frer_cfg_word(first.state), first.state.recov_seq,
+                     first.state.generated, first.state.counts));
+
+      // Carry on from the model's view so that later checks stay meaningful
+      lenient = 1;
+      settle(handle);
+      lenient = 0;
       return;
     end
     candidates[handle] = dedup(result);

@@ -350,8 +350,9 @@ task automatic test_commands_in_traffic();
       for (int i = 0; i < 150; i++) begin
         int h = 90 + $urandom % 4;
         int op = 1 + $urandom % 3;
+        // Keep the history length, whose change on a live stream the specification leaves open
         if (op == OP_WRITE)
-          configure(h, $urandom % 2, 1, 2 + $urandom % 15, 0);
+          configure(h, $urandom % 2, 1, 4 + 4 * (h - 90), 0);
         else if (op == OP_RESET && $urandom % 3 == 0)
           command(OP_RESET, h, 0, 0, response);
         else command(OP_READ, h, $urandom % 16, 0, response);

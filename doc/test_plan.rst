@@ -372,6 +372,42 @@ were also run once by hand and matched the model. No assertion fired.
      - The FRER unit is not built. No sequence number is generated and twins
        are not eliminated. R-tag removal at edge ports works.
 
+FRER and register tests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The FRER unit tests were run on seed 1 against the first FRER pipeline merged
+into this branch. The top-level FRER tests could not yet be run against that
+pipeline, because the top-level build did not finish on the shared host in
+time, so their status below comes from the stub on the main line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Test
+     - Result
+     - Notes
+   * - FRER unit tests except ``commands_in_traffic``
+     - pass
+     - 13 tests, every commit and command answer matched the model
+   * - ``commands_in_traffic``
+     - fail
+     - With history lengths changed on live streams, a LOST read disagreed
+       with every legal order. The test now keeps each stream's history
+       length and has not been run again.
+   * - ``rate``
+     - pass
+     - 780 frames started in the 20.15 µs window, 38.710 Mpps against
+       38.7 Mpps, all 1,076 offered frames forwarded
+   * - ``regs``
+     - fail
+     - The ID read in the first cycle after a core reset returns the strap of
+       the previous reset, and strap 3 gives the plane values of
+       ``PORT_ROLE`` and ``NONSTREAM_MASK``. The FRER fields fail on the stub.
+   * - ``rtag``, FRER top-level tests
+     - not run
+     - They need the FRER pipeline at the top level
+
 Not yet covered: gate schedules, hold and LPI (the merge model checks only
 their client rules), time steps, egress timestamp records, aging at the top
 level, address-table APB commands at the top level, bank sleep, and a receive

@@ -398,7 +398,7 @@ time, so their status below comes from the stub on the main line.
    * - ``rate``
      - pass
      - 780 frames started in the 20.15 µs window, 38.710 Mpps against
-       38.7 Mpps, all 1,076 offered frames forwarded
+       38.7 Mpps, all 1,020 offered frames forwarded
    * - ``regs``
      - fail
      - The ID read in the first cycle after a core reset returns the strap of

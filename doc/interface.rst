@@ -714,10 +714,8 @@ passed before the reset. This adds up to ``H - 1`` to LOST per reset.
 Recovery reset and timeout
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A tick is ``FRER_TICK`` core cycles (600,000, or 1 ms, after reset). A new
-``FRER_TICK`` value takes effect after the tick in progress, so the first tick
-after a write can come up to the old period later. On every tick a background
-scan visits all 256 handles. For a handle with ``cfg.recover``
+A tick is ``FRER_TICK`` core cycles (600,000, or 1 ms, after reset). On every
+tick a background scan visits all 256 handles. For a handle with ``cfg.recover``
 set, ``take_any`` = 0 and ``cfg.timeout`` not zero, it decrements ``remaining``,
 and when ``remaining`` reaches 0 it performs a recovery reset::
 

@@ -15,23 +15,19 @@ typedef struct {
 } frer_arrival_t;
 
 frer_arrival_t frer_schedule[$];
-longint frer_restart_ns = 0;
 
 // Restart the switch with another strap and every port enabled
 task automatic restart(logic [1:0] new_strap, logic [7:0] ports = 8'hFF);
   $display("[%0t] %s: restart with strap %0d", $time, test_name, new_strap);
   reset_all(new_strap);
-  frer_restart_ns = $time;
   reg_write(PGT_REG_PORT_ENABLE, {24'd0, ports});
   wait_ns(500);
 endtask
 
-// A new FRER_TICK takes effect after the tick in progress, which after a core reset is
-// the first tick of the reset period (1 ms). Wait for it and one new period.
+// Let a new FRER_TICK take effect, which it does within one new period
 task automatic wait_first_tick(longint period_ns);
-  longint due = frer_restart_ns + 1_000_000 + 2 * period_ns;
-  $display("[%0t] %s: waiting for the first tick of the new period", $time, test_name);
-  while ($time < due) wait_ns(1000);
+  $display("[%0t] %s: waiting for the new tick period", $time, test_name);
+  wait_ns(2 * period_ns);
 endtask
 
 task automatic frer_configure(int handle, bit generate_seq, bit recover, int history = 8,

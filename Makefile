@@ -35,12 +35,14 @@ BUFFER_TESTS := replicate order burst7 enq_deq threshold desc_exhaust free_walke
   bad_status abort flush reset held_word desc_count
 
 TOP_TOP := pgt_tb_top
+TOP_OPT ?= -O2
 TOP_SOURCES := -f $(RTL_LIST) $(wildcard dv/checkers/*.sv) -f dv/tb/top/pgt_tb.f
 TOP_TESTS_BASE := smoke flood xg vlan_pcp errors limits descriptors replicate order reset_core \
   reset_rx reset_tx audit rtag rate regs
 TOP_TESTS_GATE :=
 TOP_TESTS_FRER :=
-TOP_TESTS_POWER :=
+TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \
+  edge_gate mixed ets gate_regs gate_quick
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
 .PHONY: all check lint elab test test-bench test-one mutants model synth clean
@@ -91,7 +93,7 @@ build/buffer/obj/V$(BUFFER_TOP): $(filter-out -f rtl/lib.f,$(BUFFER_SOURCES)) $(
 build/top/obj/V$(TOP_TOP): $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* dv/model/* dv/tests/*.sv*)
 	@echo "build: top bench"
 	@mkdir -p build/top
-	verilator $(SIM_FLAGS) -CFLAGS -O2 --output-split-cfuncs 5000 $(TOP_SOURCES) \
+	verilator $(SIM_FLAGS) -CFLAGS $(TOP_OPT) --output-split-cfuncs 5000 $(TOP_SOURCES) \
 	  --top-module $(TOP_TOP) -Mdir build/top/obj -o V$(TOP_TOP) >build/top/build.log 2>&1 || (tail -20 build/top/build.log; false)
 
 # Tests
@@ -102,7 +104,8 @@ BENCH_BINARY_top := build/top/obj/V$(TOP_TOP)
 BENCH_TESTS_lookup := $(LOOKUP_TESTS)
 BENCH_TESTS_buffer := $(BUFFER_TESTS)
 BENCH_TESTS_top := $(TOP_TESTS)
-BENCH_ARGS_top := +verilator+error+limit+100000 +WATCHDOG=4000000
+WATCHDOG ?= 4000000
+BENCH_ARGS_top = +verilator+error+limit+100000 +WATCHDOG=$(WATCHDOG)
 
 test:
 	@rm -f build/results.txt; mkdir -p build

@@ -176,6 +176,63 @@ Tests
      - Reset values, PSLVERR on partial writes and unmapped or unaligned
        addresses, read-only registers and reserved bits
      - Register map reset column
+   * - ``idle``
+     - Every port enabled and idle with a two-entry list of 10 µs intervals
+       on every port, learning and aging on, and one handle with recovery
+       and a timeout of 2 ticks. The enables are counted over 1.2 ms with no
+       APB traffic, and the duty of every slice is printed.
+     - Every ``slice_clk_en`` bit high in fewer than 5% of core cycles
+   * - ``bank_sleep``
+     - Every bank woken by a low mark above the buffer, then the reset marks
+       written back with a hold-off of 200 cycles. Nine bursts of ten
+       1,518-byte frames from port 0 into a stalled port 1, then the drain.
+     - Idle banks 0 and 1 awake, first sleep no earlier than the hold-off
+       after the marks write and highest bank first, awake set after every
+       burst as the marks give it, ``BANK_STATUS`` against ``bank_sleep``,
+       NO_CELL only when the buffer is full, FREE_CELLS after every burst
+   * - ``bank_wake_burst``
+     - The awake banks filled to two cells above a low mark of 16, once with
+       three and once with six banks awake, then a 500-byte frame started
+       on seven ports in one cycle
+     - Requests wait for the waking bank, no frame cut, one more bank awake
+   * - ``rx_overflow``
+     - 20 µs of minimum frames with one idle cycle between them on every
+       port (47 Mpps against a lookup rate of 40 Mpps), then 40 full frames
+       at port 0 with a low mark of 1 and a wake lead of 255 cycles, then one
+       frame per port
+     - Every frame delivered whole or counted once in TRUNCATED, at least
+       one truncation, ``IRQ_STATUS[12]``, the next frame received whole
+   * - ``edge_traffic``
+     - Frame pairs on ports 0 and 2 whose second frame follows after 1 to 48
+       idle port cycles
+     - Frames arriving as the ingress enable falls, none lost
+   * - ``edge_table``
+     - Address table write and find with 0 to 23 idle cycles before each
+       command and read
+     - Commands arriving as the lookup and register file enables fall
+   * - ``edge_counters``
+     - RX_FRAMES of port 2 read 0 to 31 cycles after each frame ends
+     - Counter reads as the register file enable falls, no increment lost
+   * - ``edge_gate``
+     - A three-entry list of 1,003, 1,511 and 877 ns with a set-and-hold and
+       a set-and-release entry on port 2, watched for 30 µs
+     - Every hold edge within 2 Tp of the schedule while the scheduler
+       enable falls between events
+   * - ``mixed``
+     - Eight frames from every port to its neighbour, every class, both
+       paths on ports 0, 1, 6 and 7, preemption on ports 0 and 6, 30%
+       backpressure
+     - Quick catching test for the receive and transmit bridges and egress
+       selection
+   * - ``ets``
+     - One frame at a time on both paths of a 10G and a 1G port, before and
+       after a time step of one second
+     - Egress and ingress stamps within 7 ns of ``ptp_time`` at the first
+       beat, class and path fields, record removal
+   * - ``gate_quick``
+     - INDEX advance and wrap, a two-entry list on port 3 that closes class
+       7 for 4 µs, class 7 frames sent in and out of the window
+     - Swap, STATUS entry, no start before the gate reopens
 
 Cases waiting for the gate scheduler
 ------------------------------------

@@ -7,11 +7,13 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 out=$root/build/mutants
 limit=3600
+watchdog=1000000
+optimize=-O0
 update=0
 lint_only=0
 
 usage() {
-  echo "usage: run.sh [--update] [--lint] [--timeout seconds] [--table file] [--units list] [id|unit ...]" >&2
+  echo "usage: run.sh [--update] [--lint] [--timeout seconds] [--watchdog cycles] [--opt flag] [--table file] [--units list] [id|unit ...]" >&2
   exit 2
 }
 
@@ -21,6 +23,8 @@ while [ $# -gt 0 ]; do
     --update) update=1 ;;
     --lint) lint_only=1 ;;
     --timeout) limit=${2:?}; shift ;;
+    --watchdog) watchdog=${2:?}; shift ;;
+    --opt) optimize=${2:?}; shift ;;
     --table) table=${2:?}; shift ;;
     --units) read -r -a words <<<"${2:?}"; selected+=("${words[@]}"); shift ;;
     -*) usage ;;
@@ -34,8 +38,11 @@ mkdir -p "$out"
 # Record an outcome in the status column
 record() {
   [ "$update" -eq 1 ] || return 0
-  awk -F'\t' -v OFS='\t' -v id="$1" -v status="$2" '$1 == id { $10 = status } { print }' "$table" >"$out/table.tmp" &&
-    cat "$out/table.tmp" >"$table"
+  (
+    flock 9
+    awk -F'\t' -v OFS='\t' -v id="$1" -v status="$2" '$1 == id { $10 = status } { print }' "$table" \
+      >"$out/table.$1.tmp" && cat "$out/table.$1.tmp" >"$table"
+  ) 9>"$out/table.lock"
 }
 
 # Pick the rows by id or unit
@@ -84,8 +91,13 @@ while IFS=$'\t' read -r id unit file line class operator old new test status; do
     continue
   fi
 
-  # Run the catching test, which builds the bench first
-  timeout -k 60 "$limit" make -C "$copy" test-one BENCH="$bench" TEST="$name" </dev/null >"$log" 2>&1
+  # Run the catching test, which builds the bench first. A top-level test gets a shorter
+  # watchdog, because every catching test there runs for well under a millisecond, and an
+  # unoptimized build, which compiles in a fraction of the time.
+  extra=()
+  [ "$bench" = top ] && extra=(WATCHDOG="$watchdog" TOP_OPT="$optimize")
+  timeout -k 60 "$limit" make -C "$copy" test-one BENCH="$bench" TEST="$name" "${extra[@]}" \
+    </dev/null >"$log" 2>&1
   result=$?
   failed=$(grep -E 'FAIL \(exit [0-9]+' "$log" | grep -cv 'FAIL (exit 124')
   if [ $result -eq 0 ]; then

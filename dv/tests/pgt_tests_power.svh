@@ -1,1 +1,937 @@
-// Top-level tests: bank sleep, slice clock enables and mutant catchers
+// Power, receive overflow and quick unit tests
+
+// Slice enable duty
+longint power_slice_high[PGT_SLICES];
+int power_slice_falls[PGT_SLICES];
+longint power_slice_cycles = 0;
+bit power_slice_count = 0;
+logic [PGT_SLICES-1:0] power_slice_last = '0;
+
+always @(posedge clk) begin
+  if (power_slice_count) begin
+    power_slice_cycles++;
+    for (int i = 0; i < PGT_SLICES; i++) if (slice_clk_en[i] !== 1'b0) power_slice_high[i]++;
+  end
+  for (int i = 0; i < PGT_SLICES; i++)
+    if (core_rst_n && power_slice_last[i] === 1'b1 && slice_clk_en[i] === 1'b0)
+      power_slice_falls[i]++;
+  power_slice_last = slice_clk_en;
+end
+
+// Bank sleep edges in core cycles
+longint power_bank_woke[8];
+longint power_bank_slept[8];
+int power_bank_wakes[8];
+int power_bank_sleeps[8];
+int power_bank_unknown = 0;
+logic [7:0] power_bank_last = '0;
+
+always @(posedge clk) begin
+  if (core_rst_n) begin
+    if ($isunknown(bank_sleep)) power_bank_unknown++;
+    for (int b = 0; b < 8; b++) begin
+      if (power_bank_last[b] === 1'b1 && bank_sleep[b] === 1'b0) begin
+        power_bank_wakes[b]++;
+        power_bank_woke[b] = cycles;
+      end
+      if (power_bank_last[b] === 1'b0 && bank_sleep[b] === 1'b1) begin
+        power_bank_sleeps[b]++;
+        power_bank_slept[b] = cycles;
+      end
+    end
+  end
+  power_bank_last = bank_sleep;
+end
+
+// First beats at the clients with the time seen then
+longint power_rx_first[8][$];
+longint power_tx_first[8][2][$];
+bit power_tx_open[8][2];
+bit power_rx_open[8];
+
+function automatic longint power_ptp_ns();
+  return longint'(ptp_time[79:32]) * 64'd1_000_000_000 + longint'(ptp_time[31:0]);
+endfunction
+
+for (genvar port = 0; port < 8; port++) begin : g_power_mon
+  wire receive_valid;
+  wire receive_last;
+  wire [1:0] transmit_valid;
+  wire [1:0] transmit_ready;
+  wire [1:0] transmit_last;
+
+  if (port < PGT_XG_PORTS) begin : g_xg_port
+    assign receive_valid = xg_rx_valid[port];
+    assign receive_last = xg_rx_last[port];
+    assign transmit_valid = {xg_tx_p_valid[port], xg_tx_e_valid[port]};
+    assign transmit_ready = {xg_tx_p_ready[port], xg_tx_e_ready[port]};
+    assign transmit_last = {xg_tx_p_last[port], xg_tx_e_last[port]};
+  end else begin : g_ge_port
+    assign receive_valid = ge_rx_valid[port-PGT_XG_PORTS];
+    assign receive_last = ge_rx_last[port-PGT_XG_PORTS];
+    assign transmit_valid = {ge_tx_p_valid[port-PGT_XG_PORTS], ge_tx_e_valid[port-PGT_XG_PORTS]};
+    assign transmit_ready = {ge_tx_p_ready[port-PGT_XG_PORTS], ge_tx_e_ready[port-PGT_XG_PORTS]};
+    assign transmit_last = {ge_tx_p_last[port-PGT_XG_PORTS], ge_tx_e_last[port-PGT_XG_PORTS]};
+  end
+
+  always @(posedge rx_clk[port]) begin
+    if (!rx_rst_n[port]) power_rx_open[port] = 0;
+    else if (receive_valid === 1'b1) begin
+      if (!power_rx_open[port]) power_rx_first[port].push_back(power_ptp_ns());
+      power_rx_open[port] = !receive_last;
+    end
+  end
+
+  always @(posedge tx_clk[port]) begin
+    for (int path = 0; path < 2; path++) begin
+      if (!tx_rst_n[port]) power_tx_open[port][path] = 0;
+      else if (transmit_valid[path] === 1'b1 && transmit_ready[path] === 1'b1) begin
+        if (!power_tx_open[port][path]) power_tx_first[port][path].push_back(power_ptp_ns());
+        power_tx_open[port][path] = !transmit_last[path];
+      end
+    end
+  end
+end
+
+// Frame building
+function automatic bit [47:0] power_station(int port, int host = 1);
+  return {8'h02, 8'h00, 8'h00, 8'h50, 8'(port), 8'(host)};
+endfunction
+
+function automatic pgt_frame power_frame(bit [47:0] destination, bit [47:0] source, int length,
+                                         int pcp = -1, int fill = 0);
+  pgt_frame frame = new;
+  for (int i = 0; i < 6; i++) frame.data.push_back(destination[47-8*i-:8]);
+  for (int i = 0; i < 6; i++) frame.data.push_back(source[47-8*i-:8]);
+  if (pcp >= 0) begin
+    frame.data.push_back(8'h81);
+    frame.data.push_back(8'h00);
+    frame.data.push_back({3'(pcp), 5'd0});
+    frame.data.push_back(8'h01);
+  end
+  frame.data.push_back(8'h88);
+  frame.data.push_back(8'hB5);
+  while (frame.data.size() < length) frame.data.push_back(8'(fill + frame.data.size()));
+  return frame;
+endfunction
+
+// Teach the table one station per port
+task automatic power_learn(logic [7:0] ports = 8'hFF);
+  for (int port = 0; port < 8; port++)
+    if (ports[port]) rx_send(port, power_frame(48'hFFFF_FFFF_FFFF, power_station(port), 64, -1, port));
+  drain();
+endtask
+
+// Wait until every sender is idle, then a little longer
+task automatic power_quiet(longint settle_ns = 3000);
+  while (rx_busy() != 0) wait_ns(200);
+  wait_ns(settle_ns);
+endtask
+
+// Gate list programming
+function automatic logic [15:0] gate_address(int port, logic [15:0] offset);
+  return PGT_REG_GATE + 16'(port) * PGT_REG_GATE_STRIDE + offset;
+endfunction
+
+task automatic power_gate_list(int port, logic [7:0] gates[$], int operations[$],
+                               int intervals[$], longint start_ns, int hold_advance = 0);
+  longint cycle = 0;
+  logic [31:0] value;
+  reg_write(gate_address(port, PGT_REG_GATE_INDEX), 0);
+  foreach (gates[i]) begin
+    reg_write(gate_address(port, PGT_REG_GATE_ENTRY), {22'd0, 2'(operations[i]), gates[i]});
+    reg_write(gate_address(port, PGT_REG_GATE_INTERVAL), 32'(intervals[i]));
+    cycle += intervals[i];
+  end
+  reg_read(gate_address(port, PGT_REG_GATE_INDEX), value);
+  if (value[5:0] !== 6'(gates.size()))
+    fail($sformatf("gate INDEX of port %0d reads %0d after %0d entries", port, value[5:0],
+                   gates.size()));
+  reg_write(gate_address(port, PGT_REG_GATE_LENGTH), 32'(gates.size()));
+  reg_write(gate_address(port, PGT_REG_GATE_CYCLE), 32'(cycle));
+  reg_write(gate_address(port, PGT_REG_GATE_HOLD_ADVANCE), 32'(hold_advance));
+  reg_write(gate_address(port, PGT_REG_GATE_WAKE_LEAD), 0);
+  reg_write(gate_address(port, PGT_REG_GATE_BASE_NS), 32'(start_ns % 1_000_000_000));
+  reg_write(gate_address(port, PGT_REG_GATE_BASE_SEC_LO), 32'(start_ns / 1_000_000_000));
+  reg_write(gate_address(port, PGT_REG_GATE_BASE_SEC_HI), 0);
+  reg_write(gate_address(port, PGT_REG_GATE_CTRL), 32'h1);
+  reg_write(gate_address(port, PGT_REG_GATE_CTRL), 32'h3);
+endtask
+
+// Wait past the base time for the swap of every listed port
+task automatic power_gate_swapped(logic [7:0] ports, longint start_ns, longint limit_ns = 20_000);
+  longint deadline;
+  while (u_tsu.now_ns() < start_ns + 100) wait_ns(100);
+  deadline = $time + limit_ns;
+  for (int port = 0; port < 8; port++) begin
+    logic [31:0] value;
+    if (!ports[port]) continue;
+    do begin
+      reg_read(gate_address(port, PGT_REG_GATE_CTRL), value);
+      if (value[2:1] != 0) wait_ns(500);
+    end while (value[2:1] != 0 && $time < deadline);
+    if (value[2:1] != 0) fail($sformatf("gate list of port %0d not swapped in (CTRL 0x%0x)", port, value));
+  end
+endtask
+
+// Bank status against the expected awake set
+task automatic power_bank_check(logic [7:0] awake, string what);
+  logic [31:0] value;
+  reg_read(PGT_REG_BANK_STATUS, value);
+  $display("[%0t] %s: %s, BANK_STATUS 0x%08x, bank_sleep %08b, expected awake %08b", $time,
+           test_name, what, value, bank_sleep, awake);
+  if (value !== {16'd0, awake, ~awake})
+    fail($sformatf("%s: BANK_STATUS 0x%08x, expected 0x%08x", what, value, {16'd0, awake, ~awake}));
+  if (bank_sleep !== ~awake)
+    fail($sformatf("%s: bank_sleep %08b, expected %08b", what, bank_sleep, ~awake));
+endtask
+
+// Awake banks while the buffer only fills, from the specified marks
+function automatic logic [7:0] power_fill_awake(int used, int low, int minimum);
+  int banks = minimum;
+  while (banks < 8 && 128 * banks - used < low) banks++;
+  return 8'((1 << banks) - 1);
+endfunction
+
+function automatic int power_used_cells();
+  return PGT_CELLS - pgt_model_pkg::free_cells;
+endfunction
+
+task automatic power_free_check(string what);
+  logic [31:0] value;
+  reg_read(PGT_REG_FREE_CELLS, value);
+  if (value[10:0] !== 11'(pgt_model_pkg::free_cells))
+    fail($sformatf("%s: FREE_CELLS %0d, model %0d", what, value[10:0], pgt_model_pkg::free_cells));
+endtask
+
+// Put every reserve cell back into bank 0 with one short frame per port
+task automatic power_settle_reserve();
+  for (int port = 0; port < 8; port++)
+    rx_send(port, power_frame(power_station((port + 1) % 8), power_station(port), 64, -1, 8'h70));
+  drain();
+endtask
+
+// Forget the model's buffer state once every frame left is optional
+function automatic void power_model_flush();
+  for (int q = 0; q < 64; q++) begin
+    pgt_model_pkg::queued[q].delete();
+    pgt_model_pkg::queue_cells[q] = 0;
+  end
+  for (int port = 0; port < 8; port++) begin
+    pgt_model_pkg::in_progress[port][0] = null;
+    pgt_model_pkg::in_progress[port][1] = null;
+    for (int c = 0; c < 8; c++) pgt_model_pkg::expected[port][c].delete();
+  end
+  pgt_model_pkg::free_cells = PGT_CELLS - PGT_PORTS;
+  pgt_model_pkg::free_desc = PGT_DESCRIPTORS;
+endfunction
+
+// Wait until the buffer has sent everything, for phases whose frames are all optional
+task automatic power_wait_empty(longint limit_ns = 400_000);
+  logic [31:0] cells;
+  logic [31:0] descriptors;
+  longint deadline = $time + limit_ns;
+  do begin
+    wait_ns(1000);
+    reg_read(PGT_REG_FREE_CELLS, cells);
+    reg_read(PGT_REG_FREE_DESC, descriptors);
+  end while ((cells[10:0] != 11'd1016 || descriptors[11:0] != 12'd2048) && $time < deadline);
+  wait_ns(5000);
+endtask
+
+// Wake every bank, move the reserve cells to bank 0 and let the marks act again
+task automatic power_rebalance(logic [31:0] marks = 32'h00C0_0040);
+  reg_write(PGT_REG_BANK_MARKS, {5'd0, 11'd1100, 5'd0, 11'd1100});
+  wait_ns(2000);
+  power_settle_reserve();
+  reg_write(PGT_REG_BANK_MARKS, marks);
+  wait_ns(2000);
+endtask
+
+// Status bits agree with the pin once every wake lead has passed
+task automatic power_bank_consistent(string what);
+  logic [31:0] value;
+  reg_read(PGT_REG_BANK_STATUS, value);
+  $display("[%0t] %s: %s, BANK_STATUS 0x%08x, bank_sleep %08b", $time, test_name, what, value,
+           bank_sleep);
+  if (value[7:0] !== bank_sleep || value[15:8] !== ~bank_sleep || value[31:16] !== 0)
+    fail($sformatf("%s: BANK_STATUS 0x%08x with bank_sleep %08b", what, value, bank_sleep));
+endtask
+
+// Read out every waiting timestamp record. A record still in the crossing reaches the
+// register file a few cycles after the one before it is read, so poll STATUS after a pause.
+task automatic power_ets_clear();
+  for (int port = 0; port < 8; port++) begin
+    logic [31:0] value;
+    int reads = 0;
+    do begin
+      wait_ns(200);
+      reg_read(PGT_REG_ETS + 16'(port) * PGT_REG_ETS_STRIDE + PGT_REG_ETS_STATUS, value);
+      if (value[0]) begin
+        reg_read(PGT_REG_ETS + 16'(port) * PGT_REG_ETS_STRIDE + PGT_REG_ETS_DATA3, value);
+        value = 1;
+        reads++;
+      end
+    end while (value[0] && reads < 16);
+    if (reads > 7) fail($sformatf("port %0d held %0d timestamp records, at most 7", port, reads));
+  end
+endtask
+
+// Idle enable duty with lists, learning, aging and the recovery scan running
+task automatic test_idle();
+  logic [31:0] value;
+  longint window_ns = 1_200_000;
+  longint start_ns;
+  void'($value$plusargs("WINDOW_NS=%d", window_ns));
+
+  // Run a two-entry list of 10 us intervals on every port
+  start_ns = u_tsu.now_ns() + 20_000;
+  for (int port = 0; port < 8; port++)
+    power_gate_list(port, '{8'hFF, 8'h0F}, '{0, 0}, '{10_000, 10_000}, start_ns);
+
+  // Arm recovery with a timeout on one handle
+  reg_write(PGT_REG_FRER_CFG, {16'd2, 3'd0, 5'd3, 6'd0, 2'b10});
+  frer_command(5, 2, 0, value);
+  power_gate_swapped(8'hFF, start_ns);
+  wait_ns(2000);
+
+  // Count enables with no APB traffic
+  $display("[%0t] %s: measuring the slice enables over %0d ns", $time, test_name, window_ns);
+  power_slice_count = 1;
+  wait_ns(window_ns);
+  power_slice_count = 0;
+  for (int i = 0; i < PGT_SLICES; i++) begin
+    real percent;
+    string name;
+    percent = 100.0 * power_slice_high[i] / power_slice_cycles;
+    if (i < 8) name = $sformatf("ingress %0d", i);
+    else if (i < 16) name = $sformatf("egress %0d", i - 8);
+    else if (i == PGT_SLICE_LOOKUP) name = "lookup";
+    else if (i == PGT_SLICE_FRER) name = "FRER";
+    else if (i == PGT_SLICE_BUFFER) name = "buffer";
+    else if (i == PGT_SLICE_GATE) name = "gate scheduler";
+    else name = "register file";
+    $display("[%0t] %s: slice %0d (%s) enabled in %0d of %0d cycles, %.3f%%", $time, test_name, i,
+             name, power_slice_high[i], power_slice_cycles, percent);
+    if (power_slice_high[i] * 100 >= power_slice_cycles * 5) begin
+      fail($sformatf("slice %0d (%s) enabled in %.3f%% of cycles, limit below 5%%", i, name,
+                     percent));
+    end
+  end
+  if (power_slice_cycles < window_ns * 3 / 5 - 2) fail("measurement window shorter than asked");
+endtask
+
+// Fill and drain the buffer in bursts against the bank rules
+task automatic test_bank_sleep();
+  longint marks_cycle;
+  int sleeps_before;
+  int sent = 0;
+  power_learn();
+  power_settle_reserve();
+  wait_ns(2000);
+
+  // Idle buffer at the reset marks
+  if (power_bank_unknown != 0) fail("bank_sleep unknown after reset");
+  power_bank_check(8'h03, "idle at the reset marks");
+
+  // Wake every bank, then time the first sleep from the marks write
+  reg_write(PGT_REG_BANK_TIMING, {8'd0, 8'd200, 8'd0, 8'd16});
+  reg_write(PGT_REG_BANK_MARKS, {5'd0, 11'd1100, 5'd0, 11'd1100});
+  wait_ns(2000);
+  power_bank_check(8'hFF, "every bank woken by a low mark above the buffer");
+  sleeps_before = power_bank_sleeps[7];
+  reg_write(PGT_REG_BANK_MARKS, 32'h00C0_0040);
+  marks_cycle = cycles;
+  wait_ns(1500);
+  if (power_bank_sleeps[7] == sleeps_before) fail("bank 7 did not sleep after the marks were restored");
+  else begin
+    $display("[%0t] %s: bank 7 slept %0d cycles after the marks write, hold-off 200", $time,
+             test_name, power_bank_slept[7] - marks_cycle);
+    if (power_bank_slept[7] - marks_cycle < 200)
+      fail($sformatf("bank 7 slept %0d cycles after the marks write, before its hold-off of 200",
+                     power_bank_slept[7] - marks_cycle));
+    if (power_bank_slept[7] - marks_cycle > 200 + 16)
+      fail($sformatf("bank 7 slept %0d cycles after the marks write, hold-off 200",
+                     power_bank_slept[7] - marks_cycle));
+  end
+  for (int b = 3; b < 8; b++)
+    if (power_bank_slept[b-1] < power_bank_slept[b])
+      fail($sformatf("bank %0d slept before bank %0d", b, b - 1));
+  power_bank_check(8'h03, "marks restored");
+
+  // Fill through a stalled port 1 in bursts of ten full frames
+  reg_write(PGT_REG_BANK_TIMING, {8'd0, 8'd64, 8'd0, 8'd48});
+  reg_write(PGT_REG_QUEUE_THRESHOLD + 16'(4 * (1 * 8 + 0)), 32'd2047);
+  tx_stall(1, 1);
+  for (int burst = 0; burst < 9; burst++) begin
+    for (int i = 0; i < 10; i++) begin
+      rx_send(0, power_frame(power_station(1), power_station(0), 1518, -1, sent));
+      sent++;
+    end
+    power_quiet();
+    $display("[%0t] %s: burst %0d, %0d frames sent, %0d cells in use", $time, test_name, burst,
+             sent, power_used_cells());
+    power_free_check($sformatf("burst %0d", burst));
+    power_bank_check(power_fill_awake(power_used_cells(), 64, 2), $sformatf("burst %0d", burst));
+  end
+
+  // Drain, then gather the reserve cells in bank 0 and check the idle state again
+  tx_stall(1, 0);
+  drain();
+  wait_ns(2000);
+  power_free_check("after the drain");
+  power_bank_consistent("after the drain");
+  power_rebalance();
+  power_bank_check(8'h03, "after the drain and a rebalance");
+
+  // Every wake must have waited for its lead before an access
+  for (int b = 0; b < 8; b++)
+    $display("[%0t] %s: bank %0d woke %0d times, slept %0d times", $time, test_name, b,
+             power_bank_wakes[b], power_bank_sleeps[b]);
+  if (power_bank_wakes[7] == 0) fail("bank 7 never woke during the fill");
+endtask
+
+// A burst on every port while the highest awake bank fills
+task automatic test_bank_wake_burst();
+  int low = 16;
+  int targets[2] = '{3, 6};
+  int sent = 0;
+  power_learn();
+  power_settle_reserve();
+  reg_write(PGT_REG_BANK_MARKS, {5'd0, 11'd192, 5'd0, 11'(low)});
+  reg_write(PGT_REG_BANK_TIMING, {8'd0, 8'd64, 8'd0, 8'd32});
+  for (int q = 0; q < 8; q++) reg_write(PGT_REG_QUEUE_THRESHOLD + 16'(4 * (1 * 8 + q)), 32'd2047);
+  tx_stall(1, 1);
+  wait_ns(2000);
+  power_bank_check(8'h03, "idle");
+
+  foreach (targets[t]) begin
+    int goal;
+    goal = 128 * targets[t] - (low + 2);
+
+    // Fill to two cells above the low mark
+    while (power_used_cells() + 13 <= goal) begin
+      rx_send(0, power_frame(power_station(1), power_station(0), 1518, -1, sent++));
+      power_quiet(500);
+    end
+    while (power_used_cells() + 1 <= goal) begin
+      rx_send(0, power_frame(power_station(1), power_station(0), 100, -1, sent++));
+      power_quiet(500);
+    end
+    wait_ns(2000);
+    power_free_check($sformatf("before burst %0d", t));
+    power_bank_check(8'((1 << targets[t]) - 1), $sformatf("before burst %0d", t));
+
+    // Start a four-cell frame on every other port in one cycle
+    for (int port = 0; port < 8; port++)
+      if (port != 1)
+        rx_send(port, power_frame(power_station(1), power_station(port), 500, -1, 8'h40 + port));
+    power_quiet();
+    power_free_check($sformatf("after burst %0d", t));
+    power_bank_check(power_fill_awake(power_used_cells(), low, targets[t]),
+                     $sformatf("after burst %0d", t));
+  end
+
+  // Deliver everything
+  tx_stall(1, 0);
+  drain();
+  wait_ns(2000);
+  power_bank_consistent("after the drain");
+  power_rebalance();
+  power_bank_check(8'h03, "after the drain and a rebalance");
+endtask
+
+// Frames faster than the core takes them, and frames across a bank wake
+task automatic test_rx_overflow();
+  logic [31:0] value;
+  logic [31:0] cut_before;
+  logic [31:0] baseline[8][PGT_CNT_PER_PORT];
+  int sent[8];
+  int delivered_before;
+  int truncated = 0;
+  int pairs[8] = '{1, 0, 3, 2, 5, 4, 7, 6};
+  longint until_ns;
+  power_learn();
+  for (int q = 0; q < 64; q++) reg_write(PGT_REG_QUEUE_THRESHOLD + 16'(4 * q), 32'd2047);
+
+  // Take the counters as the base of this phase
+  for (int port = 0; port < 8; port++)
+    for (int k = 0; k < PGT_CNT_PER_PORT; k++) reg_read(counter_address(port, k), baseline[port][k]);
+  delivered_before = pgt_model_pkg::matched;
+
+  // Minimum frames with one idle cycle between them on every port
+  $display("[%0t] %s: minimum frames with one idle cycle on every port", $time, test_name);
+  until_ns = $time + 20_000;
+  for (int port = 0; port < 8; port++) begin
+    rx_line_rate(port, 0);
+    sent[port] = 0;
+  end
+  while ($time < until_ns) begin
+    for (int port = 0; port < 8; port++) begin
+      if (rx_pending(port) < 2) begin
+        pgt_frame frame;
+        frame = power_frame(power_station(pairs[port]), power_station(port), 60, -1, sent[port]);
+        frame.gap = 1;
+        frame.data[14] = 8'(sent[port] >> 8);
+        frame.data[15] = 8'(sent[port]);
+        rx_send(port, frame);
+        sent[port]++;
+      end
+    end
+    @(posedge clk);
+  end
+  while (rx_busy() != 0) @(posedge clk);
+  for (int port = 0; port < 8; port++) rx_line_rate(port, 1);
+
+  // Every frame is delivered whole or counted once as truncated
+  pgt_model_pkg::mark_all_optional();
+  power_wait_empty();
+  power_model_flush();
+  for (int port = 0; port < 8; port++) begin
+    logic [31:0] frames;
+    logic [31:0] cut;
+    reg_read(counter_address(port, PGT_CNT_RX_FRAMES), frames);
+    reg_read(counter_address(port, PGT_CNT_RX_TRUNCATED), cut);
+    frames -= baseline[port][PGT_CNT_RX_FRAMES];
+    cut -= baseline[port][PGT_CNT_RX_TRUNCATED];
+    truncated += cut;
+    $display("[%0t] %s: port %0d sent %0d, received %0d, truncated %0d", $time, test_name, port,
+             sent[port], frames, cut);
+    if (frames + cut != sent[port])
+      fail($sformatf("port %0d: %0d received and %0d truncated of %0d sent", port, frames, cut,
+                     sent[port]));
+  end
+  $display("[%0t] %s: %0d frames delivered of the burst", $time, test_name,
+           pgt_model_pkg::matched - delivered_before);
+
+  // Hold allocation on a slow bank wake under 10G traffic
+  $display("[%0t] %s: frames across a bank wake with a lead of 255 cycles", $time, test_name);
+  power_model_flush();
+  reg_read(counter_address(0, PGT_CNT_RX_TRUNCATED), cut_before);
+  reg_write(PGT_REG_BANK_MARKS, {5'd0, 11'd1, 5'd0, 11'd1});
+  reg_write(PGT_REG_BANK_TIMING, {8'd0, 8'd16, 8'd0, 8'd255});
+  tx_stall(1, 1);
+  wait_ns(2000);
+  for (int i = 0; i < 40; i++) begin
+    pgt_frame frame;
+    frame = power_frame(power_station(1), power_station(0), 1518, -1, i);
+    frame.gap = 1;
+    rx_send(0, frame);
+  end
+  power_quiet();
+  tx_stall(1, 0);
+  pgt_model_pkg::mark_all_optional();
+  power_wait_empty();
+  reg_read(counter_address(0, PGT_CNT_RX_TRUNCATED), value);
+  $display("[%0t] %s: port 0 truncated %0d of 40 frames across the wakes", $time, test_name,
+           value - cut_before);
+  truncated += value - cut_before;
+  reg_write(PGT_REG_BANK_MARKS, 32'h00C0_0040);
+  reg_write(PGT_REG_BANK_TIMING, 32'h0040_0010);
+  if (truncated == 0) fail("no receive FIFO overflowed, so the truncation was not exercised");
+  reg_check(PGT_REG_IRQ_STATUS, 32'h1000, 32'h1000, "receive frame error interrupt");
+
+  // Take the hardware counts as the model's from here
+  power_model_flush();
+  for (int port = 0; port < 8; port++)
+    for (int k = 0; k < PGT_CNT_PER_PORT; k++)
+      reg_read(counter_address(port, k), pgt_model_pkg::counters[port][k]);
+
+  // The next frame on every port is received whole
+  $display("[%0t] %s: one frame per port after the overflow", $time, test_name);
+  for (int port = 0; port < 8; port++)
+    rx_send(port, power_frame(power_station(pairs[port]), power_station(port), 300, 5, 8'h90));
+  drain();
+endtask
+
+// Frame pairs whose second frame sweeps across the fall of the ingress enable
+task automatic test_edge_traffic();
+  int ports[2] = '{0, 2};
+  int falls_before[PGT_SLICES];
+  power_learn();
+  falls_before = power_slice_falls;
+  foreach (ports[i]) begin
+    int port;
+    port = ports[i];
+    rx_line_rate(port, 0);
+    for (int gap = 1; gap <= 48; gap++) begin
+      pgt_frame first;
+      pgt_frame second;
+      first = power_frame(power_station(port ^ 1), power_station(port), 64, 3, gap);
+      second = power_frame(power_station(port ^ 1), power_station(port), 64 + gap, 6, gap);
+      first.gap = 40;
+      second.gap = gap;
+      rx_send(port, first);
+      rx_send(port, second);
+      while (rx_pending(port) != 0) @(posedge clk);
+    end
+    rx_line_rate(port, 1);
+  end
+  drain();
+  foreach (ports[i]) begin
+    int falls;
+    falls = power_slice_falls[ports[i]] - falls_before[ports[i]];
+    $display("[%0t] %s: ingress enable of port %0d fell %0d times", $time, test_name, ports[i],
+             falls);
+    if (falls == 0) fail($sformatf("ingress enable of port %0d never fell", ports[i]));
+  end
+endtask
+
+// Table commands at every distance from the previous access
+task automatic test_edge_table();
+  logic [31:0] value;
+  int falls_before = power_slice_falls[PGT_SLICE_LOOKUP];
+  int regfile_before = power_slice_falls[PGT_SLICE_REGFILE];
+  for (int distance = 0; distance < 24; distance++) begin
+    bit [47:0] mac;
+    int set;
+    int way;
+    mac = {8'h02, 8'h00, 8'h00, 8'h77, 8'h00, 8'(distance)};
+    set = pgt_model_pkg::set_index(12'd1, mac);
+    way = distance % 4;
+
+    // Write then find the entry with a growing pause before each command
+    reg_write(PGT_REG_ATBL_DATA0, mac[31:0]);
+    reg_write(PGT_REG_ATBL_DATA1, {4'd0, 12'd1, mac[47:32]});
+    reg_write(PGT_REG_ATBL_DATA2, {21'd0, 1'b0, 1'b1, 1'b1, 8'h10});
+    core_cycles(distance);
+    reg_write(PGT_REG_ATBL_CMD, {6'd0, PGT_TBL_OP_WRITE, 6'd0, 2'(way), 7'd0, 9'(set)});
+    do reg_read(PGT_REG_ATBL_CMD, value); while (value[31]);
+    reg_write(PGT_REG_ATBL_DATA2, 0);
+    core_cycles(distance);
+    reg_write(PGT_REG_ATBL_CMD, {6'd0, PGT_TBL_OP_FIND, 24'd0});
+    core_cycles(distance);
+    do reg_read(PGT_REG_ATBL_CMD, value); while (value[31]);
+    if (!value[30] || value[8:0] !== 9'(set) || value[17:16] !== 2'(way))
+      fail($sformatf("find after %0d idle cycles returned 0x%08x, expected set %0d way %0d",
+                     distance, value, set, way));
+    core_cycles(distance);
+    reg_check(PGT_REG_ATBL_DATA2, 32'h310, 32'h7FF, "entry found");
+  end
+  $display("[%0t] %s: lookup enable fell %0d times, register file enable %0d times", $time,
+           test_name, power_slice_falls[PGT_SLICE_LOOKUP] - falls_before,
+           power_slice_falls[PGT_SLICE_REGFILE] - regfile_before);
+  if (power_slice_falls[PGT_SLICE_LOOKUP] == falls_before) fail("lookup enable never fell");
+  if (power_slice_falls[PGT_SLICE_REGFILE] == regfile_before)
+    fail("register file enable never fell");
+endtask
+
+// Counter reads at every distance from the increment
+task automatic test_edge_counters();
+  logic [31:0] value;
+  int falls_before = power_slice_falls[PGT_SLICE_REGFILE];
+  power_learn();
+  for (int distance = 0; distance < 32; distance++) begin
+    logic [31:0] previous;
+    rx_send(2, power_frame(power_station(3), power_station(2), 60 + distance, -1, distance));
+    while (rx_pending(2) != 0) @(posedge clk);
+    reg_read(counter_address(2, PGT_CNT_RX_FRAMES), previous);
+
+    // Read the counter from just before the commit to after it
+    core_cycles(distance);
+    reg_read(counter_address(2, PGT_CNT_RX_FRAMES), value);
+    if (value < previous || value > pgt_model_pkg::counters[2][PGT_CNT_RX_FRAMES])
+      fail($sformatf("RX_FRAMES of port 2 reads %0d after %0d, model %0d", value, previous,
+                     pgt_model_pkg::counters[2][PGT_CNT_RX_FRAMES]));
+  end
+  drain();
+  $display("[%0t] %s: register file enable fell %0d times", $time, test_name,
+           power_slice_falls[PGT_SLICE_REGFILE] - falls_before);
+  if (power_slice_falls[PGT_SLICE_REGFILE] == falls_before) fail("register file enable never fell");
+endtask
+
+// Hold edges of a list whose events fall at every phase of the core clock
+task automatic test_edge_gate();
+  int port = 2;
+  longint start_ns;
+  longint cycle_ns = 1003 + 1511 + 877;
+  longint edges[$];
+  longint stop_ns;
+  int falls_before = power_slice_falls[PGT_SLICE_GATE];
+  int missed = 0;
+  logic hold_last;
+  start_ns = u_tsu.now_ns() + 20_000;
+  power_gate_list(port, '{8'hFF, 8'h7F, 8'hFF}, '{2, 1, 0}, '{1003, 1511, 877}, start_ns);
+  power_gate_swapped(8'h1 << port, start_ns);
+
+  // Watch hold at the client against the schedule
+  stop_ns = u_tsu.now_ns() + 30_000;
+  hold_last = ge_tx_hold[port-2];
+  while (u_tsu.now_ns() < stop_ns) begin
+    tx_edge(port);
+    if (ge_tx_hold[port-2] !== hold_last) begin
+      edges.push_back(power_ptp_ns());
+      hold_last = ge_tx_hold[port-2];
+    end
+  end
+
+  // Match every scheduled edge within two port cycles
+  for (longint base = start_ns; base < stop_ns; base += cycle_ns) begin
+    longint expected[2];
+    expected[0] = base + 1003;
+    expected[1] = base + cycle_ns;
+    foreach (expected[e]) begin
+      bit found;
+      found = 0;
+      if (expected[e] < stop_ns - 30_000 + 100 || expected[e] > stop_ns - 100) continue;
+      foreach (edges[i]) if (edges[i] >= expected[e] - 16 && edges[i] <= expected[e] + 16) found = 1;
+      if (!found) missed++;
+      if (!found && missed <= 5)
+        fail($sformatf("no hold edge within 16 ns of %0d", expected[e]));
+    end
+  end
+  $display("[%0t] %s: %0d hold edges seen, %0d missed, gate enable fell %0d times", $time,
+           test_name, edges.size(), missed, power_slice_falls[PGT_SLICE_GATE] - falls_before);
+  if (power_slice_falls[PGT_SLICE_GATE] == falls_before) fail("gate scheduler enable never fell");
+  reg_write(gate_address(port, PGT_REG_GATE_CTRL), 0);
+endtask
+
+// Short mixed traffic over both paths of every port
+task automatic test_mixed();
+  int pairs[8] = '{1, 0, 3, 2, 5, 4, 7, 6};
+  power_learn();
+  reg_write(PGT_REG_PORT_CFG + 4 * 0, 32'h0100_0001 | (32'hF3 << 16));
+  reg_write(PGT_REG_PORT_CFG + 4 * 1, 32'h0100_0001 | (32'h0C << 16));
+  reg_write(PGT_REG_PORT_CFG + 4 * 6, 32'h0100_0001 | (32'hF0 << 16));
+  reg_write(PGT_REG_PORT_CFG + 4 * 7, 32'h0100_0001 | (32'h0F << 16));
+  for (int port = 0; port < 8; port++) tx_preempt(port, port == 0 || port == 6);
+  all_backpressure(30);
+  for (int i = 0; i < 8; i++) begin
+    for (int port = 0; port < 8; port++) begin
+      int length;
+      int pcp;
+      length = port < PGT_XG_PORTS ? 60 + ((i * 181 + port * 37) % 1459) :
+          60 + ((i * 47 + port * 13) % 140);
+      pcp = (i + port) % 8;
+      rx_send(port, power_frame(power_station(pairs[port]), power_station(port), length,
+                                i % 3 == 2 ? -1 : pcp, i * 8 + port));
+    end
+  end
+  drain();
+  all_backpressure(0);
+endtask
+
+// Egress timestamp records against the time at both clients
+task automatic power_ets_round(int port, int destination, int pcp, int length);
+  logic [31:0] data[4];
+  longint egress;
+  longint ingress;
+  int path;
+  longint stamp;
+  power_rx_first[port].delete();
+  for (int p = 0; p < 2; p++) power_tx_first[destination][p].delete();
+  rx_send(port, power_frame(power_station(destination), power_station(port), length, pcp, pcp));
+  drain(200_000, 500);
+  path = pgt_model_pkg::path_of(destination, pcp);
+  if (power_rx_first[port].size() != 1 || power_tx_first[destination][path].size() != 1) begin
+    fail($sformatf("port %0d to %0d: first beats seen %0d at receive, %0d at transmit", port,
+                   destination, power_rx_first[port].size(),
+                   power_tx_first[destination][path].size()));
+    return;
+  end
+  ingress = power_rx_first[port][0];
+  egress = power_tx_first[destination][path][0];
+
+  // Read the record and compare each field
+  reg_check(PGT_REG_ETS + 16'(destination) * PGT_REG_ETS_STRIDE + PGT_REG_ETS_STATUS, 1, 1,
+            "record waiting");
+  for (int i = 0; i < 4; i++)
+    reg_read(PGT_REG_ETS + 16'(destination) * PGT_REG_ETS_STRIDE + PGT_REG_ETS_DATA0 + 16'(4 * i),
+             data[i]);
+  stamp = longint'({data[2][15:0], data[1]}) * 64'd1_000_000_000 + longint'(data[0]);
+  $display("[%0t] %s: port %0d to %0d class %0d: egress %0d ns from the time, ingress %0d ns",
+           $time, test_name, port, destination, pcp, stamp - egress,
+           longint'(data[3]) - ingress % 1_000_000_000);
+  if (stamp - egress > 7 || egress - stamp > 7)
+    fail($sformatf("port %0d egress stamp %0d, time at the first beat %0d", destination, stamp,
+                   egress));
+  if (longint'(data[3]) - ingress % 1_000_000_000 > 7 ||
+      ingress % 1_000_000_000 - longint'(data[3]) > 7)
+    fail($sformatf("port %0d ingress stamp %0d ns, time at the first beat %0d", port, data[3],
+                   ingress % 1_000_000_000));
+  if (data[2][18:16] !== 3'(pcp) || data[2][19] !== 1'(path))
+    fail($sformatf("port %0d record class %0d path %0d, expected %0d and %0d", destination,
+                   data[2][18:16], data[2][19], pcp, path));
+  reg_check(PGT_REG_ETS + 16'(destination) * PGT_REG_ETS_STRIDE + PGT_REG_ETS_STATUS, 0, 1,
+            "no record left");
+endtask
+
+task automatic test_ets();
+  power_learn();
+  power_ets_clear();
+  reg_write(PGT_REG_PORT_CFG + 4 * 1, 32'h0100_0001 | (32'hF0 << 16));
+  reg_write(PGT_REG_PORT_CFG + 4 * 3, 32'h0100_0001 | (32'hF0 << 16));
+  for (int step = 0; step < 2; step++) begin
+    for (int pcp = 1; pcp < 8; pcp += 2) begin
+      power_ets_round(0, 1, pcp, 200 + 8 * pcp);
+      power_ets_round(2, 3, pcp, 64 + pcp);
+      power_ets_round(1, 0, pcp, 1000);
+    end
+
+    // Step the time forward by a second and a little
+    if (step == 0) begin
+      $display("[%0t] %s: time step", $time, test_name);
+      u_tsu.step_by(64'd1_000_123_457);
+      wait_ns(1000);
+    end
+  end
+endtask
+
+// Gate register index and read-back
+task automatic test_gate_regs();
+  for (int port = 0; port < 8; port += 3) begin
+    reg_write(gate_address(port, PGT_REG_GATE_INDEX), 61);
+    for (int i = 0; i < 4; i++) begin
+      reg_write(gate_address(port, PGT_REG_GATE_ENTRY), {22'd0, 2'(i % 3), 8'(8'hA5 + i)});
+      reg_write(gate_address(port, PGT_REG_GATE_INTERVAL), 32'(1000 + 17 * i));
+      reg_check(gate_address(port, PGT_REG_GATE_INDEX), (62 + i) % 64, 32'h3F,
+                "INDEX after an INTERVAL write");
+      reg_check(gate_address(port, PGT_REG_GATE_ENTRY), {22'd0, 2'(i % 3), 8'(8'hA5 + i)},
+                32'h3FF, "ENTRY read-back");
+      reg_check(gate_address(port, PGT_REG_GATE_INTERVAL), 32'(1000 + 17 * i), 32'hFFFF_FFFF,
+                "INTERVAL read-back");
+    end
+  end
+endtask
+
+// A list swap and express frames against a close
+task automatic test_gate_quick();
+  int port = 3;
+  longint start_ns;
+  longint close_ns;
+  power_learn(8'h0C);
+
+  // Class 7 open for 20 us, then closed for 4 us
+  start_ns = u_tsu.now_ns() + 8_000;
+  power_gate_list(port, '{8'hFF, 8'h7F}, '{0, 0}, '{20_000, 4_000}, start_ns);
+  power_gate_swapped(8'h1 << port, start_ns);
+  reg_check(gate_address(port, PGT_REG_GATE_STATUS), 0, 32'h3F, "entry after the swap");
+
+  // An express frame in the open window goes out at once
+  power_tx_first[port][0].delete();
+  rx_send(2, power_frame(power_station(port), power_station(2), 200, 7, 1));
+  drain(50_000, 500);
+  close_ns = start_ns + 20_000;
+  while (close_ns < u_tsu.now_ns()) close_ns += 24_000;
+  if (power_tx_first[port][0].size() != 1) fail("class 7 frame not sent in its open window");
+
+  // A frame queued while class 7 is closed waits for the next cycle
+  while (u_tsu.now_ns() < close_ns + 500) wait_ns(100);
+  reg_check(gate_address(port, PGT_REG_GATE_STATUS), 1, 32'h3F, "entry in the closed window");
+  power_tx_first[port][0].delete();
+  rx_send(2, power_frame(power_station(port), power_station(2), 200, 7, 2));
+  drain(50_000, 500);
+  if (power_tx_first[port][0].size() != 1) fail("class 7 frame not sent after its close");
+  else if (power_tx_first[port][0][0] < close_ns + 4_000 - 16)
+    fail($sformatf("class 7 frame started %0d ns before its gate opened",
+                   close_ns + 4_000 - power_tx_first[port][0][0]));
+  reg_write(gate_address(port, PGT_REG_GATE_CTRL), 0);
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "idle") begin
+    test_found = 1;
+    test_idle();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "bank_sleep") begin
+    test_found = 1;
+    test_bank_sleep();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "bank_wake_burst") begin
+    test_found = 1;
+    test_bank_wake_burst();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "rx_overflow") begin
+    test_found = 1;
+    test_rx_overflow();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "edge_traffic") begin
+    test_found = 1;
+    test_edge_traffic();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "edge_table") begin
+    test_found = 1;
+    test_edge_table();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "edge_counters") begin
+    test_found = 1;
+    test_edge_counters();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "edge_gate") begin
+    test_found = 1;
+    test_edge_gate();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "mixed") begin
+    test_found = 1;
+    test_mixed();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "ets") begin
+    test_found = 1;
+    test_ets();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "gate_regs") begin
+    test_found = 1;
+    test_gate_regs();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "gate_quick") begin
+    test_found = 1;
+    test_gate_quick();
+    test_finished = 1;
+  end
+end

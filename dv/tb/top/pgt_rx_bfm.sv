@@ -24,6 +24,7 @@ module pgt_rx_bfm #(
   bit busy = 0;
   bit ignore_reset = 0;
   bit idle_noise = 1;
+  bit line_rate = 1;
   int debt = 0;
   int idle_left = 0;
   bit trace = 0;
@@ -148,6 +149,12 @@ module pgt_rx_bfm #(
       extra = length + OVERHEAD - beats * BYTES + debt;
       idle_left = extra / BYTES;
       debt = extra - idle_left * BYTES;
+
+      // Leave only the gap of the next frame when asked for the fastest legal input
+      if (!line_rate) begin
+        idle_left = 0;
+        debt = 0;
+      end
     end
   end
 

@@ -346,6 +346,19 @@ module pgt_tb_top;
     endcase
   endfunction
 
+  function automatic void rx_line_rate(int port, bit value);
+    case (port)
+      0: g_xg[0].u_rx.line_rate = value;
+      1: g_xg[1].u_rx.line_rate = value;
+      2: g_ge[0].u_rx.line_rate = value;
+      3: g_ge[1].u_rx.line_rate = value;
+      4: g_ge[2].u_rx.line_rate = value;
+      5: g_ge[3].u_rx.line_rate = value;
+      6: g_ge[4].u_rx.line_rate = value;
+      default: g_ge[5].u_rx.line_rate = value;
+    endcase
+  endfunction
+
   function automatic void tx_backpressure(int port, int percent);
     case (port)
       0: g_xg[0].u_tx.bp_percent = percent;

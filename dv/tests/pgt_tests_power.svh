@@ -444,8 +444,11 @@ endtask
 // Frames faster than the core takes them, and frames across a bank wake
 task automatic test_rx_overflow();
   logic [31:0] value;
+  logic [31:0] cut;
   logic [31:0] cut_before;
   logic [31:0] baseline[8][PGT_CNT_PER_PORT];
+  int wakes_before;
+  int wakes;
   int sent[8];
   int delivered_before;
   int truncated = 0;
@@ -504,26 +507,40 @@ task automatic test_rx_overflow();
   $display("[%0t] %s: %0d frames delivered of the burst", $time, test_name,
            pgt_model_pkg::matched - delivered_before);
 
-  // Hold allocation on a slow bank wake under 10G traffic
-  $display("[%0t] %s: frames across a bank wake with a lead of 255 cycles", $time, test_name);
+  // Hold allocation on a slow bank wake under traffic on both 10G ports
+  $display("[%0t] %s: frames across bank wakes with a lead of 255 cycles", $time, test_name);
   power_model_flush();
   reg_read(counter_address(0, PGT_CNT_RX_TRUNCATED), cut_before);
+  reg_read(counter_address(1, PGT_CNT_RX_TRUNCATED), value);
+  cut_before += value;
   reg_write(PGT_REG_BANK_MARKS, {5'd0, 11'd1, 5'd0, 11'd1});
   reg_write(PGT_REG_BANK_TIMING, {8'd0, 8'd16, 8'd0, 8'd255});
+  tx_stall(0, 1);
   tx_stall(1, 1);
   wait_ns(2000);
+  power_bank_consistent("before the full frames");
+  wakes_before = 0;
+  for (int b = 0; b < 8; b++) wakes_before += power_bank_wakes[b];
   for (int i = 0; i < 40; i++) begin
-    pgt_frame frame;
-    frame = power_frame(power_station(1), power_station(0), 1518, -1, i);
-    frame.gap = 1;
-    rx_send(0, frame);
+    for (int port = 0; port < 2; port++) begin
+      pgt_frame frame;
+      frame = power_frame(power_station(1 - port), power_station(port), 1518, -1, i);
+      frame.gap = 1;
+      rx_send(port, frame);
+    end
   end
   power_quiet();
+  wakes = -wakes_before;
+  for (int b = 0; b < 8; b++) wakes += power_bank_wakes[b];
+  power_bank_consistent("after the full frames");
+  tx_stall(0, 0);
   tx_stall(1, 0);
   pgt_model_pkg::mark_all_optional();
   power_wait_empty();
   reg_read(counter_address(0, PGT_CNT_RX_TRUNCATED), value);
-  $display("[%0t] %s: port 0 truncated %0d of 40 frames across the wakes", $time, test_name,
+  reg_read(counter_address(1, PGT_CNT_RX_TRUNCATED), cut);
+  value += cut;
+  $display("[%0t] %s: %0d bank wakes, %0d of 80 frames truncated", $time, test_name, wakes,
            value - cut_before);
   truncated += value - cut_before;
   reg_write(PGT_REG_BANK_MARKS, 32'h00C0_0040);

@@ -316,8 +316,55 @@ were also run once by hand and matched the model. No assertion fired.
      - The FRER unit is not built. No sequence number is generated and twins
        are not eliminated. R-tag removal at edge ports works.
 
-Not yet covered: gate schedules, hold and LPI (the merge model checks only
-their client rules), time steps, egress timestamp records, aging at the top
-level, address-table APB commands at the top level, bank sleep, and a receive
-FIFO overflow, which no stimulus at the ports can force while the core keeps
-up with line rate.
+Power and quick tests
+~~~~~~~~~~~~~~~~~~~~~
+
+The power tests were run on main, where ``bank_sleep`` is held low and every
+``slice_clk_en`` bit high, and on main merged with the bank sleep RTL, built
+without C++ optimization. The slice clock enables and the gate scheduler were
+not built in either, so the idle and enable-edge tests could not pass yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 14 56
+
+   * - Test
+     - Main
+     - Bank sleep
+     - Notes
+   * - ``mixed``, ``ets``, ``gate_regs``
+     - pass
+     - not run
+     - Egress stamps within 4 ns and ingress stamps within 5 ns of the time
+       at the first beat, before and after a time step
+   * - ``bank_sleep``, ``bank_wake_burst``
+     - fail
+     - pass
+     - On main every bank stays awake. With bank sleep, bank 7 slept 203
+       cycles after the marks write with a hold-off of 200, the awake set
+       matched the marks after every burst, and no NO_CELL or truncation
+       was counted before the buffer was full.
+   * - ``idle``
+     - fail
+     - fail
+     - Every slice enabled in 100% of cycles
+   * - ``edge_traffic``, ``edge_table``, ``edge_counters``, ``edge_gate``
+     - fail
+     - fail
+     - No enable ever fell, and no hold edge came from the scheduler. No
+       frame, command result or counter increment was lost.
+   * - ``gate_quick``
+     - fail
+     - not run
+     - The list is not swapped in and class 7 is not closed
+   * - ``rx_overflow``
+     - fail
+     - fail
+     - No truncation. 950 minimum frames at 47 Mpps were all received, and
+       so were 40 full frames across bank wakes of 255 cycles.
+
+Not yet covered: gate schedules at the clients (``edge_gate`` and
+``gate_quick`` are written but wait for the scheduler), LPI, aging at the top
+level, and a receive FIFO overflow. The receive FIFO depth is not specified,
+and neither 47 Mpps of minimum frames nor a wake lead of 255 cycles overflowed
+it.

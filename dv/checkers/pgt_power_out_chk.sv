@@ -1,6 +1,6 @@
 // Power output checker
 
-module pgt_power_chk (
+module pgt_power_out_chk (
     input        clk,
     input        rst_n,
     input        test_en,
@@ -24,7 +24,7 @@ module pgt_power_chk (
 
 endmodule
 
-bind pgt_switch pgt_power_chk u_power_chk (
+bind pgt_switch pgt_power_out_chk u_power_out_chk (
     .clk         (clk),
     .rst_n       (rst_n),
     .test_en     (test_en),

@@ -177,10 +177,11 @@ Tests
        addresses, read-only registers and reserved bits
      - Register map reset column
    * - ``idle``
-     - Every port enabled and idle with a two-entry list of 10 µs intervals
-       on every port, learning and aging on, and one handle with recovery
-       and a timeout of 2 ticks. The enables are counted over 1.2 ms with no
-       APB traffic, and the duty of every slice is printed.
+     - One broadcast from every port, then every port enabled and idle with
+       a two-entry list of 10 µs intervals on every port, learning and aging
+       on, and one handle with recovery and a timeout of 2 ticks. The
+       enables are counted over 1.2 ms with no APB traffic, and the duty of
+       every slice is printed.
      - Every ``slice_clk_en`` bit high in fewer than 5% of core cycles
    * - ``bank_sleep``
      - Every bank woken by a low mark above the buffer, then the reset marks

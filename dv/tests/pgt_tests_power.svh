@@ -284,6 +284,10 @@ task automatic test_idle();
   longint start_ns;
   void'($value$plusargs("WINDOW_NS=%d", window_ns));
 
+  // Learn a station on every port so that the ports have carried traffic before they idle
+  power_learn();
+  power_ets_clear();
+
   // Run a two-entry list of 10 us intervals on every port
   start_ns = u_tsu.now_ns() + 20_000;
   for (int port = 0; port < 8; port++)

@@ -42,7 +42,7 @@ TOP_TESTS_BASE := smoke flood xg vlan_pcp errors limits descriptors replicate or
 TOP_TESTS_GATE :=
 TOP_TESTS_FRER :=
 TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \
-  edge_gate mixed ets gate_regs gate_quick
+  edge_gate mixed ets ets_step gate_regs gate_quick
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
 .PHONY: all check lint elab test test-bench test-one mutants model synth clean

@@ -230,9 +230,18 @@ Tests
        after a time step of one second
      - Egress and ingress stamps within 7 ns of ``ptp_time`` at the first
        beat, class and path fields, record removal
+   * - ``ets_step``
+     - Eight time steps of one second. After each, a frame starts on port 0
+       and port 2 with its first beat 6 to 7 port cycles and 4 core cycles
+       after the strobe.
+     - Ingress stamps within 7 ns of the time once the follower bound after
+       a step has passed
+   * - ``gate_regs``
+     - INDEX set to 61 and four entries written on ports 0, 3 and 6
+     - INDEX advance and wrap, ENTRY and INTERVAL read-back
    * - ``gate_quick``
-     - INDEX advance and wrap, a two-entry list on port 3 that closes class
-       7 for 4 µs, class 7 frames sent in and out of the window
+     - A two-entry list on port 3 that closes class 7 for 4 µs, class 7
+       frames sent in and out of the window
      - Swap, STATUS entry, no start before the gate reopens
 
 Cases waiting for the gate scheduler
@@ -321,21 +330,21 @@ Power and quick tests
 ~~~~~~~~~~~~~~~~~~~~~
 
 The power tests were run on main, where ``bank_sleep`` is held low and every
-``slice_clk_en`` bit high, and on main merged with the bank sleep RTL, built
-without C++ optimization. The slice clock enables and the gate scheduler were
-not built in either, so the idle and enable-edge tests could not pass yet.
+``slice_clk_en`` bit high, and on main merged with the bank sleep and slice
+clock enable RTL, built without C++ optimization. The gate scheduler was not
+built in either, so ``edge_gate`` and ``gate_quick`` could not pass yet.
 
 .. list-table::
    :header-rows: 1
-   :widths: 18 12 14 56
+   :widths: 18 10 12 60
 
    * - Test
      - Main
-     - Bank sleep
+     - Power RTL
      - Notes
    * - ``mixed``, ``ets``, ``gate_regs``
      - pass
-     - not run
+     - pass
      - Egress stamps within 4 ns and ingress stamps within 5 ns of the time
        at the first beat, before and after a time step
    * - ``bank_sleep``, ``bank_wake_burst``
@@ -345,24 +354,31 @@ not built in either, so the idle and enable-edge tests could not pass yet.
        cycles after the marks write with a hold-off of 200, the awake set
        matched the marks after every burst, and no NO_CELL or truncation
        was counted before the buffer was full.
+   * - ``edge_traffic``, ``edge_table``
+     - fail
+     - pass
+     - The ingress enables of ports 0 and 2 fell 11 and 81 times, the
+       lookup enable 73 times. No frame or command result was lost.
+   * - ``edge_counters``
+     - fail
+     - fail
+     - After the learn phase the register file enable stays high (97.6% of
+       cycles) and never falls, and so do the ingress enables of the idle
+       ports (94.4%). No increment was lost.
    * - ``idle``
      - fail
+     - see notes
+     - Every slice enabled in 100% of cycles on main
+   * - ``edge_gate``, ``gate_quick``
      - fail
-     - Every slice enabled in 100% of cycles
-   * - ``edge_traffic``, ``edge_table``, ``edge_counters``, ``edge_gate``
      - fail
-     - fail
-     - No enable ever fell, and no hold edge came from the scheduler. No
-       frame, command result or counter increment was lost.
-   * - ``gate_quick``
-     - fail
-     - not run
-     - The list is not swapped in and class 7 is not closed
+     - No hold edge, no list swap
    * - ``rx_overflow``
      - fail
      - fail
      - No truncation. 950 minimum frames at 47 Mpps were all received, and
-       so were 40 full frames across bank wakes of 255 cycles.
+       so were 80 full frames on both 10G ports across seven bank wakes of
+       255 cycles.
 
 Not yet covered: gate schedules at the clients (``edge_gate`` and
 ``gate_quick`` are written but wait for the scheduler), LPI, aging at the top

@@ -798,6 +798,47 @@ task automatic test_ets();
   end
 endtask
 
+// Ingress stamps of frames that start just after the follower bound of a time step
+task automatic test_ets_step();
+  int ports[2] = '{0, 2};
+  power_learn();
+  power_ets_clear();
+  for (int round = 0; round < 8; round++) begin
+    foreach (ports[i]) begin
+      int port;
+      int destination;
+      real period;
+      logic [31:0] value;
+      longint expected;
+      port = ports[i];
+      destination = port + 1;
+      period = port < PGT_XG_PORTS ? XG_PERIOD : GE_PERIOD;
+      power_rx_first[port].delete();
+
+      // Step, then put the first beat 6 to 7 port cycles and 4 core cycles after the strobe
+      wait_ns(200 + 61 * round);
+      u_tsu.step_by(64'd1_000_000_000 + 64'(round * 37 + i * 11));
+      #(5 * period + 4 * CORE_PERIOD);
+      rx_send(port, power_frame(power_station(destination), power_station(port), 64, -1, round));
+      drain(100_000, 500);
+      if (power_rx_first[port].size() != 1) begin
+        fail($sformatf("port %0d: %0d first beats seen after step %0d", port,
+                       power_rx_first[port].size(), round));
+        continue;
+      end
+      expected = power_rx_first[port][0] % 1_000_000_000;
+
+      // Read the record and drop it
+      reg_read(PGT_REG_ETS + 16'(destination) * PGT_REG_ETS_STRIDE + PGT_REG_ETS_DATA3, value);
+      $display("[%0t] %s: step %0d, port %0d ingress stamp %0d ns from the time", $time, test_name,
+               round, port, longint'(value) - expected);
+      if (longint'(value) - expected > 7 || expected - longint'(value) > 7)
+        fail($sformatf("port %0d ingress stamp %0d ns after step %0d, time at the first beat %0d",
+                       port, value, round, expected));
+    end
+  end
+endtask
+
 // Gate register index and read-back
 task automatic test_gate_regs();
   for (int port = 0; port < 8; port += 3) begin
@@ -935,6 +976,15 @@ initial begin
   if (test_name == "ets") begin
     test_found = 1;
     test_ets();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "ets_step") begin
+    test_found = 1;
+    test_ets_step();
     test_finished = 1;
   end
 end

@@ -43,13 +43,15 @@ FRER_TESTS := pass_through untagged_discard generate_numbers generate_wrap back_
   window_invariant reset_clear directed_cases
 
 TOP_TOP := pgt_tb_top
+TOP_OPT ?= -O2
 TOP_SOURCES := -f $(RTL_LIST) $(wildcard dv/checkers/*.sv) -f dv/tb/top/pgt_tb.f
 TOP_TESTS_BASE := smoke flood xg vlan_pcp errors limits descriptors replicate order reset_core \
   reset_rx reset_tx audit rtag rate regs
 TOP_TESTS_GATE :=
 TOP_TESTS_FRER := frer_end_to_end frer_wrap_reset frer_replica_drop frer_timeout frer_latent \
   bad_status_then_good_twin
-TOP_TESTS_POWER :=
+TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \
+  edge_gate mixed ets ets_step gate_regs gate_quick
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
 .PHONY: all check lint elab test test-bench test-one mutants formal coverage model synth clean
@@ -110,7 +112,7 @@ build/frer/obj/V$(FRER_TOP): $(filter-out -I% -f rtl/lib.f,$(FRER_SOURCES)) dv/t
 build/top/obj/V$(TOP_TOP): $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* dv/model/* dv/tests/*.sv*)
 	@echo "build: top bench"
 	@mkdir -p build/top
-	verilator $(SIM_FLAGS) -CFLAGS -O2 --output-split-cfuncs 5000 $(TOP_SOURCES) \
+	verilator $(SIM_FLAGS) -CFLAGS $(TOP_OPT) --output-split-cfuncs 5000 $(TOP_SOURCES) \
 	  --top-module $(TOP_TOP) -Mdir build/top/obj -o V$(TOP_TOP) >build/top/build.log 2>&1 || (tail -20 build/top/build.log; false)
 
 # Tests
@@ -123,7 +125,8 @@ BENCH_TESTS_lookup := $(LOOKUP_TESTS)
 BENCH_TESTS_buffer := $(BUFFER_TESTS)
 BENCH_TESTS_frer := $(FRER_TESTS)
 BENCH_TESTS_top := $(TOP_TESTS)
-BENCH_ARGS_top := +verilator+error+limit+100000 +WATCHDOG=4000000
+WATCHDOG ?= 4000000
+BENCH_ARGS_top = +verilator+error+limit+100000 +WATCHDOG=$(WATCHDOG)
 
 test:
 	@rm -f build/results.txt; mkdir -p build

@@ -34,6 +34,11 @@ BUFFER_SOURCES := -f rtl/lib.f $(wildcard rtl/buffer/*.v) $(LIB_CHECKERS) \
 BUFFER_TESTS := replicate order burst7 enq_deq threshold desc_exhaust free_walker bank_conflict \
   bad_status abort flush reset held_word desc_count
 
+GATE_TOP := pgt_gate_tb
+GATE_SOURCES := -f rtl/lib.f $(wildcard rtl/common/*.v rtl/gate/*.v) $(LIB_CHECKERS) \
+  dv/model/pgt_gate_model_pkg.sv dv/tb/gate/pgt_gate_tb.sv
+GATE_TESTS := annotate silent_hold lpi_runs swap_future swap_past step random disable
+
 TOP_TOP := pgt_tb_top
 TOP_SOURCES := -f $(RTL_LIST) $(wildcard dv/checkers/*.sv) -f dv/tb/top/pgt_tb.f
 TOP_TESTS_BASE := smoke flood xg vlan_pcp errors limits descriptors replicate order reset_core \
@@ -88,6 +93,12 @@ build/buffer/obj/V$(BUFFER_TOP): $(filter-out -f rtl/lib.f,$(BUFFER_SOURCES)) $(
 	verilator $(SIM_FLAGS) $(BUFFER_SOURCES) --top-module $(BUFFER_TOP) \
 	  -Mdir build/buffer/obj -o V$(BUFFER_TOP) >build/buffer/build.log 2>&1 || (tail -20 build/buffer/build.log; false)
 
+build/gate/obj/V$(GATE_TOP): $(filter-out -f rtl/lib.f,$(GATE_SOURCES)) $(wildcard $(INCLUDE)/*.vh)
+	@echo "build: gate bench"
+	@mkdir -p build/gate
+	verilator $(SIM_FLAGS) $(GATE_SOURCES) --top-module $(GATE_TOP) \
+	  -Mdir build/gate/obj -o V$(GATE_TOP) >build/gate/build.log 2>&1 || (tail -20 build/gate/build.log; false)
+
 build/top/obj/V$(TOP_TOP): $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* dv/model/* dv/tests/*.sv*)
 	@echo "build: top bench"
 	@mkdir -p build/top
@@ -98,9 +109,11 @@ build/top/obj/V$(TOP_TOP): $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* 
 RUN := dv/scripts/run_tests.sh run
 BENCH_BINARY_lookup := build/lookup/obj/V$(LOOKUP_TOP)
 BENCH_BINARY_buffer := build/buffer/obj/V$(BUFFER_TOP)
+BENCH_BINARY_gate := build/gate/obj/V$(GATE_TOP)
 BENCH_BINARY_top := build/top/obj/V$(TOP_TOP)
 BENCH_TESTS_lookup := $(LOOKUP_TESTS)
 BENCH_TESTS_buffer := $(BUFFER_TESTS)
+BENCH_TESTS_gate := $(GATE_TESTS)
 BENCH_TESTS_top := $(TOP_TESTS)
 BENCH_ARGS_top := +verilator+error+limit+100000 +WATCHDOG=4000000
 
@@ -110,7 +123,7 @@ test:
 	  $(MAKE) -s build/lib/$$tb/V$$tb || true; \
 	  $(RUN) lib build/lib/$$tb/V$$tb $(SEED) $$tb; \
 	done
-	@for bench in lookup buffer top; do \
+	@for bench in lookup buffer gate top; do \
 	  $(MAKE) -s test-bench BENCH=$$bench || true; \
 	done
 	@dv/scripts/run_tests.sh summary

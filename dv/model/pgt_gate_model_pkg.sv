@@ -1,0 +1,540 @@
+// Gate schedule reference model
+
+package pgt_gate_model_pkg;
+
+  localparam longint NEVER = 64'sh3FFF_FFFF_FFFF_FFFF;
+  localparam longint NS_PER_SECOND = 64'd1_000_000_000;
+  localparam longint UNTIL_LIMIT = 64'hFF_FFFF;
+  localparam real CORE_NS = 5.0 / 3.0;
+  localparam int OP_SET = 0;
+  localparam int OP_HOLD = 1;
+  localparam int OP_RELEASE = 2;
+
+  // Register offsets within a port's gate block
+  localparam int GATE_BLOCK = 'h0C00;
+  localparam int GATE_STRIDE = 'h40;
+
+  typedef struct {
+    longint start;
+    longint stop;
+  } span_t;
+
+  class pgt_gate_list;
+    bit [7:0] gates[64];
+    bit [1:0] op[64];
+    longint interval[64];
+    int length = 1;
+    longint base;
+    longint cycle;
+    longint hold_advance;
+    longint wake_lead;
+    longint min_sleep;
+
+    function pgt_gate_list copy();
+      pgt_gate_list other = new;
+      other.gates = gates;
+      other.op = op;
+      other.interval = interval;
+      other.length = length;
+      other.base = base;
+      other.cycle = cycle;
+      other.hold_advance = hold_advance;
+      other.wake_lead = wake_lead;
+      other.min_sleep = min_sleep;
+      return other;
+    endfunction
+
+    // Offset of entry k in its cycle, or -1 when the entry is skipped
+    function longint offset(int k);
+      longint sum = 0;
+      for (int i = 0; i < k; i++) sum += interval[i];
+      return sum < cycle ? sum : -1;
+    endfunction
+
+    // End of entry k in its cycle; the last entry reached runs to the cycle end
+    function longint finish(int k);
+      longint next;
+      if (k + 1 >= length) return cycle;
+      next = offset(k + 1);
+      return next < 0 ? cycle : next;
+    endfunction
+
+    function longint silent_length();
+      longint total = 0;
+      for (int k = 0; k < length; k++)
+        if (offset(k) >= 0 && gates[k] == 0) total += finish(k) - offset(k);
+      return total;
+    endfunction
+  endclass
+
+  // One entry in force over an absolute time span
+  class pgt_gate_slot;
+    longint start;
+    longint stop;
+    bit [7:0] gates;
+    bit [1:0] op;
+    int entry;
+    int phase;
+    longint hold_advance;
+    longint wake_lead;
+    longint min_sleep;
+    longint close_at[8];
+    longint open_at[8];
+    longint reopen_close[8];
+    longint run_start;
+    longint run_stop;
+  endclass
+
+  // A list in force from a start time; a null list leaves every gate open
+  class pgt_gate_phase;
+    pgt_gate_list list;
+    longint start;
+    int serial;
+  endclass
+
+  class pgt_gate_port;
+    int port;
+    real lead_ns;
+    real port_ns;
+    bit enabled = 0;
+    bit pending = 0;
+    pgt_gate_list admin;
+    pgt_gate_phase phases[$];
+    pgt_gate_slot slots[$];
+    span_t holds[$];
+    span_t programmed[$];
+    span_t lpis[$];
+    longint window_start = 0;
+    longint window_stop = -1;
+    longint horizon = 0;
+    int cursor = 0;
+    int serial = 0;
+    int swaps = 0;
+
+    function new(int index);
+      port = index;
+      port_ns = index < 2 ? 6.4 : 8.0;
+      lead_ns = 232.0 * CORE_NS + 3.0 * port_ns;
+      admin = new;
+      admin.cycle = 1000;
+      phases.push_back(none_phase(-NEVER));
+    endfunction
+
+    function pgt_gate_phase none_phase(longint start);
+      pgt_gate_phase phase = new;
+      phase.list = null;
+      phase.start = start;
+      phase.serial = serial++;
+      return phase;
+    endfunction
+
+    function bit armed(longint now);
+      return phases[phases.size()-1].start > now && phases[phases.size()-1].list != null;
+    endfunction
+
+    function longint armed_base();
+      return phases[phases.size()-1].start;
+    endfunction
+
+    function bit operating(longint now);
+      foreach (phases[i]) if (phases[i].start <= now && phases[i].list != null) return 1;
+      return 0;
+    endfunction
+
+    // Scheduler enable
+    function void enable(bit value, longint now);
+      if (value == enabled) return;
+      enabled = value;
+      phases.delete();
+      phases.push_back(none_phase(-NEVER));
+      window_stop = -1;
+    endfunction
+
+    // Commit the admin list; returns the effective base time
+    function longint commit(longint now);
+      pgt_gate_phase phase;
+      pgt_gate_list list;
+      if (!enabled || armed(now)) return -1;
+      list = admin.copy();
+      if (list.base <= now)
+        list.base += ((now - list.base + list.cycle - 1) / list.cycle) * list.cycle;
+      phase = new;
+      phase.list = list;
+      phase.start = list.base;
+      phase.serial = serial++;
+      phases.push_back(phase);
+      window_stop = -1;
+      return list.base;
+    endfunction
+
+    // Drop phases that ended long ago
+    function void prune(longint now);
+      while (phases.size() > 2 && phases[2].start < now - 4 * longest_cycle() - 1_000_000)
+        void'(phases.pop_front());
+    endfunction
+
+    function longint longest_cycle();
+      longint longest = 1000;
+      foreach (phases[i]) if (phases[i].list != null && phases[i].list.cycle > longest)
+        longest = phases[i].list.cycle;
+      return longest;
+    endfunction
+
+    function longint longest_lead();
+      longint longest = 0;
+      foreach (phases[i]) begin
+        if (phases[i].list == null) continue;
+        if (phases[i].list.hold_advance > longest) longest = phases[i].list.hold_advance;
+        if (phases[i].list.wake_lead > longest) longest = phases[i].list.wake_lead;
+      end
+      return longest;
+    endfunction
+
+    // Make sure the timeline covers now with margin on both sides
+    function void ensure(longint now);
+      if (now >= window_start + horizon && now <= window_stop - horizon && window_stop > 0) return;
+      build(now);
+    endfunction
+
+    function void build(longint now);
+      longint span;
+      prune(now);
+      span = 3 * longest_cycle() + longest_lead() + 2000;
+      horizon = span;
+      window_start = now - 2 * span;
+      window_stop = now + 4 * span;
+      slots.delete();
+      for (int i = 0; i < phases.size(); i++) begin
+        longint stop = i + 1 < phases.size() ? phases[i+1].start : NEVER;
+        add_phase(phases[i], i, stop);
+      end
+      annotate();
+      cursor = 0;
+    endfunction
+
+    function void push_slot(longint start, longint stop, bit [7:0] gates, bit [1:0] op,
+                            int entry, int phase, pgt_gate_list list);
+      pgt_gate_slot slot = new;
+      slot.start = start;
+      slot.stop = stop;
+      slot.gates = gates;
+      slot.op = op;
+      slot.entry = entry;
+      slot.phase = phase;
+      slot.hold_advance = list == null ? 0 : list.hold_advance;
+      slot.wake_lead = list == null ? 0 : list.wake_lead;
+      slot.min_sleep = list == null ? 0 : list.min_sleep;
+      slots.push_back(slot);
+    endfunction
+
+    function void add_phase(pgt_gate_phase phase, int index, longint phase_stop);
+      longint low = phase.start > window_start ? phase.start : window_start;
+      longint high = phase_stop < window_stop ? phase_stop : window_stop;
+      pgt_gate_list list = phase.list;
+      longint cycle_start;
+      longint offsets[64];
+      longint ends[64];
+      if (low >= high) return;
+      if (list == null) begin
+        push_slot(low, high, 8'hFF, 2'(OP_SET), 0, index, null);
+        return;
+      end
+      for (int k = 0; k < list.length; k++) begin
+        offsets[k] = list.offset(k);
+        ends[k] = list.finish(k);
+      end
+      cycle_start = list.base + ((low - list.base) / list.cycle) * list.cycle;
+      while (cycle_start < high) begin
+        for (int k = 0; k < list.length; k++) begin
+          longint start = cycle_start + offsets[k];
+          longint stop = cycle_start + ends[k];
+          if (offsets[k] < 0) break;
+          if (stop <= low) continue;
+          if (start >= high) break;
+          push_slot(start > low ? start : low, stop < high ? stop : high, list.gates[k],
+                    list.op[k], k, index, list);
+        end
+        cycle_start += list.cycle;
+      end
+    endfunction
+
+    // Look-ahead annotations, hold spans and LPI spans of the timeline
+    function void annotate();
+      int count = slots.size();
+      span_t spans[$];
+      longint open_rise = NEVER;
+      bit carried = 0;
+      for (int i = count - 1; i >= 0; i--) begin
+        pgt_gate_slot slot = slots[i];
+        pgt_gate_slot next = i + 1 < count ? slots[i+1] : null;
+        for (int c = 0; c < 8; c++) begin
+          if (slot.gates[c]) begin
+            slot.close_at[c] = next == null ? NEVER : next.gates[c] ? next.close_at[c] : slot.stop;
+            slot.open_at[c] = slot.start;
+            slot.reopen_close[c] = slot.close_at[c];
+          end else begin
+            slot.close_at[c] = slot.start;
+            slot.open_at[c] = next == null ? NEVER : next.gates[c] ? next.start : next.open_at[c];
+            slot.reopen_close[c] = next == null ? NEVER :
+                next.gates[c] ? next.close_at[c] : next.reopen_close[c];
+          end
+        end
+        if (slot.gates == 0)
+          slot.run_stop = next == null ? NEVER : next.gates == 0 ? next.run_stop : slot.stop;
+        else slot.run_stop = slot.start;
+      end
+      for (int i = 0; i < count; i++) begin
+        pgt_gate_slot slot = slots[i];
+        if (slot.gates != 0) slot.run_start = slot.stop;
+        else if (i > 0 && slots[i-1].gates == 0) slot.run_start = slots[i-1].run_start;
+        else slot.run_start = slot.start;
+      end
+
+      // Programmed hold, with the carry rule across a swap
+      programmed.delete();
+      for (int i = 0; i < count; i++) begin
+        pgt_gate_slot slot = slots[i];
+        bit crossing = i > 0 && slots[i-1].phase != slot.phase;
+        if (crossing && open_rise != NEVER) carried = 1;
+        if (carried && open_rise != NEVER && slots[i-1].gates == 0 && slot.gates != 0) begin
+          programmed.push_back('{open_rise, slot.start});
+          open_rise = NEVER;
+          carried = 0;
+        end
+        if (slot.op == OP_RELEASE && open_rise != NEVER) begin
+          programmed.push_back('{open_rise, slot.start});
+          open_rise = NEVER;
+          carried = 0;
+        end
+        if (slot.op == OP_HOLD && open_rise == NEVER) begin
+          longint rise = slot.start - slot.hold_advance;
+          longint phase_start = phases[slot.phase].start;
+          open_rise = rise > phase_start ? rise : phase_start;
+          carried = 0;
+        end
+      end
+      if (open_rise != NEVER) programmed.push_back('{open_rise, NEVER});
+
+      // Silent runs give silent hold, and the long ones LPI
+      lpis.delete();
+      spans = programmed;
+      for (int i = 0; i < count; i++) begin
+        pgt_gate_slot slot = slots[i];
+        if (slot.gates != 0 || slot.run_start != slot.start) continue;
+        spans.push_back('{slot.run_start, slot.run_stop});
+        if (slot.run_stop == NEVER) lpis.push_back('{slot.run_start, NEVER});
+        else if (slot.run_stop - slot.run_start > slot.wake_lead + slot.min_sleep)
+          lpis.push_back('{slot.run_start, slot.run_stop - slot.wake_lead});
+      end
+      merge_into(spans, holds);
+    endfunction
+
+    // Union of spans, sorted by start
+    function automatic void merge_into(span_t spans[$], ref span_t result[$]);
+      result.delete();
+      spans.sort() with (item.start);
+      foreach (spans[i]) begin
+        if (result.size() != 0 && spans[i].start <= result[result.size()-1].stop) begin
+          if (spans[i].stop > result[result.size()-1].stop)
+            result[result.size()-1].stop = spans[i].stop;
+        end else result.push_back(spans[i]);
+      end
+    endfunction
+
+    // Queries
+    function pgt_gate_slot slot_at(longint now);
+      ensure(now);
+      if (cursor >= slots.size()) cursor = 0;
+      while (cursor > 0 && slots[cursor].start > now) cursor--;
+      while (cursor + 1 < slots.size() && slots[cursor].stop <= now) cursor++;
+      return slots[cursor];
+    endfunction
+
+    function pgt_gate_slot slot_near(longint now);
+      pgt_gate_slot slot = slot_at(now);
+      int index = cursor;
+      while (index > 0 && slots[index].start > now) index--;
+      while (index + 1 < slots.size() && slots[index].stop <= now) index++;
+      return slots[index];
+    endfunction
+
+    function bit gate(int klass, longint now);
+      if (!enabled) return 1;
+      return slot_near(now).gates[klass];
+    endfunction
+
+    // Open now or opening within the start latency
+    function bit may_start(int klass, longint now);
+      pgt_gate_slot slot;
+      if (!enabled) return 1;
+      slot = slot_near(now);
+      return slot.gates[klass] || real'(slot.open_at[klass] - now) <= lead_ns;
+    endfunction
+
+    function bit early(int klass, longint now);
+      pgt_gate_slot slot;
+      if (!enabled) return 0;
+      slot = slot_near(now);
+      return !slot.gates[klass] && real'(slot.open_at[klass] - now) <= lead_ns;
+    endfunction
+
+    function longint opening(int klass, longint now);
+      return slot_near(now).open_at[klass];
+    endfunction
+
+    function longint until_close(int klass, longint now);
+      pgt_gate_slot slot;
+      longint close;
+      if (!enabled) return UNTIL_LIMIT;
+      slot = slot_near(now);
+      close = slot.gates[klass] ? slot.close_at[klass] : slot.reopen_close[klass];
+      return saturate(close, now);
+    endfunction
+
+    function longint saturate(longint at, longint now);
+      if (at == NEVER || at - now >= UNTIL_LIMIT) return UNTIL_LIMIT;
+      return at - now > 0 ? at - now : 0;
+    endfunction
+
+    function int span_index(const ref span_t spans[$], longint now);
+      foreach (spans[i]) if (spans[i].stop > now) return i;
+      return -1;
+    endfunction
+
+    function bit in_spans(const ref span_t spans[$], longint now);
+      int i = span_index(spans, now);
+      return i >= 0 && spans[i].start <= now;
+    endfunction
+
+    function bit hold(longint now);
+      if (!enabled) return 0;
+      ensure(now);
+      return in_spans(holds, now);
+    endfunction
+
+    function bit lpi(longint now);
+      if (!enabled) return 0;
+      ensure(now);
+      return in_spans(lpis, now);
+    endfunction
+
+    function longint until_hold(longint now);
+      int i;
+      if (!enabled) return UNTIL_LIMIT;
+      ensure(now);
+      i = span_index(holds, now);
+      if (i < 0) return UNTIL_LIMIT;
+      return saturate(holds[i].start, now);
+    endfunction
+
+    // A close that starts a long silent run, or a next hold kept into one
+    function bit long_run_at(longint at);
+      pgt_gate_slot slot;
+      if (at == NEVER) return 0;
+      slot = slot_near(at);
+      if (slot.gates != 0 || slot.run_start != at) return 0;
+      return slot.run_stop == NEVER || slot.run_stop - slot.run_start >
+          slot.wake_lead + slot.min_sleep;
+    endfunction
+
+    function bit close_lpi(int klass, longint now);
+      pgt_gate_slot slot;
+      longint close;
+      int i;
+      if (!enabled) return 0;
+      slot = slot_near(now);
+      close = slot.gates[klass] ? slot.close_at[klass] : slot.reopen_close[klass];
+      if (long_run_at(close)) return 1;
+      i = span_index(holds, now);
+      if (i < 0) return 0;
+      foreach (lpis[j])
+        if (lpis[j].start >= holds[i].start && lpis[j].start < holds[i].stop &&
+            lpis[j].start >= now)
+          return 1;
+      return 0;
+    endfunction
+
+    // Next edge of any output after now, for the wake comparator
+    function longint next_edge(longint now);
+      longint best = NEVER;
+      pgt_gate_slot slot;
+      if (!enabled) return NEVER;
+      slot = slot_at(now);
+      if (cursor + 1 < slots.size()) best = slots[cursor+1].start - longint'(lead_ns);
+      foreach (holds[i]) begin
+        if (holds[i].start > now && holds[i].start < best) best = holds[i].start;
+        if (holds[i].stop > now && holds[i].stop < best) best = holds[i].stop;
+      end
+      foreach (lpis[i]) begin
+        if (lpis[i].start > now && lpis[i].start < best) best = lpis[i].start;
+        if (lpis[i].stop > now && lpis[i].stop < best) best = lpis[i].stop;
+      end
+      return best;
+    endfunction
+
+    function int entry(longint now);
+      return slot_near(now).entry;
+    endfunction
+
+    // Register writes of this port's block
+    function void reg_write(int offset, bit [31:0] value, longint now);
+      case (offset)
+        'h00: begin
+          enable(value[0], now);
+          if (value[1]) void'(commit(now));
+        end
+        'h04: admin.base = (admin.base / NS_PER_SECOND) * NS_PER_SECOND + value;
+        'h08: admin.base = (longint'(value) * NS_PER_SECOND) + admin.base % NS_PER_SECOND;
+        'h10: admin.cycle = value;
+        'h14: admin.length = value[6:0];
+        'h18: admin.hold_advance = value;
+        'h1C: admin.wake_lead = value;
+        'h20: write_index = value[5:0];
+        'h24: write_entry = value[9:0];
+        'h28: if (!armed(now)) begin
+          admin.gates[write_index] = write_entry[7:0];
+          admin.op[write_index] = write_entry[9:8];
+          admin.interval[write_index] = value;
+          write_index = (write_index + 1) % 64;
+        end else write_index = (write_index + 1) % 64;
+        default: ;
+      endcase
+    endfunction
+
+    int write_index = 0;
+    bit [9:0] write_entry = 0;
+  endclass
+
+  pgt_gate_port ports[8];
+  longint min_sleep = 10000;
+
+  function automatic void reset();
+    for (int p = 0; p < 8; p++) ports[p] = new(p);
+    min_sleep = 10000;
+  endfunction
+
+  // Mirror of an APB write into the gate and sleep registers
+  function automatic void reg_write(bit [15:0] address, bit [31:0] value, longint now);
+    int p;
+    if (address == 16'h003C) begin
+      min_sleep = value[23:0];
+      return;
+    end
+    if (address < GATE_BLOCK || address >= GATE_BLOCK + 8 * GATE_STRIDE) return;
+    p = (address - GATE_BLOCK) / GATE_STRIDE;
+    if (ports[p] == null) reset();
+    ports[p].admin.min_sleep = min_sleep;
+    ports[p].reg_write((address - GATE_BLOCK) % GATE_STRIDE, value, now);
+  endfunction
+
+  // Absolute nanoseconds of an 80-bit PTP time
+  function automatic longint ptp_ns(bit [79:0] time_value);
+    return longint'(time_value[79:32]) * NS_PER_SECOND + longint'(time_value[31:0]);
+  endfunction
+
+  // Wire time of a frame of a client length at a byte time
+  function automatic real wire_ns(int length, real byte_ns);
+    return real'((length > 60 ? length : 60) + 24) * byte_ns;
+  endfunction
+
+endpackage

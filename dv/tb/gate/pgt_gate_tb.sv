@@ -1,0 +1,726 @@
+// Gate scheduler testbench
+
+`timescale 1ns / 1fs
+
+module pgt_gate_tb;
+  import pgt_gate_model_pkg::*;
+
+  localparam real HALF_PERIOD = 5.0 / 6.0;
+  localparam longint START_SECONDS = 1000;
+  localparam int REPORT_LIMIT = 20;
+  localparam int SYNC_PORT_CYCLES = 5;
+
+  // Design ports
+  logic          clk;
+  logic          rst_n;
+  logic [  79:0] ptp_time;
+  logic          ptp_step;
+  logic [   7:0] cfg_gate_enable;
+  logic [ 639:0] cfg_gate_base;
+  logic [ 255:0] cfg_gate_cycle;
+  logic [  55:0] cfg_gate_length;
+  logic [ 255:0] cfg_gate_hold_advance;
+  logic [ 255:0] cfg_gate_wake_lead;
+  logic [  23:0] cfg_min_sleep;
+  logic [   7:0] gcl_write;
+  logic [  47:0] gcl_index;
+  logic [ 335:0] gcl_entry;
+  logic [   7:0] gcl_commit;
+  logic [   7:0] gsc_commit_pending;
+  logic [   7:0] gsc_swap_armed;
+  logic [   7:0] gsc_realigning;
+  logic [  87:0] gsc_status;
+  logic [   7:0] gsc_swap_done;
+  logic [   7:0] q_port_busy;
+  logic [  63:0] gsc_open;
+  logic [  63:0] gsc_open_early;
+  logic [ 247:0] gsc_open_time;
+  logic [1535:0] gsc_until_close;
+  logic [  63:0] gsc_close_lpi;
+  logic [ 191:0] gsc_until_hold;
+  logic [   7:0] gsc_hold;
+  logic [   7:0] gsc_lpi;
+  logic          gsc_next_valid;
+  logic [  79:0] gsc_next_event;
+
+  pgt_gate_sched u_dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .ptp_time             (ptp_time),
+      .ptp_step             (ptp_step),
+      .cfg_gate_enable      (cfg_gate_enable),
+      .cfg_gate_base        (cfg_gate_base),
+      .cfg_gate_cycle       (cfg_gate_cycle),
+      .cfg_gate_length      (cfg_gate_length),
+      .cfg_gate_hold_advance(cfg_gate_hold_advance),
+      .cfg_gate_wake_lead   (cfg_gate_wake_lead),
+      .cfg_min_sleep        (cfg_min_sleep),
+      .gcl_write            (gcl_write),
+      .gcl_index            (gcl_index),
+      .gcl_entry            (gcl_entry),
+      .gcl_commit           (gcl_commit),
+      .gsc_commit_pending   (gsc_commit_pending),
+      .gsc_swap_armed       (gsc_swap_armed),
+      .gsc_realigning       (gsc_realigning),
+      .gsc_status           (gsc_status),
+      .gsc_swap_done        (gsc_swap_done),
+      .q_port_busy          (q_port_busy),
+      .gsc_open             (gsc_open),
+      .gsc_open_early       (gsc_open_early),
+      .gsc_open_time        (gsc_open_time),
+      .gsc_until_close      (gsc_until_close),
+      .gsc_close_lpi        (gsc_close_lpi),
+      .gsc_until_hold       (gsc_until_hold),
+      .gsc_hold             (gsc_hold),
+      .gsc_lpi              (gsc_lpi),
+      .gsc_next_valid       (gsc_next_valid),
+      .gsc_next_event       (gsc_next_event)
+  );
+
+  // Run the core clock at 600 MHz
+  initial begin
+    clk = 1'b0;
+    forever #(HALF_PERIOD) clk = ~clk;
+  end
+
+  // Time source in femtoseconds, stepped on request
+  longint unsigned femto;
+  longint unsigned seconds;
+  bit step_request = 0;
+  longint step_target;
+  longint unsigned cycle = 0;
+
+  function automatic longint now_ns();
+    return longint'(seconds) * NS_PER_SECOND + longint'(femto / 1_000_000);
+  endfunction
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      seconds = START_SECONDS;
+      femto = 0;
+      ptp_step <= 1'b0;
+    end else if (step_request) begin
+      seconds = step_target / NS_PER_SECOND;
+      femto = (step_target % NS_PER_SECOND) * 1_000_000;
+      step_request = 0;
+      ptp_step <= 1'b1;
+    end else begin
+      femto += 1_666_667;
+      if (femto >= 64'd1_000_000_000_000_000) begin
+        femto -= 64'd1_000_000_000_000_000;
+        seconds++;
+      end
+      ptp_step <= 1'b0;
+    end
+    ptp_time <= {48'(seconds), 32'(femto / 1_000_000)};
+  end
+
+  // Test state
+  string test_name;
+  int seed;
+  int error_count = 0;
+  string first_error = "";
+  bit checking = 0;
+  longint unsigned realign_deadline[8];
+  longint unsigned step_cycle = 0;
+  bit step_seen[8];
+  int checks[string];
+  int mismatches[string];
+  int extra_flags = 0;
+  longint worst_until_error = 0;
+  longint worst_edge_ns = 0;
+  int swaps_seen[8];
+  longint swap_time[8];
+  longint commit_time[8];
+  longint expected_base[8];
+  int pending_longest = 0;
+
+  function automatic void fail(string reason);
+    if (error_count == 0) first_error = reason;
+    if (error_count < REPORT_LIMIT) $display("[%0d] ERROR %s: %s", cycle, test_name, reason);
+    error_count++;
+  endfunction
+
+  function automatic void note(string text);
+    $display("[%0d] %s: %s", cycle, test_name, text);
+  endfunction
+
+  task automatic cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic run_ns(longint duration);
+    longint stop = now_ns() + duration;
+    while (now_ns() < stop) @(posedge clk);
+  endtask
+
+  // Step the time to an absolute value
+  task automatic step_to(longint target);
+    step_target = target;
+    step_request = 1;
+    @(posedge clk);
+    step_cycle = cycle;
+    for (int p = 0; p < 8; p++) begin
+      step_seen[p] = 0;
+      realign_deadline[p] = cycle + 100 * (p + 1) + 2;
+    end
+    foreach (ports[p]) ports[p].window_stop = -1;
+    note($sformatf("time stepped by %0d ns", target - (now_ns() - 2)));
+  endtask
+
+  // List programming through the admin write interface
+  task automatic write_list(int port, pgt_gate_list list);
+    for (int k = 0; k < list.length; k++) begin
+      @(negedge clk);
+      gcl_write[port] = 1'b1;
+      gcl_index[port*6+:6] = 6'(k);
+      gcl_entry[port*42+:42] = {32'(list.interval[k]), list.op[k], list.gates[k]};
+      @(negedge clk);
+      gcl_write[port] = 1'b0;
+    end
+    cfg_gate_base[port*80+:80] = {48'(list.base / NS_PER_SECOND), 32'(list.base % NS_PER_SECOND)};
+    cfg_gate_cycle[port*32+:32] = 32'(list.cycle);
+    cfg_gate_length[port*7+:7] = 7'(list.length);
+    cfg_gate_hold_advance[port*32+:32] = 32'(list.hold_advance);
+    cfg_gate_wake_lead[port*32+:32] = 32'(list.wake_lead);
+    ports[port].admin = list.copy();
+  endtask
+
+  task automatic enable(int port, bit value);
+    @(negedge clk);
+    cfg_gate_enable[port] = value;
+    ports[port].enable(value, now_ns());
+  endtask
+
+  // Commit and wait until the annotation pass ends
+  task automatic commit(int port, bit wait_armed = 1);
+    int waited = 0;
+    @(negedge clk);
+    gcl_commit[port] = 1'b1;
+    cfg_min_sleep = 24'(min_sleep);
+    ports[port].admin.min_sleep = min_sleep;
+    commit_time[port] = now_ns();
+    expected_base[port] = ports[port].commit(now_ns());
+    @(negedge clk);
+    gcl_commit[port] = 1'b0;
+    note($sformatf("port %0d committed, base %0d ns after now", port,
+                   expected_base[port] - now_ns()));
+    if (!wait_armed) return;
+    while (gsc_commit_pending[port] && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited > pending_longest) pending_longest = waited;
+    if (waited > 2000) fail($sformatf("port %0d annotation took %0d cycles", port, waited));
+  endtask
+
+  function automatic pgt_gate_list new_list(longint base, int length, longint hold_advance = 0,
+                                            longint wake_lead = 2000);
+    pgt_gate_list list = new;
+    list.base = base;
+    list.length = length;
+    list.hold_advance = hold_advance;
+    list.wake_lead = wake_lead;
+    list.cycle = 0;
+    return list;
+  endfunction
+
+  function automatic void set_entry(pgt_gate_list list, int k, bit [7:0] gates, int op,
+                                    longint interval);
+    list.gates[k] = gates;
+    list.op[k] = 2'(op);
+    list.interval[k] = interval;
+  endfunction
+
+  function automatic void close_cycle(pgt_gate_list list);
+    list.cycle = 0;
+    for (int k = 0; k < list.length; k++) list.cycle += list.interval[k];
+  endfunction
+
+  // Compare one design bit with the model over a tolerance window
+  function automatic void check_bit(string name, int port, int klass, bit seen, bit early_value,
+                                    bit middle, bit late_value);
+    if (early_value != middle || late_value != middle) return;
+    checks[name]++;
+    if (seen !== middle) begin
+      mismatches[name]++;
+      fail($sformatf("port %0d class %0d %s reads %0b, model %0b at %0d ns", port, klass, name,
+                     seen, middle, now_ns() % NS_PER_SECOND));
+    end
+  endfunction
+
+  function automatic void check_until(string name, int port, int klass, longint seen,
+                                      longint model, longint tolerance);
+    longint difference = seen - model;
+    checks[name]++;
+    if (model >= UNTIL_LIMIT - tolerance && seen >= UNTIL_LIMIT - tolerance) return;
+    if (difference < 0) difference = -difference;
+    if (difference > worst_until_error) worst_until_error = difference;
+    if (difference > tolerance) begin
+      mismatches[name]++;
+      fail($sformatf("port %0d class %0d %s reads %0d ns, model %0d ns", port, klass, name, seen,
+                     model));
+    end
+  endfunction
+
+  // Level of hold or LPI over a window that allows the synchronizer lead
+  function automatic int level(pgt_gate_port model, bit which, longint from, longint to);
+    int highs = 0;
+    int samples = 0;
+    for (longint t = from; t <= to; t += 4) begin
+      samples++;
+      if (which ? model.lpi(t) : model.hold(t)) highs++;
+    end
+    return highs == 0 ? 0 : highs == samples ? 1 : -1;
+  endfunction
+
+  // Model edges, printed with +TRACE
+  bit trace = 0;
+  string last_state[8];
+
+  function automatic void trace_port(int p, longint now);
+    pgt_gate_port model = ports[p];
+    string state;
+    bit [7:0] gates = 0;
+    bit [7:0] starts = 0;
+    if (!model.enabled) return;
+    for (int c = 0; c < 8; c++) begin
+      gates[c] = model.gate(c, now);
+      starts[c] = model.may_start(c, now);
+    end
+    state = $sformatf("gates %02x may start %02x hold %0b lpi %0b entry %0d", gates, starts,
+                      model.hold(now), model.lpi(now), model.entry(now));
+    if (state != last_state[p])
+      $display("[%0d] model port %0d at %0d ns: %s, until close of 0 %0d, until hold %0d", cycle,
+               p, now % NS_PER_SECOND, state, model.until_close(0, now), model.until_hold(now));
+    last_state[p] = state;
+  endfunction
+
+  // Per-cycle comparison of every port with the model
+  always @(posedge clk) begin
+    if (checking && rst_n) begin
+      longint now;
+      now = ptp_ns(ptp_time);
+      for (int p = 0; p < 8; p++) check_port(p, now);
+      if (trace) for (int p = 0; p < 8; p++) trace_port(p, now);
+    end
+  end
+
+  function automatic void check_port(int p, longint now);
+    pgt_gate_port model = ports[p];
+    longint guard = longint'(2.0 * model.port_ns + 1);
+    longint sync = longint'(SYNC_PORT_CYCLES * model.port_ns);
+    int hold_level;
+    int lpi_level;
+
+    // Swap pulses and realignment
+    if (gsc_swap_done[p]) begin
+      swaps_seen[p]++;
+      swap_time[p] = now;
+    end
+    if (step_cycle != 0 && cycle <= realign_deadline[p] + 4) begin
+      if (gsc_realigning[p]) step_seen[p] = 1;
+      if (gsc_realigning[p] && gsc_open[p*8+:8] != 0)
+        fail($sformatf("port %0d has gates open while realigning", p));
+      if (cycle > realign_deadline[p] && gsc_realigning[p])
+        fail($sformatf("port %0d still realigning %0d cycles after the step", p,
+                       cycle - step_cycle));
+      return;
+    end
+
+    // Gates, early openings and close times
+    for (int c = 0; c < 8; c++) begin
+      bit open_now = model.may_start(c, now);
+      bit stable = model.may_start(c, now - guard) == open_now &&
+          model.may_start(c, now + guard) == open_now && model.gate(c, now - guard) ==
+          model.gate(c, now + guard);
+      check_bit("open", p, c, gsc_open[p*8+c], model.may_start(c, now - guard), open_now,
+                model.may_start(c, now + guard));
+      if (!stable || !open_now || !gsc_open[p*8+c]) continue;
+      check_bit("open_early", p, c, gsc_open_early[p*8+c], model.early(c, now),
+                model.early(c, now), model.early(c, now));
+      if (model.early(c, now) && gsc_open_early[p*8+c]) begin
+        longint at = model.opening(c, now);
+        longint seen_ns = longint'(gsc_open_time[p*31+:30]);
+        longint model_ns = at % NS_PER_SECOND;
+        checks["open_time"]++;
+        if (gsc_open_time[p*31+30] != 1'((at / NS_PER_SECOND) % 2) ||
+            (seen_ns - model_ns > 2 || model_ns - seen_ns > 2)) begin
+          mismatches["open_time"]++;
+          fail($sformatf("port %0d class %0d opening time %0d ns, model %0d ns", p, c, seen_ns,
+                         model_ns));
+        end
+      end
+      if (!model.enabled || model.pending) continue;
+      check_until("until_close", p, c, longint'(gsc_until_close[(p*8+c)*24+:24]),
+                  model.until_close(c, now), guard);
+    end
+
+    // Hold, LPI and their lead
+    hold_level = level(model, 0, now - guard, now + sync + guard);
+    lpi_level = level(model, 1, now - guard, now + sync + guard);
+    if (hold_level >= 0) check_bit("hold", p, 0, gsc_hold[p], hold_level, hold_level, hold_level);
+    if (lpi_level >= 0) check_bit("lpi", p, 0, gsc_lpi[p], lpi_level, lpi_level, lpi_level);
+    if (hold_level == 0 && !gsc_hold[p] && model.enabled && !model.pending)
+      check_until("until_hold", p, 0, longint'(gsc_until_hold[p*24+:24]), model.until_hold(now),
+                  guard + sync);
+
+    // Whole-frame flags, with spare flags only counted
+    if (hold_level == 0 && model.enabled && !model.pending) begin
+      for (int c = 0; c < 8; c++) begin
+        bit flag;
+        if (!gsc_open[p*8+c] || !model.may_start(c, now)) continue;
+        flag = model.close_lpi(c, now);
+        if (flag != model.close_lpi(c, now + guard) || flag != model.close_lpi(c, now - guard))
+          continue;
+        checks["close_lpi"]++;
+        if (flag && !gsc_close_lpi[p*8+c]) begin
+          mismatches["close_lpi"]++;
+          fail($sformatf("port %0d class %0d close not flagged for the whole-frame rule", p, c));
+        end else if (!flag && gsc_close_lpi[p*8+c]) extra_flags++;
+      end
+    end
+
+    // Armed swap and pending commit
+    if (model.enabled) begin
+      bit armed = model.armed(now) && !model.pending;
+      if (model.armed(now - guard) == model.armed(now + guard) && !gsc_commit_pending[p])
+        check_bit("swap_armed", p, 0, gsc_swap_armed[p], armed, armed, armed);
+    end
+  endfunction
+
+  // Wake comparator: the next event must not come after the next model edge
+  always @(posedge clk) begin
+    if (checking && rst_n && step_cycle == 0) begin
+      longint now;
+      longint earliest;
+      bit any;
+      now = ptp_ns(ptp_time);
+      earliest = NEVER;
+      any = 0;
+      for (int p = 0; p < 8; p++) begin
+        longint edge_ns;
+        if (!ports[p].operating(now) && !ports[p].armed(now)) continue;
+        any = 1;
+        edge_ns = ports[p].next_edge(now) - SYNC_PORT_CYCLES * 8;
+        if (edge_ns < earliest) earliest = edge_ns;
+      end
+      if (any && earliest != NEVER) begin
+        checks["next_event"]++;
+        if (!gsc_next_valid) begin
+          mismatches["next_event"]++;
+          fail("no next event while lists operate");
+        end else if (ptp_ns(gsc_next_event) > earliest + 16) begin
+          mismatches["next_event"]++;
+          fail($sformatf("next event %0d ns ahead, model edge %0d ns ahead",
+                         ptp_ns(gsc_next_event) - now, earliest - now));
+        end
+      end
+    end
+  end
+
+  // Pending flag mirrored from the design's annotation pass
+  always @(posedge clk) begin
+    for (int p = 0; p < 8; p++) if (ports[p] != null) ports[p].pending = gsc_commit_pending[p];
+  end
+
+  // Tests
+
+  // A class open over many short entries, a silent run of short entries, and a long advance
+  task automatic test_annotate();
+    pgt_gate_list list;
+    longint base = now_ns() + 20_000;
+    list = new_list(base, 40, 3000, 1500);
+    for (int k = 0; k < 20; k++) set_entry(list, k, 8'h81 | 8'(1 << (k % 6 + 1)), 0, 520 + 8 * k);
+    for (int k = 20; k < 32; k++) set_entry(list, k, 8'h00, 0, 600);
+    set_entry(list, 32, 8'h01, 0, 700);
+    set_entry(list, 33, 8'h01, 0, 600);
+    set_entry(list, 34, 8'h01, 0, 600);
+    set_entry(list, 35, 8'h01, 0, 600);
+    set_entry(list, 36, 8'h80, 1, 1500);
+    set_entry(list, 37, 8'h01, 2, 900);
+    set_entry(list, 38, 8'h00, 0, 512);
+    set_entry(list, 39, 8'h7E, 0, 800);
+    close_cycle(list);
+    min_sleep = 2000;
+    for (int p = 0; p < 8; p++) begin
+      pgt_gate_list copy = list.copy();
+      copy.base = base + p * 333;
+      enable(p, 1);
+      write_list(p, copy);
+      commit(p);
+    end
+    run_ns(4 * list.cycle + 25_000);
+  endtask
+
+  // Silent hold falls at the end of the run without any release entry
+  task automatic test_silent_hold();
+    pgt_gate_list list = new_list(now_ns() + 15_000, 2, 0, 1000);
+    set_entry(list, 0, 8'h01, 0, 4000);
+    set_entry(list, 1, 8'h00, 0, 3000);
+    close_cycle(list);
+    min_sleep = 10_000;
+    enable(2, 1);
+    write_list(2, list);
+    commit(2);
+    run_ns(60_000);
+  endtask
+
+  // Silent runs just below and above the LPI threshold, and one wrapping the cycle
+  task automatic test_lpi_runs();
+    pgt_gate_list list = new_list(now_ns() + 15_000, 7, 0, 1200);
+    min_sleep = 2000;
+    set_entry(list, 0, 8'h00, 0, 1500);
+    set_entry(list, 1, 8'h0F, 0, 1000);
+    set_entry(list, 2, 8'h00, 0, 3200);
+    set_entry(list, 3, 8'hF1, 0, 1000);
+    set_entry(list, 4, 8'h00, 0, 3300);
+    set_entry(list, 5, 8'h00, 0, 2000);
+    set_entry(list, 6, 8'h00, 0, 800);
+    close_cycle(list);
+    list.cycle -= 300;
+    for (int p = 3; p < 6; p++) begin
+      pgt_gate_list copy = list.copy();
+      copy.wake_lead = 1200 + 400 * (p - 3);
+      enable(p, 1);
+      write_list(p, copy);
+      commit(p);
+    end
+    run_ns(6 * list.cycle + 20_000);
+  endtask
+
+  // A swap armed at a future base time while the old list runs
+  task automatic test_swap_future();
+    pgt_gate_list old_list = new_list(now_ns() + 12_000, 3, 1500, 1000);
+    pgt_gate_list new_list_value;
+    longint base;
+    set_entry(old_list, 0, 8'h80, 1, 3000);
+    set_entry(old_list, 1, 8'h7F, 2, 5000);
+    set_entry(old_list, 2, 8'h00, 0, 2000);
+    close_cycle(old_list);
+    min_sleep = 1000;
+    for (int p = 0; p < 8; p++) begin
+      enable(p, 1);
+      write_list(p, old_list);
+      commit(p);
+    end
+    run_ns(15_000);
+
+    // Every port swaps at one base time, which falls inside an old open entry
+    base = old_list.base + 4 * old_list.cycle + 1500;
+    new_list_value = new_list(base, 3, 1500, 1000);
+    set_entry(new_list_value, 0, 8'h80, 0, 2000);
+    set_entry(new_list_value, 1, 8'h00, 0, 4000);
+    set_entry(new_list_value, 2, 8'h3F, 2, 3000);
+    close_cycle(new_list_value);
+    for (int p = 0; p < 8; p++) begin
+      write_list(p, new_list_value);
+      commit(p);
+    end
+    while (now_ns() < base + 3 * new_list_value.cycle) @(posedge clk);
+    for (int p = 0; p < 8; p++) begin
+      if (swaps_seen[p] != 2) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
+      else if (swap_time[p] > base + 20 || swap_time[p] < base - 420)
+        fail($sformatf("port %0d swap at %0d ns from its base time", p, swap_time[p] - base));
+    end
+    note($sformatf("swap pulses %0d ns from the base time on port 7", swap_time[7] - base));
+  endtask
+
+  // A base time in the past moves to the next cycle start
+  task automatic test_swap_past();
+    pgt_gate_list list = new_list(now_ns() - 107_000, 2, 0, 1000);
+    set_entry(list, 0, 8'h0F, 0, 9000);
+    set_entry(list, 1, 8'hF0, 0, 11_000);
+    close_cycle(list);
+    enable(6, 1);
+    write_list(6, list);
+    commit(6);
+    if (expected_base[6] - commit_time[6] < 6000)
+      note("moved base time lies within the free window, result not judged");
+    run_ns(60_000);
+    if (swaps_seen[6] != 1) fail($sformatf("port 6 swapped %0d times", swaps_seen[6]));
+    else if (swap_time[6] > expected_base[6] + 20 || swap_time[6] < expected_base[6] - 420)
+      fail($sformatf("port 6 swap %0d ns from the moved base time", swap_time[6] -
+                     expected_base[6]));
+  endtask
+
+  // Steps forward and backward across a gate edge
+  task automatic test_step();
+    pgt_gate_list list = new_list(now_ns() + 10_000, 3, 800, 1000);
+    set_entry(list, 0, 8'h80, 1, 2000);
+    set_entry(list, 1, 8'h7F, 2, 3000);
+    set_entry(list, 2, 8'h00, 0, 5000);
+    close_cycle(list);
+    min_sleep = 1000;
+    for (int p = 0; p < 8; p++) begin
+      enable(p, 1);
+      write_list(p, list);
+      commit(p);
+    end
+    run_ns(20_000);
+
+    // Forward over the close of entry 0, then back over it
+    while ((now_ns() - list.base) % list.cycle < 1900 ||
+           (now_ns() - list.base) % list.cycle > 1950) @(posedge clk);
+    step_to(now_ns() + 300);
+    check_realigned();
+    run_ns(15_000);
+    while ((now_ns() - list.base) % list.cycle < 2050 ||
+           (now_ns() - list.base) % list.cycle > 2100) @(posedge clk);
+    step_to(now_ns() - 400);
+    check_realigned();
+    run_ns(15_000);
+
+    // Forward by several cycles into the silent run
+    step_to(now_ns() + 7 * list.cycle + 1234);
+    check_realigned();
+    run_ns(25_000);
+  endtask
+
+  task automatic check_realigned();
+    repeat (100 * 8 + 8) @(posedge clk);
+    for (int p = 0; p < 8; p++)
+      if (!step_seen[p]) fail($sformatf("port %0d never showed realignment after the step", p));
+    step_cycle = 0;
+  endtask
+
+  // Random lists on every port with swaps at random base times
+  task automatic test_random();
+    for (int round = 0; round < 3; round++) begin
+      longint base = now_ns() + 12_000 + $urandom_range(0, 8000);
+      longint stop = 0;
+      for (int p = 0; p < 8; p++) begin
+        pgt_gate_list list;
+        int length = $urandom_range(1, 12);
+        list = new_list(base + $urandom_range(0, 3000), length, $urandom_range(0, 2500),
+                        $urandom_range(600, 2500));
+        for (int k = 0; k < length; k++) begin
+          int op = $urandom_range(0, 5);
+          bit [7:0] gates = $urandom_range(0, 3) == 0 ? 8'h00 : 8'($urandom);
+          set_entry(list, k, gates, op < 4 ? 0 : op == 4 ? 1 : 2, $urandom_range(512, 4000));
+        end
+        list.op[0] = 0;
+        close_cycle(list);
+        if ($urandom_range(0, 3) == 0) list.cycle -= $urandom_range(0, list.interval[length-1]);
+        if ($urandom_range(0, 3) == 0) list.cycle += $urandom_range(0, 2000);
+        avoid_release_in_advance(list);
+        min_sleep = $urandom_range(500, 3000);
+        if (round == 0) enable(p, 1);
+        write_list(p, list);
+        commit(p, 0);
+        if (list.base + 3 * list.cycle > stop) stop = list.base + 3 * list.cycle;
+      end
+      cycles(2100);
+      while (now_ns() < stop) @(posedge clk);
+      if (round == 1) begin
+        step_to(now_ns() + $urandom_range(1000, 50_000));
+        check_realigned();
+        run_ns(20_000);
+      end
+    end
+  endtask
+
+  // A release inside the advance before a hold makes the falling edge a matter of reading
+  function automatic void avoid_release_in_advance(pgt_gate_list list);
+    for (int k = 0; k < list.length; k++) begin
+      longint start = list.offset(k);
+      if (list.op[k] != OP_HOLD || start < 0) continue;
+      for (int j = 0; j < list.length; j++) begin
+        longint other = list.offset(j);
+        longint distance = (start - other + list.cycle) % list.cycle;
+        if (j != k && list.op[j] == OP_RELEASE && other >= 0 &&
+            distance <= list.hold_advance + 64)
+          list.op[j] = OP_SET;
+      end
+    end
+  endfunction
+
+  // Clearing the enable cancels an armed swap and opens every gate
+  task automatic test_disable();
+    pgt_gate_list list = new_list(now_ns() + 10_000, 2, 0, 1000);
+    set_entry(list, 0, 8'h01, 0, 3000);
+    set_entry(list, 1, 8'h00, 0, 3000);
+    close_cycle(list);
+    enable(1, 1);
+    write_list(1, list);
+    commit(1);
+    run_ns(25_000);
+    list.base = now_ns() + 20_000;
+    write_list(1, list);
+    commit(1);
+    run_ns(3000);
+    enable(1, 0);
+    run_ns(25_000);
+    if (swaps_seen[1] != 1) fail($sformatf("port 1 swapped %0d times", swaps_seen[1]));
+  endtask
+
+  // Verdict
+  task automatic finish_test();
+    string line = "";
+    foreach (checks[name]) begin
+      line = {line, $sformatf(" %s %0d/%0d", name, checks[name] - mismatches[name], checks[name])};
+    end
+    note($sformatf("checks passed:%s", line));
+    note($sformatf("worst close or hold time error %0d ns, longest annotation %0d cycles, %0d spare whole-frame flags",
+                   worst_until_error, pending_longest, extra_flags));
+    if (checks.size() == 0 || checks["open"] == 0) fail("no gate was checked");
+    if (error_count == 0) $display("PASS %s", test_name);
+    else $display("FAIL %s: %s", test_name, first_error);
+    $finish;
+  endtask
+
+  initial begin
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "annotate";
+    if (!$value$plusargs("verilator+seed+%d", seed)) seed = 1;
+    void'($urandom(seed));
+    reset();
+    trace = $test$plusargs("TRACE");
+    foreach (checks[name]) checks[name] = 0;
+    checks["open"] = 0;
+    mismatches["open"] = 0;
+    $display("[0] %s: seed %0d", test_name, seed);
+
+    // Quiet inputs and reset
+    rst_n = 1'b0;
+    cfg_gate_enable = '0;
+    cfg_gate_base = '0;
+    cfg_gate_cycle = '0;
+    cfg_gate_length = '0;
+    cfg_gate_hold_advance = '0;
+    cfg_gate_wake_lead = '0;
+    cfg_min_sleep = 24'd10000;
+    gcl_write = '0;
+    gcl_index = '0;
+    gcl_entry = '0;
+    gcl_commit = '0;
+    q_port_busy = '1;
+    foreach (swaps_seen[p]) swaps_seen[p] = 0;
+    cycles(8);
+    rst_n <= 1'b1;
+    cycles(4);
+    note("reset released");
+    checking = 1;
+
+    case (test_name)
+      "annotate": test_annotate();
+      "silent_hold": test_silent_hold();
+      "lpi_runs": test_lpi_runs();
+      "swap_future": test_swap_future();
+      "swap_past": test_swap_past();
+      "step": test_step();
+      "random": test_random();
+      "disable": test_disable();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    finish_test();
+  end
+
+  // Watchdog
+  initial begin
+    #(50_000_000);
+    fail("watchdog expired");
+    finish_test();
+  end
+
+endmodule

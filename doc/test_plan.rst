@@ -177,6 +177,138 @@ Tests
        addresses, read-only registers and reserved bits
      - Register map reset column
 
+Gate, hold and LPI tests
+------------------------
+
+Every top-level test runs a wire monitor in the MAC merge model. It checks each
+frame against the gate schedule model (``pgt_gate_model_pkg``) in PTP time, with
+the edge tolerance ``G = 2 Tp``:
+
+* an express frame's wire time, from its first beat for ``D``, lies inside an
+  open window of its class,
+* a preemptable frame starts with its class open and hold low, and its first
+  ``min(D, Np)`` (relaxed rule) or whole ``D`` (whole-frame rule) ends before
+  its class closes and before hold rises,
+* a paused fragment resumes only while the schedule has hold low,
+* ``lpi_req`` rises only with both clients idle, and no frame is offered while
+  the PHY model sleeps or wakes.
+
+The merge model preempts only where the fragment sent and the rest are each at
+least 60 client bytes (64 with their CRC), and it resumes after hold falls. The
+PHY model sleeps when ``lpi_req`` is high with both clients idle and takes the
+time set by the test to wake after ``lpi_req`` falls, which is ``WAKE_LEAD - 2
+G``. Frames started within 1.33 µs plus ``L_max`` of a time step are not
+judged. Violations count as client rule violations, so they fail any test.
+
+At the end of each gate test, every hold and LPI edge at the clients is
+compared with the model's schedule, and the first express frame waiting for each
+opening is timed from the opening. The test prints one line with the worst
+figures. The gate tests build their frames in the testbench (tagged, with a
+serial number in the payload) rather than from a scapy list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 50 28
+
+   * - Test
+     - Stimulus and checks
+     - Covers
+   * - ``gate_all_open``
+     - All eight ports open class 7 at one edge with an express frame waiting
+       and class 0 preemptable traffic in progress. Every opening within ``G``.
+     - Review R14
+   * - ``guard_paused``
+     - Port 3 saturated with preemptable 1,518-byte frames, hold 2 µs before
+       a 2 µs window. Every 64-byte express frame is sent in its window.
+     - R15
+   * - ``swap_close``
+     - A 1,518-byte express frame at the head 1 µs before a swap whose entry
+       0 keeps class 7 open for 2 µs. It is sent in the new list's reopening.
+     - R16, swap while frames are in flight
+   * - ``swap_wake``
+     - An old silent run spans the base time. The PHY is awake and the waiting
+       frame starts within ``G`` when new entry 0 opens.
+     - R16
+   * - ``silent_hold``
+     - Open and silent plain set-gates entries, preemptable class 0 saturated.
+       Frames flow in every open entry, hold follows the model.
+     - R18
+   * - ``hold_before_silence``
+     - Set-and-hold window, then 700 µs of silence. LPI covers at least 90% of
+       every run.
+     - R19
+   * - ``guard_close``
+     - Six 700-byte express frames into a window that fits five, and a long
+       class 0 frame into a class 7 window with preemption off.
+     - R1
+   * - ``guard_hold``
+     - Preemptable classes under a set-and-hold window with a 4 µs advance
+     - R2
+   * - ``long_open``
+     - Class 7 open across 24 short entries and the cycle wrap, 16 short
+       silent entries, a hold advance longer than an entry
+     - R3
+   * - ``guard_silence``
+     - Preemptable frames before an 85 µs silent run with preemption active.
+       LPI covers at least 90% of each run.
+     - R4
+   * - ``edge_spread``
+     - 28 openings on 10G port 0 with preemptable traffic and express frames
+       of varied length. Every opening within ``G``.
+     - R5
+   * - ``swap_all_ports``
+     - All eight ports swap at one base time with preemptable streams and
+       long express frames queued just before it
+     - R6, swap while frames are in flight
+   * - ``step_edge``
+     - Eight steps of +600 ns and -900 ns across the close of class 7 on all
+       ports. Port 7 realigned within 1.33 µs.
+     - PTP step across a gate edge
+   * - ``lpi_arrival``
+     - A frame arrives around the start of a 45 µs silent run. It waits for
+       the next opening, within ``G``, without waking the PHY early.
+     - Frame for a port entering LPI
+   * - ``gate_random``
+     - Random lists on all ports, random paths and preemption, 60 random frames
+     - Random lists
+   * - ``express_latency``
+     - 1,000 openings (``+OPENINGS``) on 10G port 0 with about 92% preemptable
+       load of 1,200 to 1,518 bytes at a random phase. Worst latency from the
+       opening to the express client.
+     - Target 40 Tc + 3 Tp (85.9 ns)
+   * - ``lpi_coverage``
+     - 1G port 4 silent for 70% of a 100 µs cycle, ``WAKE_LEAD`` 5 µs,
+       ``MIN_SLEEP`` 10 µs. Worst LPI coverage of a silent run, and every
+       waiting frame within ``G`` of its opening.
+     - Target 90%
+
+Gate scheduler testbench
+------------------------
+
+``dv/tb/gate/pgt_gate_tb.sv`` drives ``pgt_gate_sched`` alone and compares its
+outputs with the schedule model in every core cycle. A value is judged only
+where the model holds it steady over ``G`` on either side. Hold and LPI may lead
+the schedule by up to 5 port cycles (their synchronizer latency). Close and hold
+times must be within ``G`` of the model, and a close the model flags for the
+whole-frame rule must be flagged. Spare flags are counted but not failed. The
+earliest next event must not be later than the next model edge. Run one test
+with ``make test-one BENCH=gate TEST=<name>``.
+
+===============  =================================================================
+Test             Stimulus
+===============  =================================================================
+``annotate``     40 entries on all ports: class 7 open over 20 short entries, 12
+                 silent entries of 600 ns, a hold advance of 3 µs over 600 ns entries
+``silent_hold``  An open and a silent entry without any release entry
+``lpi_runs``     Silent runs at, below and above ``WAKE_LEAD + MIN_SLEEP``, one
+                 across the cycle wrap, on three wake leads
+``swap_future``  All ports swap at one future base time inside an old hold window
+``swap_past``    A base time 107 µs in the past moves to the next cycle start
+``step``         Steps forward and back across a close, and seven cycles forward
+``random``       Three rounds of random lists on all ports, one time step
+``disable``      Clearing the enable cancels an armed swap and opens all gates
+===============  =================================================================
+
 Cases waiting for the gate scheduler
 ------------------------------------
 

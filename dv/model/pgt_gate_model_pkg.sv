@@ -81,6 +81,7 @@ package pgt_gate_model_pkg;
     longint close_at[8];
     longint open_at[8];
     longint reopen_close[8];
+    longint open_since[8];
     longint run_start;
     longint run_stop;
   endclass
@@ -197,12 +198,17 @@ package pgt_gate_model_pkg;
     endfunction
 
     function void build(longint now);
-      longint span;
+      longint span = 3 * longest_cycle() + longest_lead() + 2000;
       prune(now);
-      span = 3 * longest_cycle() + longest_lead() + 2000;
+      build_range(now - span, now + 2 * span);
+    endfunction
+
+    // Timeline over a range with a margin of two spans on either side
+    function void build_range(longint from, longint to);
+      longint span = 3 * longest_cycle() + longest_lead() + 2000;
       horizon = span;
-      window_start = now - 2 * span;
-      window_stop = now + 4 * span;
+      window_start = from - span;
+      window_stop = to + 2 * span;
       slots.delete();
       for (int i = 0; i < phases.size(); i++) begin
         longint stop = i + 1 < phases.size() ? phases[i+1].start : NEVER;
@@ -285,6 +291,9 @@ package pgt_gate_model_pkg;
       end
       for (int i = 0; i < count; i++) begin
         pgt_gate_slot slot = slots[i];
+        for (int c = 0; c < 8; c++)
+          slot.open_since[c] = !slot.gates[c] ? NEVER : i > 0 && slots[i-1].gates[c] ?
+              slots[i-1].open_since[c] : slot.start;
         if (slot.gates != 0) slot.run_start = slot.stop;
         else if (i > 0 && slots[i-1].gates == 0) slot.run_start = slots[i-1].run_start;
         else slot.run_start = slot.start;
@@ -472,6 +481,16 @@ package pgt_gate_model_pkg;
       return best;
     endfunction
 
+    function longint open_since(int klass, longint now);
+      if (!enabled) return -NEVER;
+      return slot_near(now).open_since[klass];
+    endfunction
+
+    function longint close_time(int klass, longint now);
+      if (!enabled) return NEVER;
+      return slot_near(now).close_at[klass];
+    endfunction
+
     function int entry(longint now);
       return slot_near(now).entry;
     endfunction
@@ -525,6 +544,114 @@ package pgt_gate_model_pkg;
     if (ports[p] == null) reset();
     ports[p].admin.min_sleep = min_sleep;
     ports[p].reg_write((address - GATE_BLOCK) % GATE_STRIDE, value, now);
+  endfunction
+
+  // Client-side monitor state
+  typedef struct {
+    int port;
+    int klass;
+    real offered;
+    real first;
+    longint opening;
+  } express_start_t;
+
+  typedef struct {
+    real start;
+    real stop;
+  } edge_span_t;
+
+  real ptp_offset_ns = 0.0;
+  real exempt_until[8];
+  express_start_t express_starts[$];
+  edge_span_t hold_seen[8][$];
+  edge_span_t lpi_seen[8][$];
+  int violations = 0;
+  int wire_checks = 0;
+  real worst_close_margin = 1.0e9;
+
+  function automatic real ptp_at(real sim_ns);
+    return sim_ns + ptp_offset_ns;
+  endfunction
+
+  function automatic pgt_gate_port port_model(int port);
+    if (ports[port] == null) reset();
+    return ports[port];
+  endfunction
+
+  // A step makes frames started around it exempt until every port has realigned
+  function automatic void exempt(real until_sim_ns);
+    for (int p = 0; p < 8; p++) exempt_until[p] = until_sim_ns;
+  endfunction
+
+  function automatic real edge_tolerance(int port);
+    return port < 2 ? 12.8 : 16.0;
+  endfunction
+
+  // An express frame occupies the wire only while its gate is open
+  function automatic string check_express(int port, int klass, real offered_sim, real first_sim,
+                                          int length);
+    pgt_gate_port model = port_model(port);
+    real guard = edge_tolerance(port);
+    real first = ptp_at(first_sim);
+    real stop = first + wire_ns(length, port < 2 ? 0.8 : 8.0);
+    longint probe = longint'(first + guard);
+    longint close;
+    if (!model.enabled || first_sim < exempt_until[port]) return "";
+    wire_checks++;
+    express_starts.push_back('{port, klass, ptp_at(offered_sim), first,
+                               model.gate(klass, probe) ? model.open_since(klass, probe) : NEVER});
+    if (!model.gate(klass, probe))
+      return $sformatf("express class %0d frame starts %0.1f ns before its gate opens", klass,
+                       real'(model.opening(klass, probe)) - first);
+    close = model.close_time(klass, probe);
+    if (close != NEVER && real'(close) - stop < worst_close_margin)
+      worst_close_margin = real'(close) - stop;
+    if (close != NEVER && stop > real'(close) + guard)
+      return $sformatf("express class %0d frame of %0d bytes crosses its close by %0.1f ns", klass,
+                       length, stop - real'(close));
+    return "";
+  endfunction
+
+  // A preemptable frame starts with its gate open and hold low, and its guarded part fits
+  function automatic string check_preempt(int port, int klass, real first_sim, int length,
+                                          bit preemption);
+    pgt_gate_port model = port_model(port);
+    real guard = edge_tolerance(port);
+    real byte_ns = port < 2 ? 0.8 : 8.0;
+    real first = ptp_at(first_sim);
+    real wire_time = wire_ns(length, byte_ns);
+    real guarded;
+    longint probe = longint'(first + guard);
+    longint deadline;
+    bit whole;
+    if (!model.enabled || first_sim < exempt_until[port]) return "";
+    wire_checks++;
+    if (!model.gate(klass, probe))
+      return $sformatf("preemptable class %0d frame starts with its gate closed", klass);
+    if (model.hold(longint'(first - guard)) && model.hold(probe))
+      return $sformatf("preemptable class %0d frame starts while hold is high", klass);
+    deadline = model.close_time(klass, probe);
+    if (!model.hold(probe) && model.until_hold(probe) < UNTIL_LIMIT &&
+        probe + model.until_hold(probe) < deadline)
+      deadline = probe + model.until_hold(probe);
+    whole = !preemption || model.close_lpi(klass, longint'(first - model.lead_ns));
+    guarded = whole ? wire_time : (wire_time < 123 * byte_ns ? wire_time : 123 * byte_ns);
+    if (deadline != NEVER && first + guarded > real'(deadline) + guard)
+      return $sformatf("preemptable class %0d frame of %0d bytes (%s rule) ends %0.1f ns after its deadline",
+                       klass, length, whole ? "whole-frame" : "relaxed",
+                       first + guarded - real'(deadline));
+    return "";
+  endfunction
+
+  // A paused fragment resumes only after hold falls
+  function automatic string check_resume(int port, real resume_sim);
+    pgt_gate_port model = port_model(port);
+    real guard = edge_tolerance(port);
+    real at = ptp_at(resume_sim);
+    if (!model.enabled || resume_sim < exempt_until[port]) return "";
+    if (model.hold(longint'(at - guard)) && model.hold(longint'(at + guard)))
+      return "preemptable fragment resumes while hold is high";
+    return "";
   endfunction
 
   // Absolute nanoseconds of an 80-bit PTP time

@@ -1,1 +1,927 @@
 // Top-level tests: gates, hold, preemption and low-power idle
+
+int gate_serial = 0;
+longint gate_window_start = 0;
+real express_latency_limit = 0.0;
+bit gate_opening_check = 0;
+
+// Keep the monitor's map from simulation time to PTP time current
+always @(posedge clk) pgt_gate_model_pkg::ptp_offset_ns = real'(u_tsu.now_ns()) - $realtime;
+
+initial pgt_gate_model_pkg::reset();
+
+function automatic longint ptp_now();
+  return longint'(u_tsu.now_ns());
+endfunction
+
+// Gate register access mirrored into the schedule model
+task automatic gate_write(int port, logic [15:0] offset, logic [31:0] value);
+  logic [15:0] address = PGT_REG_GATE + 16'(port) * PGT_REG_GATE_STRIDE + offset;
+  reg_write(address, value);
+  pgt_gate_model_pkg::reg_write(address, value, ptp_now());
+endtask
+
+task automatic min_sleep_write(int value);
+  reg_write(PGT_REG_MIN_SLEEP, 32'(value));
+  pgt_gate_model_pkg::reg_write(PGT_REG_MIN_SLEEP, 32'(value), ptp_now());
+endtask
+
+// Write a list and commit it; the admin list must be written whole before every commit
+task automatic gate_list(int port, longint base, longint cycle, input bit [7:0] gates[$],
+                         input int ops[$], input longint intervals[$], longint hold_advance = 0,
+                         longint wake_lead = 2000, bit wait_commit = 1);
+  logic [31:0] value;
+  gate_write(port, PGT_REG_GATE_BASE_NS, 32'(base % 1_000_000_000));
+  gate_write(port, PGT_REG_GATE_BASE_SEC_LO, 32'(base / 1_000_000_000));
+  gate_write(port, PGT_REG_GATE_BASE_SEC_HI, 32'd0);
+  gate_write(port, PGT_REG_GATE_CYCLE, 32'(cycle));
+  gate_write(port, PGT_REG_GATE_LENGTH, 32'(gates.size()));
+  gate_write(port, PGT_REG_GATE_HOLD_ADVANCE, 32'(hold_advance));
+  gate_write(port, PGT_REG_GATE_WAKE_LEAD, 32'(wake_lead));
+  gate_write(port, PGT_REG_GATE_INDEX, 32'd0);
+  foreach (gates[k]) begin
+    gate_write(port, PGT_REG_GATE_ENTRY, {22'd0, 2'(ops[k]), gates[k]});
+    gate_write(port, PGT_REG_GATE_INTERVAL, 32'(intervals[k]));
+  end
+  gate_write(port, PGT_REG_GATE_CTRL, 32'h3);
+  if (!wait_commit) return;
+
+  // Wait for the annotation pass
+  for (int i = 0; i < 400; i++) begin
+    reg_read(PGT_REG_GATE + 16'(port) * PGT_REG_GATE_STRIDE, value);
+    if (!value[1]) break;
+  end
+  if (value[1]) fail($sformatf("port %0d commit still pending after 400 reads", port));
+  if (!value[2] && base > ptp_now())
+    fail($sformatf("port %0d swap not armed after its commit", port));
+endtask
+
+// Tagged frame from one station to another with a serial number in its payload
+function automatic pgt_frame gate_frame(int to_port, int from_port, int length, int pcp);
+  pgt_frame frame = new;
+  bit [47:0] da = {32'h0200_0000, 8'(to_port), 8'h01};
+  bit [47:0] sa = {32'h0200_0000, 8'(from_port), 8'h02};
+  for (int i = 5; i >= 0; i--) frame.data.push_back(da[8*i+:8]);
+  for (int i = 5; i >= 0; i--) frame.data.push_back(sa[8*i+:8]);
+  frame.data.push_back(8'h81);
+  frame.data.push_back(8'h00);
+  frame.data.push_back({3'(pcp), 5'd0});
+  frame.data.push_back(8'h01);
+  frame.data.push_back(8'h88);
+  frame.data.push_back(8'hB5);
+  frame.data.push_back(8'(gate_serial >> 24));
+  frame.data.push_back(8'(gate_serial >> 16));
+  frame.data.push_back(8'(gate_serial >> 8));
+  frame.data.push_back(8'(gate_serial));
+  while (frame.data.size() < length) frame.data.push_back(8'(frame.data.size() + gate_serial));
+  frame.port = from_port;
+  gate_serial++;
+  return frame;
+endfunction
+
+// Teach the address table every station behind its port
+task automatic learn_gate_stations();
+  for (int port = 0; port < 8; port++) begin
+    pgt_frame frame = new;
+    bit [47:0] sa = {32'h0200_0000, 8'(port), 8'h01};
+    frame.data = '{8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF};
+    for (int i = 5; i >= 0; i--) frame.data.push_back(sa[8*i+:8]);
+    frame.data.push_back(8'h88);
+    frame.data.push_back(8'hB5);
+    while (frame.data.size() < 64) frame.data.push_back(8'(port));
+    rx_send(port, frame);
+  end
+  drain();
+  gate_window_start = ptp_now();
+endtask
+
+// Stream frames of one class at line rate from a source port until a time
+task automatic gate_stream(int to_port, int from_port, int length, int pcp, longint until_ns);
+  pgt_frame list[$];
+  list.push_back(gate_frame(to_port, from_port, length, pcp));
+  rx_stream(from_port, list, longint'($time) + until_ns);
+endtask
+
+function automatic void phy_wake(int port, real ns);
+  case (port)
+    0: g_xg[0].u_tx.wake_ns = ns;
+    1: g_xg[1].u_tx.wake_ns = ns;
+    2: g_ge[0].u_tx.wake_ns = ns;
+    3: g_ge[1].u_tx.wake_ns = ns;
+    4: g_ge[2].u_tx.wake_ns = ns;
+    5: g_ge[3].u_tx.wake_ns = ns;
+    6: g_ge[4].u_tx.wake_ns = ns;
+    default: g_ge[5].u_tx.wake_ns = ns;
+  endcase
+endfunction
+
+task automatic port_paths(int port, bit [7:0] preemptable, bit preemption);
+  reg_write(PGT_REG_PORT_CFG + 16'(4 * port), 32'h0100_0001 | (32'(preemptable) << 16));
+  tx_preempt(port, preemption);
+endtask
+
+// Wait until a PTP time
+task automatic wait_until(longint at);
+  while (ptp_now() < at) @(posedge clk);
+endtask
+
+// A cycle start of a port's list at least lead ns ahead
+function automatic longint next_start(longint base, longint cycle, longint lead);
+  longint at = ptp_now() + lead;
+  if (at <= base) return base;
+  return base + ((at - base + cycle - 1) / cycle) * cycle;
+endfunction
+
+function automatic real tolerance(int port);
+  return port < 2 ? 12.8 : 16.0;
+endfunction
+
+// Client edges of hold or LPI against the model's spans, worst error in ns
+function automatic real edge_error(int port, bit which, longint from, longint to,
+                                   ref int missing);
+  pgt_gate_model_pkg::pgt_gate_port model = pgt_gate_model_pkg::port_model(port);
+  pgt_gate_model_pkg::span_t spans[$];
+  pgt_gate_model_pkg::edge_span_t seen[$];
+  real worst = 0.0;
+  model.build_range(from, to);
+  spans = which ? model.lpis : model.holds;
+  seen = which ? pgt_gate_model_pkg::lpi_seen[port] : pgt_gate_model_pkg::hold_seen[port];
+  foreach (spans[i]) begin
+    real best_start = 1.0e30;
+    real best_stop = 1.0e30;
+    bit check_start = spans[i].start > from && spans[i].start < to;
+    bit check_stop = spans[i].stop > from && spans[i].stop < to;
+    if (!check_start && !check_stop) continue;
+    foreach (seen[j]) begin
+      real start_error = seen[j].start - real'(spans[i].start);
+      real stop_error = seen[j].stop - real'(spans[i].stop);
+      if (start_error < 0) start_error = -start_error;
+      if (stop_error < 0) stop_error = -stop_error;
+      if (start_error < best_start) best_start = start_error;
+      if (stop_error < best_stop) best_stop = stop_error;
+    end
+    if (check_start && best_start > worst) worst = best_start;
+    if (check_stop && best_stop > worst) worst = best_stop;
+    if ((check_start && best_start > 1.0e6) || (check_stop && best_stop > 1.0e6)) missing++;
+  end
+  return worst;
+endfunction
+
+// Every opening with a waiting express frame, and every hold and LPI edge, within G
+task automatic check_gate_edges(bit [7:0] ports, longint from = 0);
+  real worst_open = 0.0;
+  real worst_port_open[8] = '{default: 0.0};
+  real worst_latency = 0.0;
+  real worst_hold = 0.0;
+  real worst_lpi = 0.0;
+  int openings = 0;
+  int missing = 0;
+  longint to = ptp_now() - 2000;
+  longint seen_opening[string];
+  if (from == 0) from = gate_window_start;
+  foreach (pgt_gate_model_pkg::express_starts[i]) begin
+    pgt_gate_model_pkg::express_start_t start = pgt_gate_model_pkg::express_starts[i];
+    string key = $sformatf("%0d/%0d", start.port, start.opening);
+    real offset = start.offered - real'(start.opening);
+    if (!ports[start.port] || start.opening == pgt_gate_model_pkg::NEVER) continue;
+    if (start.opening < from || seen_opening.exists(key)) continue;
+    seen_opening[key] = 1;
+    if (offset > 2000.0) continue;
+    openings++;
+    if (offset < 0) offset = -offset;
+    if (offset > worst_open) worst_open = offset;
+    if (offset > worst_port_open[start.port]) worst_port_open[start.port] = offset;
+    if (start.offered - real'(start.opening) > worst_latency)
+      worst_latency = start.offered - real'(start.opening);
+  end
+  for (int port = 0; port < 8; port++) begin
+    real error;
+    if (!ports[port]) continue;
+    error = edge_error(port, 0, from, to, missing);
+    if (error > tolerance(port)) fail($sformatf("port %0d hold edge %0.1f ns from the model", port, error));
+    if (error > worst_hold) worst_hold = error;
+    error = edge_error(port, 1, from, to, missing);
+    if (error > tolerance(port)) fail($sformatf("port %0d LPI edge %0.1f ns from the model", port, error));
+    if (error > worst_lpi) worst_lpi = error;
+  end
+  if (missing != 0) fail($sformatf("%0d hold or LPI spans of the model never seen at the clients", missing));
+  $display("[%0t] %s: gate edges at the clients: %0d openings worst %0.1f ns, hold worst %0.1f ns, LPI worst %0.1f ns, limit 2 Tp",
+           $time, test_name, openings, worst_open, worst_hold, worst_lpi);
+  if (gate_opening_check) begin
+    if (openings == 0) fail("no express frame waited for an opening");
+    for (int port = 0; port < 8; port++)
+      if (worst_port_open[port] > tolerance(port))
+        fail($sformatf("port %0d express start %0.1f ns from its opening, limit 2 Tp", port,
+                       worst_port_open[port]));
+  end
+  if (express_latency_limit > 0.0) begin
+    $display("[%0t] %s: express latency worst %0.1f ns over %0d openings, target 40 Tc + 3 Tp = %0.1f ns",
+             $time, test_name, worst_latency, openings, express_latency_limit);
+    if (worst_latency > express_latency_limit)
+      fail($sformatf("express latency %0.1f ns above %0.1f ns", worst_latency,
+                     express_latency_limit));
+  end
+  $display("[%0t] %s: %0d wire intervals checked against the schedule, %0d violations, closest express end %0.1f ns before its close",
+           $time, test_name, pgt_gate_model_pkg::wire_checks, client_errors(),
+           pgt_gate_model_pkg::worst_close_margin);
+  if (pgt_gate_model_pkg::wire_checks == 0) fail("no frame was checked against the schedule");
+endtask
+
+// LPI coverage of every long silent run of a port, in percent, worst run
+function automatic real lpi_coverage(int port, longint from, longint to, ref int runs);
+  pgt_gate_model_pkg::pgt_gate_port model = pgt_gate_model_pkg::port_model(port);
+  real worst = 100.0;
+  runs = 0;
+  model.build_range(from, to);
+  foreach (model.slots[i]) begin
+    pgt_gate_model_pkg::pgt_gate_slot slot = model.slots[i];
+    real covered = 0.0;
+    real length;
+    if (slot.gates != 0 || slot.run_start != slot.start) continue;
+    if (slot.run_start < from || slot.run_stop > to) continue;
+    length = real'(slot.run_stop - slot.run_start);
+    if (length <= real'(slot.wake_lead + slot.min_sleep)) continue;
+    foreach (pgt_gate_model_pkg::lpi_seen[port][j]) begin
+      real start = pgt_gate_model_pkg::lpi_seen[port][j].start;
+      real stop = pgt_gate_model_pkg::lpi_seen[port][j].stop;
+      if (start < real'(slot.run_start)) start = real'(slot.run_start);
+      if (stop > real'(slot.run_stop)) stop = real'(slot.run_stop);
+      if (stop > start) covered += stop - start;
+    end
+    runs++;
+    if (100.0 * covered / length < worst) worst = 100.0 * covered / length;
+  end
+  return worst;
+endfunction
+
+// Frames of a test sent within a window after their arrival
+function automatic int frames_sent_between(int port, int path, longint from_sim, longint to_sim);
+  int count = 0;
+  foreach (pgt_model_pkg::egress_log[i])
+    if (pgt_model_pkg::egress_log[i].port == port && pgt_model_pkg::egress_log[i].path == path &&
+        pgt_model_pkg::egress_log[i].time_ns >= from_sim &&
+        pgt_model_pkg::egress_log[i].time_ns < to_sim)
+      count++;
+  return count;
+endfunction
+
+// Tests
+
+// All eight gates open at once with an express frame at every head
+task automatic test_gate_all_open();
+  longint base;
+  longint cycle = 30_000;
+  learn_gate_stations();
+  for (int port = 0; port < 8; port++) port_paths(port, 8'h01, 1);
+  base = ptp_now() + 30_000;
+  for (int port = 0; port < 8; port++)
+    gate_list(port, base, cycle, '{8'h01, 8'h81}, '{0, 0}, '{20_000, 10_000});
+  wait_until(base);
+
+  // Keep the preemptable path busy and queue express frames in the closed half
+  for (int port = 0; port < 8; port++) begin
+    int source = port < 2 ? 1 - port : (port - 1) % 6 + 2;
+    gate_stream(port, source, 1518, 0, 6 * cycle);
+  end
+  gate_opening_check = 1;
+  for (int round = 0; round < 5; round++) begin
+    wait_until(base + round * cycle + 500);
+    for (int port = 0; port < 8; port++) begin
+      int source = port < 2 ? 1 - port : (port - 1) % 6 + 2;
+      rx_send(source, gate_frame(port, source, port < 2 ? 400 : 200, 7));
+    end
+  end
+  wait_until(base + 6 * cycle);
+  drain(200_000);
+  check_gate_edges(8'hFF, base);
+endtask
+
+// Hold raised 2 us before a short express window on a saturated 1G port
+task automatic test_guard_paused();
+  longint base;
+  longint cycle = 24_000;
+  int port = 3;
+  learn_gate_stations();
+  port_paths(port, 8'h01, 1);
+  base = ptp_now() + 30_000;
+  gate_list(port, base, cycle, '{8'h01, 8'h80}, '{2, 1}, '{22_000, 2000}, 2000);
+  reg_write(PGT_REG_QUEUE_THRESHOLD + 16'(4 * (port * 8)), 32'd600);
+  gate_stream(port, 2, 1518, 0, 4 * cycle);
+  pgt_model_pkg::egress_log_enable = 1;
+  for (int round = 0; round < 6; round++) begin
+    wait_until(base + round * cycle + 8000);
+    rx_send(4, gate_frame(port, 4, 64, 7));
+  end
+  wait_until(base + 6 * cycle + 2000);
+
+  // Every express frame went out in the window after its arrival
+  if (frames_sent_between(port, 0, 0, longint'($time)) != 6)
+    fail($sformatf("%0d of 6 express frames sent in their windows",
+                   frames_sent_between(port, 0, 0, longint'($time))));
+  drain(200_000);
+  check_gate_edges(8'h08, base);
+endtask
+
+// An express frame ahead of a swap waits for the new list's reopening
+task automatic test_swap_close();
+  longint old_base;
+  longint base;
+  int port = 5;
+  longint first_seen = -1;
+  learn_gate_stations();
+  old_base = ptp_now() + 20_000;
+  gate_list(port, old_base, 10_000, '{8'hFF}, '{0}, '{10_000});
+  base = old_base + 60_000;
+  wait_until(old_base + 5000);
+  gate_list(port, base, 40_000, '{8'h80, 8'h7F, 8'h80}, '{0, 0, 0}, '{2000, 10_000, 28_000});
+
+  // The frame reaches the head 1 us before the base time
+  wait_until(base - 13_350);
+  pgt_model_pkg::egress_log_enable = 1;
+  rx_send(4, gate_frame(port, 4, 1518, 7));
+  wait_until(base + 40_000);
+  foreach (pgt_model_pkg::egress_log[i])
+    if (pgt_model_pkg::egress_log[i].port == port) first_seen = pgt_model_pkg::egress_log[i].time_ns;
+  $display("[%0t] %s: express frame ended %0d ns after the base time", $time, test_name,
+           longint'(pgt_gate_model_pkg::ptp_at(real'(first_seen))) - base);
+  if (first_seen < 0) fail("express frame not sent in the new list's reopening");
+  drain(100_000);
+  check_gate_edges(8'h20, old_base);
+endtask
+
+// An old silent run spans the base time and the PHY is awake when entry 0 opens
+task automatic test_swap_wake();
+  longint old_base;
+  longint base;
+  int port = 6;
+  learn_gate_stations();
+  min_sleep_write(2000);
+  phy_wake(port, 3000.0 - 2 * 16.0);
+  old_base = ptp_now() + 20_000;
+  gate_list(port, old_base, 50_000, '{8'h80, 8'h00}, '{0, 0}, '{5000, 45_000}, 0, 3000);
+  base = old_base + 2 * 50_000 + 25_000;
+  wait_until(old_base + 60_000);
+  gate_list(port, base, 30_000, '{8'h80, 8'h00}, '{0, 0}, '{10_000, 20_000}, 0, 3000);
+  wait_until(base - 8000);
+  rx_send(7, gate_frame(port, 7, 300, 7));
+  gate_opening_check = 1;
+  wait_until(base + 3 * 30_000);
+  drain(100_000);
+  check_gate_edges(8'h40, old_base);
+endtask
+
+// An open entry and a silent entry, both plain set-gates, with preemptable class 0
+task automatic test_silent_hold();
+  longint base;
+  longint cycle = 30_000;
+  int port = 4;
+  learn_gate_stations();
+  port_paths(port, 8'h01, 1);
+  base = ptp_now() + 20_000;
+  gate_list(port, base, cycle, '{8'h01, 8'h00}, '{0, 0}, '{20_000, 10_000});
+  reg_write(PGT_REG_QUEUE_THRESHOLD + 16'(4 * (port * 8)), 32'd600);
+  gate_stream(port, 3, 1518, 0, base + 2 * cycle - ptp_now());
+  pgt_model_pkg::egress_log_enable = 1;
+  wait_until(base + 6 * cycle);
+
+  // Preemptable frames flow again in every open entry after a silent one
+  for (int round = 1; round < 6; round++) begin
+    longint from = base + round * cycle;
+    int sent = 0;
+    foreach (pgt_model_pkg::egress_log[i]) begin
+      longint at = longint'(pgt_gate_model_pkg::ptp_at(real'(pgt_model_pkg::egress_log[i].time_ns)));
+      if (pgt_model_pkg::egress_log[i].port == port && at >= from && at < from + 20_000) sent++;
+    end
+    if (sent == 0) fail($sformatf("no preemptable frame in open entry %0d", round));
+  end
+  drain(200_000);
+  check_gate_edges(8'h10, base);
+endtask
+
+// A set-and-hold window followed by a 700 us silent run on a saturated 1G port
+task automatic test_hold_before_silence();
+  longint base;
+  longint cycle = 760_000;
+  int port = 2;
+  int runs;
+  real worst;
+  learn_gate_stations();
+  port_paths(port, 8'h01, 1);
+  min_sleep_write(10_000);
+  phy_wake(port, 5000.0 - 32.0);
+  base = ptp_now() + 20_000;
+  gate_list(port, base, cycle, '{8'h01, 8'h80, 8'h00}, '{2, 1, 0}, '{50_000, 10_000, 700_000},
+            2000, 5000);
+  for (int round = 0; round < 2; round++) begin
+    wait_until(base + round * cycle - 30_000);
+    for (int i = 0; i < 4; i++) rx_send(3, gate_frame(port, 3, 1200, 0));
+    wait_until(base + round * cycle + 40_000);
+    rx_send(4, gate_frame(port, 4, 100, 7));
+  end
+  wait_until(base + 2 * cycle + 1000);
+  worst = lpi_coverage(port, base, ptp_now(), runs);
+  $display("[%0t] %s: LPI covers at least %0.1f%% of %0d silent runs, target 90%%", $time,
+           test_name, worst, runs);
+  if (runs < 2 || worst < 90.0) fail($sformatf("LPI coverage %0.1f%% over %0d runs", worst, runs));
+  drain(200_000);
+  check_gate_edges(8'h04, base);
+endtask
+
+// Express frames behind a backlog and behind a long preemptable frame with preemption off
+task automatic test_guard_close();
+  longint base;
+  longint cycle = 40_000;
+  learn_gate_stations();
+  port_paths(5, 8'h00, 0);
+  port_paths(6, 8'h01, 0);
+  base = ptp_now() + 30_000;
+
+  // Port 5: a burst of express frames into a window that fits five of six
+  gate_list(5, base, cycle, '{8'h00, 8'h80}, '{0, 0}, '{10_000, 30_000});
+
+  // Port 6: a long class 0 frame runs into the class 7 window with preemption off
+  gate_list(6, base, cycle, '{8'h01, 8'h81, 8'h00}, '{0, 0, 0}, '{20_000, 13_000, 7000});
+  for (int round = 0; round < 4; round++) begin
+    wait_until(base + round * cycle + 1000);
+    for (int i = 0; i < 6; i++) rx_send(2, gate_frame(5, 2, 700, 7));
+    rx_send(4, gate_frame(6, 4, 700, 7));
+    if (round % 2 == 0) begin
+      wait_until(base + round * cycle + 3500);
+      rx_send(3, gate_frame(6, 3, 1518, 0));
+    end
+  end
+  wait_until(base + 4 * cycle);
+  drain(400_000);
+  check_gate_edges(8'h60, base);
+endtask
+
+// A preemptable frame never starts while hold is high
+task automatic test_guard_hold();
+  longint base;
+  longint cycle = 20_000;
+  int port = 7;
+  learn_gate_stations();
+  port_paths(port, 8'h0F, 1);
+  base = ptp_now() + 20_000;
+  gate_list(port, base, cycle, '{8'h0F, 8'h8F, 8'h0F}, '{2, 1, 2}, '{9000, 3000, 8000}, 4000);
+  for (int round = 0; round < 5; round++) begin
+    wait_until(base + round * cycle + 2000);
+    rx_send(4, gate_frame(port, 4, 128, 7));
+    rx_send(6, gate_frame(port, 6, 1000, 1));
+    rx_send(5, gate_frame(port, 5, 300, 2));
+  end
+  wait_until(base + 6 * cycle);
+  drain(400_000);
+  check_gate_edges(8'h80, base);
+endtask
+
+// Long opens over short entries, long silence of short entries, an advance over entries
+task automatic test_long_open();
+  longint base;
+  bit [7:0] gates[$];
+  int ops[$];
+  longint intervals[$];
+  int port = 3;
+  int runs;
+  real worst;
+  learn_gate_stations();
+  port_paths(port, 8'h01, 1);
+  min_sleep_write(2000);
+  phy_wake(port, 1500.0 - 32.0);
+  for (int k = 0; k < 24; k++) begin
+    gates.push_back(8'h80 | 8'(1 << (k % 3 + 1)));
+    ops.push_back(0);
+    intervals.push_back(600 + 4 * k);
+  end
+  for (int k = 0; k < 16; k++) begin
+    gates.push_back(8'h00);
+    ops.push_back(0);
+    intervals.push_back(640);
+  end
+  for (int k = 0; k < 6; k++) begin
+    gates.push_back(8'h01);
+    ops.push_back(k == 0 ? 2 : 0);
+    intervals.push_back(700);
+  end
+  gates.push_back(8'h80);
+  ops.push_back(1);
+  intervals.push_back(1500);
+  begin
+    longint total = 0;
+    foreach (intervals[k]) total += intervals[k];
+    base = ptp_now() + 20_000;
+    gate_list(port, base, total, gates, ops, intervals, 2500, 1500);
+
+    // Long express frames fit only across the short entries
+    for (int round = 0; round < 4; round++) begin
+      wait_until(base + round * total + 16_000);
+      rx_send(2, gate_frame(port, 2, 1518, 7));
+    end
+    wait_until(base + 5 * total);
+    worst = lpi_coverage(port, base, ptp_now(), runs);
+  end
+  $display("[%0t] %s: LPI covers at least %0.1f%% of %0d silent runs of short entries", $time,
+           test_name, worst, runs);
+  if (runs == 0) fail("no silent run long enough for LPI");
+  drain(200_000);
+  check_gate_edges(8'h08, base);
+endtask
+
+// A preemptable frame before a long silent window must not keep the port awake
+task automatic test_guard_silence();
+  longint base;
+  longint cycle = 120_000;
+  int port = 5;
+  int runs;
+  real worst;
+  learn_gate_stations();
+  port_paths(port, 8'h03, 1);
+  min_sleep_write(10_000);
+  phy_wake(port, 4000.0 - 32.0);
+  base = ptp_now() + 20_000;
+  gate_list(port, base, cycle, '{8'h03, 8'h80, 8'h00}, '{0, 0, 0}, '{30_000, 5000, 85_000},
+            0, 4000);
+  for (int round = 0; round < 4; round++) begin
+    wait_until(base + round * cycle - 14_000);
+    rx_send(6, gate_frame(port, 6, 1518, 0));
+    rx_send(6, gate_frame(port, 6, 1518, 0));
+    rx_send(7, gate_frame(port, 7, 1200, 1));
+    wait_until(base + round * cycle + 10_000);
+    rx_send(4, gate_frame(port, 4, 600, 7));
+  end
+  wait_until(base + 4 * cycle);
+  worst = lpi_coverage(port, base, ptp_now(), runs);
+  $display("[%0t] %s: LPI covers at least %0.1f%% of %0d silent runs", $time, test_name, worst,
+           runs);
+  if (runs < 3 || worst < 90.0) fail($sformatf("LPI coverage %0.1f%% over %0d runs", worst, runs));
+  drain(400_000);
+  check_gate_edges(8'h20, base);
+endtask
+
+// Openings on a 10G port land within G although the start latency varies
+task automatic test_edge_spread();
+  longint base;
+  longint cycle = 7_000;
+  learn_gate_stations();
+  port_paths(0, 8'h01, 1);
+  base = ptp_now() + 20_000;
+  gate_list(0, base, cycle, '{8'h01, 8'h81}, '{0, 0}, '{4000, 3000});
+  gate_stream(0, 1, 1518, 0, 30 * cycle);
+  gate_opening_check = 1;
+  for (int round = 0; round < 28; round++) begin
+    wait_until(base + round * cycle + 200 + 37 * round);
+    rx_send(2 + round % 6, gate_frame(0, 2 + round % 6, 64 + 20 * (round % 7), 7));
+  end
+  wait_until(base + 30 * cycle);
+  drain(200_000);
+  check_gate_edges(8'h01, base);
+endtask
+
+// Every port swaps lists at one base time while frames are in flight
+task automatic test_swap_all_ports();
+  longint old_base;
+  longint base;
+  learn_gate_stations();
+  for (int port = 0; port < 8; port++) port_paths(port, 8'h0F, 1);
+  old_base = ptp_now() + 30_000;
+  for (int port = 0; port < 8; port++)
+    gate_list(port, old_base, 10_000, '{8'hFF, 8'h0F}, '{0, 0}, '{7000, 3000});
+  base = old_base + 50_000 + 6000;
+  for (int port = 0; port < 8; port++) begin
+    int source = port < 2 ? 1 - port : (port - 1) % 6 + 2;
+    gate_stream(port, source, 1518, 1, base + 10_000 - ptp_now());
+  end
+  wait_until(old_base + 20_000);
+  for (int port = 0; port < 8; port++)
+    gate_list(port, base, 12_000, '{8'h80, 8'h0F, 8'hF0}, '{0, 0, 0}, '{1500, 6000, 4500});
+
+  // Long express frames just ahead of the base time
+  wait_until(base - 14_000);
+  for (int port = 0; port < 8; port++) begin
+    int source = (port + 3) % 8;
+    rx_send(source, gate_frame(port, source, 1518, 6));
+    rx_send(source, gate_frame(port, source, 300, 7));
+  end
+  wait_until(base + 60_000);
+  drain(400_000);
+  check_gate_edges(8'hFF, old_base);
+endtask
+
+// Steps forward and backward across a gate edge
+task automatic test_step_edge();
+  longint base;
+  longint cycle = 10_000;
+  real realign_ns = 100 * 8 * 5.0 / 3.0 + 500.0;
+  longint last_step = 0;
+  bit realign_seen;
+  learn_gate_stations();
+  for (int port = 0; port < 8; port++) port_paths(port, 8'h01, 1);
+  base = ptp_now() + 20_000;
+  for (int port = 0; port < 8; port++)
+    gate_list(port, base, cycle, '{8'h81, 8'h01, 8'h00}, '{0, 0, 0}, '{3000, 4000, 3000});
+  for (int round = 0; round < 8; round++) begin
+    longint at = base + (round + 1) * cycle;
+    longint offset = round % 2 == 0 ? 600 : -900;
+    wait_until(at + 2700);
+    for (int port = 0; port < 8; port++) begin
+      rx_send((port + 5) % 8, gate_frame(port, (port + 5) % 8, 1000, 7));
+      rx_send((port + 3) % 8, gate_frame(port, (port + 3) % 8, 600, 0));
+    end
+    wait_until(at + (round % 2 == 0 ? 2800 : 3400));
+    pgt_gate_model_pkg::exempt(real'($realtime) + realign_ns + 500.0 + 411.0);
+    u_tsu.step_by(offset);
+    $display("[%0t] %s: time stepped by %0d ns across the close of class 7", $time, test_name,
+             offset);
+    foreach (pgt_gate_model_pkg::ports[p]) pgt_gate_model_pkg::ports[p].window_stop = -1;
+    last_step = ptp_now();
+    realign_seen = 0;
+    for (int i = 0; i < 12; i++) begin
+      logic [31:0] value;
+      reg_read(PGT_REG_GATE + 16'h0007 * PGT_REG_GATE_STRIDE, value);
+      if (value[3]) realign_seen = 1;
+      if (i == 11 && value[3]) fail("port 7 still realigning after 1.33 us");
+      wait_ns(150);
+    end
+    if (!realign_seen) $display("[%0t] %s: port 7 realignment not seen by polling", $time,
+                                test_name);
+  end
+  wait_until(ptp_now() + 20_000);
+  drain(400_000);
+  check_gate_edges(8'hFF, last_step + 3000);
+endtask
+
+// A frame arrives for a port that is just entering low-power idle
+task automatic test_lpi_arrival();
+  longint base;
+  longint cycle = 60_000;
+  int port = 7;
+  learn_gate_stations();
+  min_sleep_write(5000);
+  phy_wake(port, 4000.0 - 32.0);
+  base = ptp_now() + 20_000;
+  gate_list(port, base, cycle, '{8'h80, 8'h00}, '{0, 0}, '{15_000, 45_000}, 0, 4000);
+  pgt_model_pkg::egress_log_enable = 1;
+  gate_opening_check = 1;
+  for (int round = 0; round < 4; round++) begin
+    longint silent = base + round * cycle + 15_000;
+
+    // Arrive a few hundred ns either side of the start of the silent run
+    wait_until(silent - 2600 + 600 * round);
+    rx_send(6, gate_frame(port, 6, 160, 7));
+  end
+  wait_until(base + 5 * cycle);
+  drain(100_000);
+  check_gate_edges(8'h80, base);
+endtask
+
+// Random lists on every port with random traffic
+task automatic test_gate_random();
+  longint base;
+  learn_gate_stations();
+  min_sleep_write($urandom_range(1000, 4000));
+  base = ptp_now() + 30_000;
+  for (int port = 0; port < 8; port++) begin
+    bit [7:0] gates[$];
+    int ops[$];
+    longint intervals[$];
+    longint total = 0;
+    int length = $urandom_range(2, 10);
+    longint advance = $urandom_range(0, 1500);
+    port_paths(port, 8'($urandom), $urandom_range(0, 1));
+
+    // Entry 0 opens every class long enough for any frame and releases hold
+    for (int k = 0; k < length; k++) begin
+      gates.push_back(k == 0 ? 8'hFF : $urandom_range(0, 3) == 0 ? 8'h00 : 8'($urandom));
+      ops.push_back(k == 0 ? 2 : $urandom_range(0, 5) < 4 ? 0 : $urandom_range(1, 2));
+      intervals.push_back(k == 0 ? 15_000 : $urandom_range(800, 6000));
+      total += intervals[k];
+    end
+
+    // A release inside the advance before a hold entry is left out, because the order of
+    // the two edges there is not specified
+    for (int k = 1; k < length; k++)
+      if (ops[k] == 1 && ops[k-1] == 2 && intervals[k-1] <= advance + 64) ops[k-1] = 0;
+    if (ops[0] == 2 && ops[length-1] == 1) ops[length-1] = 0;
+    phy_wake(port, 1500.0 - 2 * tolerance(port));
+    gate_list(port, base + $urandom_range(0, 5000), total, gates, ops, intervals, advance, 1500);
+  end
+  for (int burst = 0; burst < 60; burst++) begin
+    int from = $urandom_range(0, 7);
+    int to = (from + $urandom_range(1, 7)) % 8;
+    rx_send(from, gate_frame(to, from, $urandom_range(64, 1518), $urandom_range(0, 7)));
+    wait_ns($urandom_range(200, 3000));
+  end
+  wait_ns(60_000);
+  drain(1_000_000);
+  check_gate_edges(8'hFF, base);
+endtask
+
+// Express latency at random phases on a 10G port saturated with preemptable frames
+task automatic test_express_latency();
+  longint base;
+  longint cycle = 12_000;
+  int openings = 1000;
+  learn_gate_stations();
+  port_paths(0, 8'h01, 1);
+  void'($value$plusargs("OPENINGS=%d", openings));
+  express_latency_limit = 40.0 * 5.0 / 3.0 + 3.0 * 6.4;
+  base = ptp_now() + 20_000;
+  gate_list(0, base, cycle, '{8'h01, 8'h81}, '{0, 0}, '{9000, 3000});
+  gate_opening_check = 1;
+
+  // About 92% preemptable load, started at a random phase in every cycle
+  for (int round = 0; round < openings; round++) begin
+    longint phase = $urandom_range(0, 2000);
+    wait_until(base + round * cycle + phase);
+    for (int i = 0; i < 9; i++) rx_send(1, gate_frame(0, 1, $urandom_range(1200, 1518), 0));
+    wait_until(base + round * cycle + phase + 500 + $urandom_range(0, 2500));
+    rx_send(2 + round % 6, gate_frame(0, 2 + round % 6, 64 + $urandom_range(0, 236), 7));
+    if (round % 100 == 99) $display("[%0t] %s: %0d openings", $time, test_name, round + 1);
+  end
+  wait_until(base + (openings + 1) * cycle);
+  drain(400_000);
+  check_gate_edges(8'h01, base);
+endtask
+
+// LPI over a 1G port silent for 70% of its cycle, with no scheduled frame delayed
+task automatic test_lpi_coverage();
+  longint base;
+  longint cycle = 100_000;
+  int port = 4;
+  int runs;
+  real worst;
+  learn_gate_stations();
+  port_paths(port, 8'h01, 1);
+  min_sleep_write(10_000);
+  phy_wake(port, 5000.0 - 32.0);
+  base = ptp_now() + 20_000;
+  gate_list(port, base, cycle, '{8'h81, 8'h00}, '{0, 0}, '{30_000, 70_000}, 0, 5000);
+  gate_opening_check = 1;
+  for (int round = 0; round < 5; round++) begin
+    wait_until(base + round * cycle + 40_000);
+    rx_send(5, gate_frame(port, 5, 300, 7));
+    for (int i = 0; i < 4; i++) rx_send(2, gate_frame(port, 2, 1200, 0));
+  end
+  wait_until(base + 5 * cycle + 40_000);
+  worst = lpi_coverage(port, base, ptp_now(), runs);
+  $display("[%0t] %s: LPI covers at least %0.1f%% of each of %0d silent runs, target 90%%", $time,
+           test_name, worst, runs);
+  if (runs < 4 || worst < 90.0) fail($sformatf("LPI coverage %0.1f%% over %0d runs", worst, runs));
+  drain(200_000);
+  check_gate_edges(8'h10, base);
+endtask
+
+// One process per test
+
+initial begin
+  wait (test_started);
+  if (test_name == "gate_all_open") begin
+    test_found = 1;
+    test_gate_all_open();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_paused") begin
+    test_found = 1;
+    test_guard_paused();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "swap_close") begin
+    test_found = 1;
+    test_swap_close();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "swap_wake") begin
+    test_found = 1;
+    test_swap_wake();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "silent_hold") begin
+    test_found = 1;
+    test_silent_hold();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "hold_before_silence") begin
+    test_found = 1;
+    test_hold_before_silence();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_close") begin
+    test_found = 1;
+    test_guard_close();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_hold") begin
+    test_found = 1;
+    test_guard_hold();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "long_open") begin
+    test_found = 1;
+    test_long_open();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_silence") begin
+    test_found = 1;
+    test_guard_silence();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "edge_spread") begin
+    test_found = 1;
+    test_edge_spread();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "swap_all_ports") begin
+    test_found = 1;
+    test_swap_all_ports();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "step_edge") begin
+    test_found = 1;
+    test_step_edge();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "lpi_arrival") begin
+    test_found = 1;
+    test_lpi_arrival();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "gate_random") begin
+    test_found = 1;
+    test_gate_random();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "express_latency") begin
+    test_found = 1;
+    test_express_latency();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "lpi_coverage") begin
+    test_found = 1;
+    test_lpi_coverage();
+    test_finished = 1;
+  end
+end

@@ -36,14 +36,16 @@ BUFFER_TESTS := replicate order burst7 enq_deq threshold desc_exhaust free_walke
 
 GATE_TOP := pgt_gate_tb
 GATE_SOURCES := -f rtl/lib.f $(wildcard rtl/common/*.v rtl/gate/*.v) $(LIB_CHECKERS) \
-  dv/model/pgt_gate_model_pkg.sv dv/tb/gate/pgt_gate_tb.sv
+  $(wildcard dv/checkers/pgt_gate_chk.sv) dv/model/pgt_gate_model_pkg.sv dv/tb/gate/pgt_gate_tb.sv
 GATE_TESTS := annotate silent_hold lpi_runs swap_future swap_past step random disable
 
 TOP_TOP := pgt_tb_top
 TOP_SOURCES := -f $(RTL_LIST) $(wildcard dv/checkers/*.sv) -f dv/tb/top/pgt_tb.f
 TOP_TESTS_BASE := smoke flood xg vlan_pcp errors limits descriptors replicate order reset_core \
   reset_rx reset_tx audit rtag rate regs
-TOP_TESTS_GATE :=
+TOP_TESTS_GATE := gate_all_open guard_paused swap_close swap_wake silent_hold hold_before_silence \
+  guard_close guard_hold long_open guard_silence edge_spread swap_all_ports step_edge lpi_arrival \
+  gate_random express_latency lpi_coverage
 TOP_TESTS_FRER :=
 TOP_TESTS_POWER :=
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)

@@ -24,18 +24,26 @@ block.
        preamble, FCS and minimum gap accounted as 24 byte times per frame.
        It can flag an error on the last beat and keep sending through a
        receive reset.
-   * - MAC merge sublayer (``pgt_tx_merge_bfm``)
+   * - MAC merge sublayer and PHY (``pgt_tx_merge_bfm``)
      - Takes both transmit clients of a port, gives express frames the wire
-       at the next frame boundary, and preempts a preemptable frame after
-       60 bytes when preemption is active. It never starts or resumes a
-       preemptable frame while ``hold`` is high. Ready can be stalled or
-       dropped at random. It reassembles the frames and checks the client
-       rules (no gap inside a frame, stable beats, ``keep`` and ``error``).
+       at the next frame boundary, and preempts a preemptable frame when
+       preemption is active, only where both fragments are at least 64 bytes
+       with their CRC. It never starts or resumes a preemptable frame while
+       ``hold`` is high. Ready can be stalled or dropped at random. It
+       reassembles the frames, checks the client rules (no gap inside a
+       frame, stable beats, ``keep`` and ``error``), and checks every frame
+       against the gate schedule (see `Gate, hold and LPI tests`_). Its PHY
+       sleeps on ``lpi_req`` and must not be offered a frame until its wake
+       time has passed.
    * - Time-sync unit (``pgt_tsu_bfm``)
      - Drives ``ptp_time`` from the core clock with nanoseconds wrapping
        into seconds at 10^9, and steps it with ``ptp_step``.
    * - APB4 master (``pgt_apb_bfm``)
      - Read and write tasks that check ``pslverr`` and unknown read data.
+   * - Gate schedule model (``pgt_gate_model_pkg``)
+     - Gates, close times, hold, silent runs and LPI of every port as a
+       function of PTP time, from the lists written over APB, with swaps at
+       their base times
    * - Reference model (``pgt_model_pkg``)
      - Address and stream tables with the specified set index, learning,
        filtering, flooding and the non-stream mask, the commit rules with

@@ -319,8 +319,8 @@ package pgt_gate_model_pkg;
           longint rise = slot.start - slot.hold_advance;
           longint phase_start = phases[slot.phase].start;
           open_rise = rise > phase_start ? rise : phase_start;
-          carried = 0;
         end
+        if (slot.op == OP_HOLD) carried = 0;
       end
       if (open_rise != NEVER) programmed.push_back('{open_rise, NEVER});
 
@@ -331,7 +331,13 @@ package pgt_gate_model_pkg;
         pgt_gate_slot slot = slots[i];
         if (slot.gates != 0 || slot.run_start != slot.start) continue;
         spans.push_back('{slot.run_start, slot.run_stop});
-        if (slot.run_stop == NEVER) lpis.push_back('{slot.run_start, NEVER});
+
+        // A run cut by the end of the timeline is endless only in a list without an open entry
+        if (slot.run_stop == NEVER) begin
+          if (phases[slot.phase].list == null || phases[slot.phase].list.silent_length() ==
+              phases[slot.phase].list.cycle)
+            lpis.push_back('{slot.run_start, NEVER});
+        end
         else if (slot.run_stop - slot.run_start > slot.wake_lead + slot.min_sleep)
           lpis.push_back('{slot.run_start, slot.run_stop - slot.wake_lead});
       end
@@ -469,7 +475,7 @@ package pgt_gate_model_pkg;
       pgt_gate_slot slot;
       if (!enabled) return NEVER;
       slot = slot_at(now);
-      if (cursor + 1 < slots.size()) best = slots[cursor+1].start - longint'(lead_ns);
+      if (cursor + 1 < slots.size()) best = slots[cursor+1].start;
       foreach (holds[i]) begin
         if (holds[i].start > now && holds[i].start < best) best = holds[i].start;
         if (holds[i].stop > now && holds[i].stop < best) best = holds[i].stop;

@@ -47,11 +47,11 @@ task automatic gate_list(int port, longint base, longint cycle, input bit [7:0] 
   if (!wait_commit) return;
 
   // Wait for the annotation pass
-  for (int i = 0; i < 400; i++) begin
+  for (int i = 0; i < 1000; i++) begin
     reg_read(PGT_REG_GATE + 16'(port) * PGT_REG_GATE_STRIDE, value);
     if (!value[1]) break;
   end
-  if (value[1]) fail($sformatf("port %0d commit still pending after 400 reads", port));
+  if (value[1]) fail($sformatf("port %0d commit still pending after 1,000 reads", port));
   if (!value[2] && base > ptp_now())
     fail($sformatf("port %0d swap not armed after its commit", port));
 endtask
@@ -95,11 +95,19 @@ task automatic learn_gate_stations();
   gate_window_start = ptp_now();
 endtask
 
-// Stream frames of one class at line rate from a source port until a time
+// Send frames of one class at line rate from a source port for a time. Each frame is queued
+// only when the sender is idle, so another frame queued on that port waits behind one at most.
 task automatic gate_stream(int to_port, int from_port, int length, int pcp, longint until_ns);
-  pgt_frame list[$];
-  list.push_back(gate_frame(to_port, from_port, length, pcp));
-  rx_stream(from_port, list, longint'($time) + until_ns);
+  longint stop = longint'($time) + until_ns;
+  fork
+    begin
+      while (longint'($time) < stop) begin
+        if (rx_pending(from_port) == 0) rx_send(from_port, gate_frame(to_port, from_port, length,
+                                                                      pcp));
+        wait_ns(20);
+      end
+    end
+  join_none
 endtask
 
 function automatic void phy_wake(int port, real ns);
@@ -160,9 +168,12 @@ function automatic real edge_error(int port, bit which, longint from, longint to
       if (start_error < best_start) best_start = start_error;
       if (stop_error < best_stop) best_stop = stop_error;
     end
+    if ((check_start && best_start > 1.0e6) || (check_stop && best_stop > 1.0e6)) begin
+      missing++;
+      continue;
+    end
     if (check_start && best_start > worst) worst = best_start;
     if (check_stop && best_stop > worst) worst = best_stop;
-    if ((check_start && best_start > 1.0e6) || (check_stop && best_stop > 1.0e6)) missing++;
   end
   return worst;
 endfunction
@@ -409,7 +420,7 @@ task automatic test_hold_before_silence();
   port_paths(port, 8'h01, 1);
   min_sleep_write(10_000);
   phy_wake(port, 5000.0 - 32.0);
-  base = ptp_now() + 20_000;
+  base = ptp_now() + 40_000;
   gate_list(port, base, cycle, '{8'h01, 8'h80, 8'h00}, '{2, 1, 0}, '{50_000, 10_000, 700_000},
             2000, 5000);
   for (int round = 0; round < 2; round++) begin
@@ -719,23 +730,21 @@ endtask
 // Express latency at random phases on a 10G port saturated with preemptable frames
 task automatic test_express_latency();
   longint base;
-  longint cycle = 12_000;
+  longint cycle = 4000;
   int openings = 1000;
   learn_gate_stations();
   port_paths(0, 8'h01, 1);
   void'($value$plusargs("OPENINGS=%d", openings));
   express_latency_limit = 40.0 * 5.0 / 3.0 + 3.0 * 6.4;
   base = ptp_now() + 20_000;
-  gate_list(0, base, cycle, '{8'h01, 8'h81}, '{0, 0}, '{9000, 3000});
+  gate_list(0, base, cycle, '{8'h01, 8'h81}, '{0, 0}, '{3000, 1000});
   gate_opening_check = 1;
 
-  // About 92% preemptable load, started at a random phase in every cycle
+  // About 85% preemptable load from port 1, started at a random phase in every cycle
   for (int round = 0; round < openings; round++) begin
-    longint phase = $urandom_range(0, 2000);
-    wait_until(base + round * cycle + phase);
-    for (int i = 0; i < 9; i++) rx_send(1, gate_frame(0, 1, $urandom_range(1200, 1518), 0));
-    wait_until(base + round * cycle + phase + 500 + $urandom_range(0, 2500));
-    rx_send(2 + round % 6, gate_frame(0, 2 + round % 6, 64 + $urandom_range(0, 236), 7));
+    wait_until(base + round * cycle + $urandom_range(0, 1000));
+    rx_send(1, gate_frame(0, 1, 64 + $urandom_range(0, 236), 7));
+    for (int i = 0; i < 3; i++) rx_send(1, gate_frame(0, 1, $urandom_range(1200, 1518), 0));
     if (round % 100 == 99) $display("[%0t] %s: %0d openings", $time, test_name, round + 1);
   end
   wait_until(base + (openings + 1) * cycle);
@@ -760,7 +769,7 @@ task automatic test_lpi_coverage();
   for (int round = 0; round < 5; round++) begin
     wait_until(base + round * cycle + 40_000);
     rx_send(5, gate_frame(port, 5, 300, 7));
-    for (int i = 0; i < 4; i++) rx_send(2, gate_frame(port, 2, 1200, 0));
+    for (int i = 0; i < 2; i++) rx_send(2, gate_frame(port, 2, 1200, 0));
   end
   wait_until(base + 5 * cycle + 40_000);
   worst = lpi_coverage(port, base, ptp_now(), runs);

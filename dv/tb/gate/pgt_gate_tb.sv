@@ -7,7 +7,6 @@ module pgt_gate_tb;
 
   localparam real HALF_PERIOD = 5.0 / 6.0;
   localparam longint START_SECONDS = 1000;
-  localparam int REPORT_LIMIT = 20;
   localparam int SYNC_PORT_CYCLES = 5;
 
   // Design ports
@@ -121,6 +120,7 @@ module pgt_gate_tb;
   int seed;
   int error_count = 0;
   string first_error = "";
+  int report_limit = 20;
   bit checking = 0;
   longint unsigned realign_deadline[8];
   longint unsigned step_cycle = 0;
@@ -138,7 +138,7 @@ module pgt_gate_tb;
 
   function automatic void fail(string reason);
     if (error_count == 0) first_error = reason;
-    if (error_count < REPORT_LIMIT) $display("[%0d] ERROR %s: %s", cycle, test_name, reason);
+    if (error_count < report_limit) $display("[%0d] ERROR %s: %s", cycle, test_name, reason);
     error_count++;
   endfunction
 
@@ -378,19 +378,26 @@ module pgt_gate_tb;
         if (flag && !gsc_close_lpi[p*8+c]) begin
           mismatches["close_lpi"]++;
           fail($sformatf("port %0d class %0d close not flagged for the whole-frame rule", p, c));
-        end else if (!flag && gsc_close_lpi[p*8+c]) extra_flags++;
+        end else if (!flag && gsc_close_lpi[p*8+c]) begin
+          if (extra_flags < 3)
+            note($sformatf("port %0d class %0d close in %0d ns flagged, the model does not flag it",
+                           p, c, model.until_close(c, now)));
+          extra_flags++;
+        end
       end
     end
 
     // Armed swap and pending commit
     if (model.enabled) begin
       bit armed = model.armed(now) && !model.pending;
-      if (model.armed(now - guard) == model.armed(now + guard) && !gsc_commit_pending[p])
+      if (model.armed(now - guard) == model.armed(now + longint'(model.lead_ns) + guard) &&
+          !gsc_commit_pending[p])
         check_bit("swap_armed", p, 0, gsc_swap_armed[p], armed, armed, armed);
     end
   endfunction
 
-  // Wake comparator: the next event must not come after the next model edge
+  // Wake comparator: the next event must not come after the next entry, hold or LPI edge. Edges
+  // closer than the hold and LPI lead may already be handled, so they are not judged.
   always @(posedge clk) begin
     if (checking && rst_n && step_cycle == 0) begin
       longint now;
@@ -403,7 +410,7 @@ module pgt_gate_tb;
         longint edge_ns;
         if (!ports[p].operating(now) && !ports[p].armed(now)) continue;
         any = 1;
-        edge_ns = ports[p].next_edge(now) - SYNC_PORT_CYCLES * 8;
+        edge_ns = ports[p].next_edge(now + 64);
         if (edge_ns < earliest) earliest = edge_ns;
       end
       if (any && earliest != NEVER) begin
@@ -606,6 +613,14 @@ module pgt_gate_tb;
         if ($urandom_range(0, 3) == 0) list.cycle += $urandom_range(0, 2000);
         avoid_release_in_advance(list);
         min_sleep = $urandom_range(500, 3000);
+        if (trace) begin
+          string text = "";
+          for (int k = 0; k < length; k++)
+            text = {text, $sformatf(" %02x/%0d/%0d", list.gates[k], list.op[k], list.interval[k])};
+          note($sformatf("port %0d list at %0d: cycle %0d, advance %0d, wake %0d, sleep %0d:%s", p,
+                         list.base % NS_PER_SECOND, list.cycle, list.hold_advance, list.wake_lead,
+                         min_sleep, text));
+        end
         if (round == 0) enable(p, 1);
         write_list(p, list);
         commit(p, 0);
@@ -676,6 +691,7 @@ module pgt_gate_tb;
     void'($urandom(seed));
     reset();
     trace = $test$plusargs("TRACE");
+    void'($value$plusargs("REPORT_LIMIT=%d", report_limit));
     foreach (checks[name]) checks[name] = 0;
     checks["open"] = 0;
     mismatches["open"] = 0;

@@ -235,23 +235,23 @@ module pgt_tx_merge_bfm #(
       if (lpi_req && (e_valid || p_valid)) lpi_starts++;
       if (lpi_req && !lpi_q && (e_open || p_open || e_valid || p_valid))
         violation("lpi_req rises while a client is busy");
-      if ((e_valid || p_valid) && phy_state != PHY_AWAKE) begin
-        sleep_violations++;
-        violation("frame offered while the PHY sleeps");
-      end
 
       // PHY sleep and wake
       case (phy_state)
-        PHY_AWAKE: if (lpi_req && !e_open && !p_open && !e_valid && !p_valid) phy_state = PHY_ASLEEP;
+        PHY_AWAKE: if (lpi_q && !e_open && !p_open && !e_valid && !p_valid) phy_state = PHY_ASLEEP;
         PHY_ASLEEP: begin
           if (!lpi_req) begin
             phy_state = PHY_WAKING;
             phy_ready_at = $realtime + wake_ns;
           end
         end
-        default: if ($realtime >= phy_ready_at) phy_state = PHY_AWAKE;
+        default: ;
       endcase
       if (phy_state == PHY_WAKING && $realtime >= phy_ready_at) phy_state = PHY_AWAKE;
+      if ((e_valid || p_valid) && phy_state != PHY_AWAKE) begin
+        sleep_violations++;
+        violation("frame offered while the PHY sleeps");
+      end
 
       // Client edges of hold and LPI, in PTP time
       if (lpi_req && !lpi_q) pgt_gate_model_pkg::lpi_seen[PORT].push_back('{

@@ -304,6 +304,8 @@ package pgt_gate_model_pkg;
       for (int i = 0; i < count; i++) begin
         pgt_gate_slot slot = slots[i];
         bit crossing = i > 0 && slots[i-1].phase != slot.phase;
+        if (crossing && open_rise == NEVER && phases[slots[i-1].phase].list != null)
+          open_rise = rise_before(phases[slots[i-1].phase].list, slot.start);
         if (crossing && open_rise != NEVER) carried = 1;
         if (carried && open_rise != NEVER && slots[i-1].gates == 0 && slot.gates != 0) begin
           programmed.push_back('{open_rise, slot.start});
@@ -345,6 +347,24 @@ package pgt_gate_model_pkg;
     endfunction
 
     // Union of spans, sorted by start
+    // A hold entry of the old list just after a swap whose advance starts before the swap
+    // still raises hold, because only rises after the base time come from the new list.
+    function longint rise_before(pgt_gate_list list, longint at);
+      longint cycle_start = list.base + ((at - list.base) / list.cycle) * list.cycle;
+      longint best = NEVER;
+      for (int turn = 0; turn < 2; turn++) begin
+        for (int k = 0; k < list.length; k++) begin
+          longint start = cycle_start + list.offset(k);
+          if (list.offset(k) < 0) break;
+          if (list.op[k] == OP_HOLD && start >= at && start - list.hold_advance < at &&
+              start - list.hold_advance < best)
+            best = start - list.hold_advance;
+        end
+        cycle_start += list.cycle;
+      end
+      return best;
+    endfunction
+
     function automatic void merge_into(span_t spans[$], ref span_t result[$]);
       result.delete();
       spans.sort() with (item.start);

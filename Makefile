@@ -42,12 +42,19 @@ FRER_TESTS := pass_through untagged_discard generate_numbers generate_wrap back_
   history_lengths seq_wrap timeout_reset scan_meets_commit commands_in_traffic latent_errors \
   window_invariant reset_clear directed_cases
 
+GATE_TOP := pgt_gate_tb
+GATE_SOURCES := -f rtl/lib.f $(wildcard rtl/common/*.v rtl/gate/*.v) $(LIB_CHECKERS) \
+  $(wildcard dv/checkers/pgt_gate_chk.sv) dv/model/pgt_gate_model_pkg.sv dv/tb/gate/pgt_gate_tb.sv
+GATE_TESTS := annotate silent_hold lpi_runs swap_future swap_past step random disable
+
 TOP_TOP := pgt_tb_top
 TOP_OPT ?= -O2
 TOP_SOURCES := -f $(RTL_LIST) $(wildcard dv/checkers/*.sv) -f dv/tb/top/pgt_tb.f
 TOP_TESTS_BASE := smoke flood xg vlan_pcp errors limits descriptors replicate order reset_core \
   reset_rx reset_tx audit rtag rate regs
-TOP_TESTS_GATE :=
+TOP_TESTS_GATE := gate_all_open guard_paused swap_close swap_wake silent_hold hold_before_silence \
+  guard_close guard_hold long_open guard_silence edge_spread swap_all_ports step_edge lpi_arrival \
+  gate_random express_latency lpi_coverage
 TOP_TESTS_FRER := frer_end_to_end frer_wrap_reset frer_replica_drop frer_timeout frer_latent \
   bad_status_then_good_twin
 TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \
@@ -109,6 +116,12 @@ build/frer/obj/V$(FRER_TOP): $(filter-out -I% -f rtl/lib.f,$(FRER_SOURCES)) dv/t
 	verilator $(SIM_FLAGS) $(FRER_SOURCES) --top-module $(FRER_TOP) \
 	  -Mdir build/frer/obj -o V$(FRER_TOP) >build/frer/build.log 2>&1 || (tail -20 build/frer/build.log; false)
 
+build/gate/obj/V$(GATE_TOP): $(filter-out -f rtl/lib.f,$(GATE_SOURCES)) $(wildcard $(INCLUDE)/*.vh)
+	@echo "build: gate bench"
+	@mkdir -p build/gate
+	verilator $(SIM_FLAGS) $(GATE_SOURCES) --top-module $(GATE_TOP) \
+	  -Mdir build/gate/obj -o V$(GATE_TOP) >build/gate/build.log 2>&1 || (tail -20 build/gate/build.log; false)
+
 build/top/obj/V$(TOP_TOP): $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* dv/model/* dv/tests/*.sv*)
 	@echo "build: top bench"
 	@mkdir -p build/top
@@ -124,6 +137,12 @@ BENCH_BINARY_top := build/top/obj/V$(TOP_TOP)
 BENCH_TESTS_lookup := $(LOOKUP_TESTS)
 BENCH_TESTS_buffer := $(BUFFER_TESTS)
 BENCH_TESTS_frer := $(FRER_TESTS)
+
+BENCH_BINARY_gate := build/gate/obj/V$(GATE_TOP)
+BENCH_BINARY_top := build/top/obj/V$(TOP_TOP)
+BENCH_TESTS_lookup := $(LOOKUP_TESTS)
+BENCH_TESTS_buffer := $(BUFFER_TESTS)
+BENCH_TESTS_gate := $(GATE_TESTS)
 BENCH_TESTS_top := $(TOP_TESTS)
 WATCHDOG ?= 4000000
 BENCH_ARGS_top = +verilator+error+limit+100000 +WATCHDOG=$(WATCHDOG)
@@ -134,7 +153,7 @@ test:
 	  $(MAKE) -s build/lib/$$tb/V$$tb || true; \
 	  $(RUN) lib build/lib/$$tb/V$$tb $(SEED) $$tb; \
 	done
-	@for bench in lookup buffer frer top; do \
+	@for bench in lookup buffer frer gate top; do \
 	  $(MAKE) -s test-bench BENCH=$$bench || true; \
 	done
 	@dv/scripts/run_tests.sh summary

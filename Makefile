@@ -16,7 +16,7 @@ LIB_CHECKERS := $(addprefix dv/checkers/,pgt_sync_bit_chk.sv pgt_reset_sync_chk.
 # Simulation builds run from random initial state with assertions on
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET \
   --x-initial unique --x-assign unique --no-sched-zero-delay --timescale 1ns/1fs \
-  --coverage-line --coverage-user -I$(INCLUDE) -j $(JOBS)
+  --coverage-line --coverage-user dv/coverage/testbench.vlt -I$(INCLUDE) -j $(JOBS)
 
 # Benches: top module, sources and tests
 LIB_BENCHES := pgt_async_fifo_tb pgt_sync_tb pgt_ram_tb pgt_clock_gate_tb
@@ -48,6 +48,8 @@ GATE_SOURCES := -f rtl/lib.f $(wildcard rtl/common/*.v rtl/gate/*.v) $(LIB_CHECK
 GATE_TESTS := annotate silent_hold lpi_runs swap_future swap_past step random disable
 
 TOP_TOP := pgt_tb_top
+# Optimize the per-cycle code only. The one-time set-up code holds every coverage point in one
+# function, which takes gcc many minutes at -O2 and runs once.
 TOP_OPT ?= -O2
 TOP_SOURCES := -f $(RTL_LIST) $(wildcard dv/checkers/*.sv) -f dv/tb/top/pgt_tb.f
 TOP_TESTS_BASE := smoke flood xg vlan_pcp errors limits descriptors replicate order reset_core \
@@ -64,7 +66,7 @@ TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_P
 .PHONY: all check lint elab test test-bench test-one mutants formal coverage model synth clean
 all: check
 
-check: lint elab test mutants
+check: lint elab test formal coverage mutants
 
 # Lint
 lint:
@@ -125,7 +127,7 @@ build/gate/obj/V$(GATE_TOP): $(filter-out -f rtl/lib.f,$(GATE_SOURCES)) $(wildca
 build/top/obj/V$(TOP_TOP): $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* dv/model/* dv/tests/*.sv*)
 	@echo "build: top bench"
 	@mkdir -p build/top
-	verilator $(SIM_FLAGS) -CFLAGS $(TOP_OPT) --output-split-cfuncs 5000 $(TOP_SOURCES) \
+	verilator $(SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TOP_OPT) --output-split-cfuncs 5000 $(TOP_SOURCES) \
 	  --top-module $(TOP_TOP) -Mdir build/top/obj -o V$(TOP_TOP) >build/top/build.log 2>&1 || (tail -20 build/top/build.log; false)
 
 # Tests

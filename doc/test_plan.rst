@@ -435,54 +435,6 @@ Test             Stimulus
 ``disable``      Clearing the enable cancels an armed swap and opens all gates
 ===============  =================================================================
 
-Cases waiting for the gate scheduler
-------------------------------------
-
-These cases become directed tests when the gate scheduler is built. Each one
-failed on an earlier form of the architecture, and the specification now
-states the rule that avoids it.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Case
-     - Stimulus and expected outcome
-   * - ``gate_all_open``
-     - All eight gates open together with an express frame at every head.
-       No 10G frame ends with the error flag, and every frame starts within
-       two port cycles of its gate edge.
-   * - ``guard_paused``
-     - A 1G port with preemption active, saturated with 1,518-byte
-       preemptable frames, hold raised 2 µs before an express window. A
-       64-byte express frame is sent in the window.
-   * - ``swap_close``
-     - The old list keeps class 7 open, the new entry 0 keeps it open for
-       2 µs. A 1,518-byte express frame at the head 1 µs before the base
-       time is held back until the new list reopens the class.
-   * - ``swap_wake``
-     - A silent run of the old list spans the base time. The PHY is awake
-       when the new entry 0 opens.
-   * - ``silent_hold``
-     - A list of an open entry and a silent entry, both plain set-gates, with
-       preemptable class 0. Preemptable frames resume when entry 0 returns.
-   * - ``hold_before_silence``
-     - A set-and-hold window followed by a 700 µs silent run on a 1G port
-       saturated with preemptable frames. LPI covers at least 90% of the
-       silent run in every cycle.
-   * - ``guard_close``, ``guard_hold``
-     - An express frame that would end after its close is not started, and
-       a preemptable frame is never started while hold is high.
-   * - ``step_edge``
-     - A PTP time step across a gate edge. No express frame crosses a closed
-       gate during the realignment.
-   * - ``lpi_arrival``
-     - A frame arrives for a port that is just entering low-power idle. It is
-       sent at its next open gate and is not delayed by the wake lead.
-   * - ``idle_slices``
-     - All ports idle with lists running. The slice clock enables are active
-       in fewer than 5% of core cycles.
-
 FRER unit testbench
 -------------------
 
@@ -590,131 +542,4 @@ shows the property is reached.
 Status
 ------
 
-Results of ``make test`` on seed 1, from a clean clone. Every top-level test
-passes except ``rtag``, which needs the FRER unit. The ``order`` test on seed 2
-with ``+PPM=300 +SPREAD_PHASE`` and the ``xg`` test on seed 3 with ``+PPM=500``
-were also run once by hand and matched the model. No assertion fired.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 16 12 72
-
-   * - Test
-     - Result
-     - Notes
-   * - ``smoke``, ``flood``, ``xg``, ``vlan_pcp``, ``errors``, ``limits``,
-       ``descriptors``, ``replicate``, ``order``, ``audit``, ``regs``
-     - pass
-     - Traffic, order, counters, ``FREE_CELLS`` and ``FREE_DESC`` match
-   * - ``reset_core``, ``reset_rx``, ``reset_tx``
-     - pass
-     - The first queued frame after a transmit reset reached the client
-       64 ns after the release
-   * - ``rate``
-     - pass
-     - 782 frames in 20 µs, 39.1 Mpps against 38.7 Mpps, none lost
-   * - ``rtag``
-     - fail
-     - The FRER unit is not built. No sequence number is generated and twins
-       are not eliminated. R-tag removal at edge ports works.
-
-FRER and register tests
-~~~~~~~~~~~~~~~~~~~~~~~
-
-The FRER unit tests were run on seed 1 against the first FRER pipeline merged
-into this branch. The top-level FRER tests could not yet be run against that
-pipeline, because the top-level build did not finish on the shared host in
-time, so their status below comes from the stub on the main line.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 12 64
-
-   * - Test
-     - Result
-     - Notes
-   * - FRER unit tests except ``commands_in_traffic``
-     - pass
-     - 13 tests, every commit and command answer matched the model
-   * - ``commands_in_traffic``
-     - fail
-     - With history lengths changed on live streams, a LOST read disagreed
-       with every legal order. The test now keeps each stream's history
-       length and has not been run again.
-   * - ``rate``
-     - pass
-     - 780 frames started in the 20.15 µs window, 38.710 Mpps against
-       38.7 Mpps, all 1,020 offered frames forwarded
-   * - ``regs``
-     - fail
-     - The ID read in the first cycle after a core reset returns the strap of
-       the previous reset, and strap 3 gives the plane values of
-       ``PORT_ROLE`` and ``NONSTREAM_MASK``. The FRER fields fail on the stub.
-   * - ``rtag``, FRER top-level tests
-     - not run
-     - They need the FRER pipeline at the top level
-
-Not yet covered: gate schedules, hold and LPI (the merge model checks only
-their client rules), time steps, egress timestamp records, aging at the top
-level, address-table APB commands at the top level, bank sleep, and a receive
-FIFO overflow, which no stimulus at the ports can force while the core keeps
-up with line rate.
-Power and quick tests
-~~~~~~~~~~~~~~~~~~~~~
-
-The power tests were run on main, where ``bank_sleep`` is held low and every
-``slice_clk_en`` bit high, and on main merged with the bank sleep and slice
-clock enable RTL, built without C++ optimization. The gate scheduler was not
-built in either, so ``edge_gate`` and ``gate_quick`` could not pass yet.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 18 10 12 60
-
-   * - Test
-     - Main
-     - Power RTL
-     - Notes
-   * - ``mixed``, ``ets``, ``gate_regs``
-     - pass
-     - pass
-     - Egress stamps within 4 ns and ingress stamps within 5 ns of the time
-       at the first beat, before and after a time step
-   * - ``bank_sleep``, ``bank_wake_burst``
-     - fail
-     - pass
-     - On main every bank stays awake. With bank sleep, bank 7 slept 203
-       cycles after the marks write with a hold-off of 200, the awake set
-       matched the marks after every burst, and no NO_CELL or truncation
-       was counted before the buffer was full.
-   * - ``edge_traffic``, ``edge_table``
-     - fail
-     - pass
-     - The ingress enables of ports 0 and 2 fell 11 and 81 times, the
-       lookup enable 73 times. No frame or command result was lost.
-   * - ``edge_counters``
-     - fail
-     - fail
-     - After the learn phase the register file enable stays high (97.6% of
-       cycles) and never falls, and so do the ingress enables of the idle
-       ports (94.4%). No increment was lost.
-   * - ``idle``
-     - fail
-     - see notes
-     - Every slice enabled in 100% of cycles on main
-   * - ``edge_gate``, ``gate_quick``
-     - fail
-     - fail
-     - No hold edge, no list swap
-   * - ``rx_overflow``
-     - fail
-     - fail
-     - No truncation. 950 minimum frames at 47 Mpps were all received, and
-       so were 80 full frames on both 10G ports across seven bank wakes of
-       255 cycles.
-
-Not yet covered: gate schedules at the clients (``edge_gate`` and
-``gate_quick`` are written but wait for the scheduler), LPI, aging at the top
-level, and a receive FIFO overflow. The receive FIFO depth is not specified,
-and neither 47 Mpps of minimum frames nor a wake lead of 255 cycles overflowed
-it.
+STATUS_TEXT

@@ -107,6 +107,11 @@ module pgt_rx_bridge_chk #(
   bit port_rst_n_seen = 1'b0;
   bit rst_n_seen = 1'b0;
   always @(negedge port_rst_n) port_rst_n_seen <= 1'b1;
+
+  // A reset that starts low gives no edge, so its flops are cleared only at
+  // the first clock. Judge the port side in reset from the second clock on.
+  bit rx_edge_seen = 1'b0;
+  always @(posedge rx_clk) rx_edge_seen <= 1'b1;
   always @(negedge rst_n) rst_n_seen <= 1'b1;
 
   lkp_stable :
@@ -172,7 +177,8 @@ module pgt_rx_bridge_chk #(
   assert property (@(posedge rx_clk) disable iff (!port_rst_n || !port_rst_n_seen) !close_lost);
 
   port_reset_quiet :
-  assert property (@(posedge rx_clk) !port_rst_n && $past(!port_rst_n) |-> !fifo_wr_valid);
+  assert property (@(posedge rx_clk) disable iff (!rx_edge_seen)
+      !port_rst_n && $past(!port_rst_n) |-> !fifo_wr_valid);
 
   no_start_in_port_reset :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) rx_reset_active |-> !frame_start);

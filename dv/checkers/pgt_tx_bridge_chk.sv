@@ -56,6 +56,11 @@ module pgt_tx_bridge_chk #(
   bit txb_core_rst_n_seen = 1'b0;
   always @(negedge rst_n) rst_n_seen <= 1'b1;
   always @(negedge tx_rst_n) tx_rst_n_seen <= 1'b1;
+
+  // A reset that starts low gives no edge, so its flops are cleared only at
+  // the first clock. Judge levels in reset from the second clock on.
+  bit tx_edge_seen = 1'b0;
+  always @(posedge tx_clk) tx_edge_seen <= 1'b1;
   always @(negedge txb_core_rst_n) txb_core_rst_n_seen <= 1'b1;
 
   `include "pgt_defs.vh"
@@ -291,7 +296,7 @@ module pgt_tx_bridge_chk #(
   end
 
   a_levels_low_in_reset :
-  assert property (@(posedge tx_clk) disable iff (!tx_rst_n_seen)
+  assert property (@(posedge tx_clk) disable iff (!tx_rst_n_seen || !tx_edge_seen)
       !$past(txb_port_rst_n) && !txb_port_rst_n |-> !tx_hold && !tx_lpi_req)
   else $error("port %0d: hold or LPI request raised while the datapath is in reset", PORT);
 

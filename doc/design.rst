@@ -630,11 +630,3 @@ pending pass reports the current time. ``pgt_gate_wake`` adds a lead of 128
 ns to ``ptp_time``, compares it with the event in three parts over two stages,
 and raises ``wake``. It also raises ``wake`` on ``ptp_step`` and for 15 cycles
 after it.
-
-Units not built yet
--------------------
-
-The FRER unit, bank sleep and the slice clock gating are not in this release.
-At the top level FRER commands are answered with zeros, every bank stays
-awake, every slice clock enable is held high and the gate scheduler's
-``wake`` output is not used.

@@ -4,8 +4,8 @@ Design review
 Before design work started, the architecture of the block was checked against
 concrete cases, each worked step by step, and it was fixed where a case
 failed. The table keeps each failing case, its severity, the fix, and the
-test or run that covers it. Where the last column says "no test yet", the
-covering test is still to be written.
+test or run that covers it. A covering test that still fails is named as
+such, and it is listed among the known issues of the README.
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +25,9 @@ covering test is still to be written.
      - The selector tests the guard band from a projected wire-free time that
        counts frames already released on either path and the part of a
        preemptable frame that cannot be preempted.
-     - no test yet
+     - Top-level tests guard_close and gate_random, with the guard-band
+       assertion of the egress checker. gate_random fails on that
+       assertion (a known issue).
    * - R2
      - A preemptable frame passes the relaxed rule just before its gate
        closes, but hold is already high. The MAC merge sublayer holds it back,
@@ -33,7 +35,8 @@ covering test is still to be written.
      - high
      - For a preemptable frame the deadline is the next hold rise, and no
        preemptable frame starts while hold is high.
-     - Bound assertion in the egress checker. No test raises hold yet.
+     - Top-level test guard_hold, and the egress checker's assertion that no
+       preemptable frame starts while hold is high.
    * - R3
      - Close times seen only one entry ahead are too short when a class stays
        open over many short entries, so long frames never start. A long
@@ -43,7 +46,7 @@ covering test is still to be written.
      - At list commit a backward pass stores with each entry the time to the
        end of its silent run, to the next hold rise and, per class, to the
        next close. Nothing looks ahead at run time.
-     - no test yet
+     - Gate unit tests annotate and lpi_runs, and top-level test long_open.
    * - R4
      - A preemptable frame started under the relaxed rule before a long
        silent window is paused by hold and stays paused, so the transmit side
@@ -51,7 +54,8 @@ covering test is still to be written.
      - high
      - A close that starts a silent run long enough for LPI applies the
        whole-frame rule to preemptable frames.
-     - no test yet
+     - Top-level tests hold_before_silence and guard_silence. guard_silence
+       fails (a known issue).
    * - R5
      - One fixed output delay for all edges cannot fit a start latency that
        varies by about 20 ns at 10G, so a frame either arrives before its gate
@@ -60,7 +64,7 @@ covering test is still to be written.
      - The specification derives ``L_min`` and ``L_max`` from the read
        priority order. The guard band uses ``L_max``, and hold and LPI edges
        use their own synchronizer latency.
-     - no test yet
+     - Top-level tests gate_all_open, edge_spread and express_latency.
    * - R6
      - All eight ports swap lists at one base time. A serial modulo per port
        with gates closed meanwhile keeps the last port closed for about 1 µs,
@@ -70,7 +74,8 @@ covering test is still to be written.
        been fetched, with no modulo and no closed gates. An armed swap ends
        every close time at the base time unless the new entry 0 keeps the
        class open.
-     - no test yet
+     - Gate unit test swap_future, and top-level test swap_all_ports, which
+       fails (a known issue).
    * - R7
      - Seven replicas of a broadcast end in seven successive cycles, and each
        decrements the same reference count from a stale value. A cell leaks
@@ -108,8 +113,8 @@ covering test is still to be written.
      - high
      - Commits with a bad status bypass sequence generation, recovery and the
        FRER counters.
-     - Murphi message model (``make model``). FRER directed case
-       bad_status_then_good_twin, which has no testbench yet.
+     - Murphi message model (``make model``), FRER unit test directed_cases and
+       top-level test bad_status_then_good_twin.
    * - R11
      - With all ports idle and lists running, only the event comparators in
        the gated scheduler slice can see an event coming, so that slice's
@@ -118,7 +123,7 @@ covering test is still to be written.
      - An always-on comparator holds the earliest next event of all ports,
        less a fixed lead, and wakes the slice, as does the time step strobe.
        Close times are computed only for ports with a queue that is not empty.
-     - no test yet
+     - Top-level test idle.
    * - R12
      - Replicas from a stream mask are not reduced by port enable, so a
        disabled backbone port keeps getting replicas after its flush, and
@@ -142,10 +147,8 @@ covering test is still to be written.
      - Openings are evaluated ``L_max`` early, every start preloads enough
        words to cover the worst read wait, and the port side presents the
        frame at the gate time.
-     - Built in the read engine and the transmit bridge, with a bound
-       assertion that no timed frame is presented before its release less
-       ``G``. The case is listed in the test plan as gate_all_open, which has
-       no test yet.
+     - Top-level test gate_all_open, and the transmit checker's assertion that
+       no timed frame is presented before its release less ``G``.
    * - R15
      - On a 1G port saturated with preemptable frames, a frame paused by hold
        keeps its projected end in the future, so a short express frame fails
@@ -155,8 +158,7 @@ covering test is still to be written.
      - An express candidate counts only earlier express frames and the part
        of a preemptable frame that cannot be preempted. A preemptable
        candidate counts the unsent remainder of a paused frame.
-     - Rule built in egress selection. No test yet, because the gate
-       scheduler is not built and the gates are held open
+     - Top-level test guard_paused.
    * - R16
      - An armed swap keeps using the old list's annotations beyond the base
        time. A long express frame starts just before the swap and crosses the
@@ -165,8 +167,7 @@ covering test is still to be written.
      - high
      - While a swap is armed, every close, hold rise, silent run length and
        wake after the base time comes from the base time and the new list.
-     - Not built yet. The rule is in the specification, and the case is
-       listed in the test plan as swap_close and swap_wake
+     - Top-level tests swap_close and swap_wake.
    * - R17
      - A zone instance floods an unknown unicast frame to both planes. The
        copies meet the far zone instance, which floods them back across the
@@ -174,8 +175,8 @@ covering test is still to be written.
      - high
      - A per-ingress mask for non-stream frames, whose reset value at the zone
        strap confines them to plane A.
-     - Lookup testbench, test nonstream, for the mask. The reset value has no
-       test yet.
+     - Lookup testbench, test nonstream, for the mask. Top-level test regs for
+       the reset value under every strap.
    * - R18
      - A list with an open entry and a silent entry, both plain set-gates,
        raises hold at the silent entry and never releases it, because no
@@ -183,8 +184,7 @@ covering test is still to be written.
      - high
      - Silent-run hold is kept apart from programmed hold, the output is
        their OR, and silent-run hold falls when the run ends.
-     - Not built yet. The rule is in the specification, and the case is
-       listed in the test plan as silent_hold
+     - Top-level test silent_hold, which fails (a known issue).
    * - R19
      - A preemptable frame started just before a hold that stays raised into
        a long silent run is paused through the run, so the transmit side never
@@ -193,5 +193,5 @@ covering test is still to be written.
      - The whole-frame rule also applies before any hold that is not released
        before the next silent run long enough for LPI. The commit-time pass
        marks those entries.
-     - Not built yet. The rule is in the specification, and the case is
-       listed in the test plan as hold_before_silence
+     - Top-level test hold_before_silence. The gate unit test random finds a
+       list on which the whole-frame flag is missing (a known issue).

@@ -542,4 +542,86 @@ shows the property is reached.
 Status
 ------
 
-STATUS_TEXT
+The figures below come from one run of every top-level test on seed 1, built
+from the integrated design, and from the unit benches on the same tree. In that
+run every top-level test also reported two assertion failures in the first
+reset. They came from two checker properties that judged the port side of a
+bridge at the first port clock edge, before a reset that starts low has
+cleared its flops. Both properties now start at the second edge. The figures
+quoted here are from the checks that ran after the first reset, and the
+corrected checkers have been run only by the CI command of the README.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - Test
+     - Result
+     - Notes
+   * - Base tests except ``regs``
+     - pass
+     - Traffic, order, counters, ``FREE_CELLS`` and ``FREE_DESC`` match the
+       model. ``rtag`` passes with the FRER unit in the commit path.
+   * - ``rate``
+     - pass
+     - 38.710 Mpps forwarded in the measurement window, every offered frame
+       forwarded
+   * - ``regs``
+     - fail
+     - No queued frame reaches the client within 5 µs of a transmit reset of
+       10G port 1
+   * - FRER top-level tests
+     - pass
+     - ``frer_end_to_end``, ``frer_wrap_reset``, ``frer_replica_drop``,
+       ``frer_timeout``, ``frer_latent`` and ``bad_status_then_good_twin``
+   * - FRER unit tests except ``commands_in_traffic``
+     - pass
+     - 13 tests
+   * - ``commands_in_traffic``
+     - fail
+     - A read during traffic answered recovery number 0x0165 where every
+       legal order gives 0x0167
+   * - Gate unit tests except ``random``
+     - pass
+     - Gates, early openings, close and hold times, hold, LPI and the wake
+       comparator match the model
+   * - ``random`` (gate unit)
+     - fail
+     - LPI, the whole-frame flag and hold differ from the model after a swap
+   * - ``gate_all_open``, ``guard_paused``, ``guard_close``,
+       ``guard_hold``, ``long_open``, ``edge_spread``, ``lpi_arrival``,
+       ``swap_close``, ``swap_wake``, ``hold_before_silence``,
+       ``lpi_coverage``
+     - pass
+     - Worst edges at the clients 8.7 ns for openings, 3.2 ns for hold and
+       10.8 ns for LPI. No wire interval crossed a closed gate. LPI covered
+       at least 92.9% of every silent run in ``lpi_coverage`` and 99.3% in
+       ``hold_before_silence``.
+   * - ``gate_random``
+     - fail
+     - The guard-band assertion fires once on port 3
+   * - ``guard_silence``, ``silent_hold``, ``step_edge``,
+       ``swap_all_ports``
+     - fail
+     - Express or preemptable frames that the model sends are held back
+   * - ``express_latency``
+     - EXPRESS_STATUS
+     - EXPRESS_NOTE
+   * - Power tests except ``idle`` and ``rx_overflow``
+     - pass
+     - ``bank_sleep``, ``bank_wake_burst``, the four edge tests,
+       ``mixed``, ``ets``, ``ets_step``, ``gate_regs`` and ``gate_quick``
+   * - ``idle``
+     - fail
+     - Over 1.2 ms the gate scheduler enable is high in 6.9% and the
+       register file enable in 7.0% of core cycles. Every other slice is at
+       0.7% or less.
+   * - ``rx_overflow``
+     - fail
+     - No stimulus overflowed a receive FIFO
+
+``make coverage`` on the same run gives 95.4% of the RTL's lines and 96.3% of
+its branches, as Verilator counts them (one point per block and per branch
+arm). Three cover points of the bound checkers are never hit: a clock gate
+held open by ``test_en`` alone, an offer withdrawn by egress selection, and a
+pulse dropped at a synchronizer in reset.

@@ -605,8 +605,10 @@ corrected checkers have been run only by the CI command of the README.
      - fail
      - Express or preemptable frames that the model sends are held back
    * - ``express_latency``
-     - EXPRESS_STATUS
-     - EXPRESS_NOTE
+     - fail
+     - Worst latency 4.2 ns after the opening over 1,000 openings, against
+       40 Tc + 3 Tp (85.9 ns). The guard-band assertion fires 8 times for
+       preemptable class 0 on port 0.
    * - Power tests except ``idle`` and ``rx_overflow``
      - pass
      - ``bank_sleep``, ``bank_wake_burst``, the four edge tests,

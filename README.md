@@ -94,7 +94,7 @@ that measured it.
 | Lookup pipeline, requests from every port | 75.0 M lookups/s, with or without a learn per frame | 38.7 Mpps | `make test`, lookup/throughput |
 | Lookup at line rate with 2,491 stream-table writes during traffic | 40.0 Mpps, longest request wait 1 cycle | 38.7 Mpps | `make test`, lookup/throughput |
 | Minimum-size frames on all eight ports at line rate (500 ppm fast clocks) | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/rate |
-| Express frame at an opening gate behind 1,518-byte preemptable traffic at 10G | EXPRESS_FIGURE | 40 core cycles plus 3 port cycles | `make test`, top/express_latency |
+| Express frame at an opening gate behind 1,518-byte preemptable traffic at 10G | worst 4.2 ns after the opening over 1,000 openings, but the test fails on guard-band assertions (see the known issues) | 40 core cycles plus 3 port cycles | `make test`, top/express_latency |
 | Gate edges at the clients, worst over the gate tests | openings 8.7 ns, hold 3.2 ns, LPI 10.8 ns; no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/gate_all_open, edge_spread, guard_paused, hold_before_silence, lpi_coverage and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed | at least 90% | `make test`, top/lpi_coverage |
 | Slice clock enables with all ports idle and lists running, 1.2 ms | gate scheduler 6.9%, register file 7.0%, every other slice 0.7% or less | under 5% | `make test`, top/idle |
@@ -133,7 +133,10 @@ Failing tests:
   R19), and a hold the old list raises within its advance of the base time drops at the swap.
 - Test `frer/commands_in_traffic`: a FRER read during traffic returned a recovery number
   (0x0165) that no legal order of the commands and commits gives (0x0167).
-EXPRESS_ISSUE
+- Test `top/express_latency`: the latency target is met (worst 4.2 ns over 1,000 openings), but
+  the egress checker's guard-band assertion fires 8 times for preemptable class 0 on port 0,
+  started with a time to close of 0. With `top/gate_random` this shows that a guard band can
+  be violated.
 - Coverage is below its target for cover points. `make coverage` gives 95.4% of the RTL's lines
   and 96.3% of its branches as Verilator counts them, above the 90% limit, but three cover
   points of the bound checkers are never hit: a clock gate held open by `test_en` alone, an offer

@@ -593,8 +593,9 @@ corrected checkers have been run only by the CI command of the README.
        ``swap_close``, ``swap_wake``, ``hold_before_silence``,
        ``lpi_coverage``
      - pass
-     - Worst edges at the clients 8.7 ns for openings, 3.2 ns for hold and
-       10.8 ns for LPI. No wire interval crossed a closed gate. LPI covered
+     - Worst edges at the clients over all 17 gate tests 8.7 ns for
+       openings, 5.6 ns for hold and 13.3 ns for LPI, each within its
+       port's limit. No wire interval crossed a closed gate. LPI covered
        at least 92.9% of every silent run in ``lpi_coverage`` and 99.3% in
        ``hold_before_silence``.
    * - ``gate_random``

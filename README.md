@@ -95,7 +95,7 @@ that measured it.
 | Lookup at line rate with 2,491 stream-table writes during traffic | 40.0 Mpps, longest request wait 1 cycle | 38.7 Mpps | `make test`, lookup/throughput |
 | Minimum-size frames on all eight ports at line rate (500 ppm fast clocks) | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/rate |
 | Express frame at an opening gate behind 1,518-byte preemptable traffic at 10G | worst 4.2 ns after the opening over 1,000 openings, but the test fails on guard-band assertions (see the known issues) | 40 core cycles plus 3 port cycles | `make test`, top/express_latency |
-| Gate edges at the clients, worst over the gate tests | openings 8.7 ns, hold 3.2 ns, LPI 10.8 ns; no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/gate_all_open, edge_spread, guard_paused, hold_before_silence, lpi_coverage and the other gate tests |
+| Gate edges at the clients, worst over the gate tests | openings 8.7 ns, hold 5.6 ns, LPI 13.3 ns, and no wire interval crossed a closed gate in the 17 gate tests | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/gate_all_open, edge_spread, guard_paused, hold_before_silence, lpi_coverage and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed | at least 90% | `make test`, top/lpi_coverage |
 | Slice clock enables with all ports idle and lists running, 1.2 ms | gate scheduler 6.9%, register file 7.0%, every other slice 0.7% or less | under 5% | `make test`, top/idle |
 | Core clock after synthesis, slow corner | worst setup slack −166 ps at 1.667 ns (about 550 MHz), without the gate scheduler, FRER and power control | 600 MHz | `make synth` |

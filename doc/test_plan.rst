@@ -542,14 +542,8 @@ shows the property is reached.
 Status
 ------
 
-The figures below come from one run of every top-level test on seed 1, built
-from the integrated design, and from the unit benches on the same tree. In that
-run every top-level test also reported two assertion failures in the first
-reset. They came from two checker properties that judged the port side of a
-bridge at the first port clock edge, before a reset that starts low has
-cleared its flops. Both properties now start at the second edge. The figures
-quoted here are from the checks that ran after the first reset, and the
-corrected checkers have been run only by the CI command of the README.
+The figures below come from ``.ci/run`` on a clean clone, seed 1, which runs
+every unit bench and every top-level test of the integrated design.
 
 .. list-table::
    :header-rows: 1
@@ -623,8 +617,7 @@ corrected checkers have been run only by the CI command of the README.
      - fail
      - No stimulus overflowed a receive FIFO
 
-``make coverage`` on the same run gives 95.4% of the RTL's lines and 96.3% of
-its branches, as Verilator counts them (one point per block and per branch
-arm). Three cover points of the bound checkers are never hit: a clock gate
-held open by ``test_en`` alone, an offer withdrawn by egress selection, and a
-pulse dropped at a synchronizer in reset.
+``make coverage`` after ``make test`` gives 96.8% of the RTL's lines and
+97.7% of its branches, as Verilator counts them (one point per block and per
+branch arm). Two cover points of the bound checkers are never hit: an offer
+withdrawn by egress selection, and a pulse dropped at a synchronizer in reset.

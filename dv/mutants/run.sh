@@ -69,8 +69,16 @@ while IFS=$'\t' read -r id unit file line class operator old new test status; do
   mkdir -p "$copy"
   tar -C "$root" --exclude=./.git --exclude=./build -cf - . | tar -C "$copy" -xf -
 
-  # Check the line is still there, then apply the fault
+  # Find the line, where it was drawn or, if it has moved, as the one line with its text
   current=$(sed -n "${line}p" "$copy/$file" 2>/dev/null | tr '\t' ' ')
+  if [ "$current" != "$old" ]; then
+    moved=$(tr '\t' ' ' <"$copy/$file" 2>/dev/null | grep -nxF -- "$old" | cut -d: -f1)
+    if [ -n "$moved" ] && [ "$(echo "$moved" | wc -l)" -eq 1 ]; then
+      echo "run: $id line moved from $line to $moved"
+      line=$moved
+      current=$old
+    fi
+  fi
   if [ "$current" != "$old" ]; then
     echo "run: $id line gone"
     record "$id" "line gone"

@@ -100,6 +100,7 @@ that measured it.
 | Slice clock enables with all ports idle and lists running, 1.2 ms | gate scheduler 6.9%, register file 7.0%, every other slice 0.7% or less | under 5% | `make test`, top/idle |
 | Core clock after synthesis, slow corner | worst setup slack −166 ps at 1.667 ns (about 550 MHz), without the gate scheduler, FRER and power control | 600 MHz | `make synth` |
 | Cells after synthesis | 871,512 cells, 161,506 flops, 104 RAM macros, without the gate scheduler, FRER and power control | | `make synth` |
+| Line and branch coverage of the RTL | 96.8% of lines, 97.7% of branches, 38 of 40 cover points | 90%, every cover point | `make coverage` |
 | Formal proofs | 4 unbounded proofs and 3 covers pass, and the same properties hold as SVA under random stimulus | | `make formal` |
 
 
@@ -137,11 +138,11 @@ Failing tests:
   the egress checker's guard-band assertion fires 8 times for preemptable class 0 on port 0,
   started with a time to close of 0. With `top/gate_random` this shows that a guard band can
   be violated.
-- Coverage is below its target for cover points. `make coverage` gives 95.4% of the RTL's lines
-  and 96.3% of its branches as Verilator counts them, above the 90% limit, but three cover
-  points of the bound checkers are never hit: a clock gate held open by `test_en` alone, an offer
-  withdrawn by egress selection, and a pulse dropped at a synchronizer in reset. No exclusion is
-  used, and the target passes only because this entry lists the miss.
+- Coverage is below its target for cover points. `make coverage` gives 96.8% of the RTL's lines
+  and 97.7% of its branches as Verilator counts them (one point per block and per branch arm),
+  above the 90% limit, but two of the 40 cover points of the bound checkers are never hit: an
+  offer withdrawn by egress selection, and a pulse dropped at a synchronizer in reset. No
+  exclusion is used, and the target passes only because this entry lists the miss.
 
 Missed or unmeasured targets:
 
@@ -156,8 +157,9 @@ Missed or unmeasured targets:
   RAM macros. The stream table still synthesizes into flops (111,928 cells), because its RAM
   wrapper builds 77-bit by 8-word arrays from flops, and the transmit and receive bridges
   together hold 527,204 cells.
-- The CI run is far above half an hour. The top-level bench takes about half an hour to compile
-  on eight cores, and `express_latency` simulates about 4 ms.
+- The CI run is far above half an hour: about 37 minutes for `.ci/run` from a clean clone on
+  eight cores, of which the top-level bench takes about 9 minutes to compile and
+  `express_latency` about 12 minutes to simulate 4 ms.
 - There is no `make pnr` target, so place and route and the gate-level check from unknown values
   in Icarus have not been run.
 

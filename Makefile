@@ -13,10 +13,14 @@ LIB_CHECKERS := $(addprefix dv/checkers/,pgt_sync_bit_chk.sv pgt_reset_sync_chk.
   pgt_sync_pulse_chk.sv pgt_sync_data_chk.sv pgt_async_fifo_chk.sv pgt_clock_gate_chk.sv \
   pgt_ram_sp_chk.sv pgt_ram_1r1w_chk.sv pgt_lib_bind.sv)
 
+# Coverage data for make coverage. COVERAGE= gives a faster build without it.
+COVERAGE ?= --coverage-line --coverage-user dv/coverage/testbench.vlt
+
 # Simulation builds run from random initial state with assertions on
 SIM_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -Wno-SYNCASYNCNET \
   --x-initial unique --x-assign unique --no-sched-zero-delay --timescale 1ns/1fs \
-  --coverage-line --coverage-user dv/coverage/testbench.vlt -I$(INCLUDE) -j $(JOBS)
+  $(COVERAGE) -I$(INCLUDE) -j $(JOBS)
+
 
 # Benches: top module, sources and tests
 LIB_BENCHES := pgt_async_fifo_tb pgt_sync_tb pgt_ram_tb pgt_clock_gate_tb
@@ -139,11 +143,7 @@ BENCH_BINARY_top := build/top/obj/V$(TOP_TOP)
 BENCH_TESTS_lookup := $(LOOKUP_TESTS)
 BENCH_TESTS_buffer := $(BUFFER_TESTS)
 BENCH_TESTS_frer := $(FRER_TESTS)
-
 BENCH_BINARY_gate := build/gate/obj/V$(GATE_TOP)
-BENCH_BINARY_top := build/top/obj/V$(TOP_TOP)
-BENCH_TESTS_lookup := $(LOOKUP_TESTS)
-BENCH_TESTS_buffer := $(BUFFER_TESTS)
 BENCH_TESTS_gate := $(GATE_TESTS)
 BENCH_TESTS_top := $(TOP_TESTS)
 WATCHDOG ?= 4000000

@@ -5,15 +5,20 @@ set -uo pipefail
 
 root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
+switched=$root/dv/mutants/switched.tsv
 out=$root/build/mutants
 limit=3600
 watchdog=200000
 optimize=-O0
+jobs=1
+seed=1
 update=0
 lint_only=0
+separate=0
 
 usage() {
-  echo "usage: run.sh [--update] [--lint] [--timeout seconds] [--watchdog cycles] [--opt flag] [--table file] [--units list] [id|unit ...]" >&2
+  echo "usage: run.sh [--update] [--lint] [--separate] [--jobs count] [--timeout seconds]" \
+    "[--watchdog cycles] [--opt flag] [--table file] [--units list] [id|unit ...]" >&2
   exit 2
 }
 
@@ -22,6 +27,8 @@ while [ $# -gt 0 ]; do
   case $1 in
     --update) update=1 ;;
     --lint) lint_only=1 ;;
+    --separate) separate=1 ;;
+    --jobs) jobs=${2:?}; shift ;;
     --timeout) limit=${2:?}; shift ;;
     --watchdog) watchdog=${2:?}; shift ;;
     --opt) optimize=${2:?}; shift ;;
@@ -34,9 +41,12 @@ while [ $# -gt 0 ]; do
 done
 [ -f "$table" ] || { echo "run: no table at $table" >&2; exit 2; }
 mkdir -p "$out"
+export root table switched out limit watchdog optimize jobs seed update
 
-# Record an outcome in the status column
-record() {
+# Print an outcome, keep it for the summary and, with --update, write it to the status column
+finish() {
+  echo "run: $1 $2"
+  echo "$2" >"$out/$1.outcome"
   [ "$update" -eq 1 ] || return 0
   (
     flock 9
@@ -45,67 +55,89 @@ record() {
   ) 9>"$out/table.lock"
 }
 
-# Pick the rows by id or unit
-rows=$(awk -F'\t' -v list="${selected[*]}" '
-  BEGIN { n = split(list, words, " "); for (i = 1; i <= n; i++) wanted[words[i]] = 1 }
-  /^#/ || $1 == "id" { next }
-  n == 0 || ($1 in wanted) || ($2 in wanted)' "$table")
-[ -n "$rows" ] || { echo "run: no rows match ${selected[*]}" >&2; exit 2; }
+# Give a row's field by name
+field() {
+  awk -F'\t' -v id="$1" -v column="$2" '
+    $1 == "id" { for (i = 1; i <= NF; i++) index_of[$i] = i }
+    $1 == id { print $(index_of[column]); exit }' "$table"
+}
 
-killed=0
-survived=0
-not_run=0
+# Find a row's line: where it was drawn, else the one line with its text, else the
+# nearest of several such lines
+locate() {
+  local file=$1 line=$2 old=$3
+  if [ "$(sed -n "${line}p" "$file" 2>/dev/null | tr '\t' ' ')" = "$old" ]; then
+    echo "$line"
+    return
+  fi
+  tr '\t' ' ' <"$file" 2>/dev/null | grep -nxF -- "$old" | cut -d: -f1 | awk -v drawn="$line" '
+    { distance = $1 > drawn ? $1 - drawn : drawn - $1
+      if (best == "" || distance < best) { best = distance; found = $1; tie = 0 }
+      else if (distance == best) tie = 1 }
+    END { if (found != "" && !tie) print found }'
+}
 
-while IFS=$'\t' read -r id unit file line class operator old new test status; do
+# Copy the tree without history or build output
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  tar -C "$root" --exclude=./.git --exclude=./build -cf - . | tar -C "$1" -xf -
+}
+
+# Replace one line of a file
+replace_line() {
+  TEXT=$3 awk -v n="$2" 'NR == n { print ENVIRON["TEXT"]; next } { print }' "$1" >"$1.new" &&
+    mv "$1.new" "$1"
+}
+
+# Split bench and test name
+bench_of() { echo "${1%%/*}"; }
+name_of() {
+  local name=${1#"${1%%/*}"}
+  echo "${name#/}"
+}
+
+# Run one row in a copy of its own
+single() {
+  local id=$1 unit file line operator old new test bench name copy log current result failed outcome
+  unit=$(field "$id" unit)
+  file=$(field "$id" file)
+  line=$(field "$id" line)
+  operator=$(field "$id" operator)
+  old=$(field "$id" old)
+  new=$(field "$id" new)
+  test=$(field "$id" test)
+  bench=$(bench_of "$test")
+  name=$(name_of "$test")
   copy=$out/$id
   log=$out/$id.log
-  bench=${test%%/*}
-  name=${test#"$bench"}
-  name=${name#/}
-  echo "run: $id $unit $file:$line $operator, test $test"
+  echo "run: $id $unit $file:$line $operator, test $test, own build"
 
-  # Copy the tree without history or build output
-  rm -rf "$copy"
-  mkdir -p "$copy"
-  tar -C "$root" --exclude=./.git --exclude=./build -cf - . | tar -C "$copy" -xf -
-
-  # Find the line, where it was drawn or, if it has moved, as the one line with its text
-  current=$(sed -n "${line}p" "$copy/$file" 2>/dev/null | tr '\t' ' ')
-  if [ "$current" != "$old" ]; then
-    moved=$(tr '\t' ' ' <"$copy/$file" 2>/dev/null | grep -nxF -- "$old" | cut -d: -f1)
-    if [ -n "$moved" ] && [ "$(echo "$moved" | wc -l)" -eq 1 ]; then
-      echo "run: $id line moved from $line to $moved"
-      line=$moved
-      current=$old
-    fi
+  copy_tree "$copy"
+  current=$(locate "$copy/$file" "$line" "$old")
+  if [ -z "$current" ]; then
+    finish "$id" "line gone"
+    return
   fi
-  if [ "$current" != "$old" ]; then
-    echo "run: $id line gone"
-    record "$id" "line gone"
-    not_run=$((not_run + 1))
-    continue
-  fi
-  NEW=$new awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' "$root/$file" >"$copy/$file"
+  [ "$current" != "$line" ] && echo "run: $id line moved from $line to $current"
+  replace_line "$copy/$file" "$current" "$new"
 
-  # Lint only, when asked
   if [ "$lint_only" -eq 1 ]; then
+    local folders
     folders=$(cd "$copy" && ls -d rtl/*/ | sed 's/^/-y /')
     if (cd "$copy" && verilator --lint-only -Wno-fatal -Irtl/include $folders "$(dirname "$file")"/*.v) >"$log" 2>&1; then
       echo "run: $id parses"
+      echo parses >"$out/$id.outcome"
     else
       echo "run: $id does not parse, see $log"
-      not_run=$((not_run + 1))
+      echo "does not parse" >"$out/$id.outcome"
     fi
-    continue
+    return
   fi
 
-  # Run the catching test, which builds the bench first. A top-level test gets a shorter
-  # watchdog, because every catching test there runs for well under a millisecond, and an
-  # unoptimized build, which compiles in a fraction of the time.
-  extra=()
-  [ "$bench" = top ] && extra=(WATCHDOG="$watchdog" TOP_OPT="$optimize")
-  timeout -k 60 "$limit" make -C "$copy" test-one BENCH="$bench" TEST="$name" "${extra[@]}" \
-    </dev/null >"$log" 2>&1
+  # A top-level test gets the short watchdog and the unoptimized build
+  timeout -k 60 "$limit" make -C "$copy" test-one BENCH="$bench" TEST="$name" COVERAGE= JOBS="$jobs" \
+    WATCHDOG="$watchdog" TOP_OPT="$optimize" </dev/null >"$log" 2>&1
   result=$?
   failed=$(grep -E 'FAIL \(exit [0-9]+' "$log" | grep -cv 'FAIL (exit 124')
   if [ $result -eq 0 ]; then
@@ -119,19 +151,166 @@ while IFS=$'\t' read -r id unit file line class operator old new test status; do
   else
     outcome="build error"
   fi
+  finish "$id" "$outcome"
+}
 
-  echo "run: $id $outcome"
-  record "$id" "$outcome"
+# Run one row in the shared build of its bench, with its switch set by a plusarg
+switched_run() {
+  local id=$1 bench=$2 binary=$3 test name arguments verdict outcome
+  test=$(field "$id" test)
+  name=$(name_of "$test")
+  arguments="+PGT_MUTANT_${id}_ON"
+  [ "$bench" = top ] && arguments="+verilator+error+limit+100000 +WATCHDOG=$watchdog $arguments"
+  verdict=$(cd "$out/shared-$bench" &&
+    RUN_ARGS=$arguments JOBS=1 dv/scripts/run_tests.sh run "$id" "$binary" "$seed" "$name")
+  case $verdict in
+    *PASS) outcome=survived ;;
+    *"FAIL (exit 124"*) outcome=timeout ;;
+    *"FAIL (exit"*) outcome=killed ;;
+    *) outcome="build error" ;;
+  esac
+  finish "$id" "$outcome"
+}
+
+# Build one copy of a bench that carries every switched row of it, run the catching tests with
+# every switch low as the control, then run each row with its own switch high
+shared() {
+  local bench=$1 ids id file line old text current copy log tests binary declared
+  shift
+  ids=()
+  copy=$out/shared-$bench
+  log=$out/shared-$bench.log
+  echo "run: shared $bench build for $*"
+  copy_tree "$copy"
+
+  # Put each row's switched line in place
+  for id in "$@"; do
+    file=$(field "$id" file)
+    line=$(field "$id" line)
+    old=$(field "$id" old)
+    text=$(awk -F'\t' -v id="$id" '$1 == id { print $2; exit }' "$switched")
+    current=$(locate "$copy/$file" "$line" "$old")
+    if [ -z "$current" ]; then
+      finish "$id" "line gone"
+      continue
+    fi
+    [ "$current" != "$line" ] && echo "run: $id line moved from $line to $current"
+    replace_line "$copy/$file" "$current" "$text"
+    echo "$file $id" >>"$copy/switches"
+    ids+=("$id")
+  done
+  [ ${#ids[@]} -gt 0 ] || return 0
+
+  # Declare the switches after each module header, where every later line can see them
+  while read -r file declared; do
+    awk -v list="$declared" '
+      { print }
+      /^module/ { in_header = 1 }
+      in_header && /^ *\);/ {
+        n = split(list, names, ",")
+        for (i = 1; i <= n; i++) {
+          printf "  reg pgt_mutant_%s;\n", tolower(names[i])
+          printf "  initial pgt_mutant_%s = $test$plusargs(\"PGT_MUTANT_%s_ON\");\n", tolower(names[i]), names[i]
+        }
+        in_header = 0
+      }' "$copy/$file" >"$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
+  done < <(awk '{ list[$1] = list[$1] (list[$1] == "" ? "" : ",") $2 } END { for (f in list) print f, list[f] }' "$copy/switches")
+
+  # Build, and run the control with every switch low
+  tests=$(for id in "${ids[@]}"; do name_of "$(field "$id" test)"; done | sort -u | tr '\n' ' ')
+  echo "run: shared $bench control run of $tests"
+  timeout -k 60 "$limit" make -C "$copy" test-one BENCH="$bench" TEST="$tests" COVERAGE= JOBS="$jobs" \
+    WATCHDOG="$watchdog" TOP_OPT="$optimize" </dev/null >"$log" 2>&1
+  grep -E '^test ' "$log" | sed 's/^/run: control /'
+  binary=$(find "$copy/build/$bench/obj" -maxdepth 1 -type f -perm -u+x -name 'V*' 2>/dev/null | head -n 1)
+  if [ -z "$binary" ]; then
+    echo "run: shared $bench build failed, see $log"
+    for id in "${ids[@]}"; do finish "$id" "build error"; done
+    return
+  fi
+
+  # A row whose test fails with every switch low cannot be judged
+  local runnable=()
+  for id in "${ids[@]}"; do
+    if grep -qxF "PASS $bench/$(name_of "$(field "$id" test)")" "$copy/build/results.txt" 2>/dev/null; then
+      runnable+=("$id")
+    else
+      finish "$id" "control failed"
+    fi
+  done
+  [ ${#runnable[@]} -gt 0 ] || return 0
+  printf '%s\n' "${runnable[@]}" |
+    xargs -P "$jobs" -I{} bash -c 'switched_run "$1" "$2" "$3"' _ {} "$bench" "$binary"
+}
+
+export -f finish field locate copy_tree replace_line bench_of name_of single switched_run shared
+export lint_only
+
+# Pick the rows by id or unit. Rows settled by a proof or waiver run only when named by id.
+rows=$(awk -F'\t' -v list="${selected[*]}" '
+  BEGIN { n = split(list, words, " "); for (i = 1; i <= n; i++) wanted[words[i]] = 1 }
+  /^#/ || $1 == "id" { next }
+  n == 0 || ($1 in wanted) || ($2 in wanted) {
+    settled = $10 ~ /^(waived|equivalent)/ && !($1 in wanted)
+    print $1, settled ? "settled" : "run"
+  }' "$table")
+[ -n "$rows" ] || { echo "run: no rows match ${selected[*]}" >&2; exit 2; }
+
+# Sort the rows into shared bench builds and builds of their own
+run_ids=()
+singles=()
+declare -A groups
+while read -r id state; do
+  if [ "$state" = settled ]; then
+    echo "run: $id $(field "$id" status | cut -d: -f1), not run"
+    continue
+  fi
+  run_ids+=("$id")
+  rm -f "$out/$id.outcome"
+  bench=$(bench_of "$(field "$id" test)")
+  if [ "$separate" -eq 0 ] && [ "$lint_only" -eq 0 ] && [ -f "$switched" ] &&
+    awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$switched"; then
+    groups[$bench]="${groups[$bench]:-} $id"
+  else
+    singles+=("$id")
+  fi
+done <<<"$rows"
+[ ${#run_ids[@]} -gt 0 ] || { echo "mutants: no row to run"; exit 0; }
+
+# Start the top-level builds first, because they take longest
+tasks=()
+[ -n "${groups[top]:-}" ] && tasks+=("shared top ${groups[top]}")
+for id in "${singles[@]}"; do
+  [ "$(bench_of "$(field "$id" test)")" = top ] && tasks+=("single $id")
+done
+for bench in "${!groups[@]}"; do
+  [ "$bench" = top ] || tasks+=("shared $bench ${groups[$bench]}")
+done
+for id in "${singles[@]}"; do
+  [ "$(bench_of "$(field "$id" test)")" = top ] || tasks+=("single $id")
+done
+echo "run: ${#run_ids[@]} rows in ${#tasks[@]} builds, $jobs at a time"
+start=$SECONDS
+printf '%s\n' "${tasks[@]}" | xargs -P "$jobs" -I{} bash -c '$1' _ {}
+
+# Tally
+killed=0
+survived=0
+not_run=0
+for id in "${run_ids[@]}"; do
+  outcome=$(cat "$out/$id.outcome" 2>/dev/null || echo "no outcome")
   case $outcome in
     killed) killed=$((killed + 1)) ;;
-    survived) survived=$((survived + 1)) ;;
-    *) not_run=$((not_run + 1)) ;;
+    survived) survived=$((survived + 1)); echo "mutants: $id survived" ;;
+    parses) ;;
+    *) not_run=$((not_run + 1)); echo "mutants: $id $outcome" ;;
   esac
-done <<<"$rows"
+done
 
 if [ "$lint_only" -eq 1 ]; then
-  echo "mutants: $not_run of $(wc -l <<<"$rows") do not apply or parse"
-else
-  echo "mutants: $killed killed, $survived survived, $not_run not run (build error or timeout)"
+  echo "mutants: $not_run of ${#run_ids[@]} do not apply or parse"
+  [ "$not_run" -eq 0 ]
+  exit
 fi
+echo "mutants: $killed of ${#run_ids[@]} killed, $survived survived, $not_run not run, in $(((SECONDS - start) / 60)) min $(((SECONDS - start) % 60)) s"
 [ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ]

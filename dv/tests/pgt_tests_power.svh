@@ -1006,3 +1006,48 @@ initial begin
     test_finished = 1;
   end
 end
+
+// Register accesses that find the register file asleep
+int power_apb_asleep = 0;
+bit power_apb_watch = 0;
+
+always @(posedge clk) begin
+  if (power_apb_watch && core_rst_n && psel && penable && slice_clk_en[PGT_SLICE_REGFILE] !== 1'b1)
+    power_apb_asleep++;
+end
+
+task automatic test_apb_wake();
+  int gaps[4] = '{40, 200, 1000, 3000};
+  int found_asleep = 0;
+  logic [31:0] value;
+  power_apb_watch = 1;
+  for (int round = 0; round < 8; round++) begin
+    logic [31:0] period = 32'h0000_0100 + 32'(round);
+
+    // Let the enable fall, then write
+    core_cycles(gaps[round % 4]);
+    if (slice_clk_en[PGT_SLICE_REGFILE] === 1'b0) found_asleep++;
+    reg_write(PGT_REG_AGE_PERIOD, period);
+
+    // Let it fall again, then read back
+    core_cycles(gaps[(round + 1) % 4]);
+    if (slice_clk_en[PGT_SLICE_REGFILE] === 1'b0) found_asleep++;
+    reg_read(PGT_REG_AGE_PERIOD, value);
+    if (value !== period) fail($sformatf("AGE_PERIOD reads 0x%08x after writing 0x%08x", value, period));
+    $display("[%0t] %s: round %0d, register file asleep before %0d of %0d accesses", $time, test_name,
+             round, found_asleep, 2 * (round + 1));
+  end
+  power_apb_watch = 0;
+  if (found_asleep == 0) fail("the register file enable never fell between accesses");
+  if (power_apb_asleep != 0)
+    fail($sformatf("register file enable low in %0d APB access cycles", power_apb_asleep));
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "apb_wake") begin
+    test_found = 1;
+    test_apb_wake();
+    test_finished = 1;
+  end
+end

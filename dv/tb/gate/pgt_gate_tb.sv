@@ -651,6 +651,33 @@ module pgt_gate_tb;
     end
   endfunction
 
+  // A swap armed while classes 0 to 3 never close in the old list. The new list keeps
+  // them open for 10 ms, which needs the top bit of a 24-bit close time.
+  task automatic test_swap_long();
+    pgt_gate_list old_list = new_list(now_ns() + 12_000, 2, 0, 1000);
+    pgt_gate_list long_list;
+    longint base;
+    set_entry(old_list, 0, 8'hFF, 0, 3000);
+    set_entry(old_list, 1, 8'h0F, 0, 2000);
+    close_cycle(old_list);
+    enable(3, 1);
+    write_list(3, old_list);
+    commit(3);
+    run_ns(15_000);
+
+    // Swap inside an old entry that keeps every gate open
+    base = old_list.base + 4 * old_list.cycle + 500;
+    long_list = new_list(base, 2, 0, 1000);
+    set_entry(long_list, 0, 8'hFF, 0, 10_000_000);
+    set_entry(long_list, 1, 8'hF0, 0, 600_000);
+    close_cycle(long_list);
+    write_list(3, long_list);
+    commit(3);
+    while (now_ns() < base + 20_000) @(posedge clk);
+    if (swaps_seen[3] != 2) fail($sformatf("port 3 swapped %0d times", swaps_seen[3]));
+    note($sformatf("swap %0d ns from the base time", swap_time[3] - base));
+  endtask
+
   // Clearing the enable cancels an armed swap and opens every gate
   task automatic test_disable();
     pgt_gate_list list = new_list(now_ns() + 10_000, 2, 0, 1000);
@@ -727,6 +754,7 @@ module pgt_gate_tb;
       "step": test_step();
       "random": test_random();
       "disable": test_disable();
+      "swap_long": test_swap_long();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

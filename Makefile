@@ -49,7 +49,7 @@ FRER_TESTS := pass_through untagged_discard generate_numbers generate_wrap back_
 GATE_TOP := pgt_gate_tb
 GATE_SOURCES := -f rtl/lib.f $(wildcard rtl/common/*.v rtl/gate/*.v) $(LIB_CHECKERS) \
   $(wildcard dv/checkers/pgt_gate_chk.sv) dv/model/pgt_gate_model_pkg.sv dv/tb/gate/pgt_gate_tb.sv
-GATE_TESTS := annotate silent_hold lpi_runs swap_future swap_past step random disable
+GATE_TESTS := annotate silent_hold lpi_runs swap_future swap_past step random disable swap_long
 
 TOP_TOP := pgt_tb_top
 # Optimize the per-cycle code only. The one-time set-up code holds every coverage point in one
@@ -64,7 +64,7 @@ TOP_TESTS_GATE := gate_all_open guard_paused swap_close swap_wake silent_hold ho
 TOP_TESTS_FRER := frer_end_to_end frer_wrap_reset frer_replica_drop frer_timeout frer_latent \
   bad_status_then_good_twin
 TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \
-  edge_gate mixed ets ets_step gate_regs gate_quick
+  edge_gate mixed ets ets_step gate_regs gate_quick apb_wake
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
 .PHONY: all check lint elab test test-bench test-one mutants formal coverage model synth clean
@@ -145,7 +145,8 @@ BENCH_TESTS_buffer := $(BUFFER_TESTS)
 BENCH_TESTS_frer := $(FRER_TESTS)
 BENCH_BINARY_gate := build/gate/obj/V$(GATE_TOP)
 BENCH_TESTS_gate := $(GATE_TESTS)
-BENCH_TESTS_top := $(TOP_TESTS)
+# Start the longest test first, so that it does not run alone at the end
+BENCH_TESTS_top := express_latency $(filter-out express_latency,$(TOP_TESTS))
 WATCHDOG ?= 4000000
 BENCH_ARGS_top = +verilator+error+limit+100000 +WATCHDOG=$(WATCHDOG)
 
@@ -180,23 +181,11 @@ test-one:
 	fi
 	@! grep -q '^FAIL' build/results.txt && echo "test-one: passed" || (echo "test-one: failed"; false)
 
-# Planted test bugs of units whose own tests pass
-MUTANT_UNITS ?= lib lookup buffer
+# Planted test bugs. Rows with a switched form share one build of their bench.
+MUTANT_UNITS ?= lib lookup buffer rx common egress tx regs gate frer power
+MUTANT_FLAGS ?=
 mutants:
-	@mkdir -p build/mutants
-	@ids=$$(awk -F'\t' -v units="$(MUTANT_UNITS)" \
-	  'BEGIN { n = split(units, u, " "); for (i = 1; i <= n; i++) want[u[i]] = 1 } \
-	   /^M[0-9]/ && ($$2 in want) && $$10 !~ /^(waived|equivalent)/ { print $$1 }' dv/mutants/mutants.tsv); \
-	settled=$$(awk -F'\t' -v units="$(MUTANT_UNITS)" \
-	  'BEGIN { n = split(units, u, " "); for (i = 1; i <= n; i++) want[u[i]] = 1 } \
-	   /^M[0-9]/ && ($$2 in want) && $$10 ~ /^(waived|equivalent)/ { print $$1 }' dv/mutants/mutants.tsv); \
-	echo "mutants: units $(MUTANT_UNITS): running" $$ids; \
-	echo "mutants: settled by proof or waiver, not run:" $$settled; \
-	printf '%s\n' $$ids | xargs -P $(JOBS) -I{} sh -c 'dv/mutants/run.sh {} >build/mutants/{}.run 2>&1; grep -E "^run: {} " build/mutants/{}.run | tail -n 1'; \
-	killed=$$(cat $$(printf 'build/mutants/%s.run ' $$ids) | grep -cE '^run: M[0-9]+ killed$$'); \
-	total=$$(echo $$ids | wc -w); \
-	echo "mutants: $$killed of $$total killed"; \
-	[ "$$killed" -eq "$$total" ]
+	@dv/mutants/run.sh --jobs $(JOBS) $(MUTANT_FLAGS) --units "$(MUTANT_UNITS)"
 
 # Line, branch and cover-point coverage of the RTL from the data that make test leaves
 coverage:

@@ -539,6 +539,106 @@ shows the property is reached.
        read-modify-write pipeline with forwarding
      - 16 cells (``PGT_CELLS`` reduced at build time)
 
+Mutants
+-------
+
+The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults drawn at
+random from the RTL, half of them in control logic. Every row is a deliberate
+test bug with the line's old and new text and the one test that must fail
+when the fault is in. A fault is applied only to a copy of the tree under
+``build/mutants``, never to the RTL. ``make mutants`` runs every row that is
+not waived or proved equivalent, prints each outcome as it comes, ends with a
+summary line and fails unless every row it runs is killed. A build error or a
+wall-clock time-out is not a kill, and a stop by the testbench watchdog is.
+``dv/mutants/README.rst`` describes the draw, the runner and the proofs.
+
+Most rows share one build of their bench. Each such row has a switched form
+in ``dv/mutants/switched.tsv``, which takes the fault only while the plusarg
+``+PGT_MUTANT_<id>_ON`` is given, so one build serves every row of a bench.
+The catching tests first run with every switch low, as the control, and a
+row whose test fails there is not judged. Each row then runs its own test
+with its own switch high. M16 changes the width of a field inside a
+concatenation, which no switched line can express, so it runs in a build of
+its own. Top-level copies are built without coverage and without C++
+optimization of the per-cycle code, and they run with a watchdog of 200,000
+core cycles.
+
+Rows added for the catching tests of this section:
+
+* ``gate/swap_long`` arms a swap while classes 0 to 3 never close in the old
+  list, and the new list keeps them open for 10 ms in its first entry. The
+  close time during the armed window then needs the top bit of the 24-bit
+  time to close (M37).
+* ``top/apb_wake`` writes and reads ``AGE_PERIOD`` eight times after 40 to
+  3,000 idle core cycles, so that most accesses find the register file
+  asleep. Every access phase must find ``slice_clk_en[20]`` high, and every
+  read must return the value written (M43).
+
+The last run of every row gave these outcomes (seed 1).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Unit
+     - Rows
+     - Outcome
+   * - ``lib``, ``lookup``
+     - M01, M02, M06
+     - killed
+   * - ``buffer``
+     - M09, M12
+     - killed. M07 and M08 are waived, M10 and M11 are proved equivalent.
+   * - ``rx``
+     - M13, M14, M16
+     - killed. M15 is proved equivalent.
+   * - ``common``
+     - M18, M31
+     - survived ``top/ets`` and ``top/ets_step``
+   * - ``egress``
+     - M19, M20, M21
+     - killed, M20 by ``top/gate_quick``
+   * - ``egress``
+     - M22
+     - survived ``top/mixed``, in the shared build and in a build of its own
+   * - ``tx``
+     - M23 to M26
+     - killed
+   * - ``regs``
+     - M28, M29, M30
+     - killed
+   * - ``regs``
+     - M27
+     - survived ``top/gate_regs``
+   * - ``gate``
+     - M32, M34, M35, M37
+     - killed, M37 by ``gate/swap_long``
+   * - ``gate``
+     - M33, M36
+     - survived every gate test that passes except ``swap_long``, which
+       was not tried on them. ``dv/mutants/eqy/M36.eqy``
+       proves 477 of the 478 partitions of ``pgt_gate_engine``, and
+       ``ahead_times`` stays unknown.
+   * - ``frer``
+     - M38 to M41
+     - killed by ``frer/pass_through``
+   * - ``power``
+     - M42
+     - killed by ``top/edge_table``
+   * - ``power``
+     - M43
+     - survived ``top/apb_wake`` in a build of its own. It also survived
+       ``smoke``, ``ets``, ``gate_regs``, ``bank_sleep``, ``edge_table``,
+       ``edge_counters`` and ``edge_gate``.
+
+``make mutants`` therefore fails with 7 survivors. With ``JOBS=2`` on a
+shared machine (load average about 18), ``make mutants`` over every unit took
+54 minutes of wall time. The builds took 13 minutes for the shared top level
+and for M16 (about 5 minutes on a lighter load), 12 minutes for the FRER bench
+and 4 minutes for the gate bench. A top-level catching test ran for 220 s on
+average and at most 543 s under that load (40 to 85 s on a lighter one), and
+a ``gate/annotate`` run for about 160 s.
+
 Status
 ------
 

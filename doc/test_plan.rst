@@ -615,8 +615,7 @@ The last run of every row gave these outcomes (seed 1).
      - killed, M37 by ``gate/swap_long``
    * - ``gate``
      - M33, M36
-     - survived every gate test that passes except ``swap_long``, which
-       was not tried on them. ``dv/mutants/eqy/M36.eqy``
+     - survived every gate test that passes. ``dv/mutants/eqy/M36.eqy``
        proves 477 of the 478 partitions of ``pgt_gate_engine``, and
        ``ahead_times`` stays unknown.
    * - ``frer``

@@ -108,9 +108,11 @@ module pgt_lookup_chk (
   end
 
   // Check the request side
-  // Flops start random, so no property holds before the first reset
+  // Flops start random, so no property holds before the first reset. A reset
+  // that is low from time 0 has no falling edge, so a clock edge in reset also
+  // arms the checks.
   bit rst_n_seen = 1'b0;
-  always @(negedge rst_n) rst_n_seen <= 1'b1;
+  always @(negedge rst_n or posedge clk) if (!rst_n) rst_n_seen <= 1'b1;
 
   a_known_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) !$isunknown(lkp_req_ready))
@@ -229,7 +231,7 @@ module pgt_lookup_order_chk (
 
   int unsigned queued;
   bit rst_n_seen = 1'b0;
-  always @(negedge rst_n) rst_n_seen <= 1'b1;
+  always @(negedge rst_n or posedge clk) if (!rst_n) rst_n_seen <= 1'b1;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) queued <= 0;

@@ -45,8 +45,9 @@ module pgt_lookup (
   localparam integer SLICE_WIDTH = 128;
   localparam integer SLICES = (ROW_WIDTH + SLICE_WIDTH - 1) / SLICE_WIDTH;
   localparam integer PAD_WIDTH = SLICES * SLICE_WIDTH - ROW_WIDTH;
-  localparam integer INFLIGHT_LIMIT = 8;
+  localparam integer INFLIGHT_LIMIT = 6;
   localparam integer INFLIGHT_WIDTH = 3;
+  localparam integer RESULT_DEPTH = 1 << INFLIGHT_WIDTH;
   localparam integer RESULT_WIDTH = PGT_PORT_WIDTH + 2 + PGT_PORTS;
   localparam [INFLIGHT_WIDTH:0] INFLIGHT_FULL = INFLIGHT_LIMIT[INFLIGHT_WIDTH:0];
 
@@ -104,7 +105,7 @@ module pgt_lookup (
   wire [         PGT_PORTS-1:0] result_mask_s4;
 
   // Address results waiting for their stream result
-  reg  [      RESULT_WIDTH-1:0] result_fifo            [0:INFLIGHT_LIMIT-1];
+  reg  [      RESULT_WIDTH-1:0] result_fifo            [0:RESULT_DEPTH-1];
   reg  [    INFLIGHT_WIDTH-1:0] result_write_index;
   reg  [    INFLIGHT_WIDTH-1:0] result_read_index;
   wire [      RESULT_WIDTH-1:0] result_head;
@@ -196,9 +197,11 @@ module pgt_lookup (
 
   // Count lookups from issue to response
   //
-  // The limit bounds the search queue and the result FIFO below. A stream
-  // search takes longer than the address pipeline, so the address result of a
-  // lookup is always queued before its stream result arrives.
+  // The limit bounds the search queue and the result FIFO below. It equals
+  // the number of stream searches, so a lookup never waits for a search to
+  // finish before its own starts. A stream search takes longer than the
+  // address pipeline, so the address result of a lookup is always queued
+  // before its stream result arrives.
   assign match_ready = (inflight != INFLIGHT_FULL);
 
   always @(posedge clk or negedge rst_n) begin

@@ -17,6 +17,10 @@ module pgt_ram_sp #(
   localparam MACRO_WIDTH = 128;
   localparam MACRO_DEPTH = 256;
   localparam MACRO_ADDR_WIDTH = 8;
+  localparam WIDE_WIDTH = 256;
+  localparam WIDE_DEPTH = 64;
+  localparam WIDE_ADDR_WIDTH = 6;
+  localparam FLOP_LIMIT_BITS = 4096;
 `ifdef PGT_ASAP7
   localparam MACRO_LIBRARY = 1;
 `else
@@ -24,6 +28,8 @@ module pgt_ram_sp #(
 `endif
   localparam USE_MACRO = MACRO_LIBRARY && (WIDTH == MACRO_WIDTH) &&
       (DEPTH % MACRO_DEPTH == 0) && (ADDR_WIDTH > MACRO_ADDR_WIDTH);
+  localparam USE_WIDE = MACRO_LIBRARY && !USE_MACRO && (DEPTH == WIDE_DEPTH) &&
+      (ADDR_WIDTH == WIDE_ADDR_WIDTH) && (WIDTH * DEPTH > FLOP_LIMIT_BITS);
 
   wire access;
   wire read;
@@ -84,6 +90,45 @@ module pgt_ram_sp #(
       end
 
       assign read_data = read_q ? row_data[row_q] : hold_q;
+    end else if (USE_WIDE) begin : g_wide
+      localparam COLUMNS = (WIDTH + WIDE_WIDTH - 1) / WIDE_WIDTH;
+      localparam WORD_WIDTH = COLUMNS * WIDE_WIDTH;
+
+      reg  [WORD_WIDTH-1:0] wide_write_data;
+      // Waived: the pad bits above the word are written as zero and never read
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [WORD_WIDTH-1:0] wide_read_data;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg                   read_q;
+      reg  [     WIDTH-1:0] hold_q;
+      genvar column;
+
+      // Place 64x256 macros side by side, padding the last one with zeros
+      always @(*) begin
+        wide_write_data = {WORD_WIDTH{1'b0}};
+        wide_write_data[WIDTH-1:0] = write_data;
+      end
+
+      for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+        fakeram7_64x256 u_macro (
+            .rd_out (wide_read_data[column*WIDE_WIDTH+:WIDE_WIDTH]),
+            .addr_in(address),
+            .we_in  (write),
+            .wd_in  (wide_write_data[column*WIDE_WIDTH+:WIDE_WIDTH]),
+            .clk    (clk),
+            .ce_in  (access)
+        );
+      end
+
+      // Keep the last word read, as for the deep macros
+      always @(posedge clk) begin
+        read_q <= read;
+        if (read_q) begin
+          hold_q <= wide_read_data[WIDTH-1:0];
+        end
+      end
+
+      assign read_data = read_q ? wide_read_data[WIDTH-1:0] : hold_q;
     end else begin : g_array
       reg [WIDTH-1:0] memory      [0:DEPTH-1];
       reg [WIDTH-1:0] read_data_q;

@@ -17,8 +17,6 @@ module pgt_buf_write_arb (
     output       buf_pick_valid,
     output [2:0] buf_pick_bank,
     output       buf_pick_wins,
-    input        buf_read_valid,
-    input  [2:0] buf_read_bank,
     input        buf_read_denied,
 
     output reg         buf_write_valid,
@@ -49,7 +47,6 @@ module pgt_buf_write_arb (
   reg  [          PGT_WORD_ADDR_WIDTH-1:0] buf_data_addr;
   wire [               PGT_BANK_WIDTH-1:0] buf_data_bank;
   wire                                     buf_data_turn;
-  wire                                     buf_data_conflict;
   wire                                     buf_data_take;
   wire                                     buf_header_take;
 
@@ -128,10 +125,12 @@ module pgt_buf_write_arb (
       buf_data_bank;
   assign buf_pick_wins = buf_hdr_valid | buf_data_turn;
 
-  // Settle a contested bank
-  assign buf_data_conflict = buf_read_valid && (buf_read_bank == buf_data_bank);
+  // Write a data word only in its bank's turn. Without the turn the word
+  // yields one cycle, whether or not a read takes the bank, and takes the
+  // turn. This keeps the read grant out of the take, which would otherwise
+  // close the longest path in the core.
   assign buf_header_take = buf_hdr_valid;
-  assign buf_data_take = !buf_hdr_valid && buf_data_pick && (buf_data_turn || !buf_data_conflict);
+  assign buf_data_take = !buf_hdr_valid && buf_data_pick && buf_data_turn;
   assign buf_hold_taken = {{(PGT_PORTS - 1) {1'b0}}, buf_data_take} << buf_data_index;
 
   // Hand the next contest in a bank to the side that lost this one
@@ -146,7 +145,7 @@ module pgt_buf_write_arb (
       if (!buf_hdr_valid && buf_data_pick) begin
         if (buf_data_turn && buf_read_denied) begin
           buf_write_turn[buf_data_bank] <= 1'b0;
-        end else if (!buf_data_turn && buf_data_conflict) begin
+        end else if (!buf_data_turn) begin
           buf_write_turn[buf_data_bank] <= 1'b1;
         end
       end

@@ -91,8 +91,12 @@ module pgt_buffer (
   wire                                        buf_pick_valid;
   wire [                  PGT_BANK_WIDTH-1:0] buf_pick_bank;
   wire                                        buf_pick_wins;
+  // Waived: the write arbiter no longer reads the grant, which stays visible
+  // for the count of contested banks
+  /* verilator lint_off UNUSEDSIGNAL */
   wire                                        buf_grant_valid;
   wire [                  PGT_BANK_WIDTH-1:0] buf_grant_bank;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire                                        buf_grant_denied;
   wire                                        buf_bank_write_valid;
   wire [                  PGT_BANK_WIDTH-1:0] buf_bank_write_bank;
@@ -233,8 +237,6 @@ module pgt_buffer (
       .buf_pick_valid   (buf_pick_valid),
       .buf_pick_bank    (buf_pick_bank),
       .buf_pick_wins    (buf_pick_wins),
-      .buf_read_valid   (buf_grant_valid),
-      .buf_read_bank    (buf_grant_bank),
       .buf_read_denied  (buf_grant_denied),
       .buf_write_valid  (buf_bank_write_valid),
       .buf_write_bank   (buf_bank_write_bank),

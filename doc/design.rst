@@ -76,26 +76,43 @@ stage 4 instead of the RAM. A frame needs three RAM cycles (lookup, learn read
 and learn write) of the fifteen that 38.7 Mpps leaves. After reset the unit
 clears the table for 512 cycles with its request ready low.
 
-The stream table is held in RAM as eight rows of 32 entries, in one
-single-port RAM of 8 words by 77 bits per column. A lookup queues its key when
-it is issued, and the search reads the rows of the oldest key in order, one
-per cycle, against 32 comparators. The lowest match of each group of eight is
-found in the cycle after the read, then the lowest group, and the first row
-that matched is kept, so the lowest index wins. A search takes eight cycles and
-the next one starts right behind it, so up to three searches are in the read,
-compare and select stages at once and 75 M keys per second are searched. The
-result leaves four cycles after the last row is read, in request order, and is
-joined with the queued address result into the response. At most eight
-lookups are in flight, and the arbiter holds further lookups back (learns
-still pass) until a response leaves. Software commands take the RAM ahead of
-the search, which stalls for that cycle. An entry sits in one RAM word, so a
-search sees a written entry whole, either before or after the write. After
-reset the eight rows are cleared before any command runs.
+The stream table is held as 64 rows of four entries, one row per word of a
+single-port RAM 308 bits wide (entry ``4r + c`` is column ``c`` of row ``r``).
+A rotating scan reads one row per cycle, and every search in flight compares
+the row with its own key. Six searches share 24 comparators. A lookup queues
+its key when it is issued. The oldest key joins a free search at the row the
+scan reads next, and the search ends after 64 reads, one full turn, in which it
+sees every entry once. Only one search joins per read, which keeps the results
+apart and in request order. Because a search can start at any row, it keeps
+the index of its best match and replaces it only with a lower one. The row is
+registered after the RAM and compared in the next cycle, and the lowest match
+of the row is merged into the search in the cycle after that.
 
-A lookup is answered 12 cycles after it is accepted when no search is
-waiting, and at most about 80 cycles after when eight are in flight. The
-receive bridge keeps four lookups in flight, which covers this at the minimum
-frame interval of a 10G port.
+The scan runs while a search or a software command needs a row. The clear
+after reset and command writes take the RAM ahead of it. A command waits for
+the scan to read its row, and a read is answered from that word without
+costing the scan a cycle. The RAM has no write mask, so a write puts back the
+whole word with one entry replaced, and the scan pauses for that cycle. Done
+follows the RAM write, and a lookup issued after it sees the new entry. A
+search reads each entry once and sees a written entry whole, either before or
+after the write. A command takes up to 67 cycles.
+
+At most six lookups are in flight, one per search, and the arbiter holds
+further lookups back (learns still pass) until a response leaves. The
+figures below are from the lookup testbench at 600 MHz.
+
+=====================================  ==================
+Item                                   Result
+=====================================  ==================
+Response after acceptance, idle        69 cycles
+Response after acceptance, worst seen  74 cycles
+Lookups with every port requesting     52.2 Mpps
+Line rate with stream writes           39.6 Mpps offered,
+                                       all served
+=====================================  ==================
+
+The receive bridge keeps four lookups in flight, which covers this at the
+minimum frame interval of a 10G port.
 
 Buffer manager
 --------------
@@ -105,9 +122,13 @@ write arbiter takes one word per cycle, round robin, from a one-word holding
 register per receive bridge. The next bridge is picked one cycle ahead and
 kept on offer until its word is written, so the read side sees the offered
 bank from flops. A header word from the commit pipeline always
-takes the write slot and its bank. When a data write and a read meet in one
-bank, the side that lost the previous contest there wins. The allocator keeps a
-free bitmap and one cell found ahead in every bank, and it answers one request
+takes the write slot and its bank. Each bank has a turn bit that gives a data
+write priority over reads. A data word is written only in its bank's turn, and
+the read side leaves that bank alone in that cycle. After a write that denied a
+read, the turn passes to the reads. A data word offered without the turn waits
+one cycle, whether or not a read takes the bank, and takes the turn back. The
+write decision depends on flops only and not on the read grant. The allocator
+keeps a free bitmap and one cell found ahead in every bank, and it answers one request
 per cycle from the lowest bank that has a cell. The link RAM is kept twice, once
 for the read engine and once for the free walker, so both can follow a chain in
 every cycle.

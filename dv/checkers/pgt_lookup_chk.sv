@@ -256,3 +256,102 @@ bind pgt_lookup pgt_lookup_chk u_lookup_chk (
 );
 
 bind pgt_lookup pgt_lookup_order_chk u_lookup_order_chk (.*);
+
+// Check the stream table scan
+module pgt_lookup_stream_chk #(
+    parameter SEARCHES = 6,
+    parameter ROW_WIDTH = 6
+) (
+    input clk,
+    input rst_n,
+    input [3:0] queue_count,
+    input search_join,
+    input [SEARCHES-1:0] join_select,
+    input [SEARCHES-1:0] search_busy,
+    input [SEARCHES-1:0] apply_s3,
+    input [SEARCHES-1:0] done_s3,
+    input command_store,
+    input [ROW_WIDTH-1:0] command_row,
+    input [ROW_WIDTH-1:0] row_s2,
+    input clear_active,
+    input scan_read
+);
+
+  localparam int ROWS = 1 << ROW_WIDTH;
+
+  int unsigned reads_seen[SEARCHES];
+  bit rst_n_seen = 1'b0;
+  always @(negedge rst_n or posedge clk) if (!rst_n) rst_n_seen <= 1'b1;
+
+  // Count the rows each search has compared since it joined
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (reads_seen[s]) reads_seen[s] <= 0;
+    end else begin
+      foreach (reads_seen[s]) begin
+        if (join_select[s]) reads_seen[s] <= 0;
+        else if (apply_s3[s]) reads_seen[s] <= reads_seen[s] + 1;
+      end
+    end
+  end
+
+  a_queue_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) queue_count <= 8)
+  else $error("stream search queue holds %0d keys", queue_count);
+
+  a_join_with_key :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) search_join |-> queue_count != 0)
+  else $error("stream search joined from an empty queue");
+
+  a_join_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      $onehot0(join_select) && (join_select & search_busy) == '0)
+  else $error("stream search joined into a busy slot: %b busy %b", join_select, search_busy);
+
+  a_one_done :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) $onehot0(done_s3))
+  else $error("several stream searches finished at once: %b", done_s3);
+
+  genvar s;
+  generate
+    for (s = 0; s < SEARCHES; s++) begin : g_search
+      a_full_turn :
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+          done_s3[s] |-> reads_seen[s] == ROWS - 1)
+      else $error("stream search %0d finished after %0d rows", s, reads_seen[s] + 1);
+
+      a_apply_busy :
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+          apply_s3[s] |-> search_busy[s])
+      else $error("row compared for idle stream search %0d", s);
+    end
+  endgenerate
+
+  a_store_row :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      command_store |-> row_s2 == command_row && !clear_active && !scan_read)
+  else $error("stream write of row %0d from the word of row %0d", command_row, row_s2);
+
+  c_write_in_search :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) command_store && (|search_busy));
+
+endmodule
+
+bind pgt_lookup_stream pgt_lookup_stream_chk #(
+    .SEARCHES (SEARCHES),
+    .ROW_WIDTH(ROW_WIDTH)
+) u_stream_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .queue_count  (queue_count),
+    .search_join  (search_join),
+    .join_select  (join_select),
+    .search_busy  (search_busy),
+    .apply_s3     (apply_s3),
+    .done_s3      (done_s3),
+    .command_store(command_store),
+    .command_row  (command_row),
+    .row_s2       (row_s2),
+    .clear_active (clear_active),
+    .scan_read    (scan_read)
+);

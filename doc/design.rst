@@ -402,6 +402,10 @@ stages that the work signals do not show. Every enable is high out of reset,
 so the table clear and the strap capture run, and ``test_en`` holds them all
 high.
 
+The hold times of the gate scheduler and the register file are derived from
+their pipelines. The ingress, egress, lookup, FRER and buffer holds are not
+derived, and only the bound power checker tests them.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 60 20
@@ -435,17 +439,35 @@ high.
    * - Gate scheduler
      - ``gsc_wake``, time step, queue not empty, commit or realignment
        pending, APB access
-     - 16
+     - 38
    * - Register file
-     - APB access, timestamp record waiting, underrun event, command
-       outstanding, and any other slice enabled
-     - 4
+     - APB access, timestamp record waiting, underrun event, command issued
+       or outstanding, any ingress, egress, lookup, FRER or buffer slice
+       enabled, and the gate scheduler enabled while a swap is pending or
+       armed
+     - 2
+
+The gate scheduler hold covers the case where ``gsc_wake`` falls while an
+engine is still fetching its next set after an entry change. The events of
+that set appear in ``gsc_next_event`` only after the fetch (9 cycles), the
+event reduction (5), one scan round over the ports (16), the scan adder (4),
+the scan compare and post (2) and the wake compare (2). The register file hold
+covers the counter sweep, which writes a word two stages after it reads it.
+
+The gate scheduler sends the register file one event, the swap pulse
+(``gsc_swap_done``), and it comes only from a port whose swap is pending or
+armed in the cycle before. The register file therefore follows the gate
+scheduler enable only in that state. A gate event alone does not clock the
+register file.
 
 The register file is the one exception to the registered enable. Its gate also
-opens while ``psel`` is high, because the APB slave registers the read data in
-the setup phase, which is the cycle the enable could first react to. This
-relies on ``psel`` coming from a flop in the APB master, so that it is stable
-while ``clk`` is low.
+opens while ``psel`` is high, because the APB slave starts counter reads and
+registers the read data at the edge that ends the setup phase, and an access
+phase never waits. The gate latch passes ``psel`` only while ``clk`` is low,
+when the gated clock is low anyway, so a glitch on ``psel`` cannot make a clock
+pulse. ``psel`` therefore needs only the enable setup time of the clock gate,
+like any other APB input, and the synthesis constraints time it with the same
+input delay. It does not have to come from a flop in the APB master.
 
 Every transfer between two slices is masked with the enables of both sides,
 so a handshake completes only at an edge that clocks both. A pulse from a

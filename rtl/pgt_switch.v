@@ -937,6 +937,7 @@ module pgt_switch (
       .tx_pending        (tx_pending),
       .gsc_wake          (gsc_wake),
       .gsc_commit_pending(gsc_commit_pending),
+      .gsc_swap_armed    (gsc_swap_armed),
       .gsc_realigning    (gsc_realigning),
       .gate_ptp_step     (gate_ptp_step),
       .ets_waiting       (ets_valid & ets_ready),

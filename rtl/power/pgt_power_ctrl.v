@@ -53,6 +53,7 @@ module pgt_power_ctrl (
     // Gate scheduler work
     input        gsc_wake,
     input  [7:0] gsc_commit_pending,
+    input  [7:0] gsc_swap_armed,
     input  [7:0] gsc_realigning,
     output       gate_ptp_step,
 
@@ -69,14 +70,30 @@ module pgt_power_ctrl (
 
   `include "pgt_defs.vh"
 
-  localparam integer LINGER_WIDTH = 5;
-  localparam [LINGER_WIDTH-1:0] INGRESS_LINGER = 5'd16;
-  localparam [LINGER_WIDTH-1:0] EGRESS_LINGER = 5'd12;
-  localparam [LINGER_WIDTH-1:0] LOOKUP_LINGER = 5'd4;
-  localparam [LINGER_WIDTH-1:0] FRER_LINGER = 5'd4;
-  localparam [LINGER_WIDTH-1:0] BUFFER_LINGER = 5'd16;
-  localparam [LINGER_WIDTH-1:0] GATE_LINGER = 5'd16;
-  localparam [LINGER_WIDTH-1:0] REGFILE_LINGER = 5'd4;
+  localparam integer LINGER_WIDTH = 6;
+  localparam [LINGER_WIDTH-1:0] INGRESS_LINGER = 6'd16;
+  localparam [LINGER_WIDTH-1:0] EGRESS_LINGER = 6'd12;
+  localparam [LINGER_WIDTH-1:0] LOOKUP_LINGER = 6'd4;
+  localparam [LINGER_WIDTH-1:0] FRER_LINGER = 6'd4;
+  localparam [LINGER_WIDTH-1:0] BUFFER_LINGER = 6'd16;
+
+  // Gate scheduler: after gsc_wake falls, an engine can still be fetching its
+  // next set, whose events must pass the event reduction and one full scan
+  // round before gsc_next_event shows them
+  localparam integer GATE_SET_FETCH = 9;
+  localparam integer GATE_EVENT_STAGES = 5;
+  localparam integer GATE_SCAN_ROUND = 2 * PGT_PORTS;
+  localparam integer GATE_SCAN_ADD = 4;
+  localparam integer GATE_SCAN_POST = 2;
+  localparam integer GATE_WAKE_COMPARE = 2;
+  localparam integer GATE_HOLD = GATE_SET_FETCH + GATE_EVENT_STAGES + GATE_SCAN_ROUND +
+      GATE_SCAN_ADD + GATE_SCAN_POST + GATE_WAKE_COMPARE;
+  localparam [LINGER_WIDTH-1:0] GATE_LINGER = GATE_HOLD[LINGER_WIDTH-1:0];
+
+  // Register file: the counter sweep writes its word two stages after the read
+  localparam integer COUNTER_SWEEP_STAGES = 2;
+  localparam [LINGER_WIDTH-1:0] REGFILE_LINGER = COUNTER_SWEEP_STAGES[LINGER_WIDTH-1:0];
+
   localparam integer OUTSTANDING_WIDTH = 3;
   localparam integer DRAIN_WIDTH = 6;
   localparam [DRAIN_WIDTH-1:0] PORT_DRAIN = 6'd40;
@@ -98,6 +115,7 @@ module pgt_power_ctrl (
   reg  [        PGT_SLICES-1:0] pwr_enable_q;
   wire [        PGT_SLICES-1:0] pwr_lingering;
   wire [        PGT_SLICES-1:0] pwr_enable_next;
+  wire                          pwr_swap_possible;
   reg  [LINGER_WIDTH*PGT_SLICES-1:0] pwr_linger_load;
   reg  [       DRAIN_WIDTH-1:0] pwr_drain         [0:PGT_PORTS-1];
   integer p;
@@ -214,7 +232,8 @@ module pgt_power_ctrl (
     pwr_work[PGT_SLICE_GATE] = gsc_wake | pwr_step_pending | (|q_port_busy) |
         (|gsc_commit_pending) | (|gsc_realigning) | psel;
     pwr_work[PGT_SLICE_REGFILE] = psel | (|ets_waiting) | (|pwr_underrun_pending) |
-        pwr_atbl_pending | pwr_stbl_pending | pwr_frer_pending;
+        atbl_cmd_seen | stbl_cmd_seen | frer_cmd_seen | pwr_atbl_pending | pwr_stbl_pending |
+        pwr_frer_pending;
   end
 
   // Keep each slice clocked a few cycles after its work, to cover the
@@ -258,8 +277,11 @@ module pgt_power_ctrl (
   endgenerate
 
   // Clock the buffer whenever an egress slice runs, because an egress slice
-  // returns read credits to it at any time. Clock the register file whenever
-  // another slice runs, because every slice can send it an event.
+  // returns read credits to it at any time. Clock the register file with every
+  // slice that can send it an event. The gate scheduler sends one only at a
+  // swap, so it counts only while a swap is pending or armed.
+  assign pwr_swap_possible = |(gsc_swap_armed | gsc_commit_pending);
+
   assign pwr_enable_next[PGT_SLICE_BUFFER-1:0] = pwr_work[PGT_SLICE_BUFFER-1:0] |
       pwr_lingering[PGT_SLICE_BUFFER-1:0];
   assign pwr_enable_next[PGT_SLICE_BUFFER] = pwr_work[PGT_SLICE_BUFFER] |
@@ -269,7 +291,8 @@ module pgt_power_ctrl (
       pwr_work[PGT_SLICE_REGFILE-1:PGT_SLICE_BUFFER+1] |
       pwr_lingering[PGT_SLICE_REGFILE-1:PGT_SLICE_BUFFER+1];
   assign pwr_enable_next[PGT_SLICE_REGFILE] = pwr_work[PGT_SLICE_REGFILE] |
-      pwr_lingering[PGT_SLICE_REGFILE] | (|pwr_enable_next[PGT_SLICE_REGFILE-1:0]);
+      pwr_lingering[PGT_SLICE_REGFILE] | (|pwr_enable_next[PGT_SLICE_GATE-1:0]) |
+      (pwr_enable_next[PGT_SLICE_GATE] & pwr_swap_possible);
 
   // Register the enables, all high out of reset
   always @(posedge clk or negedge rst_n) begin
@@ -280,10 +303,10 @@ module pgt_power_ctrl (
     end
   end
 
-  // Open the register file in the APB setup phase as well, because it
-  // registers the read data there. This is the one enable that is not a flop
-  // of its own: psel comes from a flop in the APB master and is stable while
-  // clk is low, which is when the gate latch is open.
+  // Open the register file gate on psel directly, because the slave starts
+  // counter reads at the edge that ends the setup phase and has no wait state
+  // to spare. The gate latch only passes psel while clk is low, when the gated
+  // clock is low anyway, so psel needs only the enable setup time of the gate.
   assign slice_en = pwr_enable_q | ({{(PGT_SLICES - 1) {1'b0}}, psel} << PGT_SLICE_REGFILE);
 
   // Raise a port clock enable in the cycle after the port is enabled. Lower

@@ -29,6 +29,9 @@ module pgt_power_chk (
     input logic        atbl_cmd_done,
     input logic        stbl_cmd_done,
     input logic        frer_cmd_done,
+    input logic        evt_learn_fail,
+    input logic        evt_frer_latent,
+    input logic [ 7:0] gsc_swap_done,
     input logic [ 7:0] ets_valid,
     input logic [ 7:0] ets_ready,
 
@@ -40,7 +43,15 @@ module pgt_power_chk (
     input logic [ 7:0] egr_start_valid,
     input logic [63:0] q_nonempty,
     input logic [15:0] ctx_busy,
-    input logic [10:0] free_cells
+    input logic [10:0] free_cells,
+
+    // Gate events against the time
+    input logic [79:0] ptp_time,
+    input logic        ptp_step,
+    input logic        gsc_next_valid,
+    input logic [79:0] gsc_next_event,
+    input logic [ 7:0] gate_list_running,
+    input logic [ 7:0] gate_next_ready
 );
 
   `include "pgt_defs.vh"
@@ -57,24 +68,31 @@ module pgt_power_chk (
   bit rst_n_seen = 1'b0;
   always @(negedge rst_n) rst_n_seen <= 1'b1;
 
-  // Count the cycles each enable is high, for the report at the end
+  // Count the cycles and rises of each enable, for the report at the end
   longint cycles;
   longint high_cycles[PGT_SLICES];
+  longint rises[PGT_SLICES];
+  logic [PGT_SLICES-1:0] slice_en_q;
 
   always @(posedge clk) begin
     if (rst_n && rst_n_seen) begin
       cycles++;
-      for (int s = 0; s < PGT_SLICES; s++) high_cycles[s] += longint'(slice_en[s]);
+      for (int s = 0; s < PGT_SLICES; s++) begin
+        high_cycles[s] += longint'(slice_en[s]);
+        rises[s] += longint'(slice_en[s] && !slice_en_q[s]);
+      end
     end
+    slice_en_q <= slice_en;
   end
 
   final begin
     string line;
     line = "";
     for (int s = 0; s < PGT_SLICES; s++) begin
-      line = {line, $sformatf(" %0d:%.1f", s, cycles == 0 ? 0.0 : 100.0 * high_cycles[s] / cycles)};
+      line = {line, $sformatf(" %0d:%.1f/%0d", s, cycles == 0 ? 0.0 : 100.0 * high_cycles[s] / cycles,
+                              rises[s])};
     end
-    $display("power: slice enable duty in percent over %0d cycles:%s", cycles, line);
+    $display("power: slice enable duty in percent and rises over %0d cycles:%s", cycles, line);
   end
 
   // Check the enable rules of every slice
@@ -158,9 +176,34 @@ module pgt_power_chk (
 
   a_event_clocked :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-      (|evt_port) || (lkp_en && (atbl_cmd_done || stbl_cmd_done)) || (frer_en && frer_cmd_done)
+      (|evt_port) || (lkp_en && (atbl_cmd_done || stbl_cmd_done || evt_learn_fail)) ||
+      (frer_en && (frer_cmd_done || evt_frer_latent)) || (gate_en && (|gsc_swap_done))
       |-> reg_en)
   else $error("event or command answer with the register file asleep");
+
+  // A gate event must never come due while the scheduler sleeps. A time step
+  // can jump past an event, so the check rests until the step has woken it.
+  logic [3:0] step_rest;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) step_rest <= '0;
+    else if (ptp_step) step_rest <= 4'd15;
+    else if (step_rest != 0) step_rest <= step_rest - 1'b1;
+  end
+
+  a_gate_event_clocked :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      !gate_en && gsc_next_valid && !ptp_step && step_rest == 0 |-> ptp_time < gsc_next_event)
+  else $error("gate event at %0d.%09d due with the scheduler asleep", gsc_next_event[79:32],
+              gsc_next_event[31:0]);
+
+  // The gate hold must cover the fetch of the next set after an entry change,
+  // or the events of that set are missing from gsc_next_event during the sleep
+  a_gate_sleeps_settled :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      $fell(gate_en) |-> (gate_next_ready | ~gate_list_running) == 8'hFF)
+  else $error("gate scheduler slept with the next set of a port in flight (running %b, ready %b)",
+              gate_list_running, gate_next_ready);
 
   a_buffer_holds :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
@@ -201,5 +244,32 @@ bind pgt_switch pgt_power_chk u_power_chk (
     .egr_start_valid(egr_start_valid),
     .q_nonempty     (q_nonempty),
     .ctx_busy       (ctx_busy),
-    .free_cells     (free_cells)
+    .free_cells     (free_cells),
+    .evt_learn_fail (evt_learn_fail),
+    .evt_frer_latent(evt_frer_latent),
+    .gsc_swap_done  (gsc_swap_done),
+    .ptp_time       (ptp_time),
+    .ptp_step       (ptp_step),
+    .gsc_next_valid (gsc_next_valid),
+    .gsc_next_event (gsc_next_event),
+    .gate_list_running({
+      u_gate_sched.g_engine[7].u_engine.cur_valid,
+      u_gate_sched.g_engine[6].u_engine.cur_valid,
+      u_gate_sched.g_engine[5].u_engine.cur_valid,
+      u_gate_sched.g_engine[4].u_engine.cur_valid,
+      u_gate_sched.g_engine[3].u_engine.cur_valid,
+      u_gate_sched.g_engine[2].u_engine.cur_valid,
+      u_gate_sched.g_engine[1].u_engine.cur_valid,
+      u_gate_sched.g_engine[0].u_engine.cur_valid
+    }),
+    .gate_next_ready({
+      u_gate_sched.g_engine[7].u_engine.pend_ready,
+      u_gate_sched.g_engine[6].u_engine.pend_ready,
+      u_gate_sched.g_engine[5].u_engine.pend_ready,
+      u_gate_sched.g_engine[4].u_engine.pend_ready,
+      u_gate_sched.g_engine[3].u_engine.pend_ready,
+      u_gate_sched.g_engine[2].u_engine.pend_ready,
+      u_gate_sched.g_engine[1].u_engine.pend_ready,
+      u_gate_sched.g_engine[0].u_engine.pend_ready
+    })
 );

@@ -453,6 +453,10 @@ that set appear in ``gsc_next_event`` only after the fetch (9 cycles), the
 event reduction (5), one scan round over the ports (16), the scan adder (4),
 the scan compare and post (2) and the wake compare (2). The register file hold
 covers the counter sweep, which writes a word two stages after it reads it.
+The bound power checker asserts that no posted gate event comes due while the
+gate scheduler sleeps, and that every running port holds its next set when the
+gate enable falls. The second check does not cover the scan round that follows
+the fetch.
 
 The gate scheduler sends the register file one event, the swap pulse
 (``gsc_swap_done``), and it comes only from a port whose swap is pending or

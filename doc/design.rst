@@ -471,7 +471,10 @@ phase never waits. The gate latch passes ``psel`` only while ``clk`` is low,
 when the gated clock is low anyway, so a glitch on ``psel`` cannot make a clock
 pulse. ``psel`` therefore needs only the enable setup time of the clock gate,
 like any other APB input, and the synthesis constraints time it with the same
-input delay. It does not have to come from a flop in the APB master.
+input delay. It does not have to come from a flop in the APB master. Note that
+a hold violation at this gate would shorten a clock pulse rather than corrupt
+one bit, so the hold check of ``psel`` against the gate (minimum input delay 0)
+must be met after place and route, which has not been run.
 
 Every transfer between two slices is masked with the enables of both sides,
 so a handshake completes only at an edge that clocks both. A pulse from a

@@ -451,8 +451,12 @@ The gate scheduler hold covers the case where ``gsc_wake`` falls while an
 engine is still fetching its next set after an entry change. The events of
 that set appear in ``gsc_next_event`` only after the fetch (9 cycles), the
 event reduction (5), one scan round over the ports (16), the scan adder (4),
-the scan compare and post (2) and the wake compare (2). The register file hold
-covers the counter sweep, which writes a word two stages after it reads it.
+the scan compare and post (2) and the wake compare (2). The hold is the sum of
+these stages. It is an upper bound, because ``gsc_wake`` falls only after a scan
+has read the port past its entry change, and that overlap (at least 13 cycles)
+also covers up to 7 cycles that a fetch can wait for the shared reader. The
+register file hold covers the counter sweep, which writes a word two stages
+after it reads it.
 The bound power checker asserts that no posted gate event comes due while the
 gate scheduler sleeps, and that every running port holds its next set when the
 gate enable falls. The second check does not cover the scan round that follows

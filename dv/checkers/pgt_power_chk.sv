@@ -51,7 +51,8 @@ module pgt_power_chk (
     input logic        gsc_next_valid,
     input logic [79:0] gsc_next_event,
     input logic [ 7:0] gate_list_running,
-    input logic [ 7:0] gate_next_ready
+    input logic [ 7:0] gate_next_ready,
+    input logic [ 7:0] q_port_busy
 );
 
   `include "pgt_defs.vh"
@@ -197,6 +198,21 @@ module pgt_power_chk (
   else $error("gate event at %0d.%09d due with the scheduler asleep", gsc_next_event[79:32],
               gsc_next_event[31:0]);
 
+  // The scheduler clears its close times a few cycles after the last queue
+  // empties, so it must stay clocked for 7 cycles after that
+  logic [2:0] queue_rest;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) queue_rest <= '0;
+    else if (|q_port_busy) queue_rest <= 3'd7;
+    else if (queue_rest != 0) queue_rest <= queue_rest - 1'b1;
+  end
+
+  a_gate_queue_tail :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      queue_rest != 0 |-> gate_en)
+  else $error("gate scheduler asleep %0d cycles after the last queue emptied", 8 - queue_rest);
+
   // The gate hold must cover the fetch of the next set after an entry change,
   // or the events of that set are missing from gsc_next_event during the sleep
   a_gate_sleeps_settled :
@@ -271,5 +287,6 @@ bind pgt_switch pgt_power_chk u_power_chk (
       u_gate_sched.g_engine[2].u_engine.pend_ready,
       u_gate_sched.g_engine[1].u_engine.pend_ready,
       u_gate_sched.g_engine[0].u_engine.pend_ready
-    })
+    }),
+    .q_port_busy    (q_port_busy)
 );

@@ -460,7 +460,8 @@ after it reads it.
 The bound power checker asserts that no posted gate event comes due while the
 gate scheduler sleeps, and that every running port holds its next set when the
 gate enable falls. The second check does not cover the scan round that follows
-the fetch.
+the fetch. It also asserts that the gate scheduler stays clocked for 7 cycles
+after the last queue empties, so that the scheduler can clear its close times.
 
 The gate scheduler sends the register file one event, the swap pulse
 (``gsc_swap_done``), and it comes only from a port whose swap is pending or

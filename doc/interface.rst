@@ -226,6 +226,62 @@ receive reset ends is treated under `Port receive reset`_). The beats of one fra
 in consecutive cycles, and ``valid`` must be low for at least one cycle between
 frames. The receive side stamps the frame with the port time of its first beat.
 
+Receive FIFO
+~~~~~~~~~~~~
+
+Each port crosses its frames into the core through a FIFO of entries. A frame
+takes one header entry (its start time) and one entry for every 16 bytes of
+the frame, the last one partly filled.
+
+=========  =======  ===================  ==========================================
+Port       Entries  Data entries before  Core stall that fills it at line rate
+                    a cut
+=========  =======  ===================  ==========================================
+10G (0-1)  32       31 (496 bytes)       about 400 ns (230 core cycles at 600 MHz)
+1G (2-7)   16       15 (240 bytes)       about 1.9 µs (1,150 core cycles at 600 MHz)
+=========  =======  ===================  ==========================================
+
+The port side counts the entries still waiting for the core, including the
+ones it has not yet written, and applies these rules:
+
+* A frame is taken only if its first beat finds at least two free entries
+  and no frame dropped earlier is still waiting for its mark. Otherwise it is
+  dropped whole, and a mark (a header entry flagged truncated) is written for
+  it as soon as one entry is free.
+* A full word that does not end the frame is written only if one entry stays
+  free behind it. Otherwise the frame is cut, the rest of its beats are
+  ignored, and a closing entry flagged truncated is written in the free entry.
+* The last word of a taken frame always finds an entry.
+
+Every frame that is cut or dropped this way is discarded, returns its cells,
+is counted once in TRUNCATED at its ingress port, and sets ``IRQ_STATUS[12]``.
+It is not counted in RX_FRAMES or RX_OCTETS. Up to 255 frames dropped whole
+can wait for their marks. A frame whose first beat arrives while the port is
+disabled is dropped without a count, as stated under `Port enable`_.
+
+Because the port side sees the core's reads a few port cycles late, a test
+cannot predict which frame is cut. It can check that every frame sent during
+an overflow is either received or counted once in TRUNCATED, and that the
+next frame after the FIFO has emptied is received whole.
+
+The core side takes one entry per core cycle and writes at most one word of
+each port every three core cycles. At 600 MHz it empties the FIFO faster than
+any port fills it, so the FIFO fills only while the core side stalls for the
+time given in the table. The core side of a port stalls when four of its
+frames wait for commit, when four of its lookups are unanswered, when its next
+cell waits for a bank wake, or while the buffer write port is busy. The design
+is sized so that none of these lasts that long at 600 MHz. The longest is a bank wake of up to 255 cycles
+(``BANK_TIMING[7:0]``), and the port requests its next cell when it takes the
+current one, which hides about 55 cycles of it at 10G.
+
+The FIFO does fill when the core clock runs below three times the rate at
+which a port delivers words. A 10G port that receives long frames back to back delivers a
+word every 12.8 ns, so any core clock below 234 MHz fills its FIFO. At
+100 MHz, for example, a 10G port that receives 1,518-byte frames with one idle
+cycle between them has its first frame cut after about 60 words. A 1G port
+fills its FIFO only below about 23 MHz. Note that the other timing figures of
+this specification hold only at 600 MHz.
+
 Transmit clients
 ~~~~~~~~~~~~~~~~
 

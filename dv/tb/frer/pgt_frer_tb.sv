@@ -71,7 +71,9 @@ module pgt_frer_tb;
                        frer_cfg_word(state));
       foreach (state.counts[i]) text = {text, $sformatf(" %0d", state.counts[i])};
       foreach (events[i]) text = {text, $sformatf(" e%0d.%0d", events[i].kind, events[i].id)};
-      foreach (responses[i]) text = {text, $sformatf(" r%0d", responses[i].id)};
+      foreach (responses[i])
+        text = {text, $sformatf(" r%0d %h %h %h", responses[i].id, responses[i].cfg,
+                                responses[i].state, responses[i].count)};
       return text;
     endfunction
   endclass
@@ -449,7 +451,12 @@ module pgt_frer_tb;
       foreach (kept[i].events[j])
         if (kept[i].events[j].id == seen.id && kept[i].events[j].kind == EVENT_COMMAND)
           kept[i].events[j].deadline = cycle;
-    candidates[handle] = kept;
+
+    // Drop the checked response, so that orders which differ only in it merge
+    foreach (kept[i])
+      for (int j = kept[i].responses.size() - 1; j >= 0; j--)
+        if (kept[i].responses[j].id == seen.id) kept[i].responses.delete(j);
+    candidates[handle] = dedup(kept);
   endfunction
 
   function automatic void add_event(int handle, event_t work);

@@ -301,7 +301,8 @@ magnitude compare and no subtraction.
      - Counter write, command answer and latent pulse
 
 Each RAM has the read-modify-write shape of the pipeline model in the model
-checking document. An operation takes the word of the operation one ahead
+checking document, and both are built from one module, ``pgt_frer_forward_ram``,
+which holds the RAM and its forwarding. An operation takes the word of the operation one ahead
 directly at its compute stage, and the words of the operations two and three
 ahead at its data stage. A read of the word being written in the same cycle is
 not issued, and the word comes from the copy kept for one cycle after the

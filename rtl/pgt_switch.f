@@ -23,6 +23,7 @@ rtl/common/pgt_time_follower.v
 rtl/common/pgt_tick.v
 rtl/egress/pgt_egress_select.v
 rtl/frer/pgt_frer_step.v
+rtl/frer/pgt_frer_forward_ram.v
 rtl/frer/pgt_frer_state.v
 rtl/frer/pgt_frer_count.v
 rtl/frer/pgt_frer_sweep.v

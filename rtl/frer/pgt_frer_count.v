@@ -49,9 +49,6 @@ module pgt_frer_count (
   output reg evt_frer_latent;
   output wire frer_count_busy;
 
-  wire                              frer_uses_s4;
-  wire                              frer_read_enable;
-  wire [             ROW_WIDTH-1:0] frer_ram_data;
   wire [PGT_FRER_HISTORY_WIDTH-1:0] frer_window_s4;
   wire [PGT_FRER_HISTORY_WIDTH-1:0] frer_behind_s4;
   wire [ PGT_FRER_LENGTH_WIDTH-1:0] frer_remain_s4;
@@ -65,9 +62,6 @@ module pgt_frer_count (
   reg  [                      31:0] frer_rsp_cfg_s5;
   reg  [                      31:0] frer_rsp_state_s5;
   reg  [            LOST_WIDTH-1:0] frer_lost_s5;
-  wire                              frer_newer_s5;
-  wire                              frer_older_s5;
-  wire [             ROW_WIDTH-1:0] frer_operand_s5;
   integer                           bit_index;
 
   reg  [   PGT_FRER_KIND_WIDTH-1:0] frer_kind_s6;
@@ -78,7 +72,6 @@ module pgt_frer_count (
   reg  [            LOST_WIDTH-1:0] frer_lost_s6;
   reg  [                      31:0] frer_rsp_cfg_s6;
   reg  [                      31:0] frer_rsp_state_s6;
-  reg  [             ROW_WIDTH-1:0] frer_operand_s6;
   wire [             ROW_WIDTH-1:0] frer_row_s6;
   reg  [             ROW_WIDTH-1:0] frer_next_row_s6;
   wire [         PGT_FRC_WIDTH-1:0] frer_balance_s6;
@@ -90,37 +83,22 @@ module pgt_frer_count (
   reg  [   PGT_FRER_KIND_WIDTH-1:0] frer_kind_s7;
   reg  [      PGT_STREAM_WIDTH-1:0] frer_handle_s7;
   reg  [             ROW_WIDTH-1:0] frer_row_s7;
-  wire                              frer_write_s7;
 
-  reg                               frer_written_s8;
-  reg  [      PGT_STREAM_WIDTH-1:0] frer_handle_s8;
-  reg  [             ROW_WIDTH-1:0] frer_row_s8;
+  // Read the row, forwarding the rows still being written
 
-  // Operations that carry a counter row
-  function automatic uses_row;
-    input [PGT_FRER_KIND_WIDTH-1:0] kind;
-    begin
-      uses_row = (kind != PGT_FRER_KIND_IDLE) && (kind != PGT_FRER_KIND_BYPASS);
-    end
-  endfunction
-
-  // Read the row, skipping a read of the row written in this cycle
-  assign frer_uses_s4 = uses_row(frer_kind_s4);
-  assign frer_read_enable = frer_uses_s4 && (frer_kind_s4 != PGT_FRER_KIND_CLEAR) &&
-      !(frer_write_s7 && (frer_handle_s7 == frer_handle_s4));
-
-  pgt_ram_1r1w #(
-      .WIDTH     (ROW_WIDTH),
-      .DEPTH     (PGT_STREAMS),
-      .ADDR_WIDTH(PGT_STREAM_WIDTH)
+  pgt_frer_forward_ram #(
+      .WIDTH(ROW_WIDTH)
   ) u_count_ram (
       .clk          (clk),
-      .write_enable (frer_write_s7),
-      .write_address(frer_handle_s7),
-      .write_data   (frer_row_s7),
-      .read_enable  (frer_read_enable),
-      .read_address (frer_handle_s4),
-      .read_data    (frer_ram_data)
+      .rst_n        (rst_n),
+      .read_kind    (frer_kind_s4),
+      .read_handle  (frer_handle_s4),
+      .middle_handle(frer_handle_s5),
+      .last_handle  (frer_handle_s6),
+      .write_kind   (frer_kind_s7),
+      .write_handle (frer_handle_s7),
+      .write_word   (frer_row_s7),
+      .last_word    (frer_row_s6)
   );
 
   // Mark the empty history positions that a forward step pushes out
@@ -155,12 +133,6 @@ module pgt_frer_count (
     end
   end
 
-  // Take the newest row of the stream, two or three operations ahead
-  assign frer_newer_s5 = frer_write_s7 && (frer_handle_s7 == frer_handle_s5);
-  assign frer_older_s5 = frer_written_s8 && (frer_handle_s8 == frer_handle_s5);
-  assign frer_operand_s5 = frer_newer_s5 ? frer_row_s7 :
-      frer_older_s5 ? frer_row_s8 : frer_ram_data;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frer_kind_s6 <= PGT_FRER_KIND_IDLE;
@@ -177,12 +149,7 @@ module pgt_frer_count (
     frer_lost_s6 <= frer_lost_s5;
     frer_rsp_cfg_s6 <= frer_rsp_cfg_s5;
     frer_rsp_state_s6 <= frer_rsp_state_s5;
-    frer_operand_s6 <= frer_operand_s5;
   end
-
-  // Take the row of the operation one ahead
-  assign frer_row_s6 = (frer_write_s7 && (frer_handle_s7 == frer_handle_s6)) ? frer_row_s7 :
-      frer_operand_s6;
 
   // Test the latent balance against the threshold, which needs only the
   // magnitude of a two's complement value
@@ -251,22 +218,6 @@ module pgt_frer_count (
     frer_rsp_cfg <= frer_rsp_cfg_s6;
     frer_rsp_state <= frer_rsp_state_s6;
     frer_rsp_count <= frer_count_s6;
-  end
-
-  assign frer_write_s7 = uses_row(frer_kind_s7);
-
-  // Keep the written row for one cycle
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frer_written_s8 <= 1'b0;
-    end else begin
-      frer_written_s8 <= frer_write_s7;
-    end
-  end
-
-  always @(posedge clk) begin
-    frer_handle_s8 <= frer_handle_s7;
-    frer_row_s8 <= frer_row_s7;
   end
 
   assign frer_count_busy = (frer_kind_s5 != PGT_FRER_KIND_IDLE) ||

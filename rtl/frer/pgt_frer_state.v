@@ -46,9 +46,6 @@ module pgt_frer_state (
   output reg [31:0] frer_rsp_state_s4;
   output wire frer_state_busy;
 
-  wire                              frer_enter_read;
-  wire                              frer_read_enable;
-  wire [         PGT_FRS_WIDTH-1:0] frer_ram_data;
 
   reg  [   PGT_FRER_KIND_WIDTH-1:0] frer_kind_s2;
   reg  [      PGT_STREAM_WIDTH-1:0] frer_handle_s2;
@@ -56,9 +53,6 @@ module pgt_frer_state (
   reg  [                      31:0] frer_cfg_s2;
   reg  [ PGT_FRER_SELECT_WIDTH-1:0] frer_select_s2;
   reg                               frer_latent_s2;
-  wire                              frer_newer_s2;
-  wire                              frer_older_s2;
-  wire [         PGT_FRS_WIDTH-1:0] frer_operand_s2;
 
   reg  [   PGT_FRER_KIND_WIDTH-1:0] frer_kind_s3;
   reg  [      PGT_STREAM_WIDTH-1:0] frer_handle_s3;
@@ -66,7 +60,6 @@ module pgt_frer_state (
   reg  [                      31:0] frer_cfg_s3;
   reg  [ PGT_FRER_SELECT_WIDTH-1:0] frer_select_s3;
   reg                               frer_latent_s3;
-  reg  [         PGT_FRS_WIDTH-1:0] frer_operand_s3;
   wire [         PGT_FRS_WIDTH-1:0] frer_word_s3;
   wire [         PGT_FRS_WIDTH-1:0] frer_next_word_s3;
   wire                              frer_rtag_s3;
@@ -79,39 +72,22 @@ module pgt_frer_state (
   reg  [         PGT_CMT_WIDTH-1:0] frer_record_out_s3;
 
   reg  [         PGT_FRS_WIDTH-1:0] frer_word_s4;
-  wire                              frer_write_s4;
 
-  reg                               frer_written_s5;
-  reg  [      PGT_STREAM_WIDTH-1:0] frer_handle_s5;
-  reg  [         PGT_FRS_WIDTH-1:0] frer_word_s5;
+  // Read the stream word, forwarding the words still being written
 
-  // Operations that carry a stream word
-  function automatic uses_state;
-    input [PGT_FRER_KIND_WIDTH-1:0] kind;
-    begin
-      uses_state = (kind != PGT_FRER_KIND_IDLE) && (kind != PGT_FRER_KIND_BYPASS);
-    end
-  endfunction
-
-  // Read the stream word. A read of the word written in the same cycle is
-  // skipped, because the RAM returns no defined data for it, and the word is
-  // forwarded from the written copy instead.
-  assign frer_enter_read = uses_state(frer_enter_kind) && (frer_enter_kind != PGT_FRER_KIND_CLEAR);
-  assign frer_read_enable = frer_enter_read &&
-      !(frer_write_s4 && (frer_handle_s4 == frer_enter_handle));
-
-  pgt_ram_1r1w #(
-      .WIDTH     (PGT_FRS_WIDTH),
-      .DEPTH     (PGT_STREAMS),
-      .ADDR_WIDTH(PGT_STREAM_WIDTH)
+  pgt_frer_forward_ram #(
+      .WIDTH(PGT_FRS_WIDTH)
   ) u_state_ram (
       .clk          (clk),
-      .write_enable (frer_write_s4),
-      .write_address(frer_handle_s4),
-      .write_data   (frer_word_s4),
-      .read_enable  (frer_read_enable),
-      .read_address (frer_enter_handle),
-      .read_data    (frer_ram_data)
+      .rst_n        (rst_n),
+      .read_kind    (frer_enter_kind),
+      .read_handle  (frer_enter_handle),
+      .middle_handle(frer_handle_s2),
+      .last_handle  (frer_handle_s3),
+      .write_kind   (frer_kind_s4),
+      .write_handle (frer_handle_s4),
+      .write_word   (frer_word_s4),
+      .last_word    (frer_word_s3)
   );
 
   // Stage 2 registers
@@ -131,12 +107,6 @@ module pgt_frer_state (
     frer_latent_s2 <= frer_enter_latent;
   end
 
-  // Take the newest word of the stream, two or three operations ahead
-  assign frer_newer_s2 = frer_write_s4 && (frer_handle_s4 == frer_handle_s2);
-  assign frer_older_s2 = frer_written_s5 && (frer_handle_s5 == frer_handle_s2);
-  assign frer_operand_s2 = frer_newer_s2 ? frer_word_s4 :
-      frer_older_s2 ? frer_word_s5 : frer_ram_data;
-
   // Stage 3 registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,12 +122,9 @@ module pgt_frer_state (
     frer_cfg_s3 <= frer_cfg_s2;
     frer_select_s3 <= frer_select_s2;
     frer_latent_s3 <= frer_latent_s2;
-    frer_operand_s3 <= frer_operand_s2;
   end
 
-  // Take the word of the operation one ahead, then step the state
-  assign frer_word_s3 = (frer_write_s4 && (frer_handle_s4 == frer_handle_s3)) ? frer_word_s4 :
-      frer_operand_s3;
+  // Step the state
   assign frer_rtag_s3 = frer_record_s3[PGT_CMT_RTAG];
   assign frer_seq_s3 = frer_record_s3[PGT_CMT_SEQ_LSB+:PGT_SEQ_WIDTH];
 
@@ -222,22 +189,6 @@ module pgt_frer_state (
     frer_rsp_state_s4 <= {
       frer_word_s3[PGT_FRS_RECOV_LSB+:PGT_SEQ_WIDTH], frer_word_s3[PGT_FRS_GEN_LSB+:PGT_SEQ_WIDTH]
     };
-  end
-
-  // Write the new word and keep a copy for one cycle
-  assign frer_write_s4 = uses_state(frer_kind_s4);
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      frer_written_s5 <= 1'b0;
-    end else begin
-      frer_written_s5 <= frer_write_s4;
-    end
-  end
-
-  always @(posedge clk) begin
-    frer_handle_s5 <= frer_handle_s4;
-    frer_word_s5 <= frer_word_s4;
   end
 
   assign frer_state_busy = (frer_kind_s2 != PGT_FRER_KIND_IDLE) ||

@@ -175,8 +175,9 @@ module pgt_gate_engine (
   // A hold carried over a swap also falls where the first silent run ends
   wire                      carry_ends = (swap_carry || cur[GSC_SET_SWAP]) && cur_silent &&
       !pend_silent;
+  wire                      carry_in = hold_carried || (cur[GSC_SET_SWAP] && cur[GSC_SET_CARRY]);
   wire                      pend_carried = (pend_op == PGT_GCL_OP_SET_HOLD) ||
-      ((pend_op != PGT_GCL_OP_SET_RELEASE) && hold_carried && !carry_ends);
+      ((pend_op != PGT_GCL_OP_SET_RELEASE) && carry_in && !carry_ends);
 
   // Saturated time until an event, for the egress deadlines
   function automatic [UW-1:0] until_of;
@@ -511,7 +512,8 @@ module pgt_gate_engine (
       end
       // Flag every close while a swap is armed. A hold chain that crosses the base
       // time would need the new list's runs, and the whole-frame rule is always safe.
-      close_lpi <= cur[GSC_SET_M_LSB+:8] | {8{cur[GSC_SET_QR] | armed}};
+      close_lpi <= hold_carried ? (cur[GSC_SET_M_LSB+:8] | {8{cur[GSC_SET_QR] | armed}}) :
+          (cur[GSC_SET_M_UNHELD_LSB+:8] | {8{cur[GSC_SET_QR_UNHELD] | armed}});
       until_hold <= (cur_silent || hold_carried) ? {UW{1'b0}} : until_of(cur_rise, elapsed);
       hold <= next_view ? next_hold : cur_hold;
       lpi <= !stall && (next_view ? next_lpi : cur_lpi);

@@ -193,6 +193,17 @@ module pgt_gate_list (
   reg  [                   7:0] close_quiet_next;
   reg  [                   7:0] gates_next_b5;
   reg  [                   7:0] close_quiet_b5;
+  reg                           lead_noop_b5;
+  reg                           held_unheld_b5;
+  reg                           rises_unheld_b5;
+  reg                           quiet_unheld_next;
+  reg                           rise_quiet_unheld_next;
+  reg  [                   7:0] close_quiet_unheld_next;
+  reg  [                   7:0] close_quiet_unheld_b5;
+  wire                          quiet_b5;
+  wire                          rise_quiet_b5;
+  wire                          quiet_unheld_b5;
+  wire                          rise_quiet_unheld_b5;
 
   wire [                   7:0] gates_b1 = read_data[GSC_AW_GATES_LSB+:8];
   wire [                   1:0] op_b1 = read_data[GSC_AW_OP_LSB+:2];
@@ -529,20 +540,42 @@ module pgt_gate_list (
     held_b5 <= ~|word_b4[GSC_AW_GATES_LSB+:8] || carried_b4 || ($signed(rise_b4) <= 0);
     rises_b5 <= ~|word_b4[GSC_AW_GATES_LSB+:8] || carried_b4 ||
         ($signed(rise_b4) < $signed({2'd0, word_b4[GSC_AW_EFF_LSB+:32]}));
+
+    // Leading entries as they run in the first cycle after a swap, with no hold carried in
+    lead_noop_b5 <= word_b4[GSC_AW_LEAD_NOOP];
+    held_unheld_b5 <= ~|word_b4[GSC_AW_GATES_LSB+:8] || ($signed(rise_b4) <= 0);
+    rises_unheld_b5 <= ~|word_b4[GSC_AW_GATES_LSB+:8] ||
+        ($signed(rise_b4) < $signed({2'd0, word_b4[GSC_AW_EFF_LSB+:32]}));
   end
 
   // Backward stage 5: closes flagged for the whole-frame rule
+  assign quiet_b5 = eligible_b5 || (held_b5 && quiet_next);
+  assign rise_quiet_b5 = rises_b5 ? (eligible_b5 || quiet_next) : rise_quiet_next;
+
+  // Only the leading entries differ without a carried hold, and their chain ends at the
+  // first hold or release entry, so later entries copy the flags as they run every cycle.
+  assign quiet_unheld_b5 = lead_noop_b5 ?
+      (eligible_b5 || (held_unheld_b5 && quiet_unheld_next)) : quiet_b5;
+  assign rise_quiet_unheld_b5 = !lead_noop_b5 ? rise_quiet_b5 :
+      rises_unheld_b5 ? (eligible_b5 || quiet_unheld_next) : rise_quiet_unheld_next;
+
   always @(posedge clk) begin
     if (pass_state == PASS_DRAIN && !issue_round) begin
       quiet_next <= 1'b0;
       rise_quiet_next <= 1'b0;
       close_quiet_next <= 8'd0;
       gates_next_b5 <= 8'd0;
+      quiet_unheld_next <= 1'b0;
+      rise_quiet_unheld_next <= 1'b0;
+      close_quiet_unheld_next <= 8'd0;
     end else if (valid_b5) begin
-      quiet_next <= eligible_b5 || (held_b5 && quiet_next);
-      rise_quiet_next <= rises_b5 ? (eligible_b5 || quiet_next) : rise_quiet_next;
+      quiet_next <= quiet_b5;
+      rise_quiet_next <= rise_quiet_b5;
       close_quiet_next <= close_quiet_b5;
       gates_next_b5 <= word_b5[GSC_AW_GATES_LSB+:8];
+      quiet_unheld_next <= quiet_unheld_b5;
+      rise_quiet_unheld_next <= rise_quiet_unheld_b5;
+      close_quiet_unheld_next <= close_quiet_unheld_b5;
     end
   end
 
@@ -550,6 +583,8 @@ module pgt_gate_list (
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
       close_quiet_b5[class_index] = gates_next_b5[class_index] ?
           close_quiet_next[class_index] : quiet_next;
+      close_quiet_unheld_b5[class_index] = !lead_noop_b5 ? close_quiet_b5[class_index] :
+          gates_next_b5[class_index] ? close_quiet_unheld_next[class_index] : quiet_unheld_next;
     end
   end
 
@@ -572,8 +607,11 @@ module pgt_gate_list (
       ann_write_address <= {port_q, bank_q, index_b5};
       ann_write_data <= word_b5;
       ann_write_data[GSC_AW_M_LSB+:8] <= close_quiet_b5;
-      ann_write_data[GSC_AW_QR] <= rises_b5 ? (eligible_b5 || quiet_next) : rise_quiet_next;
-      ann_write_data[GSC_AW_QUIET] <= eligible_b5 || (held_b5 && quiet_next);
+      ann_write_data[GSC_AW_QR] <= rise_quiet_b5;
+      ann_write_data[GSC_AW_QUIET] <= quiet_b5;
+      ann_write_data[GSC_AW_M_UNHELD_LSB+:8] <= close_quiet_unheld_b5;
+      ann_write_data[GSC_AW_QR_UNHELD] <= rise_quiet_unheld_b5;
+      ann_write_data[GSC_AW_QUIET_UNHELD] <= quiet_unheld_b5;
     end
   end
 

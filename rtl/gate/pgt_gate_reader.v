@@ -12,6 +12,7 @@ module pgt_gate_reader (
     request_first,
     swap_base,
     swap_threshold,
+    operating_threshold,
     grant,
     read_valid,
     read_address,
@@ -37,6 +38,7 @@ module pgt_gate_reader (
   input wire [PGT_PORTS-1:0] request_first;
   input wire [PGT_PORTS*80-1:0] swap_base;
   input wire [PGT_PORTS*34-1:0] swap_threshold;
+  input wire [PGT_PORTS*34-1:0] operating_threshold;
   output wire [PGT_PORTS-1:0] grant;
 
   // Annotated entry reads
@@ -110,7 +112,9 @@ module pgt_gate_reader (
   reg                       first_cycle_r2;
   reg                       first_cycle_r3;
   reg                       first_cycle_r4;
+  reg  [            TW-1:0] run_first_r3;
   reg  [            TW-1:0] run_first_r4;
+  reg  [  PGT_PORTS*TW-1:0] run_base;
 
   // Stage 1: entry in, first entry of the new list read
   reg                       valid_r2;
@@ -148,6 +152,8 @@ module pgt_gate_reader (
   reg  [     8*TW-1:0] first_close_r4;
   reg  [                7:0] close_before_r4;
   reg                       rise_before_r4;
+  reg                       carry_r4;
+  reg                       carry_r5;
   reg                       run_before_r4;
   reg  [            TW-1:0] base_offset_r4;
   reg  [            TW-1:0] first_rise_r4;
@@ -172,6 +178,7 @@ module pgt_gate_reader (
   reg  [            TW-1:0] run_to_base_r4;
   reg                       first_r4_silent_never;
   reg  [            TW-1:0] run_threshold_r4;
+  reg  [            TW-1:0] old_wake_r4;
   reg  [                7:0] first_gates_r5;
 
   // Stage 5: leads
@@ -233,7 +240,13 @@ module pgt_gate_reader (
       valid_r5 <= 1'b0;
       valid_r6 <= 1'b0;
       set_valid <= 1'b0;
+      run_base <= {PGT_PORTS * TW{1'b0}};
     end else begin
+      // Keep the old list's silent run up to the base time for the first cycle after the swap
+      if (valid_r4 && swap_here_r4) begin
+        run_base[port_r4*TW+:TW] <= (~|word_r4[GSC_AW_GATES_LSB+:8]) ? run_to_base_r4 :
+            {TW{1'b0}};
+      end
       slot_busy <= |pick;
       valid_r1 <= |pick;
       valid_r2 <= valid_r1;
@@ -309,6 +322,7 @@ module pgt_gate_reader (
     first_cycle_r3 <= first_cycle_r2;
     word_r3 <= word_r2;
     first_r3 <= read_data;
+    run_first_r3 <= sat_add({2'd0, word_r2[GSC_AW_OFFSET_LSB+:32]}, word_r2[GSC_AW_SE_LSB+:TW]);
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
       end_close_r3[class_index*TW+:TW] <= sat_add({2'd0, word_r2[GSC_AW_EFF_LSB+:32]},
           close_time(word_r2[GSC_AW_W_LSB+class_index*UW+:UW]));
@@ -323,7 +337,7 @@ module pgt_gate_reader (
     swap_r4 <= swap_r3;
     pseudo_r4 <= pseudo_r3;
     first_cycle_r4 <= first_cycle_r3 && word_r3[GSC_AW_LEAD_SILENT];
-    run_first_r4 <= sat_add({2'd0, word_r3[GSC_AW_OFFSET_LSB+:32]}, word_r3[GSC_AW_SE_LSB+:TW]);
+    run_first_r4 <= sat_add(run_first_r3, run_base[port_r3*TW+:TW]);
     word_r4 <= word_r3;
     end_close_r4 <= end_close_r3;
     base_offset_r4 <= base_offset_r3[TW-1] ? {TW{1'b0}} : base_offset_r3;
@@ -337,20 +351,23 @@ module pgt_gate_reader (
                   close_time(first_r3[GSC_AW_W_LSB+class_index*UW+:UW])) : {TW{1'b0}};
     end
     rise_before_r4 <= $signed(word_r3[GSC_AW_HR_LSB+:TW]) <= $signed(base_offset_r3);
+    carry_r4 <= $signed(word_r3[GSC_AW_HR_LSB+:TW]) < $signed(base_offset_r3);
     run_before_r4 <= $signed(word_r3[GSC_AW_SE_LSB+:TW]) <= $signed(base_offset_r3);
     first_rise_r4 <= first_r3[GSC_AW_HR_LSB+TW-1] ? {TW{1'b0}} : first_r3[GSC_AW_HR_LSB+:TW];
     first_lpi_r4 <= first_r3[GSC_AW_LE_LSB+:TW];
-    first_rise_quiet_r4 <= first_r3[GSC_AW_QR];
+    first_rise_quiet_r4 <= first_r3[GSC_AW_QR] | first_r3[GSC_AW_QR_UNHELD];
     first_r4_silent_never <= ~|first_r3[GSC_AW_GATES_LSB+:8] &&
         (first_r3[GSC_AW_SE_LSB+:TW] == GSC_NEVER);
     first_gates_r4 <= first_r3[GSC_AW_GATES_LSB+:8];
     run_to_base_r4 <= sat_add(word_r3[GSC_AW_RB_LSB+:TW],
                               base_offset_r3[TW-1] ? {TW{1'b0}} : base_offset_r3);
-    run_threshold_r4 <= swap_threshold[port_r3*TW+:TW] -
-        ((|first_r3[GSC_AW_GATES_LSB+:8]) ? {TW{1'b0}} : first_r3[GSC_AW_SE_LSB+:TW]);
+    run_threshold_r4 <= (|first_r3[GSC_AW_GATES_LSB+:8]) ? operating_threshold[port_r3*TW+:TW] :
+        swap_threshold[port_r3*TW+:TW] - first_r3[GSC_AW_SE_LSB+:TW];
+    old_wake_r4 <= word_r3[GSC_AW_SE_LSB+:TW] - word_r3[GSC_AW_LE_LSB+:TW];
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
       first_flags_r4[class_index] <= first_r3[GSC_AW_GATES_LSB+class_index] ?
-          first_r3[GSC_AW_M_LSB+class_index] : first_r3[GSC_AW_QUIET];
+          (first_r3[GSC_AW_M_LSB+class_index] | first_r3[GSC_AW_M_UNHELD_LSB+class_index]) :
+          (first_r3[GSC_AW_QUIET] | first_r3[GSC_AW_QUIET_UNHELD]);
     end
 
     // Stage 4: closes, hold rise and run end after the base time come from the new list
@@ -375,20 +392,34 @@ module pgt_gate_reader (
     end
     word_r5[GSC_AW_QR] <= (swap_r4 && !rise_before_r4) ? first_rise_quiet_r4 :
         word_r4[GSC_AW_QR];
+    for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
+      word_r5[GSC_AW_M_UNHELD_LSB+class_index] <= (swap_r4 && !close_before_r4[class_index]) ?
+          first_flags_r4[class_index] : word_r4[GSC_AW_M_UNHELD_LSB+class_index];
+    end
+    word_r5[GSC_AW_QR_UNHELD] <= (swap_r4 && !rise_before_r4) ? first_rise_quiet_r4 :
+        word_r4[GSC_AW_QR_UNHELD];
+
+    // A hold the old list raised before the base time is carried into the new list
+    carry_r5 <= swap_here_r4 && carry_r4;
 
     // In the first cycle after a swap, a leading silent run has no wrapped part
     if (first_cycle_r4) begin
       word_r5[GSC_AW_ELIG] <= $signed(run_first_r4) > $signed(swap_threshold[port_r4*TW+:TW]);
     end
 
-    // A silent run cut or lengthened by the swap is judged again for low-power idle
+    // A silent run cut or lengthened by the swap is judged again for low-power idle. A run
+    // that ends at the base time keeps the old list's threshold and wake lead.
     if (swap_r4 && !run_before_r4 && ~|word_r4[GSC_AW_GATES_LSB+:8]) begin
       word_r5[GSC_AW_ELIG] <= (first_r4_silent_never || $signed(run_to_base_r4) >
                                $signed(run_threshold_r4));
     end
-    lpi_end_r5 <= (swap_r4 && !run_before_r4 && (|word_r4[GSC_AW_SE_LSB+:TW]) &&
-                   first_lpi_r4 != GSC_NEVER) ?
-        base_offset_r4 + first_lpi_r4 : word_r4[GSC_AW_LE_LSB+:TW];
+    if (!swap_r4 || run_before_r4 || ~|word_r4[GSC_AW_SE_LSB+:TW]) begin
+      lpi_end_r5 <= word_r4[GSC_AW_LE_LSB+:TW];
+    end else if (|first_gates_r4) begin
+      lpi_end_r5 <= base_offset_r4 - old_wake_r4;
+    end else begin
+      lpi_end_r5 <= (first_lpi_r4 == GSC_NEVER) ? GSC_NEVER : base_offset_r4 + first_lpi_r4;
+    end
     length_r5 <= swap_here_r4 ? base_offset_r4 : {2'd0, word_r4[GSC_AW_EFF_LSB+:32]};
     first_gates_r5 <= first_gates_r4;
 
@@ -427,6 +458,9 @@ module pgt_gate_reader (
     set_r6[GSC_SET_INDEX_LSB+:IW] <= index_r5;
     set_r6[GSC_SET_NEXT_GATES_LSB+:8] <= swap_here_r5 ? first_gates_r5 :
         word_r5[GSC_AW_NEXT_GATES_LSB+:8];
+    set_r6[GSC_SET_M_UNHELD_LSB+:8] <= word_r5[GSC_AW_M_UNHELD_LSB+:8];
+    set_r6[GSC_SET_QR_UNHELD] <= word_r5[GSC_AW_QR_UNHELD];
+    set_r6[GSC_SET_CARRY] <= carry_r5;
 
     // Stage 6: the entry ends at the base time when the swap falls in it
     set_port <= port_r6;

@@ -161,6 +161,7 @@ module pgt_gate_sched (
   wire [    PGT_PORTS*34-1:0] engine_event_offset;
   wire [    PGT_PORTS*80-1:0] swap_base;
   reg  [    PGT_PORTS*34-1:0] swap_threshold;
+  reg  [    PGT_PORTS*34-1:0] operating_threshold;
   wire [        PGT_PORTS-1:0] align_freeze;
   wire [        PGT_PORTS-1:0] align_load;
   wire                        load_pseudo;
@@ -495,24 +496,25 @@ module pgt_gate_sched (
 
   // Shared entry reader
   pgt_gate_reader u_reader (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .request       (engine_request & {PGT_PORTS{!align_want_read}}),
-      .request_bank  (engine_request_bank),
-      .request_index (engine_request_index),
-      .request_start (engine_request_start),
-      .request_swap  (engine_request_swap),
-      .request_pseudo(engine_request_pseudo),
-      .request_first (engine_request_first),
-      .swap_base     (swap_base),
-      .swap_threshold(swap_threshold),
-      .grant         (reader_grant),
-      .read_valid    (reader_read),
-      .read_address  (reader_address),
-      .read_data     (list_data),
-      .set_valid     (set_valid),
-      .set_port      (set_port),
-      .set_data      (set_data)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .request            (engine_request & {PGT_PORTS{!align_want_read}}),
+      .request_bank       (engine_request_bank),
+      .request_index      (engine_request_index),
+      .request_start      (engine_request_start),
+      .request_swap       (engine_request_swap),
+      .request_pseudo     (engine_request_pseudo),
+      .request_first      (engine_request_first),
+      .swap_base          (swap_base),
+      .swap_threshold     (swap_threshold),
+      .operating_threshold(operating_threshold),
+      .grant              (reader_grant),
+      .read_valid         (reader_read),
+      .read_address       (reader_address),
+      .read_data          (list_data),
+      .set_valid          (set_valid),
+      .set_port           (set_port),
+      .set_data           (set_data)
   );
 
   // Port engines
@@ -530,6 +532,15 @@ module pgt_gate_sched (
           swap_threshold[gp*34+:34] <= 34'd0;
         end else begin
           swap_threshold[gp*34+:34] <= {2'd0, admin_wake_lead[gp]} + {10'd0, admin_min_sleep[gp]};
+        end
+      end
+
+      // Threshold of the operating list, for a silent run that the swap ends
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          operating_threshold[gp*34+:34] <= 34'd0;
+        end else if (engine_swap_done[gp] || align_swap_pulse[gp]) begin
+          operating_threshold[gp*34+:34] <= swap_threshold[gp*34+:34];
         end
       end
 

@@ -33,7 +33,10 @@ localparam integer GSC_AW_M_LSB = 215;
 localparam integer GSC_AW_W_LSB = 223;
 localparam integer GSC_AW_QUIET = GSC_AW_W_LSB + PGT_CLASSES * PGT_UNTIL_WIDTH;
 localparam integer GSC_AW_NEXT_GATES_LSB = GSC_AW_QUIET + 1;
-localparam integer GSC_AW_WIDTH = GSC_AW_NEXT_GATES_LSB + 8;
+localparam integer GSC_AW_M_UNHELD_LSB = GSC_AW_NEXT_GATES_LSB + 8;
+localparam integer GSC_AW_QR_UNHELD = GSC_AW_M_UNHELD_LSB + 8;
+localparam integer GSC_AW_QUIET_UNHELD = GSC_AW_QR_UNHELD + 1;
+localparam integer GSC_AW_WIDTH = GSC_AW_QUIET_UNHELD + 1;
 
 // Event set of one entry, as the entry reader hands it to a port engine
 localparam integer GSC_SET_START_LSB = 0;
@@ -56,7 +59,10 @@ localparam integer GSC_SET_PSEUDO = GSC_SET_SWAP + 1;
 localparam integer GSC_SET_BANK = GSC_SET_PSEUDO + 1;
 localparam integer GSC_SET_INDEX_LSB = GSC_SET_BANK + 1;
 localparam integer GSC_SET_NEXT_GATES_LSB = GSC_SET_INDEX_LSB + PGT_GCL_INDEX_WIDTH;
-localparam integer GSC_SET_WIDTH = GSC_SET_NEXT_GATES_LSB + 8;
+localparam integer GSC_SET_M_UNHELD_LSB = GSC_SET_NEXT_GATES_LSB + 8;
+localparam integer GSC_SET_QR_UNHELD = GSC_SET_M_UNHELD_LSB + 8;
+localparam integer GSC_SET_CARRY = GSC_SET_QR_UNHELD + 1;
+localparam integer GSC_SET_WIDTH = GSC_SET_CARRY + 1;
 
 // Leads in ns. The engine output lags ptp_time by 7 core cycles (11.7 ns).
 localparam [GSC_TIME_WIDTH-1:0] GSC_PIPE_NS = 34'd12;

@@ -9,7 +9,7 @@ module pgt_gate_engine (
     arm_event,
     new_bank,
     bank_last,
-    q_port_busy,
+    until_live,
     realign_freeze,
     realign_load,
     load_pseudo,
@@ -59,7 +59,7 @@ module pgt_gate_engine (
   input wire arm_event;
   input wire new_bank;
   input wire [2*PGT_GCL_INDEX_WIDTH-1:0] bank_last;
-  input wire q_port_busy;
+  input wire until_live;
 
   // Realignment
   input wire realign_freeze;
@@ -107,10 +107,6 @@ module pgt_gate_engine (
   localparam integer UW = PGT_UNTIL_WIDTH;
   localparam integer IW = PGT_GCL_INDEX_WIDTH;
   localparam integer SETTLE_CYCLES = 5;
-  localparam integer FRESH_CYCLES = 8;
-
-  // Until times of a port with an empty queue are not kept fresh
-  reg  [FRESH_CYCLES-1:0] fresh;
 
   reg                       realigning;
   integer                   class_index;
@@ -223,7 +219,6 @@ module pgt_gate_engine (
       epoch_delay <= 3'd0;
       elapsed <= {TW{1'b0}};
       elapsed_valid <= 1'b0;
-      fresh <= {FRESH_CYCLES{1'b0}};
     end else begin
       epoch_delay <= {epoch_delay[1:0], epoch};
       elapsed_valid <= cur_valid;
@@ -234,7 +229,6 @@ module pgt_gate_engine (
       end else begin
         elapsed <= difference;
       end
-      fresh <= {fresh[FRESH_CYCLES-2:0], q_port_busy};
     end
   end
 
@@ -501,7 +495,7 @@ module pgt_gate_engine (
       gate_open_early <= stall ? 8'd0 : early_gates;
       gate_open_time <= (far_gates != 8'd0 && near_gates == 8'd0) ? pend_open_time : cur_open_time;
       for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
-        if (fresh[FRESH_CYCLES-1] && !stall &&
+        if (until_live && !stall &&
             (cur_gates[class_index] || early_gates[class_index])) begin
           until_close[class_index*UW+:UW] <= far_gates[class_index] ?
               until_of(far_close[class_index*TW+:TW], elapsed) :

@@ -179,6 +179,39 @@ module pgt_gate_sched (
     end
   end
 
+  // Close times are shown only while a queue holds frames. They are forced to 0 after
+  // ZERO_IDLE idle cycles, so that the values frozen while the slice clock is stopped are
+  // safe. This relies on the slice staying enabled for more than ZERO_IDLE + 2 cycles after
+  // q_port_busy falls. After STOP_IDLE idle cycles the clock may have stopped, and the times
+  // stay 0 until the elapsed-time pipeline has been refilled.
+  localparam [3:0] ZERO_IDLE = 4'd4;
+  localparam [3:0] STOP_IDLE = 4'd8;
+  localparam [2:0] REFRESH_CYCLES = 3'd6;
+
+  reg  [                 3:0] idle_cycles;
+  reg  [                 2:0] refresh_left;
+  wire                        any_busy = |q_port_busy;
+  wire                        until_live = any_busy ?
+      (idle_cycles != STOP_IDLE && refresh_left == 3'd0) : (idle_cycles < ZERO_IDLE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_cycles <= STOP_IDLE;
+      refresh_left <= 3'd0;
+    end else begin
+      if (any_busy) begin
+        idle_cycles <= 4'd0;
+      end else if (idle_cycles != STOP_IDLE) begin
+        idle_cycles <= idle_cycles + 4'd1;
+      end
+      if (any_busy && idle_cycles == STOP_IDLE) begin
+        refresh_left <= REFRESH_CYCLES;
+      end else if (refresh_left != 3'd0) begin
+        refresh_left <= refresh_left - 3'd1;
+      end
+    end
+  end
+
   // Admin entry writes, ignored while a commit is pending or a swap armed
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -553,7 +586,7 @@ module pgt_gate_sched (
           .arm_event       (arm_event[gp]),
           .new_bank        (~op_bank[gp]),
           .bank_last       (bank_last[gp*2*IW+:2*IW]),
-          .q_port_busy     (q_port_busy[gp]),
+          .until_live      (until_live),
           .realign_freeze  (align_freeze[gp]),
           .realign_load    (align_load[gp]),
           .load_pseudo     (load_pseudo),

@@ -447,7 +447,10 @@ module pgt_gate_engine (
   wire                      early_window = $signed(elapsed) >= $signed(cur_open_at);
   wire                      far_window = pend_ready && ($signed(elapsed) >= $signed(far_open_at));
   wire [               7:0] near_gates = early_window ? (cur_next_gates & ~cur_gates) : 8'd0;
-  wire [               7:0] far_gates = far_window ?
+
+  // Show later openings only while no nearer one is shown, because the port carries a single
+  // opening time. A later opening shown after the nearer one has passed only loses lead.
+  wire [               7:0] far_gates = (far_window && near_gates == 8'd0) ?
       (pend_next_gates & ~cur_gates & ~cur_next_gates) : 8'd0;
   wire [               7:0] early_gates = near_gates | far_gates;
   wire                      next_view = pend_ready && ($signed(elapsed) >= $signed(cur_switch_at));
@@ -493,7 +496,7 @@ module pgt_gate_engine (
       realign_shown <= 1'b0;
       open_q <= stall ? 8'd0 : (cur_gates | early_gates);
       gate_open_early <= stall ? 8'd0 : early_gates;
-      gate_open_time <= (far_gates != 8'd0 && near_gates == 8'd0) ? pend_open_time : cur_open_time;
+      gate_open_time <= (far_gates != 8'd0) ? pend_open_time : cur_open_time;
       for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
         if (until_live && !stall &&
             (cur_gates[class_index] || early_gates[class_index])) begin

@@ -523,6 +523,8 @@ Eligible             The entry lies in a silent run longer than wake lead plus
                      minimum sleep
 Close (per class)    Time from the entry end to the class's close, 24 bits
 Close flags          Close starts a hold that lasts into an eligible run
+Unheld flags         Close flags and hold rise flag of a leading entry when no
+                     hold is carried into it
 ===================  ==========================================================
 
 Programmed hold is high from ``HOLD_ADVANCE`` before each set-and-hold entry
@@ -530,6 +532,11 @@ until the start of the first set-and-release entry after it, and the hold
 intervals of several set-and-hold entries add up. A release entry that falls
 between a hold's early rise and its set-and-hold entry therefore does not drop
 it.
+
+The leading entries of a list (those before its first set-and-hold or
+set-and-release entry) carry the hold of the previous cycle. In the first cycle
+after a swap that hold is usually absent, so the pass also stores their close
+flags as they are without it. Every other entry stores the same flags twice.
 
 Entry reader and event sets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -550,7 +557,13 @@ those of the new entry 0. A close, hold rise or silent run end after the base
 time is replaced by the base time plus the value of the new entry 0. A silent
 run cut or lengthened by the swap is judged again for low-power idle, and so
 is a leading silent run in the first cycle after a swap, which has no wrapped
-part yet. No modulo is used on the swap path.
+part yet. Such a run is judged with the part of the old list's silent run that
+ends at the base time, which the reader keeps per port from the entry that the
+swap cuts. The same entry is marked when the old list has raised its hold
+before the base time, so that the engine carries that hold into the new list.
+The close flags of the new entry 0 are taken with and without a carried hold
+together, because the reader does not know which applies. No modulo is used on
+the swap path.
 
 Port engine
 ~~~~~~~~~~~
@@ -582,17 +595,35 @@ port cycle of the schedule.
 An opening is shown when the current entry ends within the opening lead and
 the next entry has the class open. When the next entry is shorter than the
 lead (a last entry cut at the cycle end, or an entry cut by a swap), the
-gates of the entry after it open at their own lead point. ``gsc_open_time``
-carries the end of the current entry, or of the next entry when only such
-later openings are shown. ``gsc_until_close`` is the close time of the
-class's window less the time elapsed, and it is 0 for a closed class and for a
-port whose queues have been empty in the last 8 cycles. ``gsc_until_hold`` is 0
-while hold is high. If the next set has not arrived when the current entry
+gates of the entry after it open at their own lead point, but only while no
+opening of the next entry is shown. ``gsc_open_time`` carries the end of the
+current entry, or of the next entry when only later openings are shown. A
+port has one opening time, so a later opening shown together with a nearer
+one would be released at the wrong time. It is shown once the nearer one has
+passed, with less lead. If the next set has not arrived when the current entry
 ends, every gate of the port is closed until it does.
+
+``gsc_until_close`` is the close time of the class's window less the time
+elapsed. It is 0 for a closed class, while the port realigns, and while the
+scheduler's close times may be stale:
+
+* from the fifth cycle in which every queue of the switch is empty, so that
+  the values frozen while the slice clock is stopped are 0, and
+* for 8 cycles after a queue becomes non-empty when every queue had been
+  empty for 8 cycles or more, because the slice clock may have stopped and
+  the elapsed-time pipeline must refill.
+
+While any queue holds frames, the value is never forced to 0, so it falls only
+as time passes and at realignment. This relies on the power control keeping
+the scheduler slice clocked for at least 7 cycles after ``q_port_busy`` falls
+(it is 16). ``gsc_until_hold`` is 0 while hold is high.
 
 Hold and LPI are taken from the current set, or from the next set once the
 view switch point is passed. A hold carried over a swap falls at the new
-list's first set-and-release entry or at the end of its first silent run.
+list's first set-and-release entry or at the end of its first silent run. This
+also applies to a hold that the old list raised within its advance of the
+base time for a set-and-hold entry that the swap cuts off. The close flags
+come from the unheld copy while no hold is carried.
 While a swap is armed, every close of the port is flagged for the whole-frame
 rule, because a hold chain that crosses the base time would need the new
 list's silent runs.

@@ -569,7 +569,7 @@ module pgt_gate_engine (
       if (!running || stall || realigning) begin
         ahead_times <= {7 * TW{1'b0}};
       end else begin
-        ahead_times[0*TW+:TW] <= ($signed(elapsed) < $signed(cur_length)) ? cur_open_at : GSC_NEVER;
+        ahead_times[0*TW+:TW] <= ahead_of(cur_open_at, elapsed);
         ahead_times[1*TW+:TW] <= ahead_of(cur_switch_at, elapsed);
         ahead_times[2*TW+:TW] <= ahead_of(cur_hold_at, elapsed);
         ahead_times[3*TW+:TW] <= ahead_of(cur_lpi_at, elapsed);

@@ -607,16 +607,16 @@ ends, every gate of the port is closed until it does.
 elapsed. It is 0 for a closed class, while the port realigns, and while the
 scheduler's close times may be stale:
 
-* from the fifth cycle in which every queue of the switch is empty, so that
-  the values frozen while the slice clock is stopped are 0, and
+* from the fifth cycle in a row in which every queue of the switch is empty,
+  so that the values frozen while the slice clock is stopped are 0, and
 * for 8 cycles after a queue becomes non-empty when every queue had been
   empty for 8 cycles or more, because the slice clock may have stopped and
   the elapsed-time pipeline must refill.
 
-While any queue holds frames, the value is never forced to 0, so it falls only
-as time passes and at realignment. This relies on the power control keeping
-the scheduler slice clocked for at least 7 cycles after ``q_port_busy`` falls
-(it is 16). ``gsc_until_hold`` is 0 while hold is high.
+While any queue holds frames, the value is never forced to 0. It falls as time
+passes, and it can drop when a swap is armed or the port realigns. This relies
+on the power control keeping the scheduler slice clocked for at least 7 cycles
+after ``q_port_busy`` falls. ``gsc_until_hold`` is 0 while hold is high.
 
 Hold and LPI are taken from the current set, or from the next set once the
 view switch point is passed. A hold carried over a swap falls at the new

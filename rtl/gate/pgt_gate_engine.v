@@ -9,7 +9,7 @@ module pgt_gate_engine (
     arm_event,
     new_bank,
     bank_last,
-    q_port_busy,
+    until_live,
     realign_freeze,
     realign_load,
     load_pseudo,
@@ -59,7 +59,7 @@ module pgt_gate_engine (
   input wire arm_event;
   input wire new_bank;
   input wire [2*PGT_GCL_INDEX_WIDTH-1:0] bank_last;
-  input wire q_port_busy;
+  input wire until_live;
 
   // Realignment
   input wire realign_freeze;
@@ -107,10 +107,6 @@ module pgt_gate_engine (
   localparam integer UW = PGT_UNTIL_WIDTH;
   localparam integer IW = PGT_GCL_INDEX_WIDTH;
   localparam integer SETTLE_CYCLES = 5;
-  localparam integer FRESH_CYCLES = 8;
-
-  // Until times of a port with an empty queue are not kept fresh
-  reg  [FRESH_CYCLES-1:0] fresh;
 
   reg                       realigning;
   integer                   class_index;
@@ -175,8 +171,9 @@ module pgt_gate_engine (
   // A hold carried over a swap also falls where the first silent run ends
   wire                      carry_ends = (swap_carry || cur[GSC_SET_SWAP]) && cur_silent &&
       !pend_silent;
+  wire                      carry_in = hold_carried || (cur[GSC_SET_SWAP] && cur[GSC_SET_CARRY]);
   wire                      pend_carried = (pend_op == PGT_GCL_OP_SET_HOLD) ||
-      ((pend_op != PGT_GCL_OP_SET_RELEASE) && hold_carried && !carry_ends);
+      ((pend_op != PGT_GCL_OP_SET_RELEASE) && carry_in && !carry_ends);
 
   // Saturated time until an event, for the egress deadlines
   function automatic [UW-1:0] until_of;
@@ -222,7 +219,6 @@ module pgt_gate_engine (
       epoch_delay <= 3'd0;
       elapsed <= {TW{1'b0}};
       elapsed_valid <= 1'b0;
-      fresh <= {FRESH_CYCLES{1'b0}};
     end else begin
       epoch_delay <= {epoch_delay[1:0], epoch};
       elapsed_valid <= cur_valid;
@@ -233,7 +229,6 @@ module pgt_gate_engine (
       end else begin
         elapsed <= difference;
       end
-      fresh <= {fresh[FRESH_CYCLES-2:0], q_port_busy};
     end
   end
 
@@ -452,7 +447,10 @@ module pgt_gate_engine (
   wire                      early_window = $signed(elapsed) >= $signed(cur_open_at);
   wire                      far_window = pend_ready && ($signed(elapsed) >= $signed(far_open_at));
   wire [               7:0] near_gates = early_window ? (cur_next_gates & ~cur_gates) : 8'd0;
-  wire [               7:0] far_gates = far_window ?
+
+  // Show later openings only while no nearer one is shown, because the port carries a single
+  // opening time. A later opening shown after the nearer one has passed only loses lead.
+  wire [               7:0] far_gates = (far_window && near_gates == 8'd0) ?
       (pend_next_gates & ~cur_gates & ~cur_next_gates) : 8'd0;
   wire [               7:0] early_gates = near_gates | far_gates;
   wire                      next_view = pend_ready && ($signed(elapsed) >= $signed(cur_switch_at));
@@ -498,9 +496,9 @@ module pgt_gate_engine (
       realign_shown <= 1'b0;
       open_q <= stall ? 8'd0 : (cur_gates | early_gates);
       gate_open_early <= stall ? 8'd0 : early_gates;
-      gate_open_time <= (far_gates != 8'd0 && near_gates == 8'd0) ? pend_open_time : cur_open_time;
+      gate_open_time <= (far_gates != 8'd0) ? pend_open_time : cur_open_time;
       for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
-        if (fresh[FRESH_CYCLES-1] && !stall &&
+        if (until_live && !stall &&
             (cur_gates[class_index] || early_gates[class_index])) begin
           until_close[class_index*UW+:UW] <= far_gates[class_index] ?
               until_of(far_close[class_index*TW+:TW], elapsed) :
@@ -511,7 +509,8 @@ module pgt_gate_engine (
       end
       // Flag every close while a swap is armed. A hold chain that crosses the base
       // time would need the new list's runs, and the whole-frame rule is always safe.
-      close_lpi <= cur[GSC_SET_M_LSB+:8] | {8{cur[GSC_SET_QR] | armed}};
+      close_lpi <= hold_carried ? (cur[GSC_SET_M_LSB+:8] | {8{cur[GSC_SET_QR] | armed}}) :
+          (cur[GSC_SET_M_UNHELD_LSB+:8] | {8{cur[GSC_SET_QR_UNHELD] | armed}});
       until_hold <= (cur_silent || hold_carried) ? {UW{1'b0}} : until_of(cur_rise, elapsed);
       hold <= next_view ? next_hold : cur_hold;
       lpi <= !stall && (next_view ? next_lpi : cur_lpi);
@@ -570,7 +569,7 @@ module pgt_gate_engine (
       if (!running || stall || realigning) begin
         ahead_times <= {7 * TW{1'b0}};
       end else begin
-        ahead_times[0*TW+:TW] <= ($signed(elapsed) < $signed(cur_length)) ? cur_open_at : GSC_NEVER;
+        ahead_times[0*TW+:TW] <= ahead_of(cur_open_at, elapsed);
         ahead_times[1*TW+:TW] <= ahead_of(cur_switch_at, elapsed);
         ahead_times[2*TW+:TW] <= ahead_of(cur_hold_at, elapsed);
         ahead_times[3*TW+:TW] <= ahead_of(cur_lpi_at, elapsed);

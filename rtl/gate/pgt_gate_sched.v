@@ -161,6 +161,7 @@ module pgt_gate_sched (
   wire [    PGT_PORTS*34-1:0] engine_event_offset;
   wire [    PGT_PORTS*80-1:0] swap_base;
   reg  [    PGT_PORTS*34-1:0] swap_threshold;
+  reg  [    PGT_PORTS*34-1:0] operating_threshold;
   wire [        PGT_PORTS-1:0] align_freeze;
   wire [        PGT_PORTS-1:0] align_load;
   wire                        load_pseudo;
@@ -175,6 +176,39 @@ module pgt_gate_sched (
       now_q <= 80'd0;
     end else begin
       now_q <= ptp_time;
+    end
+  end
+
+  // Close times are shown only while a queue holds frames. They are forced to 0 after
+  // ZERO_IDLE idle cycles, so that the values frozen while the slice clock is stopped are
+  // safe. This relies on the slice staying enabled for more than ZERO_IDLE + 2 cycles after
+  // q_port_busy falls. After STOP_IDLE idle cycles the clock may have stopped, and the times
+  // stay 0 until the elapsed-time pipeline has been refilled.
+  localparam [3:0] ZERO_IDLE = 4'd4;
+  localparam [3:0] STOP_IDLE = 4'd8;
+  localparam [2:0] REFRESH_CYCLES = 3'd6;
+
+  reg  [                 3:0] idle_cycles;
+  reg  [                 2:0] refresh_left;
+  wire                        any_busy = |q_port_busy;
+  wire                        until_live = any_busy ?
+      (idle_cycles != STOP_IDLE && refresh_left == 3'd0) : (idle_cycles < ZERO_IDLE);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_cycles <= STOP_IDLE;
+      refresh_left <= 3'd0;
+    end else begin
+      if (any_busy) begin
+        idle_cycles <= 4'd0;
+      end else if (idle_cycles != STOP_IDLE) begin
+        idle_cycles <= idle_cycles + 4'd1;
+      end
+      if (any_busy && idle_cycles == STOP_IDLE) begin
+        refresh_left <= REFRESH_CYCLES;
+      end else if (refresh_left != 3'd0) begin
+        refresh_left <= refresh_left - 3'd1;
+      end
     end
   end
 
@@ -495,24 +529,25 @@ module pgt_gate_sched (
 
   // Shared entry reader
   pgt_gate_reader u_reader (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .request       (engine_request & {PGT_PORTS{!align_want_read}}),
-      .request_bank  (engine_request_bank),
-      .request_index (engine_request_index),
-      .request_start (engine_request_start),
-      .request_swap  (engine_request_swap),
-      .request_pseudo(engine_request_pseudo),
-      .request_first (engine_request_first),
-      .swap_base     (swap_base),
-      .swap_threshold(swap_threshold),
-      .grant         (reader_grant),
-      .read_valid    (reader_read),
-      .read_address  (reader_address),
-      .read_data     (list_data),
-      .set_valid     (set_valid),
-      .set_port      (set_port),
-      .set_data      (set_data)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .request            (engine_request & {PGT_PORTS{!align_want_read}}),
+      .request_bank       (engine_request_bank),
+      .request_index      (engine_request_index),
+      .request_start      (engine_request_start),
+      .request_swap       (engine_request_swap),
+      .request_pseudo     (engine_request_pseudo),
+      .request_first      (engine_request_first),
+      .swap_base          (swap_base),
+      .swap_threshold     (swap_threshold),
+      .operating_threshold(operating_threshold),
+      .grant              (reader_grant),
+      .read_valid         (reader_read),
+      .read_address       (reader_address),
+      .read_data          (list_data),
+      .set_valid          (set_valid),
+      .set_port           (set_port),
+      .set_data           (set_data)
   );
 
   // Port engines
@@ -533,6 +568,15 @@ module pgt_gate_sched (
         end
       end
 
+      // Threshold of the operating list, for a silent run that the swap ends
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          operating_threshold[gp*34+:34] <= 34'd0;
+        end else if (engine_swap_done[gp] || align_swap_pulse[gp]) begin
+          operating_threshold[gp*34+:34] <= swap_threshold[gp*34+:34];
+        end
+      end
+
       pgt_gate_engine u_engine (
           .clk             (clk),
           .rst_n           (rst_n),
@@ -542,7 +586,7 @@ module pgt_gate_sched (
           .arm_event       (arm_event[gp]),
           .new_bank        (~op_bank[gp]),
           .bank_last       (bank_last[gp*2*IW+:2*IW]),
-          .q_port_busy     (q_port_busy[gp]),
+          .until_live      (until_live),
           .realign_freeze  (align_freeze[gp]),
           .realign_load    (align_load[gp]),
           .load_pseudo     (load_pseudo),

@@ -55,9 +55,9 @@ module pgt_gate_sched (
   localparam integer PW = PGT_PORT_WIDTH;
   localparam [PW-1:0] LAST_PORT = {PW{1'b1}};
 
-  // Events are reported this much early, so that the wake lead also covers
-  // the engine pipeline and the synchronizer leads
-  localparam [33:0] EVENT_MARGIN_NS = 34'd64;
+  // Margin taken off every reported event. The wake lead of pgt_gate_wake
+  // covers the pipeline, so none is needed.
+  localparam [33:0] EVENT_MARGIN_NS = 34'd0;
 
   localparam [2:0] COMMIT_IDLE = 3'd0;
   localparam [2:0] COMMIT_PASS = 3'd1;

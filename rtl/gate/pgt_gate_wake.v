@@ -11,8 +11,10 @@ module pgt_gate_wake (
 );
 
   // Lead of the wake ahead of the earliest event, in ns. It covers this
-  // comparator, the event scan and the engine pipeline.
-  localparam [32:0] WAKE_LEAD_NS = 33'd128;
+  // comparator, the clock gate and the engine's output stages. A longer lead
+  // keeps the slice clocked through every entry edge for no gain, and the
+  // power checker fires if an event comes due while the slice sleeps.
+  localparam [32:0] WAKE_LEAD_NS = 33'd32;
   localparam [32:0] SECOND = 33'd1000000000;
   localparam [3:0] STEP_HOLD_CYCLES = 4'd15;
 

@@ -76,26 +76,43 @@ stage 4 instead of the RAM. A frame needs three RAM cycles (lookup, learn read
 and learn write) of the fifteen that 38.7 Mpps leaves. After reset the unit
 clears the table for 512 cycles with its request ready low.
 
-The stream table is held in RAM as eight rows of 32 entries, in one
-single-port RAM of 8 words by 77 bits per column. A lookup queues its key when
-it is issued, and the search reads the rows of the oldest key in order, one
-per cycle, against 32 comparators. The lowest match of each group of eight is
-found in the cycle after the read, then the lowest group, and the first row
-that matched is kept, so the lowest index wins. A search takes eight cycles and
-the next one starts right behind it, so up to three searches are in the read,
-compare and select stages at once and 75 M keys per second are searched. The
-result leaves four cycles after the last row is read, in request order, and is
-joined with the queued address result into the response. At most eight
-lookups are in flight, and the arbiter holds further lookups back (learns
-still pass) until a response leaves. Software commands take the RAM ahead of
-the search, which stalls for that cycle. An entry sits in one RAM word, so a
-search sees a written entry whole, either before or after the write. After
-reset the eight rows are cleared before any command runs.
+The stream table is held as 64 rows of four entries, one row per word of a
+single-port RAM 308 bits wide (entry ``4r + c`` is column ``c`` of row ``r``).
+A rotating scan reads one row per cycle, and every search in flight compares
+the row with its own key. Six searches share 24 comparators. A lookup queues
+its key when it is issued. The oldest key joins a free search at the row the
+scan reads next, and the search ends after 64 reads, one full turn, in which it
+sees every entry once. Only one search joins per read, which keeps the results
+apart and in request order. Because a search can start at any row, it keeps
+the index of its best match and replaces it only with a lower one. The row is
+registered after the RAM and compared in the next cycle, and the lowest match
+of the row is merged into the search in the cycle after that.
 
-A lookup is answered 12 cycles after it is accepted when no search is
-waiting, and at most about 80 cycles after when eight are in flight. The
-receive bridge keeps four lookups in flight, which covers this at the minimum
-frame interval of a 10G port.
+The scan runs while a search or a software command needs a row. The clear
+after reset and command writes take the RAM ahead of it. A command waits for
+the scan to read its row, and a read is answered from that word without
+costing the scan a cycle. The RAM has no write mask, so a write puts back the
+whole word with one entry replaced, and the scan pauses for that cycle. Done
+follows the RAM write, and a lookup issued after it sees the new entry. A
+search reads each entry once and sees a written entry whole, either before or
+after the write. A command takes up to 67 cycles.
+
+At most six lookups are in flight, one per search, and the arbiter holds
+further lookups back (learns still pass) until a response leaves. The
+figures below are from the lookup testbench at 600 MHz.
+
+=====================================  ==================
+Item                                   Result
+=====================================  ==================
+Response after acceptance, idle        69 cycles
+Response after acceptance, worst seen  74 cycles
+Lookups with every port requesting     52.2 Mpps
+Line rate with stream writes           39.6 Mpps offered,
+                                       all served
+=====================================  ==================
+
+The receive bridge keeps four lookups in flight, which covers this at the
+minimum frame interval of a 10G port.
 
 Buffer manager
 --------------
@@ -105,9 +122,13 @@ write arbiter takes one word per cycle, round robin, from a one-word holding
 register per receive bridge. The next bridge is picked one cycle ahead and
 kept on offer until its word is written, so the read side sees the offered
 bank from flops. A header word from the commit pipeline always
-takes the write slot and its bank. When a data write and a read meet in one
-bank, the side that lost the previous contest there wins. The allocator keeps a
-free bitmap and one cell found ahead in every bank, and it answers one request
+takes the write slot and its bank. Each bank has a turn bit that gives a data
+write priority over reads. A data word is written only in its bank's turn, and
+the read side leaves that bank alone in that cycle. After a write that denied a
+read, the turn passes to the reads. A data word offered without the turn waits
+one cycle, whether or not a read takes the bank, and takes the turn back. The
+write decision depends on flops only and not on the read grant. The allocator
+keeps a free bitmap and one cell found ahead in every bank, and it answers one request
 per cycle from the lowest bank that has a cell. The link RAM is kept twice, once
 for the read engine and once for the free walker, so both can follow a chain in
 every cycle.
@@ -301,7 +322,8 @@ magnitude compare and no subtraction.
      - Counter write, command answer and latent pulse
 
 Each RAM has the read-modify-write shape of the pipeline model in the model
-checking document. An operation takes the word of the operation one ahead
+checking document, and both are built from one module, ``pgt_frer_forward_ram``,
+which holds the RAM and its forwarding. An operation takes the word of the operation one ahead
 directly at its compute stage, and the words of the operations two and three
 ahead at its data stage. A read of the word being written in the same cycle is
 not issued, and the word comes from the copy kept for one cycle after the
@@ -402,6 +424,10 @@ stages that the work signals do not show. Every enable is high out of reset,
 so the table clear and the strap capture run, and ``test_en`` holds them all
 high.
 
+The hold times of the gate scheduler and the register file are derived from
+their pipelines. The ingress, egress, lookup, FRER and buffer holds are not
+derived, and only the bound power checker tests them.
+
 .. list-table::
    :header-rows: 1
    :widths: 20 60 20
@@ -435,17 +461,47 @@ high.
    * - Gate scheduler
      - ``gsc_wake``, time step, queue not empty, commit or realignment
        pending, APB access
-     - 16
+     - 38
    * - Register file
-     - APB access, timestamp record waiting, underrun event, command
-       outstanding, and any other slice enabled
-     - 4
+     - APB access, timestamp record waiting, underrun event, command issued
+       or outstanding, any ingress, egress, lookup, FRER or buffer slice
+       enabled, and the gate scheduler enabled while a swap is pending or
+       armed
+     - 2
+
+The gate scheduler hold covers the case where ``gsc_wake`` falls while an
+engine is still fetching its next set after an entry change. The events of
+that set appear in ``gsc_next_event`` only after the fetch (9 cycles), the
+event reduction (5), one scan round over the ports (16), the scan adder (4),
+the scan compare and post (2) and the wake compare (2). The hold is the sum of
+these stages. It is an upper bound, because ``gsc_wake`` falls only after a scan
+has read the port past its entry change, and that overlap (at least 13 cycles)
+also covers up to 7 cycles that a fetch can wait for the shared reader. The
+register file hold covers the counter sweep, which writes a word two stages
+after it reads it.
+The bound power checker asserts that no posted gate event comes due while the
+gate scheduler sleeps, and that every running port holds its next set when the
+gate enable falls. The second check does not cover the scan round that follows
+the fetch. It also asserts that the gate scheduler stays clocked for 7 cycles
+after the last queue empties, so that the scheduler can clear its close times.
+
+The gate scheduler sends the register file one event, the swap pulse
+(``gsc_swap_done``), and it comes only from a port whose swap is pending or
+armed in the cycle before. The register file therefore follows the gate
+scheduler enable only in that state. A gate event alone does not clock the
+register file.
 
 The register file is the one exception to the registered enable. Its gate also
-opens while ``psel`` is high, because the APB slave registers the read data in
-the setup phase, which is the cycle the enable could first react to. This
-relies on ``psel`` coming from a flop in the APB master, so that it is stable
-while ``clk`` is low.
+opens while ``psel`` is high, because the APB slave starts counter reads and
+registers the read data at the edge that ends the setup phase, and an access
+phase never waits. The gate latch passes ``psel`` only while ``clk`` is low,
+when the gated clock is low anyway, so a glitch on ``psel`` cannot make a clock
+pulse. ``psel`` therefore needs only the enable setup time of the clock gate,
+like any other APB input, and the synthesis constraints time it with the same
+input delay. It does not have to come from a flop in the APB master. Note that
+a hold violation at this gate would shorten a clock pulse rather than corrupt
+one bit, so the hold check of ``psel`` against the gate (minimum input delay 0)
+must be met after place and route, which has not been run.
 
 Every transfer between two slices is masked with the enables of both sides,
 so a handshake completes only at an edge that clocks both. A pulse from a
@@ -523,6 +579,8 @@ Eligible             The entry lies in a silent run longer than wake lead plus
                      minimum sleep
 Close (per class)    Time from the entry end to the class's close, 24 bits
 Close flags          Close starts a hold that lasts into an eligible run
+Unheld flags         Close flags and hold rise flag of a leading entry when no
+                     hold is carried into it
 ===================  ==========================================================
 
 Programmed hold is high from ``HOLD_ADVANCE`` before each set-and-hold entry
@@ -530,6 +588,11 @@ until the start of the first set-and-release entry after it, and the hold
 intervals of several set-and-hold entries add up. A release entry that falls
 between a hold's early rise and its set-and-hold entry therefore does not drop
 it.
+
+The leading entries of a list (those before its first set-and-hold or
+set-and-release entry) carry the hold of the previous cycle. In the first cycle
+after a swap that hold is usually absent, so the pass also stores their close
+flags as they are without it. Every other entry stores the same flags twice.
 
 Entry reader and event sets
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -550,7 +613,13 @@ those of the new entry 0. A close, hold rise or silent run end after the base
 time is replaced by the base time plus the value of the new entry 0. A silent
 run cut or lengthened by the swap is judged again for low-power idle, and so
 is a leading silent run in the first cycle after a swap, which has no wrapped
-part yet. No modulo is used on the swap path.
+part yet. Such a run is judged with the part of the old list's silent run that
+ends at the base time, which the reader keeps per port from the entry that the
+swap cuts. The same entry is marked when the old list has raised its hold
+before the base time, so that the engine carries that hold into the new list.
+The close flags of the new entry 0 are taken with and without a carried hold
+together, because the reader does not know which applies. No modulo is used on
+the swap path.
 
 Port engine
 ~~~~~~~~~~~
@@ -582,17 +651,35 @@ port cycle of the schedule.
 An opening is shown when the current entry ends within the opening lead and
 the next entry has the class open. When the next entry is shorter than the
 lead (a last entry cut at the cycle end, or an entry cut by a swap), the
-gates of the entry after it open at their own lead point. ``gsc_open_time``
-carries the end of the current entry, or of the next entry when only such
-later openings are shown. ``gsc_until_close`` is the close time of the
-class's window less the time elapsed, and it is 0 for a closed class and for a
-port whose queues have been empty in the last 8 cycles. ``gsc_until_hold`` is 0
-while hold is high. If the next set has not arrived when the current entry
+gates of the entry after it open at their own lead point, but only while no
+opening of the next entry is shown. ``gsc_open_time`` carries the end of the
+current entry, or of the next entry when only later openings are shown. A
+port has one opening time, so a later opening shown together with a nearer
+one would be released at the wrong time. It is shown once the nearer one has
+passed, with less lead. If the next set has not arrived when the current entry
 ends, every gate of the port is closed until it does.
+
+``gsc_until_close`` is the close time of the class's window less the time
+elapsed. It is 0 for a closed class, while the port realigns, and while the
+scheduler's close times may be stale:
+
+* from the fifth cycle in a row in which every queue of the switch is empty,
+  so that the values frozen while the slice clock is stopped are 0, and
+* for 8 cycles after a queue becomes non-empty when every queue had been
+  empty for 8 cycles or more, because the slice clock may have stopped and
+  the elapsed-time pipeline must refill.
+
+While any queue holds frames, the value is never forced to 0. It falls as time
+passes, and it can drop when a swap is armed or the port realigns. This relies
+on the power control keeping the scheduler slice clocked for at least 7 cycles
+after ``q_port_busy`` falls. ``gsc_until_hold`` is 0 while hold is high.
 
 Hold and LPI are taken from the current set, or from the next set once the
 view switch point is passed. A hold carried over a swap falls at the new
-list's first set-and-release entry or at the end of its first silent run.
+list's first set-and-release entry or at the end of its first silent run. This
+also applies to a hold that the old list raised within its advance of the
+base time for a set-and-hold entry that the swap cuts off. The close flags
+come from the unheld copy while no hold is carried.
 While a swap is armed, every close of the port is flagged for the whole-frame
 rule, because a hold chain that crosses the base time would need the new
 list's silent runs.

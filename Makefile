@@ -64,7 +64,7 @@ TOP_TESTS_GATE := gate_all_open guard_paused swap_close swap_wake silent_hold ho
 TOP_TESTS_FRER := frer_end_to_end frer_wrap_reset frer_replica_drop frer_timeout frer_latent \
   bad_status_then_good_twin
 TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \
-  edge_gate mixed ets ets_step gate_regs gate_quick apb_wake
+  edge_gate mixed ets ets_wrap ets_step gate_regs gate_quick apb_wake cmd_reset
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
 .PHONY: all check lint elab test test-bench test-one mutants formal coverage model synth clean

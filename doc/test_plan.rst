@@ -289,6 +289,20 @@ resets of its stream.
        after a time step of one second
      - Egress and ingress stamps within 7 ns of ``ptp_time`` at the first
        beat, class and path fields, record removal
+   * - ``ets_wrap``
+     - A step to 2.5369 s, so that the nanoseconds field is above 2^29, and
+       a step to 10 µs before the next second. Frames on a 10G and a 1G
+       port follow each step, and a 1,000-byte frame on 1G port 2 starts
+       before the boundary and leaves port 3 after it.
+     - Egress and ingress stamps within 7 ns of ``ptp_time`` at the first
+       beat, with the seconds carried at the boundary
+   * - ``cmd_reset``
+     - Four core resets alone. A FRER read, a FRER configuration write, a
+       stream table read and an address table read are each started in
+       the first cycles after a release.
+     - No PSLVERR on the first command, PSLVERR on a second write while the
+       first is busy, reset values of the command registers, FRER state of
+       a reset handle, cleared table entries, no assertion failure
    * - ``ets_step``
      - Eight time steps of one second. After each, a frame starts on port 0
        and port 2 with its first beat 6 to 7 port cycles and 4 core cycles

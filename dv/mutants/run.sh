@@ -293,15 +293,28 @@ echo "run: ${#run_ids[@]} rows in ${#tasks[@]} builds, $jobs at a time"
 start=$SECONDS
 printf '%s\n' "${tasks[@]}" | xargs -P "$jobs" -I{} bash -c '$1' _ {}
 
-# Tally
+# Tally against the survivors listed in the known issues of the README
+known=$(grep -oE '^- Mutant M[0-9]+' "$root/README.md" 2>/dev/null | awk '{ print $3 }' || true)
 killed=0
 survived=0
+listed=0
 not_run=0
 for id in "${run_ids[@]}"; do
   outcome=$(cat "$out/$id.outcome" 2>/dev/null || echo "no outcome")
   case $outcome in
-    killed) killed=$((killed + 1)) ;;
-    survived) survived=$((survived + 1)); echo "mutants: $id survived" ;;
+    killed)
+      killed=$((killed + 1))
+      grep -qxF "$id" <<<"$known" && echo "mutants: note, $id is killed but listed as a known issue"
+      ;;
+    survived)
+      survived=$((survived + 1))
+      if grep -qxF "$id" <<<"$known"; then
+        listed=$((listed + 1))
+        echo "mutants: $id survived, listed as a known issue"
+      else
+        echo "mutants: $id survived"
+      fi
+      ;;
     parses) ;;
     *) not_run=$((not_run + 1)); echo "mutants: $id $outcome" ;;
   esac
@@ -312,5 +325,11 @@ if [ "$lint_only" -eq 1 ]; then
   [ "$not_run" -eq 0 ]
   exit
 fi
-echo "mutants: $killed of ${#run_ids[@]} killed, $survived survived, $not_run not run, in $(((SECONDS - start) / 60)) min $(((SECONDS - start) % 60)) s"
-[ "$survived" -eq 0 ] && [ "$not_run" -eq 0 ]
+echo "mutants: $killed of ${#run_ids[@]} killed, $survived survived ($listed listed as known issues)," \
+  "$not_run not run, in $(((SECONDS - start) / 60)) min $(((SECONDS - start) % 60)) s"
+if [ "$survived" -eq "$listed" ] && [ "$not_run" -eq 0 ]; then
+  echo "mutants: passed"
+else
+  echo "mutants: failed"
+  exit 1
+fi

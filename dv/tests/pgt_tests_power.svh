@@ -839,6 +839,99 @@ task automatic test_ets_step();
   end
 endtask
 
+// Timestamp records with the nanoseconds above 2^29 and across a second boundary
+task automatic test_ets_wrap();
+  power_learn();
+  power_ets_clear();
+  reg_write(PGT_REG_PORT_CFG + 4 * 1, 32'h0100_0001 | (32'hF0 << 16));
+  reg_write(PGT_REG_PORT_CFG + 4 * 3, 32'h0100_0001 | (32'hF0 << 16));
+
+  // Step to just above 2^29 ns
+  $display("[%0t] %s: time step to 2.536900000 s", $time, test_name);
+  u_tsu.step_to(2, 536_900_000);
+  wait_ns(1000);
+  power_ets_round(0, 1, 3, 200);
+  power_ets_round(2, 3, 5, 64);
+  power_ets_round(1, 0, 7, 1000);
+
+  // Step to 10 us before the boundary, so that the long 1G frame crosses it
+  $display("[%0t] %s: time step to 2.999990000 s", $time, test_name);
+  u_tsu.step_to(2, 999_990_000);
+  wait_ns(1000);
+  for (int round = 0; round < 3; round++) begin
+    power_ets_round(0, 1, 1 + 2 * round, 200 + 8 * round);
+    power_ets_round(2, 3, 1 + 2 * round, 1000);
+    power_ets_round(1, 0, 7 - 2 * round, 64 + round);
+    $display("[%0t] %s: round %0d done at %0d ns", $time, test_name, round, power_ptp_ns());
+  end
+endtask
+
+// Poll a command register until its busy bit falls
+task automatic power_command_wait(logic [15:0] address, string what);
+  logic [31:0] value;
+  for (int i = 0; i < 1000; i++) begin
+    reg_read(address, value);
+    if (!value[31]) return;
+  end
+  fail($sformatf("%s stays busy", what));
+endtask
+
+// Release a core reset alone, then start a table or FRER command at once
+task automatic power_core_reset();
+  #(0.3);
+  core_rst_n = 0;
+  pgt_model_pkg::core_reset(strap);
+  core_cycles(10);
+  @(posedge clk);
+  core_rst_n <= 1;
+  @(posedge clk);
+endtask
+
+task automatic test_cmd_reset();
+  logic [31:0] value;
+
+  // Start a FRER read as the first access
+  $display("[%0t] %s: FRER read right after a core reset", $time, test_name);
+  power_core_reset();
+  u_apb.write(PGT_REG_FRER_CMD, {6'd0, 2'd1, 4'd0, 4'd2, 8'd0, 8'd9});
+  power_command_wait(PGT_REG_FRER_CMD, "FRER read after reset");
+  reg_check(PGT_REG_FRER_STATE, {16'hFFFF, pgt_model_pkg::frer[9].generated}, 32'hFFFF_FFFF,
+            "FRER_STATE of handle 9 after reset");
+  reg_check(PGT_REG_FRER_COUNT, 0, 32'hFFFF_FFFF, "FRER counter 2 of handle 9 after reset");
+  check_frer(9);
+
+  // Read every command register first, then start a FRER write
+  $display("[%0t] %s: command registers right after a core reset", $time, test_name);
+  power_core_reset();
+  reg_check(PGT_REG_FRER_CMD, 0, 32'hFFFF_FFFF, "FRER_CMD after reset");
+  reg_check(PGT_REG_STBL_CMD, 0, 32'hFFFF_FFFF, "STBL_CMD after reset");
+  reg_check(PGT_REG_ATBL_CMD, 0, 32'hFFFF_FFFF, "ATBL_CMD after reset");
+  reg_write(PGT_REG_FRER_CFG, 32'h0005_0302);
+  u_apb.write(PGT_REG_FRER_CMD, {6'd0, 2'd2, 16'd0, 8'd33});
+
+  // A second write while the first command is busy must fail
+  reg_read(PGT_REG_FRER_CMD, value);
+  if (value[31]) u_apb.write(PGT_REG_FRER_CMD, {6'd0, 2'd1, 16'd0, 8'd33}, 1);
+  power_command_wait(PGT_REG_FRER_CMD, "FRER write after reset");
+  reg_write(PGT_REG_FRER_CFG, 0);
+  u_apb.write(PGT_REG_FRER_CMD, {6'd0, 2'd1, 16'd0, 8'd33});
+  power_command_wait(PGT_REG_FRER_CMD, "FRER read back");
+  reg_check(PGT_REG_FRER_CFG, 32'h0005_0302, 32'hFFFF_FFFF, "FRER_CFG of handle 33 read back");
+
+  // Start a stream table read, then an address table read, as the first accesses
+  $display("[%0t] %s: table reads right after a core reset", $time, test_name);
+  power_core_reset();
+  u_apb.write(PGT_REG_STBL_CMD, {6'd0, PGT_TBL_OP_READ, 16'd0, 8'd5});
+  power_command_wait(PGT_REG_STBL_CMD, "stream table read after reset");
+  for (int i = 0; i < 3; i++)
+    reg_check(PGT_REG_STBL_DATA0 + 16'(4 * i), 0, 32'hFFFF_FFFF, "stream entry 5 after reset");
+  power_core_reset();
+  u_apb.write(PGT_REG_ATBL_CMD, {6'd0, PGT_TBL_OP_READ, 6'd0, 2'd1, 7'd0, 9'd17});
+  power_command_wait(PGT_REG_ATBL_CMD, "address table read after reset");
+  reg_check(PGT_REG_ATBL_DATA2, 0, 32'h0000_0100, "address entry valid bit after reset");
+  reg_check(PGT_REG_FRER_CMD, 0, 32'h8000_0000, "FRER_CMD idle after reset");
+endtask
+
 // Gate register index and read-back
 task automatic test_gate_regs();
   for (int port = 0; port < 8; port += 3) begin
@@ -985,6 +1078,24 @@ initial begin
   if (test_name == "ets_step") begin
     test_found = 1;
     test_ets_step();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "ets_wrap") begin
+    test_found = 1;
+    test_ets_wrap();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "cmd_reset") begin
+    test_found = 1;
+    test_cmd_reset();
     test_finished = 1;
   end
 end

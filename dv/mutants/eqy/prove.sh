@@ -21,12 +21,19 @@ for id in "$@"; do
 
   # Write the mutated copy of the one file
   mkdir -p "$(dirname "$gate")"
-  current=$(sed -n "${line}p" "$root/$file" | tr '\t' ' ')
-  if [ "$current" != "$old" ]; then
+  # Find a moved line by its text, taking the occurrence nearest the drawn line
+  drawn=$line
+  line=$(tr '\t' ' ' <"$root/$file" | grep -nxF -- "$old" | cut -d: -f1 | awk -v drawn="$drawn" '
+    { distance = $1 > drawn ? $1 - drawn : drawn - $1
+      if (best == "" || distance < best) { best = distance; found = $1; tie = 0 }
+      else if (distance == best) tie = 1 }
+    END { if (found != "" && !tie) print found }')
+  if [ -z "$line" ]; then
     echo "prove: $id line gone"
     failed=1
     continue
   fi
+  [ "$line" != "$drawn" ] && echo "prove: $id line moved from $drawn to $line"
   NEW=$new awk -v n="$line" 'NR == n { print ENVIRON["NEW"]; next } { print }' "$root/$file" >"$gate"
   echo "prove: $id $file:$line applied to $gate"
 

@@ -607,14 +607,19 @@ The last run of every row gave these outcomes (seed 1).
      - M13, M14, M16
      - killed. M15 is proved equivalent.
    * - ``common``
-     - M18, M31
-     - survived ``top/ets`` and ``top/ets_step``
+     - M18
+     - proved equivalent by a bounded check (below)
+   * - ``common``
+     - M31
+     - survived ``top/ets_step``, ``ets``, ``ets_wrap``, ``lpi_arrival`` and
+       ``swap_wake``
    * - ``egress``
      - M19, M20, M21
      - killed, M20 by ``top/gate_quick``
    * - ``egress``
      - M22
-     - survived ``top/mixed``, in the shared build and in a build of its own
+     - killed by ``top/guard_close``, where 30 frames are never sent and the
+       watchdog stops the run
    * - ``tx``
      - M23 to M26
      - killed
@@ -623,7 +628,8 @@ The last run of every row gave these outcomes (seed 1).
      - killed
    * - ``regs``
      - M27
-     - survived ``top/gate_regs``
+     - killed by ``top/cmd_reset``, through the FRER checker's assertions on
+       the command handshake. The APB answers match the specification.
    * - ``gate``
      - M32, M34, M35, M37
      - killed, M37 by ``gate/swap_long``
@@ -631,7 +637,9 @@ The last run of every row gave these outcomes (seed 1).
      - M33, M36
      - survived every gate test that passes. ``dv/mutants/eqy/M36.eqy``
        proves 477 of the 478 partitions of ``pgt_gate_engine``, and
-       ``ahead_times`` stays unknown.
+       ``ahead_times`` stays unknown. A miter of the engine alone fails for
+       M33 at once, because ``event_valid`` is an engine output that reads
+       1 during reset. A scheduler-level check was not finished.
    * - ``frer``
      - M38 to M41
      - killed by ``frer/pass_through``
@@ -640,11 +648,27 @@ The last run of every row gave these outcomes (seed 1).
      - killed by ``top/edge_table``
    * - ``power``
      - M43
-     - survived ``top/apb_wake`` in a build of its own. It also survived
-       ``smoke``, ``ets``, ``gate_regs``, ``bank_sleep``, ``edge_table``,
-       ``edge_counters`` and ``edge_gate``.
+     - survived ``top/apb_wake`` in the shared build of the integrated
+       design. It also survived ``smoke``, ``ets``, ``gate_regs``,
+       ``bank_sleep``, ``edge_table``, ``edge_counters``, ``edge_gate``,
+       ``gate_all_open``, ``frer_end_to_end``, ``reset_core``,
+       ``bank_wake_burst`` and ``edge_traffic``. An eqy run over
+       ``pgt_power_ctrl`` differs only in the register file work term
+       itself (1 of 312 partitions).
 
-``make mutants`` therefore fails with 7 survivors. With ``JOBS=2`` on a
+M18 differs from the product line only when the loaded nanoseconds reach
+2^31 after the wrap, which needs a ``ptp_time`` nanoseconds field of about
+3.1 × 10^9. ``dv/mutants/eqy/M18.sby`` checks the time follower against its
+mutant for 30 steps of both clocks, for the 10G and 1G periods, with the
+field below 10^9 and both copies started from one state. A cover task shows
+that the first snapshot is loaded by step 14.
+
+The last run of the rows touched here (M18, M22, M27, M31 and M43 in one
+shared top-level build, ``JOBS=2``) took 8 minutes 54 seconds of wall time,
+of which the build took about 6 minutes. ``make mutants`` fails while M31,
+M33, M36 and M43 survive, unless the known issues of the README list them.
+
+Before these rows were settled, ``make mutants`` failed with 7 survivors. With ``JOBS=2`` on a
 shared machine (load average about 18), ``make mutants`` over every unit took
 54 minutes of wall time. The builds took 13 minutes for the shared top level
 and for M16 (about 5 minutes on a lighter load), 12 minutes for the FRER bench

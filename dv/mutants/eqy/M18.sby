@@ -1,10 +1,13 @@
 [tasks]
 ge
 xg
+reach
 
 [options]
-mode bmc
-depth 40
+ge: mode bmc
+xg: mode bmc
+reach: mode cover
+depth 30
 multiclock on
 
 [engines]

@@ -55,4 +55,7 @@ module pgt_time_follower_miter #(
     assert (gold_time == gate_time);
   end
 
+  // Show that a snapshot is loaded within the depth
+  always @* cover (gold_valid);
+
 endmodule

@@ -40,6 +40,13 @@ only if one slot stays free behind it, so a frame cut by a full FIFO always
 ends with an entry marked truncated. The depth lets the core side stall for
 about 230 core cycles at 10G before a frame is cut.
 
+The FIFO is reset by the core reset only. During a port reset the port side
+writes nothing, and the core side cuts its frame in progress, then goes on
+reading the FIFO. It closes every header it finds there as a truncated frame
+of no cells and drops the data entries, so every frame taken before the reset
+is counted. While the port is disabled, the core side drops the entries
+without a count, as the rules for a disabled port require.
+
 In the core, a two-entry stage feeds a frame engine that takes one entry per
 cycle. It parses word 0 and issues the destination lookup at once, takes the
 R-tag sequence number from word 1, and writes data from word 1 of the first

@@ -126,8 +126,8 @@ module pgt_rx_bridge (
   // Resets and levels
   wire                            core_alive_port;
   wire                            port_rst_n;
-  wire                            fifo_rd_rst_n;
   wire                            rx_alive_core;
+  reg                             port_reset_core;
   reg                             enable_core;
   wire                            enable_port;
 
@@ -204,12 +204,6 @@ module pgt_rx_bridge (
   assign port_rst_n = rx_rst_n & core_alive_port;
 
   // Carry a port reset into the core domain
-  pgt_reset_sync u_fifo_read_reset (
-      .clk      (clk),
-      .rst_n_in (rst_n & rx_rst_n),
-      .rst_n_out(fifo_rd_rst_n)
-  );
-
   pgt_sync_bit #(
       .WIDTH      (1),
       .STAGES     (2),
@@ -228,9 +222,11 @@ module pgt_rx_bridge (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       enable_core     <= 1'b0;
+      port_reset_core <= 1'b1;
       rx_reset_active <= 1'b1;
     end else begin
       enable_core     <= cfg_port_enable;
+      port_reset_core <= ~rx_alive_core;
       rx_reset_active <= ~rx_alive_core | ~enable_core;
     end
   end
@@ -297,6 +293,10 @@ module pgt_rx_bridge (
   // stays within the flop-array limit of the synthesis flow. A half is
   // offered a push only when both have room, and a pop only when both hold
   // a word, so their pointers never part.
+  //
+  // Both FIFOs are reset by the core reset alone. The port side writes
+  // nothing during a port reset, so the core side can still drain and count
+  // the frames that were already in them.
   assign half_wr_valid = fifo_wr_valid & low_wr_ready & high_wr_ready;
   assign fifo_wr_ready = low_wr_ready & high_wr_ready;
   assign fifo_wr_used  = (low_wr_used > high_wr_used) ? low_wr_used : high_wr_used;
@@ -308,13 +308,13 @@ module pgt_rx_bridge (
       .DEPTH_LOG2(FIFO_DEPTH_LOG2)
   ) u_fifo_low (
       .wr_clk  (rx_clk),
-      .wr_rst_n(port_rst_n),
+      .wr_rst_n(core_alive_port),
       .wr_valid(half_wr_valid),
       .wr_ready(low_wr_ready),
       .wr_data (fifo_wr_entry[0+:LOW_WIDTH]),
       .wr_used (low_wr_used),
       .rd_clk  (clk),
-      .rd_rst_n(fifo_rd_rst_n),
+      .rd_rst_n(rst_n),
       .rd_valid(low_rd_valid),
       .rd_ready(half_rd_ready),
       .rd_data (fifo_rd_entry[0+:LOW_WIDTH]),
@@ -326,13 +326,13 @@ module pgt_rx_bridge (
       .DEPTH_LOG2(FIFO_DEPTH_LOG2)
   ) u_fifo_high (
       .wr_clk  (rx_clk),
-      .wr_rst_n(port_rst_n),
+      .wr_rst_n(core_alive_port),
       .wr_valid(half_wr_valid),
       .wr_ready(high_wr_ready),
       .wr_data (fifo_wr_entry[LOW_WIDTH+:HIGH_WIDTH]),
       .wr_used (high_wr_used),
       .rd_clk  (clk),
-      .rd_rst_n(fifo_rd_rst_n),
+      .rd_rst_n(rst_n),
       .rd_valid(high_rd_valid),
       .rd_ready(half_rd_ready),
       .rd_data (fifo_rd_entry[LOW_WIDTH+:HIGH_WIDTH]),
@@ -348,6 +348,7 @@ module pgt_rx_bridge (
       .clk              (slice_clk),
       .rst_n            (rst_n),
       .rx_reset         (rx_reset_active),
+      .port_reset       (port_reset_core),
       .fifo_rd_valid    (fifo_rd_valid),
       .fifo_rd_ready    (fifo_rd_ready),
       .fifo_rd_header   (fifo_rd_entry[ENTRY_HEADER]),

@@ -4,6 +4,7 @@ module pgt_rx_core (
     clk,
     rst_n,
     rx_reset,
+    port_reset,
     fifo_rd_valid,
     fifo_rd_ready,
     fifo_rd_header,
@@ -61,6 +62,7 @@ module pgt_rx_core (
   input wire clk;
   input wire rst_n;
   input wire rx_reset;
+  input wire port_reset;
   input wire fifo_rd_valid;
   output wire fifo_rd_ready;
   input wire fifo_rd_header;
@@ -176,6 +178,7 @@ module pgt_rx_core (
   wire                                       frame_cut;
   wire                                       frame_start;
   wire                                       entry_discard;
+  wire                                       entry_lost;
   wire                                       data_word;
   wire                                       first_word;
   wire                                       second_word;
@@ -194,6 +197,8 @@ module pgt_rx_core (
   wire                                       data_go;
   wire                                       cut_go;
   wire                                       start_go;
+  wire                                       lost_go;
+  wire                                       empty_end;
   wire                                       take_cell;
   wire                                       parse_first;
   wire                                       parse_second;
@@ -215,10 +220,9 @@ module pgt_rx_core (
 
   // Hold FIFO entries in a register stage
   //
-  // The stage is flushed while the port is in reset or disabled, which drops
-  // entries of a frame that is being cut. Fresh entries after the reset reach
-  // the stage several cycles after the level falls, through the FIFO pointer
-  // synchronizer, so none is lost.
+  // The stage is flushed while the port is disabled, which drops entries of a
+  // frame that is being cut. During a port reset it keeps draining instead, so
+  // that frames still in the FIFO are counted.
   assign stage_in = {
     fifo_rd_header, fifo_rd_last, fifo_rd_error, fifo_rd_truncated, fifo_rd_count, fifo_rd_data
   };
@@ -231,7 +235,7 @@ module pgt_rx_core (
       stage_count <= 2'd0;
       stage_head  <= {ENTRY_WIDTH{1'b0}};
       stage_tail  <= {ENTRY_WIDTH{1'b0}};
-    end else if (rx_reset) begin
+    end else if (rx_reset && !port_reset) begin
       stage_count <= 2'd0;
     end else begin
       stage_count <= stage_left + {1'b0, stage_push};
@@ -291,7 +295,8 @@ module pgt_rx_core (
   // to a port reset, so the frame is cut first and the header is kept.
   assign frame_cut = frame_active & (rx_reset | (entry_valid & entry_header));
   assign frame_start = ~frame_active & ~rx_reset & entry_valid & entry_header;
-  assign entry_discard = ~frame_active & entry_valid & (rx_reset | ~entry_header);
+  assign entry_lost = ~frame_active & port_reset & entry_valid & entry_header;
+  assign entry_discard = ~frame_active & entry_valid & ~entry_lost & (rx_reset | ~entry_header);
   assign data_word = frame_active & ~rx_reset & entry_valid & ~entry_header;
 
   // Decide the data word
@@ -314,7 +319,11 @@ module pgt_rx_core (
       (~(do_write | null_on_end) | wb_free) & (~word_end | end_free);
   assign cut_go = frame_cut & end_free & (~null_on_cut | wb_free);
   assign start_go = frame_start & (~entry_last | end_free);
-  assign stage_pop = data_go | start_go | entry_discard;
+  assign stage_pop = data_go | start_go | entry_discard | lost_go;
+
+  // Close a frame whose header drains during a port reset as truncated
+  assign lost_go = entry_lost & end_free;
+  assign empty_end = start_go | lost_go;
 
   assign take_cell = data_go & need_cell & spare_valid;
   assign parse_first = data_go & need_lookup;
@@ -488,7 +497,7 @@ module pgt_rx_core (
   assign look_vid = parse_vid;
 
   // Close the frame
-  assign end_valid = (data_go & word_end) | cut_go | (start_go & entry_last);
+  assign end_valid = (data_go & word_end) | cut_go | (start_go & entry_last) | lost_go;
   assign end_truncated = ~data_go | marker_word;
   assign end_no_cell = frame_no_cell | (data_go & cell_none);
   assign end_counted = data_go & ~marker_word;
@@ -500,7 +509,7 @@ module pgt_rx_core (
       {{INDEX_WIDTH{1'b0}}, entry_count} + 1'b1 : {(INDEX_WIDTH + PGT_WORD_BYTE_WIDTH) {1'b0}});
   assign length_over = (word_index == INDEX_MAX) |
       (|length_full[INDEX_WIDTH+PGT_WORD_BYTE_WIDTH-1:PGT_LENGTH_WIDTH]);
-  assign end_length = start_go ? {PGT_LENGTH_WIDTH{1'b0}} :
+  assign end_length = empty_end ? {PGT_LENGTH_WIDTH{1'b0}} :
       (length_over ? {PGT_LENGTH_WIDTH{1'b1}} : length_full[PGT_LENGTH_WIDTH-1:0]);
   assign end_oversize = (end_length > LENGTH_MAX);
   assign end_runt = (end_length < LENGTH_MIN);
@@ -528,16 +537,16 @@ module pgt_rx_core (
   assign end_first_cell = (take_cell && first_word) ? spare_cell :
       ((end_cells == {PGT_CELL_COUNT_WIDTH{1'b0}}) ? {PGT_CELL_WIDTH{1'b0}} : first_cell);
   assign end_last_cell = write_cell;
-  assign end_cells = (start_go ? {PGT_CELL_COUNT_WIDTH{1'b0}} : frame_cells) + {{(PGT_CELL_COUNT_WIDTH - 1) {1'b0}}, take_cell};
-  assign end_time = start_go ? entry_data[PGT_TIME_WIDTH-1:0] : frame_time;
-  assign end_vid = start_go ? cfg_pvid : (parse_first ? parse_vid : frame_vid);
-  assign end_pcp = start_go ? cfg_pcp : (parse_first ? parse_pcp : frame_pcp);
-  assign end_vlan = frame_vlan_now & ~start_go;
-  assign end_rtag = frame_rtag_now & ~start_go;
-  assign end_seq = (start_go || !frame_rtag_now) ? {PGT_SEQ_WIDTH{1'b0}} :
+  assign end_cells = (empty_end ? {PGT_CELL_COUNT_WIDTH{1'b0}} : frame_cells) + {{(PGT_CELL_COUNT_WIDTH - 1) {1'b0}}, take_cell};
+  assign end_time = empty_end ? entry_data[PGT_TIME_WIDTH-1:0] : frame_time;
+  assign end_vid = empty_end ? cfg_pvid : (parse_first ? parse_vid : frame_vid);
+  assign end_pcp = empty_end ? cfg_pcp : (parse_first ? parse_pcp : frame_pcp);
+  assign end_vlan = frame_vlan_now & ~empty_end;
+  assign end_rtag = frame_rtag_now & ~empty_end;
+  assign end_seq = (empty_end || !frame_rtag_now) ? {PGT_SEQ_WIDTH{1'b0}} :
       (parse_second ? parse_seq : frame_seq);
   assign end_source = parse_first ? parse_source : frame_source;
-  assign end_has_lookup = ~start_go & (frame_has_lookup | parse_first);
-  assign end_has_write = ~start_go & (frame_wrote | (data_go & do_write));
+  assign end_has_lookup = ~empty_end & (frame_has_lookup | parse_first);
+  assign end_has_write = ~empty_end & (frame_wrote | (data_go & do_write));
 
 endmodule

@@ -64,11 +64,13 @@ module pgt_egress_select #(
   localparam integer LMAX_UNITS = LMAX_CORE_CYCLES * CYCLE_UNITS +
       LMAX_PORT_CYCLES * PORT_CYCLE_UNITS;
 
-  // Edge tolerance of two port cycles, and the age of a gate time between
-  // its sample and the offer
+  // Edge tolerance of two port cycles, the age of a gate time between its
+  // sample and the offer, and one nanosecond because the scheduler's times
+  // are whole nanoseconds that need not step evenly over those cycles
   localparam integer EDGE_UNITS = 2 * PORT_CYCLE_UNITS;
-  localparam integer DECISION_CYCLES = 5;
-  localparam integer MARGIN_UNITS = EDGE_UNITS + DECISION_CYCLES * CYCLE_UNITS;
+  localparam integer DECISION_CYCLES = 3;
+  localparam integer NS_UNITS = 15;
+  localparam integer MARGIN_UNITS = EDGE_UNITS + DECISION_CYCLES * CYCLE_UNITS + NS_UNITS;
 
   // Cycles before a new head or a start reaches the decision
   localparam integer AGE_WIDTH = 3;
@@ -191,9 +193,7 @@ module pgt_egress_select #(
       reg [WIRE_WIDTH-1:0] egr_cost_s4;
       reg [WIRE_WIDTH-1:0] egr_tail_s4;
       reg [TIME_WIDTH-1:0] egr_until_s3;
-      reg [TIME_WIDTH-1:0] egr_deadline_s4;
       reg [TIME_WIDTH-1:0] egr_end_s5;
-      reg [TIME_WIDTH-1:0] egr_deadline_s5;
       reg egr_fit_s6;
 
       // Restart the age on any change of the head
@@ -280,37 +280,26 @@ module pgt_egress_select #(
         end
       end
 
-      // Take the earlier of close and hold for the preemptable path
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          egr_deadline_s4 <= TIME_NEVER;
-        end else if (cfg_path_map[c] && (egr_hold_until_s3 < egr_until_s3)) begin
-          egr_deadline_s4 <= egr_hold_until_s3;
-        end else begin
-          egr_deadline_s4 <= egr_until_s3;
-        end
-      end
-
       // Project the end of the frame, or of its tail under the relaxed rule
       assign free_s4   = cfg_path_map[c] ? egr_free_preempt_s4 : egr_free_express_s4;
       assign amount_s4 = relaxed ? egr_tail_s4 : egr_cost_s4;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          egr_end_s5      <= {TIME_WIDTH{1'b0}};
-          egr_deadline_s5 <= TIME_NEVER;
+          egr_end_s5 <= {TIME_WIDTH{1'b0}};
         end else begin
-          egr_end_s5      <= free_s4 + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, amount_s4};
-          egr_deadline_s5 <= egr_deadline_s4;
+          egr_end_s5 <= free_s4 + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, amount_s4};
         end
       end
 
-      // Compare with the deadline
+      // Compare with the close and the next hold. Never is all ones, so no
+      // end can pass it.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           egr_fit_s6 <= 1'b0;
         end else begin
-          egr_fit_s6 <= (egr_deadline_s5 == TIME_NEVER) | (egr_end_s5 <= egr_deadline_s5);
+          egr_fit_s6 <= (egr_end_s5 <= egr_until_s3) &
+              (~cfg_path_map[c] | (egr_end_s5 <= egr_hold_until_s3));
         end
       end
 

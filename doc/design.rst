@@ -154,10 +154,20 @@ preemptable frames it has started, as the guard-band rules of the
 specification describe. ``L_max`` is 232 core cycles plus 3 port cycles
 (405.9 ns at 10G, 410.7 ns at 1G). It is selection, dequeue, 218 cycles of
 read grants, RAM read and edit (229 cycles), rounded up, plus the FIFO
-crossing. Gate times reach the comparators five cycles late, so 5 core cycles
-are added to the edge tolerance of two port cycles. The highest passing class
-on a free path is offered, express first, and no new offer is made for eight
-cycles after a start.
+crossing. A close or hold time is scaled in one stage and compared with the
+projected end in the next, so a new gate time reaches an offer in 3 core
+cycles, as the selection step of ``L_max`` assumes. The margin added to every
+frame is the edge tolerance of two port cycles, those 3 core cycles and 1 ns,
+because the scheduler's whole nanoseconds need not fall by exactly 5 over 3
+cycles. The highest passing class on a free path is offered, express first,
+and no new offer is made for eight cycles after a start.
+
+A close time of 0 stops every start of its class. Because the selector decides
+on a value 3 cycles old, it relies on the scheduler to show the 0 of a port
+whose queues have been empty in the last 8 cycles from the first empty cycle
+on. Such a 0 then arrives while no offer can stand, and it lasts until the
+queues have been filled for 8 cycles, so no offer is made on a value sampled
+before the gap.
 
 An express candidate is tested from ``max(t + L_max, Ex)`` plus the part of the
 preemptable projection that cannot be preempted (at most ``Np``), or from the

@@ -163,11 +163,10 @@ cycles. The highest passing class on a free path is offered, express first,
 and no new offer is made for eight cycles after a start.
 
 A close time of 0 stops every start of its class. Because the selector decides
-on a value 3 cycles old, it relies on the scheduler to show the 0 of a port
-whose queues have been empty in the last 8 cycles from the first empty cycle
-on. Such a 0 then arrives while no offer can stand, and it lasts until the
-queues have been filled for 8 cycles, so no offer is made on a value sampled
-before the gap.
+on a value 3 cycles old, it relies on the scheduler never to force a close time
+to 0 while an offer can stand. Apart from a closed gate, a forced 0 must start
+while every queue of the port is empty and last until the times are valid
+again, so no offer is made on a value sampled before such a gap.
 
 An express candidate is tested from ``max(t + L_max, Ex)`` plus the part of the
 preemptable projection that cannot be preempted (at most ``Np``), or from the

@@ -51,6 +51,7 @@ module pgt_sync_tb;
   int words_sent;
   int words_delivered;
   int pulses_dropped;
+  int pulses_refused;
   int words_dropped;
   bit pulse_after_reset;
   bit word_after_reset;
@@ -265,6 +266,17 @@ module pgt_sync_tb;
     while (dst_release_pending) @(negedge dst_clk);
   endtask
 
+  // Assert the destination reset between the edge that raises src_pulse and the edge that
+  // samples it. Busy rises at once, so that edge refuses the pulse.
+  task automatic reset_destination_at_pulse();
+    do begin
+      @(posedge src_clk);
+      #0.01;
+    end while (!(src_pulse === 1'b1 && src_busy === 1'b0));
+    pulses_refused++;
+    reset_destination();
+  endtask
+
   task automatic reset_both(input int next_pair);
     src_rst_n = 1'b0;
     dst_rst_n = 1'b0;
@@ -333,14 +345,18 @@ module pgt_sync_tb;
             $display("[%0t] pair %0d: idle check", $realtime, pair);
             settle();
           end
+          3: begin
+            $display("[%0t] pair %0d: destination reset with a pulse raised", $realtime, pair);
+            reset_destination_at_pulse();
+          end
           default: ;
         endcase
       end
       settle();
     end
 
-    $display("[%0t] pulses: %0d sent, %0d delivered, %0d dropped by resets", $realtime,
-             pulses_sent, pulses_delivered, pulses_dropped);
+    $display("[%0t] pulses: %0d sent, %0d delivered, %0d dropped by resets, %0d refused in reset",
+             $realtime, pulses_sent, pulses_delivered, pulses_dropped, pulses_refused);
     $display("[%0t] words: %0d sent, %0d delivered, %0d dropped by resets", $realtime, words_sent,
              words_delivered, words_dropped);
     $display("PASS %s", NAME);

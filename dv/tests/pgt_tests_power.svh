@@ -445,6 +445,96 @@ task automatic test_bank_wake_burst();
   power_bank_check(8'h03, "after the drain and a rebalance");
 endtask
 
+// Full and short frames back to back on both 10G ports with the core clock at 100 MHz. A full
+// frame outruns the core side and is cut, and the short frame behind it finds the FIFO drained.
+task automatic rx_overflow_slow_core();
+  logic [31:0] start_counts[2][PGT_CNT_PER_PORT];
+  logic [31:0] end_counts[2][PGT_CNT_PER_PORT];
+  logic [31:0] value;
+  int sent[2] = '{0, 0};
+  int lengths[2] = '{1518, 300};
+  int frames = 24;
+  int port_cut[2];
+
+  // Count from here, with every queue able to hold the whole burst
+  for (int port = 0; port < 2; port++)
+    for (int k = 0; k < PGT_CNT_PER_PORT; k++) reg_read(counter_address(port, k), start_counts[port][k]);
+  power_model_flush();
+  reg_write(PGT_REG_IRQ_STATUS, 32'h1000);
+  reg_check(PGT_REG_IRQ_STATUS, 32'h0000, 32'h1000, "receive frame error bit cleared");
+
+  $display("[%0t] %s: core clock at 100 MHz, %0d full and short frames on each 10G port",
+           $time, test_name, frames);
+  set_core_clock(100.0);
+  for (int port = 0; port < 2; port++) rx_line_rate(port, 0);
+  for (int i = 0; i < frames; i++) begin
+    for (int port = 0; port < 2; port++) begin
+      pgt_frame frame;
+      int target = 2 + (3 * port + i % 3);
+      frame = power_frame(power_station(target), power_station(port), lengths[i%2], -1, i);
+      frame.gap = 1;
+      frame.data[14] = 8'(i >> 8);
+      frame.data[15] = 8'(i);
+      rx_send(port, frame);
+      sent[port]++;
+    end
+  end
+  while (rx_busy() != 0) wait_ns(200);
+  for (int port = 0; port < 2; port++) rx_line_rate(port, 1);
+
+  // Cut frames never reach a client, and the cells of every frame come back
+  pgt_model_pkg::mark_all_optional();
+  power_wait_empty();
+  check_audit();
+
+  // The next frame of each port arrives after the FIFO has emptied and is received whole
+  $display("[%0t] %s: one 400-byte frame per 10G port at 100 MHz", $time, test_name);
+  power_model_flush();
+  for (int port = 0; port < 2; port++) begin
+    pgt_frame frame = power_frame(power_station(4 + port), power_station(port), 400, 3, 8'hA0);
+    rx_send(port, frame);
+  end
+  drain(200_000);
+  set_core_clock(600.0);
+  if (pgt_model_pkg::pending() != 0) fail("a frame after the overflow was not received whole");
+
+  // Each frame is received or counted once in TRUNCATED, and nothing else is counted
+  for (int port = 0; port < 2; port++) begin
+    int received;
+    for (int k = 0; k < PGT_CNT_PER_PORT; k++) begin
+      reg_read(counter_address(port, k), end_counts[port][k]);
+      end_counts[port][k] -= start_counts[port][k];
+    end
+    received = int'(end_counts[port][PGT_CNT_RX_FRAMES]) - 1;
+    port_cut[port] = int'(end_counts[port][PGT_CNT_RX_TRUNCATED]);
+    $display("[%0t] %s: port %0d sent %0d, received %0d, truncated %0d, octets %0d", $time,
+             test_name, port, sent[port], received, port_cut[port], end_counts[port][PGT_CNT_RX_OCTETS]);
+    if (received + port_cut[port] != sent[port])
+      fail($sformatf("port %0d: %0d received and %0d truncated of %0d sent", port, received,
+                     port_cut[port], sent[port]));
+    if (port_cut[port] == 0) fail($sformatf("port %0d: no frame truncated at 100 MHz", port));
+    if (end_counts[port][PGT_CNT_RX_ERROR] != 0 || end_counts[port][PGT_CNT_RX_RUNT] != 0 ||
+        end_counts[port][PGT_CNT_RX_OVERSIZE] != 0 || end_counts[port][PGT_CNT_RX_NO_CELL] != 0)
+      fail($sformatf("port %0d: a cut frame was counted as an error, runt, oversize or no cell",
+                     port));
+  end
+
+  // Octets of the received frames only, for some split of them into full and short frames
+  for (int port = 0; port < 2; port++) begin
+    int received = int'(end_counts[port][PGT_CNT_RX_FRAMES]) - 1;
+    longint rest = longint'(end_counts[port][PGT_CNT_RX_OCTETS]) - 400 - 300 * longint'(received);
+    longint full = rest / 1218;
+    if (rest < 0 || rest % 1218 != 0 || full > frames / 2 || received - full > frames / 2)
+      fail($sformatf("port %0d: RX_OCTETS grew by %0d, which no split of %0d received frames gives",
+                     port, end_counts[port][PGT_CNT_RX_OCTETS], received));
+    else
+      $display("[%0t] %s: port %0d received %0d full and %0d short frames", $time, test_name, port,
+               full, received - full);
+  end
+  reg_read(PGT_REG_IRQ_STATUS, value);
+  if (!value[12]) fail("IRQ_STATUS[12] not set by the truncations at 100 MHz");
+endtask
+
 // Frames faster than the core takes them, and frames across a bank wake
 task automatic test_rx_overflow();
   logic [31:0] value;
@@ -549,7 +639,10 @@ task automatic test_rx_overflow();
   truncated += value - cut_before;
   reg_write(PGT_REG_BANK_MARKS, 32'h00C0_0040);
   reg_write(PGT_REG_BANK_TIMING, 32'h0040_0010);
-  if (truncated == 0) fail("no receive FIFO overflowed, so the truncation was not exercised");
+  $display("[%0t] %s: %0d frames truncated at 600 MHz", $time, test_name, truncated);
+
+  // Overflow both 10G FIFOs with the core clock at 100 MHz
+  rx_overflow_slow_core();
   reg_check(PGT_REG_IRQ_STATUS, 32'h1000, 32'h1000, "receive frame error interrupt");
 
   // Take the hardware counts as the model's from here

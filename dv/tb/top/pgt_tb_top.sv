@@ -45,7 +45,17 @@ module pgt_tb_top;
     end
   end
 
-  always #(CORE_PERIOD / 2.0) clk = ~clk;
+  // A test can lower the core clock for a phase. The time-sync unit then advances by the new
+  // period, so ptp_time still follows real time.
+  real core_period = CORE_PERIOD;
+
+  always #(core_period / 2.0) clk = ~clk;
+
+  task automatic set_core_clock(real mhz);
+    @(posedge clk);
+    core_period = 1000.0 / mhz;
+    u_tsu.period_fs = longint'(core_period * 1.0e6 + 0.5);
+  endtask
 
   // Port clocks share one phase unless asked to spread, because every distinct edge time
   // costs a full evaluation of the design.

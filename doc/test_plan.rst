@@ -37,7 +37,9 @@ block.
        time has passed.
    * - Time-sync unit (``pgt_tsu_bfm``)
      - Drives ``ptp_time`` from the core clock with nanoseconds wrapping
-       into seconds at 10^9, and steps it with ``ptp_step``.
+       into seconds at 10^9, and steps it with ``ptp_step``. A test can lower
+       the core clock for a phase (``set_core_clock``), and the time then
+       advances by the new period, so it still follows real time.
    * - APB4 master (``pgt_apb_bfm``)
      - Read and write tasks that check ``pslverr`` and unknown read data.
    * - Gate schedule model (``pgt_gate_model_pkg``)
@@ -165,6 +167,17 @@ Tests
      - Transmit reset of port 4 with frames queued behind a stall
      - Queued frames kept, at most the frames in progress lost, first
        frame within ``L_max`` of the release
+   * - ``reset_mid_frame``
+     - Transmit reset of port 4 after 750 bytes of a 1,518-byte frame have
+       transferred, with a second frame queued. Then a core reset after 300
+       bytes of a frame on the port 5 client, while port 3 is receiving
+       another, with the access phase of an ID read in the first cycle after
+       the release.
+     - The queued frame offered within ``L_max`` of the release with the MAC
+       ready from the first cycle, the cut frame not counted, one frame ended
+       with ``last`` and ``error`` at the core reset, counters and
+       ``PORT_ENABLE`` cleared, ``FREE_CELLS`` after each reset, the next
+       frames forwarded whole
    * - ``audit``
      - The ``order`` traffic with 50% backpressure and 20-cell thresholds,
        so replicas are dropped at random
@@ -229,12 +242,6 @@ Tests
        good twin on plane B
      - Every number delivered once, bad replicas outside TAGGED
 
-Every test that carries a recovered stream also checks, in the reference
-model, that no number passed by recovery reaches a port twice between two
-resets of its stream.
-     - Reset values, PSLVERR on partial writes and unmapped or unaligned
-       addresses, read-only registers and reserved bits
-     - Register map reset column
    * - ``idle``
      - One broadcast from every port, then every port enabled and idle with
        a two-entry list of 10 µs intervals on every port, learning and aging
@@ -258,10 +265,15 @@ resets of its stream.
    * - ``rx_overflow``
      - 20 µs of minimum frames with one idle cycle between them on every
        port (47 Mpps against a lookup rate of 40 Mpps), then 40 full frames
-       at port 0 with a low mark of 1 and a wake lead of 255 cycles, then one
-       frame per port
-     - Every frame delivered whole or counted once in TRUNCATED, at least
-       one truncation, ``IRQ_STATUS[12]``, the next frame received whole
+       on each 10G port with a low mark of 1 and a wake lead of 255 cycles.
+       Then the core clock is lowered to 100 MHz, and each 10G port receives
+       24 frames of 1,518 and 300 bytes in turn with one idle cycle between
+       them, followed by one 400-byte frame once the FIFO has emptied. One
+       frame per port follows at 600 MHz.
+     - Every frame received or counted once in TRUNCATED, at least one
+       truncation on each 10G port at 100 MHz, RX_OCTETS from the received
+       frames only, no cut frame at a client, ``FREE_CELLS`` 1,016 after the
+       drain, ``IRQ_STATUS[12]``, the next frame received whole
    * - ``edge_traffic``
      - Frame pairs on ports 0 and 2 whose second frame follows after 1 to 48
        idle port cycles
@@ -302,6 +314,10 @@ resets of its stream.
      - A two-entry list on port 3 that closes class 7 for 4 µs, class 7
        frames sent in and out of the window
      - Swap, STATUS entry, no start before the gate reopens
+
+Every test that carries a recovered stream also checks, in the reference
+model, that no number passed by recovery reaches a port twice between two
+resets of its stream.
 
 Gate, hold and LPI tests
 ------------------------
@@ -390,6 +406,13 @@ serial number in the payload) rather than from a scapy list.
      - Eight steps of +600 ns and -900 ns across the close of class 7 on all
        ports. Port 7 realigned within 1.33 µs.
      - PTP step across a gate edge
+   * - ``step_at_offer``
+     - An express frame waits for the class 7 opening on all eight ports
+       under short preemptable frames from 1G ports, and a time step of 3 ns
+       falls between 420 and 326 ns before the opening, 2 ns later in each of
+       48 rounds
+     - Starts offered as the realignment closes the gates (cover point
+       ``c_withdrawn``)
    * - ``lpi_arrival``
      - A frame arrives around the start of a 45 µs silent run. It waits for
        the next opening, within ``G``, without waking the PHY early.
@@ -397,11 +420,19 @@ serial number in the payload) rather than from a scapy list.
    * - ``gate_random``
      - Random lists on all ports, random paths and preemption, 60 random frames
      - Random lists
-   * - ``express_latency``
-     - 1,000 openings (``+OPENINGS``) on 10G port 0 with about 92% preemptable
-       load of 1,200 to 1,518 bytes at a random phase. Worst latency from the
-       opening to the express client.
-     - Target 40 Tc + 3 Tp (85.9 ns)
+   * - ``express_latency_1`` to ``express_latency_4``
+     - Port 1 keeps three or four preemptable frames of 1,518 bytes waiting
+       for 10G port 0, so its preemptable path never runs empty. Class 7
+       opens for 1 µs in a 3.6 µs cycle, and an express frame of 64 to 160
+       bytes from a 1G port is stored early in every closed window. Each
+       part runs 250 openings (``+OPENINGS``) with the stream at its own
+       phase to the list, and the random express lengths move that phase
+       from one opening to the next. Each part prints its worst latency from
+       the opening to the express client, and the figure for the 1,000
+       openings is the worst of the four.
+     - Target 40 Tc + 3 Tp (85.9 ns) with no tolerance, every opening
+       measured, the express frame stored before the opening is evaluated,
+       the preemptable path busy at every opening
    * - ``lpi_coverage``
      - 1G port 4 silent for 70% of a 100 µs cycle, ``WAKE_LEAD`` 5 µs,
        ``MIN_SLEEP`` 10 µs. Worst LPI coverage of a silent run, and every

@@ -622,6 +622,108 @@ task automatic test_reset_tx();
   run_phase(2);
 endtask
 
+// Express beats transferred on one port's client
+task automatic count_express_beats(int port, int beats);
+  int seen = 0;
+  while (seen < beats) begin
+    tx_edge(port);
+    if (port < 2 ? xg_tx_e_valid[port] && xg_tx_e_ready[port] :
+                   ge_tx_e_valid[port-2] && ge_tx_e_ready[port-2])
+      seen++;
+  end
+endtask
+
+// Transmit and core resets with a frame half sent, each followed by an access in the first
+// cycle after it ends
+task automatic test_reset_mid_frame();
+  int port = 4;
+  int aborted;
+  longint release_ns;
+  longint first_ns = -1;
+  power_learn();
+
+  // Cut a full frame halfway on port 4 with a second frame queued behind it. The rest of the
+  // cut frame does not fit in the transmit FIFO, so the second one cannot have started.
+  $display("[%0t] %s: transmit reset of port %0d halfway through a full frame", $time, test_name,
+           port);
+  pgt_model_pkg::aborts_allowed[port] = 1;
+  rx_send(2, power_frame(power_station(port), power_station(2), 1518, 7, 8'h10));
+  rx_send(2, power_frame(power_station(port), power_station(2), 200, 7, 8'h20));
+  count_express_beats(port, 750);
+  pgt_model_pkg::mark_port_optional(port);
+  pgt_model_pkg::tx_down[port] = 1;
+  pgt_model_pkg::abort_port(port);
+  #(0.2);
+  tx_rst_n[port] = 0;
+  repeat (20) tx_edge(port);
+
+  // Release it with the MAC ready in the first cycle and time the queued frame
+  tx_edge(port);
+  tx_rst_n[port] <= 1;
+  release_ns = $time;
+  pgt_model_pkg::tx_down[port] = 0;
+  while (first_ns < 0 && $time < release_ns + 5000) begin
+    tx_edge(port);
+    if (ge_tx_e_valid[port-2]) first_ns = $time;
+  end
+  if (first_ns < 0) fail("no frame on port 4 within 5 us of its transmit reset");
+  else begin
+    $display("[%0t] %s: queued frame offered %0d ns after the release", $time, test_name,
+             first_ns - release_ns);
+    if (first_ns - release_ns > 411 + 8)
+      fail($sformatf("queued frame %0d ns after the release, limit L_max", first_ns - release_ns));
+  end
+  drain(200_000);
+  pgt_model_pkg::aborts_allowed[port] = 0;
+  check_audit();
+
+  // Core reset with a frame half sent on port 5 and another half received on port 3
+  $display("[%0t] %s: core reset halfway through a frame on port 5 and one into port 3", $time,
+           test_name);
+  for (int p = 0; p < 8; p++) pgt_model_pkg::aborts_allowed[p] = 1;
+  aborted = pgt_model_pkg::aborted_seen;
+  rx_send(3, power_frame(power_station(5), power_station(3), 1518, 7, 8'h30));
+  rx_send(3, power_frame(power_station(6), power_station(3), 1518, 7, 8'h40));
+  count_express_beats(5, 300);
+  #(0.3);
+  core_rst_n = 0;
+  pgt_model_pkg::core_reset(strap);
+  pgt_model_pkg::mark_all_optional();
+  core_cycles(10);
+
+  // Put the access phase of an ID read in the first cycle after the release
+  @(posedge clk);
+  fork
+    u_apb.check(PGT_REG_ID, {PGT_ID_MAGIC, PGT_ID_VERSION, 6'd0, strap}, 32'hFFFF_FFFF,
+                "ID read across the core reset release");
+    begin
+      @(posedge clk);
+      core_rst_n <= 1;
+    end
+  join
+  reg_check(PGT_REG_PORT_ENABLE, 0, 32'hFF, "PORT_ENABLE after core reset");
+
+  // The cut frame ends with the error flag, and the rest of the received one is dropped
+  while (rx_busy() != 0) wait_ns(500);
+  wait_ns(2000);
+  if (pgt_model_pkg::aborted_seen != aborted + 1)
+    fail($sformatf("%0d frames ended with the error flag at the core reset, 1 expected",
+                   pgt_model_pkg::aborted_seen - aborted));
+  for (int p = 0; p < 8; p++) pgt_model_pkg::aborts_allowed[p] = 0;
+  for (int p = 0; p < 8; p++)
+    for (int index = 0; index < PGT_CNT_PER_PORT; index++)
+      reg_check(counter_address(p, index), 0, 32'hFFFF_FFFF, "counter after core reset");
+  check_audit();
+
+  // The next frames are forwarded whole
+  reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
+  wait_ns(500);
+  power_learn();
+  rx_send(3, power_frame(power_station(5), power_station(3), 1518, 7, 8'h50));
+  rx_send(4, power_frame(power_station(2), power_station(4), 300, 2, 8'h60));
+  drain(200_000);
+endtask
+
 // Cell audit after heavy mixed traffic with drops
 task automatic test_audit();
   load_case("order");
@@ -1217,6 +1319,15 @@ initial begin
   if (test_name == "reset_rx") begin
     test_found = 1;
     test_reset_rx();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "reset_mid_frame") begin
+    test_found = 1;
+    test_reset_mid_frame();
     test_finished = 1;
   end
 end

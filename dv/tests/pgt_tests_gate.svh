@@ -4,6 +4,8 @@ int gate_serial = 0;
 longint gate_window_start = 0;
 real express_latency_limit = 0.0;
 bit gate_opening_check = 0;
+int gate_openings_measured = 0;
+bit latency_feed = 0;
 
 // Keep the monitor's map from simulation time to PTP time current
 always @(posedge clk) pgt_gate_model_pkg::ptp_offset_ns = real'(u_tsu.now_ns()) - $realtime;
@@ -215,6 +217,7 @@ task automatic check_gate_edges(bit [7:0] ports, longint from = 0);
     if (error > tolerance(port)) fail($sformatf("port %0d LPI edge %0.1f ns from the model", port, error));
     if (error > worst_lpi) worst_lpi = error;
   end
+  gate_openings_measured = openings;
   if (missing != 0) fail($sformatf("%0d hold or LPI spans of the model never seen at the clients", missing));
   $display("[%0t] %s: gate edges at the clients: %0d openings worst %0.1f ns, hold worst %0.1f ns, LPI worst %0.1f ns, limit 2 Tp",
            $time, test_name, openings, worst_open, worst_hold, worst_lpi);
@@ -727,29 +730,111 @@ task automatic test_gate_random();
   check_gate_edges(8'hFF, base);
 endtask
 
-// Express latency at random phases on a 10G port saturated with preemptable frames
-task automatic test_express_latency();
+// Express latency over a quarter of the openings on a 10G port saturated with preemptable
+// 1,518-byte frames. Each part starts the preemptable stream at its own phase to the list, and
+// the random express lengths keep moving that phase from one opening to the next.
+task automatic test_express_latency(int part);
   longint base;
-  longint cycle = 4000;
-  int openings = 1000;
+  longint cycle = 3600;
+  longint closed = 2600;
+  int openings = 250;
+  int late = 0;
+  int idle = 0;
+  real lead_ns = 232.0 * 5.0 / 3.0 + 3.0 * 6.4;
   learn_gate_stations();
   port_paths(0, 8'h01, 1);
   void'($value$plusargs("OPENINGS=%d", openings));
   express_latency_limit = 40.0 * 5.0 / 3.0 + 3.0 * 6.4;
-  base = ptp_now() + 20_000;
-  gate_list(0, base, cycle, '{8'h01, 8'h81}, '{0, 0}, '{3000, 1000});
+  repeat (1000 * part) void'($urandom);
+
+  // Keep three or four full preemptable frames for port 0 in the switch from here on
+  latency_feed = 1;
+  fork
+    while (latency_feed) begin
+      if (rx_pending(1) == 0 && pgt_model_pkg::expected[0][0].size() < 4)
+        rx_send(1, gate_frame(0, 1, 1518, 0));
+      wait_ns(20);
+    end
+  join_none
+  base = ptp_now() + 20_000 + 311 * part;
+  gate_list(0, base, cycle, '{8'h01, 8'h81}, '{0, 0}, '{closed, cycle - closed});
+  $display("[%0t] %s: part %0d of 4, %0d openings of class 7 on port 0 every %0d ns", $time,
+           test_name, part, openings, cycle);
   gate_opening_check = 1;
 
-  // About 85% preemptable load from port 1, started at a random phase in every cycle
+  // One express frame from a 1G port early in every closed window
   for (int round = 0; round < openings; round++) begin
-    wait_until(base + round * cycle + $urandom_range(0, 1000));
-    rx_send(1, gate_frame(0, 1, 64 + $urandom_range(0, 236), 7));
-    for (int i = 0; i < 3; i++) rx_send(1, gate_frame(0, 1, $urandom_range(1200, 1518), 0));
-    if (round % 100 == 99) $display("[%0t] %s: %0d openings", $time, test_name, round + 1);
+    int source = 2 + round % 6;
+    longint opening = base + round * cycle + closed;
+    pgt_frame frame;
+    wait_until(base + round * cycle + $urandom_range(0, 200));
+    frame = gate_frame(0, source, 64 + $urandom_range(0, 96), 7);
+    rx_send(source, frame);
+
+    // The frame must be stored before the opening is evaluated, with the preemptable path busy
+    wait_until(opening);
+    if (frame.end_ns == 0 || real'(frame.end_ns) + lead_ns + 300.0 > $realtime) late++;
+    if (pgt_model_pkg::expected[0][0].size() == 0) idle++;
+    if (round % 50 == 49) $display("[%0t] %s: %0d openings", $time, test_name, round + 1);
   end
+  latency_feed = 0;
   wait_until(base + (openings + 1) * cycle);
   drain(400_000);
   check_gate_edges(8'h01, base);
+  $display("[%0t] %s: part %0d, %0d openings measured, %0d express frames late, %0d openings with no preemptable frame",
+           $time, test_name, part, gate_openings_measured, late, idle);
+  if (late != 0) fail($sformatf("%0d express frames were not stored ahead of their opening", late));
+  if (idle != 0) fail($sformatf("the preemptable path of port 0 was empty at %0d openings", idle));
+  if (gate_openings_measured != openings)
+    fail($sformatf("%0d of %0d openings measured", gate_openings_measured, openings));
+endtask
+
+// Small time steps swept across the early evaluation of an opening on all eight ports, with
+// preemptable traffic on each, so that a step lands while starts are offered and the
+// realignment closes their gates
+task automatic test_step_at_offer();
+  longint base;
+  longint cycle = 4000;
+  longint closed = 2000;
+  int rounds = 48;
+  longint last_step = 0;
+  real realign_ns = 100 * 8 * 5.0 / 3.0 + 500.0;
+  learn_gate_stations();
+  for (int port = 0; port < 8; port++) port_paths(port, 8'h01, 1);
+  base = ptp_now() + 20_000;
+  for (int port = 0; port < 8; port++)
+    gate_list(port, base, cycle, '{8'h01, 8'h81}, '{0, 0}, '{closed, cycle - closed});
+
+  // Short preemptable frames from 1G ports keep starts coming on every port
+  for (int port = 0; port < 8; port++) begin
+    int source = port < 2 ? 4 + port : 2 + (port + 1) % 6;
+    gate_stream(port, source, 64, 0, base + (rounds + 1) * cycle - ptp_now());
+  end
+
+  for (int round = 0; round < rounds + 2; round++) begin
+    longint opening = base + round * cycle + closed;
+
+    // One short express frame for every port, stored before the opening
+    wait_until(base + round * cycle);
+    for (int port = 0; port < 8; port++) begin
+      int source = (port + 1) % 8;
+      rx_send(source, gate_frame(port, source, 64, 7));
+    end
+    if (round >= rounds) continue;
+
+    // Step by 3 ns at 420 ns to 326 ns before the opening, 2 ns later every round
+    wait_until(opening - 420 + 2 * round);
+    pgt_gate_model_pkg::exempt(real'($realtime) + realign_ns + 500.0 + 411.0);
+    u_tsu.step_by(round % 2 == 0 ? 3 : -3);
+    foreach (pgt_gate_model_pkg::ports[p]) pgt_gate_model_pkg::ports[p].window_stop = -1;
+    last_step = ptp_now();
+    if (round % 8 == 7)
+      $display("[%0t] %s: %0d steps, the last %0d ns before an opening", $time, test_name,
+               round + 1, 420 - 2 * round);
+  end
+  wait_until(base + (rounds + 2) * cycle);
+  drain(200_000);
+  check_gate_edges(8'hFF, last_step + 3000);
 endtask
 
 // LPI over a 1G port silent for 70% of its cycle, with no scheduled frame delayed
@@ -919,9 +1004,10 @@ end
 
 initial begin
   wait (test_started);
-  if (test_name == "express_latency") begin
+  if (test_name.len() == 17 && test_name.substr(0, 15) == "express_latency_" &&
+      test_name[16] >= 8'h31 && test_name[16] <= 8'h34) begin
     test_found = 1;
-    test_express_latency();
+    test_express_latency(int'(test_name[16]) - 8'h30);
     test_finished = 1;
   end
 end
@@ -931,6 +1017,15 @@ initial begin
   if (test_name == "lpi_coverage") begin
     test_found = 1;
     test_lpi_coverage();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "step_at_offer") begin
+    test_found = 1;
+    test_step_at_offer();
     test_finished = 1;
   end
 end

@@ -409,8 +409,8 @@ serial number in the payload) rather than from a scapy list.
    * - ``step_at_offer``
      - An express frame waits for the class 7 opening on all eight ports
        under short preemptable frames from 1G ports, and a time step of 3 ns
-       falls between 420 and 326 ns before the opening, 2 ns later in each of
-       48 rounds
+       falls between 460 and 311 ns before the opening, 1 ns later in each of
+       150 rounds
      - Starts offered as the realignment closes the gates (cover point
        ``c_withdrawn``)
    * - ``lpi_arrival``
@@ -433,6 +433,12 @@ serial number in the payload) rather than from a scapy list.
      - Target 40 Tc + 3 Tp (85.9 ns) with no tolerance, every opening
        measured, the express frame stored before the opening is evaluated,
        the preemptable path busy at every opening
+   * - ``express_latency_mixed``
+     - 250 openings of class 7 for 1 µs in a 4 µs cycle on port 0. In every
+       cycle port 1 sends an express frame of 64 to 300 bytes and three
+       preemptable frames of 1,200 to 1,518 bytes at a random phase.
+     - Guard bands of preemptable starts under a load that leaves gaps,
+       opening edges within ``G``
    * - ``lpi_coverage``
      - 1G port 4 silent for 70% of a 100 µs cycle, ``WAKE_LEAD`` 5 µs,
        ``MIN_SLEEP`` 10 µs. Worst LPI coverage of a silent run, and every

@@ -789,6 +789,31 @@ task automatic test_express_latency(int part);
     fail($sformatf("%0d of %0d openings measured", gate_openings_measured, openings));
 endtask
 
+// Express latency behind bursts of three preemptable frames of 1,200 to 1,518 bytes, queued
+// with the express frame from port 1 at a random phase in every cycle. This load has shown
+// preemptable starts with no time left before a close.
+task automatic test_express_latency_mixed();
+  longint base;
+  longint cycle = 4000;
+  int openings = 250;
+  learn_gate_stations();
+  port_paths(0, 8'h01, 1);
+  void'($value$plusargs("OPENINGS=%d", openings));
+  express_latency_limit = 40.0 * 5.0 / 3.0 + 3.0 * 6.4;
+  base = ptp_now() + 20_000;
+  gate_list(0, base, cycle, '{8'h01, 8'h81}, '{0, 0}, '{3000, 1000});
+  gate_opening_check = 1;
+  for (int round = 0; round < openings; round++) begin
+    wait_until(base + round * cycle + $urandom_range(0, 1000));
+    rx_send(1, gate_frame(0, 1, 64 + $urandom_range(0, 236), 7));
+    for (int i = 0; i < 3; i++) rx_send(1, gate_frame(0, 1, $urandom_range(1200, 1518), 0));
+    if (round % 50 == 49) $display("[%0t] %s: %0d openings", $time, test_name, round + 1);
+  end
+  wait_until(base + (openings + 1) * cycle);
+  drain(400_000);
+  check_gate_edges(8'h01, base);
+endtask
+
 // Small time steps swept across the early evaluation of an opening on all eight ports, with
 // preemptable traffic on each, so that a step lands while starts are offered and the
 // realignment closes their gates
@@ -796,7 +821,7 @@ task automatic test_step_at_offer();
   longint base;
   longint cycle = 4000;
   longint closed = 2000;
-  int rounds = 48;
+  int rounds = 150;
   longint last_step = 0;
   real realign_ns = 100 * 8 * 5.0 / 3.0 + 500.0;
   learn_gate_stations();
@@ -822,15 +847,15 @@ task automatic test_step_at_offer();
     end
     if (round >= rounds) continue;
 
-    // Step by 3 ns at 420 ns to 326 ns before the opening, 2 ns later every round
-    wait_until(opening - 420 + 2 * round);
+    // Step by 3 ns at 460 ns to 311 ns before the opening, 1 ns later every round
+    wait_until(opening - 460 + round);
     pgt_gate_model_pkg::exempt(real'($realtime) + realign_ns + 500.0 + 411.0);
     u_tsu.step_by(round % 2 == 0 ? 3 : -3);
     foreach (pgt_gate_model_pkg::ports[p]) pgt_gate_model_pkg::ports[p].window_stop = -1;
     last_step = ptp_now();
-    if (round % 8 == 7)
+    if (round % 25 == 24)
       $display("[%0t] %s: %0d steps, the last %0d ns before an opening", $time, test_name,
-               round + 1, 420 - 2 * round);
+               round + 1, 460 - round);
   end
   wait_until(base + (rounds + 2) * cycle);
   drain(200_000);
@@ -1026,6 +1051,15 @@ initial begin
   if (test_name == "step_at_offer") begin
     test_found = 1;
     test_step_at_offer();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "express_latency_mixed") begin
+    test_found = 1;
+    test_express_latency_mixed();
     test_finished = 1;
   end
 end

@@ -465,6 +465,9 @@ task automatic rx_overflow_slow_core();
 
   $display("[%0t] %s: core clock at 100 MHz, %0d full and short frames on each 10G port",
            $time, test_name, frames);
+  // Every frame of the burst is optional from its arrival, because the short frames overtake
+  // the full ones that are cut
+  pgt_model_pkg::audit_mode = 1;
   set_core_clock(100.0);
   for (int port = 0; port < 2; port++) rx_line_rate(port, 0);
   for (int i = 0; i < frames; i++) begin
@@ -483,8 +486,8 @@ task automatic rx_overflow_slow_core();
   for (int port = 0; port < 2; port++) rx_line_rate(port, 1);
 
   // Cut frames never reach a client, and the cells of every frame come back
-  pgt_model_pkg::mark_all_optional();
   power_wait_empty();
+  pgt_model_pkg::audit_mode = 0;
   check_audit();
 
   // The next frame of each port arrives after the FIFO has emptied and is received whole

@@ -580,7 +580,10 @@ Status
 ------
 
 The figures below come from ``.ci/run`` on a clean clone, seed 1, which runs
-every unit bench and every top-level test of the integrated design.
+every unit bench and every top-level test of the integrated design. The rows
+for ``reset_mid_frame``, ``express_latency_1`` to ``express_latency_4``,
+``express_latency_mixed``, ``step_at_offer`` and ``rx_overflow`` come from
+those tests run alone with ``make test-one`` on seed 1, after that run.
 
 .. list-table::
    :header-rows: 1
@@ -636,11 +639,16 @@ every unit bench and every top-level test of the integrated design.
        ``swap_all_ports``
      - fail
      - Express or preemptable frames that the model sends are held back
-   * - ``express_latency``
+   * - ``express_latency_1`` to ``express_latency_4``
+     - pass
+     - Worst latency 1.7, 4.3, 3.7 and 3.0 ns after the opening, so 4.3 ns
+       over the 1,000 openings, against 40 Tc + 3 Tp (85.9 ns). Every
+       opening was measured with the preemptable path busy.
+   * - ``express_latency_mixed``
      - fail
-     - Worst latency 4.2 ns after the opening over 1,000 openings, against
-       40 Tc + 3 Tp (85.9 ns). The guard-band assertion fires 8 times for
-       preemptable class 0 on port 0.
+     - Worst latency 2.4 ns over 250 openings, but the guard-band assertion
+       fires once for preemptable class 0 on port 0, started with a time to
+       close of 0
    * - Power tests except ``idle`` and ``rx_overflow``
      - pass
      - ``bank_sleep``, ``bank_wake_burst``, the four edge tests,
@@ -651,10 +659,38 @@ every unit bench and every top-level test of the integrated design.
        register file enable in 7.0% of core cycles. Every other slice is at
        0.7% or less.
    * - ``rx_overflow``
+     - pass
+     - No frame was truncated at 600 MHz, in the burst of minimum frames or
+       across the bank wakes. At 100 MHz each 10G port had all 12 full
+       frames truncated and all 12 short frames received, with RX_OCTETS
+       from the received frames only. The 400-byte frame after the overflow
+       and the frame per port at 600 MHz were received whole.
+   * - ``reset_mid_frame``
+     - pass
+     - The queued frame was offered 64 ns after the transmit reset ended
+   * - ``step_at_offer``
      - fail
-     - No stimulus overflowed a receive FIFO
+     - The guard-band assertion fires 6 times for preemptable class 0 on
+       ports 0, 1, 5 and 6, started with a time to close of 0 while the time
+       is being stepped. Every opening and wire interval matched the
+       schedule.
 
 ``make coverage`` after ``make test`` gives 96.8% of the RTL's lines and
 97.7% of its branches, as Verilator counts them (one point per block and per
-branch arm). Two cover points of the bound checkers are never hit: an offer
-withdrawn by egress selection, and a pulse dropped at a synchronizer in reset.
+branch arm). Two cover points of the bound checkers were never hit in that
+run: an offer withdrawn by egress selection (``c_withdrawn``), and a pulse
+dropped at a synchronizer in reset (``c_dropped_in_reset``).
+
+The pulse synchronizer test (``pgt_sync_tb``) now asserts the destination
+reset between the source edge that raises a pulse and the edge that samples
+it, once per clock pair, and hits ``c_dropped_in_reset`` three times. At the
+top level the cover point cannot be reached, because the transmit bridges
+raise their pulses only while busy is low, and a core reset lowers the pulse
+in the same instant as it raises busy.
+
+``c_withdrawn`` was not hit by ``step_at_offer``, which steps the time across
+the offers of all eight ports 150 times. An offer is made only when its guard
+band passes, which leaves at least ``L_max`` before its close or hold rise, so
+only the realignment after a step closes a gate under a waiting offer. The
+cover point is reached only if an offer waits for ``start_ready`` at the cycle
+of a step, and the sweep found no such cycle.

@@ -1142,6 +1142,10 @@ task automatic check_port_resets();
   pgt_frame learned[8];
   load_case("frer");
   foreach (case_frames[i]) if (case_frames[i].phase == 0) learned[case_frames[i].port] = case_frames[i];
+
+  // Open every port to non-stream frames, which the zone strap confines to plane A
+  for (int port = 0; port < 8; port++)
+    reg_write(PGT_REG_NONSTREAM_MASK + 16'(4 * port), 32'hFF);
   reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
   wait_ns(500);
   run_phase(0);

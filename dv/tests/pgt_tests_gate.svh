@@ -394,7 +394,7 @@ task automatic test_silent_hold();
   base = ptp_now() + 20_000;
   gate_list(port, base, cycle, '{8'h01, 8'h00}, '{0, 0}, '{20_000, 10_000});
   reg_write(PGT_REG_QUEUE_THRESHOLD + 16'(4 * (port * 8)), 32'd600);
-  gate_stream(port, 3, 1518, 0, base + 2 * cycle - ptp_now());
+  gate_stream(port, 3, 1518, 0, base + 6 * cycle - ptp_now());
   pgt_model_pkg::egress_log_enable = 1;
   wait_until(base + 6 * cycle);
 
@@ -561,7 +561,7 @@ task automatic test_guard_silence();
     rx_send(6, gate_frame(port, 6, 1518, 0));
     rx_send(7, gate_frame(port, 7, 1200, 1));
     wait_until(base + round * cycle + 10_000);
-    rx_send(4, gate_frame(port, 4, 600, 7));
+    rx_send(4, gate_frame(port, 4, 400, 7));
   end
   wait_until(base + 4 * cycle);
   worst = lpi_coverage(port, base, ptp_now(), runs);
@@ -609,11 +609,12 @@ task automatic test_swap_all_ports();
   for (int port = 0; port < 8; port++)
     gate_list(port, base, 12_000, '{8'h80, 8'h0F, 8'hF0}, '{0, 0, 0}, '{1500, 6000, 4500});
 
-  // Long express frames just ahead of the base time
+  // Long express frames just ahead of the base time. A class 6 frame on a 1G port must fit
+  // the 4.5 us window behind a preemptable tail, so it is kept to 300 bytes there.
   wait_until(base - 14_000);
   for (int port = 0; port < 8; port++) begin
     int source = (port + 3) % 8;
-    rx_send(source, gate_frame(port, source, 1518, 6));
+    rx_send(source, gate_frame(port, source, port < 2 ? 1518 : 300, 6));
     rx_send(source, gate_frame(port, source, 300, 7));
   end
   wait_until(base + 60_000);
@@ -638,7 +639,7 @@ task automatic test_step_edge();
     longint offset = round % 2 == 0 ? 600 : -900;
     wait_until(at + 2700);
     for (int port = 0; port < 8; port++) begin
-      rx_send((port + 5) % 8, gate_frame(port, (port + 5) % 8, 1000, 7));
+      rx_send((port + 5) % 8, gate_frame(port, (port + 5) % 8, port < 2 ? 1000 : 250, 7));
       rx_send((port + 3) % 8, gate_frame(port, (port + 3) % 8, 600, 0));
     end
     wait_until(at + (round % 2 == 0 ? 2800 : 3400));

@@ -340,8 +340,13 @@ package pgt_gate_model_pkg;
               phases[slot.phase].list.cycle)
             lpis.push_back('{slot.run_start, NEVER});
         end
-        else if (slot.run_stop - slot.run_start > slot.wake_lead + slot.min_sleep)
-          lpis.push_back('{slot.run_start, slot.run_stop - slot.wake_lead});
+        else begin
+          // Take the wake lead and minimum sleep of the list in force where the run ends
+          pgt_gate_slot last = slot;
+          for (int j = i + 1; j < count && slots[j].gates == 0; j++) last = slots[j];
+          if (slot.run_stop - slot.run_start > last.wake_lead + last.min_sleep)
+            lpis.push_back('{slot.run_start, slot.run_stop - last.wake_lead});
+        end
       end
       merge_into(spans, holds);
     endfunction
@@ -403,14 +408,20 @@ package pgt_gate_model_pkg;
       pgt_gate_slot slot;
       if (!enabled) return 1;
       slot = slot_near(now);
-      return slot.gates[klass] || real'(slot.open_at[klass] - now) <= lead_ns;
+      return slot.gates[klass] || early(klass, now);
     endfunction
 
+    // A port shows one opening time, so a later opening within the lead waits until the
+    // nearer one has passed
     function bit early(int klass, longint now);
       pgt_gate_slot slot;
       if (!enabled) return 0;
       slot = slot_near(now);
-      return !slot.gates[klass] && real'(slot.open_at[klass] - now) <= lead_ns;
+      if (slot.gates[klass] || real'(slot.open_at[klass] - now) > lead_ns) return 0;
+      for (int c = 0; c < 8; c++)
+        if (!slot.gates[c] && slot.open_at[c] != NEVER && slot.open_at[c] < slot.open_at[klass])
+          return 0;
+      return 1;
     endfunction
 
     function longint opening(int klass, longint now);

@@ -391,8 +391,9 @@ serial number in the payload) rather than from a scapy list.
        silent entries, a hold advance longer than an entry
      - R3
    * - ``guard_silence``
-     - Preemptable frames before an 85 µs silent run with preemption active.
-       LPI covers at least 90% of each run.
+     - Preemptable frames before an 85 µs silent run with preemption active,
+       and a 400-byte class 7 frame in the 5 µs window before it. LPI covers
+       at least 90% of each run.
      - R4
    * - ``edge_spread``
      - 28 openings on 10G port 0 with preemptable traffic and express frames
@@ -400,11 +401,13 @@ serial number in the payload) rather than from a scapy list.
      - R5
    * - ``swap_all_ports``
      - All eight ports swap at one base time with preemptable streams and
-       long express frames queued just before it
+       long express frames queued just before it (1,518 bytes at 10G and
+       300 bytes at 1G, so that each fits a window of its class)
      - R6, swap while frames are in flight
    * - ``step_edge``
      - Eight steps of +600 ns and -900 ns across the close of class 7 on all
-       ports. Port 7 realigned within 1.33 µs.
+       ports, with class 7 frames of 1,000 bytes at 10G and 250 bytes at 1G
+       that fit the 3 µs window. Port 7 realigned within 1.33 µs.
      - PTP step across a gate edge
    * - ``step_at_offer``
      - An express frame waits for the class 7 opening on all eight ports
@@ -581,9 +584,10 @@ Status
 
 The figures below come from ``.ci/run`` on a clean clone, seed 1, which runs
 every unit bench and every top-level test of the integrated design. The rows
-for ``reset_mid_frame``, ``express_latency_1`` to ``express_latency_4``,
-``express_latency_mixed``, ``step_at_offer`` and ``rx_overflow`` come from
-those tests run alone with ``make test-one`` on seed 1, after that run.
+for ``regs``, ``guard_silence``, ``silent_hold``, ``step_edge``,
+``swap_all_ports``, ``reset_mid_frame``, ``express_latency_1`` to
+``express_latency_4``, ``express_latency_mixed``, ``step_at_offer`` and
+``rx_overflow`` come from those tests run alone on seed 1, after that run.
 
 .. list-table::
    :header-rows: 1
@@ -601,9 +605,9 @@ those tests run alone with ``make test-one`` on seed 1, after that run.
      - 38.710 Mpps forwarded in the measurement window, every offered frame
        forwarded
    * - ``regs``
-     - fail
-     - No queued frame reaches the client within 5 µs of a transmit reset of
-       10G port 1
+     - pass
+     - The port resets now open every non-stream mask first, because the
+       zone strap keeps non-stream frames off port 1
    * - FRER top-level tests
      - pass
      - ``frer_end_to_end``, ``frer_wrap_reset``, ``frer_replica_drop``,
@@ -637,8 +641,10 @@ those tests run alone with ``make test-one`` on seed 1, after that run.
      - The guard-band assertion fires once on port 3
    * - ``guard_silence``, ``silent_hold``, ``step_edge``,
        ``swap_all_ports``
-     - fail
-     - Express or preemptable frames that the model sends are held back
+     - pass
+     - Their express frames were sized to fit a window of their class, and
+       the ``silent_hold`` stream now runs for all six cycles. Before, the
+       scoreboard expected frames that the guard band never lets start.
    * - ``express_latency_1`` to ``express_latency_4``
      - pass
      - Worst latency 1.7, 4.3, 3.7 and 3.0 ns after the opening, so 4.3 ns

@@ -37,7 +37,9 @@ block.
        time has passed.
    * - Time-sync unit (``pgt_tsu_bfm``)
      - Drives ``ptp_time`` from the core clock with nanoseconds wrapping
-       into seconds at 10^9, and steps it with ``ptp_step``.
+       into seconds at 10^9, and steps it with ``ptp_step``. A test can lower
+       the core clock for a phase (``set_core_clock``), and the time then
+       advances by the new period, so it still follows real time.
    * - APB4 master (``pgt_apb_bfm``)
      - Read and write tasks that check ``pslverr`` and unknown read data.
    * - Gate schedule model (``pgt_gate_model_pkg``)
@@ -165,6 +167,17 @@ Tests
      - Transmit reset of port 4 with frames queued behind a stall
      - Queued frames kept, at most the frames in progress lost, first
        frame within ``L_max`` of the release
+   * - ``reset_mid_frame``
+     - Transmit reset of port 4 after 750 bytes of a 1,518-byte frame have
+       transferred, with a second frame queued. Then a core reset after 300
+       bytes of a frame on the port 5 client, while port 3 is receiving
+       another, with the access phase of an ID read in the first cycle after
+       the release.
+     - The queued frame offered within ``L_max`` of the release with the MAC
+       ready from the first cycle, the cut frame not counted, one frame ended
+       with ``last`` and ``error`` at the core reset, counters and
+       ``PORT_ENABLE`` cleared, ``FREE_CELLS`` after each reset, the next
+       frames forwarded whole
    * - ``audit``
      - The ``order`` traffic with 50% backpressure and 20-cell thresholds,
        so replicas are dropped at random
@@ -229,12 +242,6 @@ Tests
        good twin on plane B
      - Every number delivered once, bad replicas outside TAGGED
 
-Every test that carries a recovered stream also checks, in the reference
-model, that no number passed by recovery reaches a port twice between two
-resets of its stream.
-     - Reset values, PSLVERR on partial writes and unmapped or unaligned
-       addresses, read-only registers and reserved bits
-     - Register map reset column
    * - ``idle``
      - One broadcast from every port, then every port enabled and idle with
        a two-entry list of 10 µs intervals on every port, learning and aging
@@ -258,10 +265,15 @@ resets of its stream.
    * - ``rx_overflow``
      - 20 µs of minimum frames with one idle cycle between them on every
        port (47 Mpps against a lookup rate of 40 Mpps), then 40 full frames
-       at port 0 with a low mark of 1 and a wake lead of 255 cycles, then one
-       frame per port
-     - Every frame delivered whole or counted once in TRUNCATED, at least
-       one truncation, ``IRQ_STATUS[12]``, the next frame received whole
+       on each 10G port with a low mark of 1 and a wake lead of 255 cycles.
+       Then the core clock is lowered to 100 MHz, and each 10G port receives
+       24 frames of 1,518 and 300 bytes in turn with one idle cycle between
+       them, followed by one 400-byte frame once the FIFO has emptied. One
+       frame per port follows at 600 MHz.
+     - Every frame received or counted once in TRUNCATED, at least one
+       truncation on each 10G port at 100 MHz, RX_OCTETS from the received
+       frames only, no cut frame at a client, ``FREE_CELLS`` 1,016 after the
+       drain, ``IRQ_STATUS[12]``, the next frame received whole
    * - ``edge_traffic``
      - Frame pairs on ports 0 and 2 whose second frame follows after 1 to 48
        idle port cycles
@@ -302,6 +314,10 @@ resets of its stream.
      - A two-entry list on port 3 that closes class 7 for 4 µs, class 7
        frames sent in and out of the window
      - Swap, STATUS entry, no start before the gate reopens
+
+Every test that carries a recovered stream also checks, in the reference
+model, that no number passed by recovery reaches a port twice between two
+resets of its stream.
 
 Gate, hold and LPI tests
 ------------------------
@@ -375,8 +391,9 @@ serial number in the payload) rather than from a scapy list.
        silent entries, a hold advance longer than an entry
      - R3
    * - ``guard_silence``
-     - Preemptable frames before an 85 µs silent run with preemption active.
-       LPI covers at least 90% of each run.
+     - Preemptable frames before an 85 µs silent run with preemption active,
+       and a 400-byte class 7 frame in the 5 µs window before it. LPI covers
+       at least 90% of each run.
      - R4
    * - ``edge_spread``
      - 28 openings on 10G port 0 with preemptable traffic and express frames
@@ -384,12 +401,21 @@ serial number in the payload) rather than from a scapy list.
      - R5
    * - ``swap_all_ports``
      - All eight ports swap at one base time with preemptable streams and
-       long express frames queued just before it
+       long express frames queued just before it (1,518 bytes at 10G and
+       300 bytes at 1G, so that each fits a window of its class)
      - R6, swap while frames are in flight
    * - ``step_edge``
      - Eight steps of +600 ns and -900 ns across the close of class 7 on all
-       ports. Port 7 realigned within 1.33 µs.
+       ports, with class 7 frames of 1,000 bytes at 10G and 250 bytes at 1G
+       that fit the 3 µs window. Port 7 realigned within 1.33 µs.
      - PTP step across a gate edge
+   * - ``step_at_offer``
+     - An express frame waits for the class 7 opening on all eight ports
+       under short preemptable frames from 1G ports, and a time step of 3 ns
+       falls between 460 and 311 ns before the opening, 1 ns later in each of
+       150 rounds
+     - Starts offered as the realignment closes the gates (cover point
+       ``c_withdrawn``)
    * - ``lpi_arrival``
      - A frame arrives around the start of a 45 µs silent run. It waits for
        the next opening, within ``G``, without waking the PHY early.
@@ -397,11 +423,25 @@ serial number in the payload) rather than from a scapy list.
    * - ``gate_random``
      - Random lists on all ports, random paths and preemption, 60 random frames
      - Random lists
-   * - ``express_latency``
-     - 1,000 openings (``+OPENINGS``) on 10G port 0 with about 92% preemptable
-       load of 1,200 to 1,518 bytes at a random phase. Worst latency from the
-       opening to the express client.
-     - Target 40 Tc + 3 Tp (85.9 ns)
+   * - ``express_latency_1`` to ``express_latency_4``
+     - Port 1 keeps three or four preemptable frames of 1,518 bytes waiting
+       for 10G port 0, so its preemptable path never runs empty. Class 7
+       opens for 1 µs in a 3.6 µs cycle, and an express frame of 64 to 160
+       bytes from a 1G port is stored early in every closed window. Each
+       part runs 250 openings (``+OPENINGS``) with the stream at its own
+       phase to the list, and the random express lengths move that phase
+       from one opening to the next. Each part prints its worst latency from
+       the opening to the express client, and the figure for the 1,000
+       openings is the worst of the four.
+     - Target 40 Tc + 3 Tp (85.9 ns) with no tolerance, every opening
+       measured, the express frame stored before the opening is evaluated,
+       the preemptable path busy at every opening
+   * - ``express_latency_mixed``
+     - 250 openings of class 7 for 1 µs in a 4 µs cycle on port 0. In every
+       cycle port 1 sends an express frame of 64 to 300 bytes and three
+       preemptable frames of 1,200 to 1,518 bytes at a random phase.
+     - Guard bands of preemptable starts under a load that leaves gaps,
+       opening edges within ``G``
    * - ``lpi_coverage``
      - 1G port 4 silent for 70% of a 100 µs cycle, ``WAKE_LEAD`` 5 µs,
        ``MIN_SLEEP`` 10 µs. Worst LPI coverage of a silent run, and every
@@ -543,7 +583,11 @@ Status
 ------
 
 The figures below come from ``.ci/run`` on a clean clone, seed 1, which runs
-every unit bench and every top-level test of the integrated design.
+every unit bench and every top-level test of the integrated design. The rows
+for ``regs``, ``guard_silence``, ``silent_hold``, ``step_edge``,
+``swap_all_ports``, ``reset_mid_frame``, ``express_latency_1`` to
+``express_latency_4``, ``express_latency_mixed``, ``step_at_offer`` and
+``rx_overflow`` come from those tests run alone on seed 1, after that run.
 
 .. list-table::
    :header-rows: 1
@@ -561,9 +605,9 @@ every unit bench and every top-level test of the integrated design.
      - 38.710 Mpps forwarded in the measurement window, every offered frame
        forwarded
    * - ``regs``
-     - fail
-     - No queued frame reaches the client within 5 µs of a transmit reset of
-       10G port 1
+     - pass
+     - The port resets now open every non-stream mask first, because the
+       zone strap keeps non-stream frames off port 1
    * - FRER top-level tests
      - pass
      - ``frer_end_to_end``, ``frer_wrap_reset``, ``frer_replica_drop``,
@@ -597,13 +641,20 @@ every unit bench and every top-level test of the integrated design.
      - The guard-band assertion fires once on port 3
    * - ``guard_silence``, ``silent_hold``, ``step_edge``,
        ``swap_all_ports``
+     - pass
+     - Their express frames were sized to fit a window of their class, and
+       the ``silent_hold`` stream now runs for all six cycles. Before, the
+       scoreboard expected frames that the guard band never lets start.
+   * - ``express_latency_1`` to ``express_latency_4``
+     - pass
+     - Worst latency 1.7, 4.3, 3.7 and 3.0 ns after the opening, so 4.3 ns
+       over the 1,000 openings, against 40 Tc + 3 Tp (85.9 ns). Every
+       opening was measured with the preemptable path busy.
+   * - ``express_latency_mixed``
      - fail
-     - Express or preemptable frames that the model sends are held back
-   * - ``express_latency``
-     - fail
-     - Worst latency 4.2 ns after the opening over 1,000 openings, against
-       40 Tc + 3 Tp (85.9 ns). The guard-band assertion fires 8 times for
-       preemptable class 0 on port 0.
+     - Worst latency 2.4 ns over 250 openings, but the guard-band assertion
+       fires once for preemptable class 0 on port 0, started with a time to
+       close of 0
    * - Power tests except ``idle`` and ``rx_overflow``
      - pass
      - ``bank_sleep``, ``bank_wake_burst``, the four edge tests,
@@ -614,10 +665,38 @@ every unit bench and every top-level test of the integrated design.
        register file enable in 7.0% of core cycles. Every other slice is at
        0.7% or less.
    * - ``rx_overflow``
+     - pass
+     - No frame was truncated at 600 MHz, in the burst of minimum frames or
+       across the bank wakes. At 100 MHz each 10G port had all 12 full
+       frames truncated and all 12 short frames received, with RX_OCTETS
+       from the received frames only. The 400-byte frame after the overflow
+       and the frame per port at 600 MHz were received whole.
+   * - ``reset_mid_frame``
+     - pass
+     - The queued frame was offered 64 ns after the transmit reset ended
+   * - ``step_at_offer``
      - fail
-     - No stimulus overflowed a receive FIFO
+     - The guard-band assertion fires 6 times for preemptable class 0 on
+       ports 0, 1, 5 and 6, started with a time to close of 0 while the time
+       is being stepped. Every opening and wire interval matched the
+       schedule.
 
 ``make coverage`` after ``make test`` gives 96.8% of the RTL's lines and
 97.7% of its branches, as Verilator counts them (one point per block and per
-branch arm). Two cover points of the bound checkers are never hit: an offer
-withdrawn by egress selection, and a pulse dropped at a synchronizer in reset.
+branch arm). Two cover points of the bound checkers were never hit in that
+run: an offer withdrawn by egress selection (``c_withdrawn``), and a pulse
+dropped at a synchronizer in reset (``c_dropped_in_reset``).
+
+The pulse synchronizer test (``pgt_sync_tb``) now asserts the destination
+reset between the source edge that raises a pulse and the edge that samples
+it, once per clock pair, and hits ``c_dropped_in_reset`` three times. At the
+top level the cover point cannot be reached, because the transmit bridges
+raise their pulses only while busy is low, and a core reset lowers the pulse
+in the same instant as it raises busy.
+
+``c_withdrawn`` was not hit by ``step_at_offer``, which steps the time across
+the offers of all eight ports 150 times. An offer is made only when its guard
+band passes, which leaves at least ``L_max`` before its close or hold rise, so
+only the realignment after a step closes a gate under a waiting offer. The
+cover point is reached only if an offer waits for ``start_ready`` at the cycle
+of a step, and the sweep found no such cycle.

@@ -40,6 +40,13 @@ only if one slot stays free behind it, so a frame cut by a full FIFO always
 ends with an entry marked truncated. The depth lets the core side stall for
 about 230 core cycles at 10G before a frame is cut.
 
+The FIFO is reset by the core reset only. During a port reset the port side
+writes nothing, and the core side cuts its frame in progress, then goes on
+reading the FIFO. It closes every header it finds there as a truncated frame
+of no cells and drops the data entries, so every frame taken before the reset
+is counted. While the port is disabled, the core side drops the entries
+without a count, as the rules for a disabled port require.
+
 In the core, a two-entry stage feeds a frame engine that takes one entry per
 cycle. It parses word 0 and issues the destination lookup at once, takes the
 R-tag sequence number from word 1, and writes data from word 1 of the first
@@ -175,10 +182,19 @@ preemptable frames it has started, as the guard-band rules of the
 specification describe. ``L_max`` is 232 core cycles plus 3 port cycles
 (405.9 ns at 10G, 410.7 ns at 1G). It is selection, dequeue, 218 cycles of
 read grants, RAM read and edit (229 cycles), rounded up, plus the FIFO
-crossing. Gate times reach the comparators five cycles late, so 5 core cycles
-are added to the edge tolerance of two port cycles. The highest passing class
-on a free path is offered, express first, and no new offer is made for eight
-cycles after a start.
+crossing. A close or hold time is scaled in one stage and compared with the
+projected end in the next, so a new gate time reaches an offer in 3 core
+cycles, as the selection step of ``L_max`` assumes. The margin added to every
+frame is the edge tolerance of two port cycles, those 3 core cycles and 1 ns,
+because the scheduler's whole nanoseconds need not fall by exactly 5 over 3
+cycles. The highest passing class on a free path is offered, express first,
+and no new offer is made for eight cycles after a start.
+
+A close time of 0 stops every start of its class. Because the selector decides
+on a value 3 cycles old, it relies on the scheduler never to force a close time
+to 0 while an offer can stand. Apart from a closed gate, a forced 0 must start
+while every queue of the port is empty and last until the times are valid
+again, so no offer is made on a value sampled before such a gap.
 
 An express candidate is tested from ``max(t + L_max, Ex)`` plus the part of the
 preemptable projection that cannot be preempted (at most ``Np``), or from the

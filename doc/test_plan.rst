@@ -705,7 +705,9 @@ that the first snapshot is loaded by step 14.
 
 The last run of the rows touched here (M18, M22, M27, M31 and M43 in one
 shared top-level build, ``JOBS=2``) took 8 minutes 54 seconds of wall time,
-of which the build took about 6 minutes. ``make mutants`` fails while M31,
+of which the build took about 6 minutes. After the egress fixes were merged,
+M20, M22 and M27 were run again in one shared build and all three were killed
+in 7 minutes 20 seconds. ``make mutants`` fails while M31,
 M33, M36 and M43 survive, unless the known issues of the README list them.
 
 Before these rows were settled, ``make mutants`` failed with 7 survivors. With ``JOBS=2`` on a

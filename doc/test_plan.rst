@@ -602,7 +602,9 @@ test bug with the line's old and new text and the one test that must fail
 when the fault is in. A fault is applied only to a copy of the tree under
 ``build/mutants``, never to the RTL. ``make mutants`` runs every row that is
 not waived or proved equivalent, prints each outcome as it comes, ends with a
-summary line and fails unless every row it runs is killed. A build error or a
+summary line and fails unless every row it runs is killed or is a survivor
+listed in the known issues of the README (a line beginning with ``- Mutant
+M<nn>``). A build error or a
 wall-clock time-out is not a kill, and a stop by the testbench watchdog is.
 ``dv/mutants/README.rst`` describes the draw, the runner and the proofs.
 

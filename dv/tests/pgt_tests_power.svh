@@ -972,7 +972,7 @@ task automatic power_command_wait(logic [15:0] address, string what);
   fail($sformatf("%s stays busy", what));
 endtask
 
-// Release a core reset alone, then start a table or FRER command at once
+// Reset the core alone and return just after the release
 task automatic power_core_reset();
   #(0.3);
   core_rst_n = 0;

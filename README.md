@@ -36,8 +36,9 @@ Verilator.
   a start-of-frame timestamp from a per-port time follower, and parsing of the VLAN tag, PCP and
   the IEEE 802.1CB R-tag.
 - Lookup: a 2,048-entry four-way hashed address table with learning, station moves, aging and
-  static entries, a 256-entry exact-match stream table searched over eight RAM rows by 32
-  comparators, flooding, filtering and a per-ingress mask for non-stream frames.
+  static entries, a 256-entry exact-match stream table in RAM searched by a rotating row scan
+  shared by six searches in flight, flooding, filtering and a per-ingress mask for non-stream
+  frames.
 - FRER on the commit path: sequence generation for talker streams, vector recovery with a
   history of 1 to 32, the reset timeout scan, latent error detection and the nine 802.1CB
   counters per stream, in a seven-stage read-modify-write pipeline over 1R1W RAMs.
@@ -86,96 +87,76 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 
 ## Measured results
 
-Figures from the tests on seed 1, and from one synthesis run. Each row names the make target
-that measured it.
+Figures from the tests on seed 1 and from the synthesis run of the design with this stream
+table and buffer (the gate, egress and power changes of the same landing came after it). Each
+row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
 |---|---|---|---|
-| Lookup pipeline, requests from every port | 75.0 M lookups/s, with or without a learn per frame | 38.7 Mpps | `make test`, lookup/throughput |
-| Lookup at line rate with 2,491 stream-table writes during traffic | 40.0 Mpps, longest request wait 1 cycle | 38.7 Mpps | `make test`, lookup/throughput |
+| Lookup pipeline, requests from every port | 52.2 M lookups/s, with or without a learn per frame | 38.7 Mpps | `make test`, lookup/throughput |
+| Lookup at line rate with 263 stream-table writes during traffic | 39.6 Mpps, longest request wait 1 cycle | 38.7 Mpps | `make test`, lookup/throughput |
 | Minimum-size frames on all eight ports at line rate (500 ppm fast clocks) | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/rate |
-| Express frame at an opening gate behind 1,518-byte preemptable traffic at 10G | worst 4.2 ns after the opening over 1,000 openings, but the test fails on guard-band assertions (see the known issues) | 40 core cycles plus 3 port cycles | `make test`, top/express_latency |
-| Gate edges at the clients, worst over the gate tests | openings 8.7 ns, hold 5.6 ns, LPI 13.3 ns, and no wire interval crossed a closed gate in the 17 gate tests | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/gate_all_open, edge_spread, guard_paused, hold_before_silence, lpi_coverage and the other gate tests |
+| Express frame at an opening gate, with 1,518-byte preemptable frames saturating a 10G port | worst 4.3 ns after the opening over 1,000 openings at random phases (four tests of 250) | 40 core cycles plus 3 port cycles (85.9 ns) | `make test`, top/express_latency_1 to _4 |
+| Gate edges at the clients, worst over the 22 tests that measure them | openings 9.7 ns, hold 5.6 ns, LPI 13.3 ns, and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/gate_all_open, edge_spread, step_edge, lpi_coverage, express_latency_1 and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed | at least 90% | `make test`, top/lpi_coverage |
-| Slice clock enables with all ports idle and lists running, 1.2 ms | gate scheduler 6.9%, register file 7.0%, every other slice 0.7% or less | under 5% | `make test`, top/idle |
-| Core clock after synthesis, slow corner | worst setup slack −166 ps at 1.667 ns (about 550 MHz), without the gate scheduler, FRER and power control | 600 MHz | `make synth` |
-| Cells after synthesis | 871,512 cells, 161,506 flops, 104 RAM macros, without the gate scheduler, FRER and power control | | `make synth` |
-| Line and branch coverage of the RTL | 96.8% of lines, 97.7% of branches, 38 of 40 cover points | 90%, every cover point | `make coverage` |
+| Slice clock enables with all ports idle and lists running, 1.2 ms | gate scheduler 3.467%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
+| Core clock after synthesis, slow corner | worst setup slack −1,625.8 ps at 1.667 ns, of which 1,806 ps is one unbuffered gate driving the read address of the 64 gate list macros. The next worst path is −37.5 ps (37 levels) | 600 MHz | `make synth` |
+| Cells after synthesis | 1,087,563 cells, 193,729 flops, 184 RAM macros | | `make synth` |
+| Line and branch coverage of the RTL | 97.0% of lines, 97.8% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
 | Formal proofs | 4 unbounded proofs and 3 covers pass, and the same properties hold as SVA under random stimulus | | `make formal` |
-
 
 ## Known issues
 
 One list for failing tests, missed targets, features not yet built and weaknesses found by
 tests, models or reading. `make test` does not fail on a test named here, and it notes a
-listed test that passes.
+listed test that passes. `make mutants` does the same for a surviving mutant named here.
 
-Failing tests:
+Failing checks:
 
-- Test `top/gate_random`: the egress checker's guard-band assertion fires on port 3. A class-2
-  express frame is started with a time to close of 0, so a guard band can be violated.
-- Test `top/guard_silence`: two class-7 express frames on port 5 are never sent, where the model
-  sends them before the silent run.
-- Test `top/silent_hold`: no preemptable frame is sent in the open entries that follow a silent
-  run, because the hold raised for the run stays high.
-- Test `top/step_edge`: express frames on port 2 are never sent after a time step across a gate
-  edge.
-- Test `top/swap_all_ports`: after all eight ports swap lists at one base time, a class-6
-  express frame on ports 2 and 3 is never sent.
-- Test `top/regs`: after a transmit reset of 10G port 1, no queued frame reaches the client
-  within 5 µs.
-- Test `top/idle`: the gate scheduler slice enable is high in 6.9% and the register file
-  enable in 7.0% of core cycles, against under 5%.
-- Test `top/rx_overflow`: no stimulus at the ports overflows a receive FIFO, so the truncation
-  is not exercised. The test stays failing until a FIFO depth is specified and reached.
-- Test `gate/random`: the scheduler differs from the schedule model after a swap. LPI ends at
-  the old list's wake when an old silent run continues into a silent new entry 0, the
-  whole-frame flag is missing while a release entry lies before the next hold rise (review row
-  R19), and a hold the old list raises within its advance of the base time drops at the swap.
-- Test `frer/commands_in_traffic`: a FRER read during traffic returned a recovery number
-  (0x0165) that no legal order of the commands and commits gives (0x0167).
-- Test `top/express_latency`: the latency target is met (worst 4.2 ns over 1,000 openings), but
-  the egress checker's guard-band assertion fires 8 times for preemptable class 0 on port 0,
-  started with a time to close of 0. With `top/gate_random` this shows that a guard band can
-  be violated.
-- Coverage is below its target for cover points. `make coverage` gives 96.8% of the RTL's lines
-  and 97.7% of its branches as Verilator counts them (one point per block and per branch arm),
-  above the 90% limit, but two of the 40 cover points of the bound checkers are never hit: an
-  offer withdrawn by egress selection, and a pulse dropped at a synchronizer in reset. No
-  exclusion is used, and the target passes only because this entry lists the miss.
-
+- Coverage is below its target for cover points. `make coverage` gives 97.0% of the RTL's lines
+  and 97.8% of its branches as Verilator counts them (one point per block and per branch arm),
+  above the 90% limit, but one of the 41 cover points of the bound checkers is never hit: an
+  offer withdrawn by egress selection (`c_withdrawn`). It needs a time step in the one or two
+  cycles in which an offer waits for `start_ready`, and `step_at_offer` found no such cycle in
+  150 steps. No exclusion is used, and the target passes only because this entry lists the miss.
+- The receive FIFO overflows only with the core clock below about 234 MHz, so `rx_overflow`
+  exercises the truncation at 100 MHz, where the other timing figures of the specification do
+  not hold.
+SURVIVORS
 Missed or unmeasured targets:
 
-- 600 MHz is not met after synthesis. The best figure is a worst setup slack of −166 ps at the
-  slow corner on `clk` (`make synth`, run once on the design without the gate scheduler, FRER
-  and power control), on the path from the commit's allocation stage through the header offer and
-  the read-engine grant to the write arbiter (36 logic levels). The full design has not been
-  synthesized. Hold at the slow corner fails by 9.8 ps on transmit ready inputs with a zero
-  minimum input delay, which hold repair in place and route is expected to fix and which has not
-  been run.
-- The design is 871,512 cells after synthesis (`make synth`, same run), with 161,506 flops and 104
-  RAM macros. The stream table still synthesizes into flops (111,928 cells), because its RAM
-  wrapper builds 77-bit by 8-word arrays from flops, and the transmit and receive bridges
-  together hold 527,204 cells.
-- The CI run is far above half an hour: about 37 minutes for `.ci/run` from a clean clone on
-  eight cores, of which the top-level bench takes about 9 minutes to compile and
-  `express_latency` about 12 minutes to simulate 4 ms.
+- 600 MHz is not met after synthesis, after two attempts. The best figure is a worst setup slack
+  of −166 ps at the slow corner on `clk`, from the first run, on the design without the gate
+  scheduler, FRER and power control. The full design (`make synth`, second run) gives −1,625.8
+  ps on the path from the gate scheduler's realignment state to the read address of the gate
+  list macros. Its last stage, 1,806 ps, is one unbuffered AO21 cell that drives the address pins
+  of 64 macros, which placement would buffer. The logic before it arrives at 1,436 ps against
+  1,617 ps required, and the next worst path, from the same state to the list's issue index, is
+  −37.5 ps over 37 levels. The buffer paths of the first run now pass (+103 ps). Hold at the slow
+  corner fails by 18.9 ps on the `ptp_time` inputs and 9.8 ps on transmit ready inputs, all with
+  a zero minimum input delay, which hold repair in place and route is expected to fix.
+- The design is 1,087,563 cells after synthesis (`make synth`), with 193,729 flops and 184 RAM
+  macros. The transmit bridges (333,790 cells for eight), the gate scheduler (254,026 cells,
+  41,290 flops) and the receive bridges (224,865 cells for eight) are the largest units, and
+  their flop counts have not been reviewed against their rates.
+- The CI run is above half an hour: `make test` alone took 29 minutes with seven jobs on eight
+  cores, of which the top-level bench takes about 9 minutes to compile, and `make mutants`
+  builds three shared mutant benches and runs 34 rows on top of it.
 - There is no `make pnr` target, so place and route and the gate-level check from unknown values
-  in Icarus have not been run.
+  in Icarus have not been run. The register file's clock gate opens on `psel` directly, and the
+  hold check of `psel` at that gate is left to place and route.
 
 Checks not run or not in CI:
 
-- Mutants of the receive bridges, time follower, egress selection, transmit bridges, register
-  file, gate scheduler, FRER and power control (rows M13 to M43 of `dv/mutants/mutants.tsv`) are
-  not in `make check`, because each needs a top-level or unit build of its own. Of the rows run
-  once outside CI, M13, M16, M18, M22, M24, M25, M27, M28 and M30 were killed, M15 is proved
-  equivalent with eqy, and M20 survived its quick test (it needs a finite close time, which
-  `gate_quick` gives). M14, M19, M21, M23, M26, M29, M31 and M32 to M43 have not been run.
 - `make lint` covers the simulation build. The `PGT_ASAP7` build, which maps RAMs and the
   clock gates onto platform cells, is read only by `make synth`.
 - The formal proofs cover the FIFO, the round-robin arbiter, the commit order and the
   reference-count pipeline. The FRER duplicate rule is checked by a bound assertion and the
   Murphi models, not by a proof of the RTL.
+- The bound checkers arm on a falling reset edge. The lookup checker now also arms when its
+  bench starts in reset, but the buffer, FRER and gate checkers use the old pattern, and their
+  benches start with reset low, so they may stay off for some seeds (found by reading, not run).
+  `pgt_ram_sp_chk` is compiled into the lookup bench but not bound there.
 
 Weaknesses:
 
@@ -186,37 +167,39 @@ Weaknesses:
 - The specification does not say what happens to the history and LOST when the history length
   of a live stream is changed, nor which tick carries the first latent test.
 - While a swap is armed, the gate scheduler flags every close for the whole-frame rule, which is
-  safe but costs throughput. `gsc_until_close` reads 0 for 8 cycles after a port's queue becomes
-  non-empty, which holds back a start by those cycles.
-- Egress selection takes 4 to 5 core cycles from a change of the close time to an offer, against
-  3 in the `L_max` budget, so an opening on all eight ports could miss its edge by about 3 cycles
-  (by reasoning, not measured).
+  safe but costs throughput.
+- The gate scheduler forces every close time to 0 while all queues of the switch are empty, and
+  for 8 cycles after a queue fills when all had been empty for 8 cycles or more, which holds
+  back that start. This relies on the gate slice staying clocked for 7 cycles after the last
+  queue empties, which the power checker asserts.
+- An offer that waits one or two cycles for `start_ready` starts later than its decision, and
+  only the rounding slack of `L_max` covers that wait (by reading).
 - The transmit port side compares only bit 0 of the seconds with a release time, so a time step
   of exactly 2 s looks like no step.
 - A frame that finishes at its client just as the core side resets can lose its TX count in the
   pulse synchronizer.
-- The slice enables are held for 12 to 16 cycles after their work signals, to cover pipeline
-  stages that the signals do not show. These hold times were chosen by reasoning, and only the
-  bound power checker tests them.
-- The register file's enable also opens while `psel` is high, which assumes `psel` comes from a
-  flop in the APB master.
-- Each receive bridge holds one cell in reserve even while its port is disabled. After heavy
-  traffic these cells can keep one or more extra banks awake.
+- The gate scheduler slice is held 38 cycles after its work, a sum of pipeline stages that is an
+  upper bound found by reasoning. The holds of the ingress, egress, lookup, FRER and buffer
+  slices (12 to 16 cycles) are not derived from their pipelines. The wake lead of the gate
+  slice is 32 ns, and only the power checker's assertion that no event comes due while the
+  slice sleeps tests it.
+- Each receive bridge holds one cell in reserve even while its port is disabled, as the
+  specification requires. After heavy traffic these cells can keep one or more extra banks
+  awake.
 - The per-port counters keep their low bits in flops and their high bits in RAM, updated by a
   sweep that must finish (240 cycles) before a low part can carry twice (1,024 cycles). Only a
   bound assertion checks this.
-- Lookup latency grew from 5 to 12 cycles, and to about 80 when eight lookups queue. Lookups
-  run at 75 Mpps, no longer one per cycle.
-- The write arbiter takes at most one word per bridge every 3 cycles.
-- The receive FIFO depth is not given in the specification, and no stimulus at the ports has
-  overflowed it, so a receive FIFO overflow has never been seen at the top level.
-- Frames still in a receive FIFO when a port receive reset starts are lost without being
-  counted, because the FIFO's read side is reset with the port.
+- The stream table is searched by a rotating scan of its 64 rows, so a lookup takes 69 to 74
+  cycles, at most six lookups are in flight, and a table command can wait 67 cycles. Lookups
+  from every port run at 52.2 Mpps.
+- The write arbiter takes at most one word per bridge every 3 cycles, and a word whose bank was
+  read in the previous cycle waits one cycle more.
+- Frames still in a receive FIFO when a port receive reset starts are now counted as truncated,
+  but no test places a receive reset right behind a short frame. By reading, the specification
+  counts a frame cut by a short receive reset twice (once more for its tail) where the RTL
+  counts it once.
 - Aging has the lowest priority in the lookup pipeline. Under lookups in every cycle it falls
   behind, and after more than 1,023 missed periods visits are lost.
 - The simulations have no metastability model, so a faulty clock-domain crossing shows up
   only by review and by the synchronizer constraints in `syn/constraint.sdc`.
-- The gate tests build their frames in the testbench rather than with scapy, and
-  `express_latency` loads the port with about 85% preemptable frames of 1,200 to 1,518 bytes
-  rather than pure 1,518-byte saturation.
-
+- The gate tests build their frames in the testbench rather than with scapy.

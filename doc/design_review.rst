@@ -25,9 +25,8 @@ such, and it is listed among the known issues of the README.
      - The selector tests the guard band from a projected wire-free time that
        counts frames already released on either path and the part of a
        preemptable frame that cannot be preempted.
-     - Top-level tests guard_close and gate_random, with the guard-band
-       assertion of the egress checker. gate_random fails on that
-       assertion (a known issue).
+     - Top-level tests guard_close, gate_random and step_at_offer, with the
+       guard-band assertion of the egress checker.
    * - R2
      - A preemptable frame passes the relaxed rule just before its gate
        closes, but hold is already high. The MAC merge sublayer holds it back,
@@ -54,8 +53,7 @@ such, and it is listed among the known issues of the README.
      - high
      - A close that starts a silent run long enough for LPI applies the
        whole-frame rule to preemptable frames.
-     - Top-level tests hold_before_silence and guard_silence. guard_silence
-       fails (a known issue).
+     - Top-level tests hold_before_silence and guard_silence.
    * - R5
      - One fixed output delay for all edges cannot fit a start latency that
        varies by about 20 ns at 10G, so a frame either arrives before its gate
@@ -64,7 +62,8 @@ such, and it is listed among the known issues of the README.
      - The specification derives ``L_min`` and ``L_max`` from the read
        priority order. The guard band uses ``L_max``, and hold and LPI edges
        use their own synchronizer latency.
-     - Top-level tests gate_all_open, edge_spread and express_latency.
+     - Top-level tests gate_all_open, edge_spread and express_latency_1 to
+       express_latency_4.
    * - R6
      - All eight ports swap lists at one base time. A serial modulo per port
        with gates closed meanwhile keeps the last port closed for about 1 µs,
@@ -74,8 +73,7 @@ such, and it is listed among the known issues of the README.
        been fetched, with no modulo and no closed gates. An armed swap ends
        every close time at the base time unless the new entry 0 keeps the
        class open.
-     - Gate unit test swap_future, and top-level test swap_all_ports, which
-       fails (a known issue).
+     - Gate unit test swap_future, and top-level test swap_all_ports.
    * - R7
      - Seven replicas of a broadcast end in seven successive cycles, and each
        decrements the same reference count from a stale value. A cell leaks
@@ -184,7 +182,7 @@ such, and it is listed among the known issues of the README.
      - high
      - Silent-run hold is kept apart from programmed hold, the output is
        their OR, and silent-run hold falls when the run ends.
-     - Top-level test silent_hold, which fails (a known issue).
+     - Top-level test silent_hold.
    * - R19
      - A preemptable frame started just before a hold that stays raised into
        a long silent run is paused through the run, so the transmit side never
@@ -193,5 +191,5 @@ such, and it is listed among the known issues of the README.
      - The whole-frame rule also applies before any hold that is not released
        before the next silent run long enough for LPI. The commit-time pass
        marks those entries.
-     - Top-level test hold_before_silence. The gate unit test random finds a
-       list on which the whole-frame flag is missing (a known issue).
+     - Top-level test hold_before_silence, and the gate unit test random,
+       which checks the flag after a swap.

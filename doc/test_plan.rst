@@ -582,12 +582,9 @@ shows the property is reached.
 Status
 ------
 
-The figures below come from ``.ci/run`` on a clean clone, seed 1, which runs
-every unit bench and every top-level test of the integrated design. The rows
-for ``regs``, ``guard_silence``, ``silent_hold``, ``step_edge``,
-``swap_all_ports``, ``reset_mid_frame``, ``express_latency_1`` to
-``express_latency_4``, ``express_latency_mixed``, ``step_at_offer`` and
-``rx_overflow`` come from those tests run alone on seed 1, after that run.
+The figures below come from ``make test`` on the integrated design, seed 1,
+which ran every unit bench and every top-level test: 113 passed and none
+failed.
 
 .. list-table::
    :header-rows: 1
@@ -596,107 +593,67 @@ for ``regs``, ``guard_silence``, ``silent_hold``, ``step_edge``,
    * - Test
      - Result
      - Notes
-   * - Base tests except ``regs``
+   * - Base tests
      - pass
      - Traffic, order, counters, ``FREE_CELLS`` and ``FREE_DESC`` match the
-       model. ``rtag`` passes with the FRER unit in the commit path.
+       model. ``rtag`` passes with the FRER unit in the commit path, and
+       ``regs`` opens every non-stream mask before the port resets, because
+       the zone strap keeps non-stream frames off port 1.
    * - ``rate``
      - pass
      - 38.710 Mpps forwarded in the measurement window, every offered frame
        forwarded
-   * - ``regs``
+   * - FRER top-level and unit tests
      - pass
-     - The port resets now open every non-stream mask first, because the
-       zone strap keeps non-stream frames off port 1
-   * - FRER top-level tests
+     - ``commands_in_traffic`` passes since its model keeps apart orders
+       whose read answers differ
+   * - Gate unit tests
      - pass
-     - ``frer_end_to_end``, ``frer_wrap_reset``, ``frer_replica_drop``,
-       ``frer_timeout``, ``frer_latent`` and ``bad_status_then_good_twin``
-   * - FRER unit tests except ``commands_in_traffic``
+     - ``random`` passes on seeds 1 to 3 with the model showing one opening
+       at a time, and taking the wake lead of the new list for a silent run
+       that continues across the base time
+   * - Gate top-level tests
      - pass
-     - 13 tests
-   * - ``commands_in_traffic``
-     - fail
-     - A read during traffic answered recovery number 0x0165 where every
-       legal order gives 0x0167
-   * - Gate unit tests except ``random``
-     - pass
-     - Gates, early openings, close and hold times, hold, LPI and the wake
-       comparator match the model
-   * - ``random`` (gate unit)
-     - fail
-     - LPI, the whole-frame flag and hold differ from the model after a swap
-   * - ``gate_all_open``, ``guard_paused``, ``guard_close``,
-       ``guard_hold``, ``long_open``, ``edge_spread``, ``lpi_arrival``,
-       ``swap_close``, ``swap_wake``, ``hold_before_silence``,
-       ``lpi_coverage``
-     - pass
-     - Worst edges at the clients over all 17 gate tests 8.7 ns for
-       openings, 5.6 ns for hold and 13.3 ns for LPI, each within its
-       port's limit. No wire interval crossed a closed gate. LPI covered
-       at least 92.9% of every silent run in ``lpi_coverage`` and 99.3% in
-       ``hold_before_silence``.
-   * - ``gate_random``
-     - fail
-     - The guard-band assertion fires once on port 3
-   * - ``guard_silence``, ``silent_hold``, ``step_edge``,
-       ``swap_all_ports``
-     - pass
-     - Their express frames were sized to fit a window of their class, and
-       the ``silent_hold`` stream now runs for all six cycles. Before, the
-       scoreboard expected frames that the guard band never lets start.
+     - Worst edges at the clients over the 22 tests that measure them
+       9.7 ns for openings, 5.6 ns for hold and 13.3 ns for LPI, each within
+       its port's limit. No wire interval crossed a closed gate. LPI covered
+       at least 92.9% of every silent run in ``lpi_coverage``. The express
+       frames of ``guard_silence``, ``step_edge`` and ``swap_all_ports`` are
+       sized to fit a window of their class.
    * - ``express_latency_1`` to ``express_latency_4``
      - pass
-     - Worst latency 1.7, 4.3, 3.7 and 3.0 ns after the opening, so 4.3 ns
+     - Worst latency 1.7, 4.3, 3.7 and 3.1 ns after the opening, so 4.3 ns
        over the 1,000 openings, against 40 Tc + 3 Tp (85.9 ns). Every
        opening was measured with the preemptable path busy.
-   * - ``express_latency_mixed``
-     - fail
-     - Worst latency 2.4 ns over 250 openings, but the guard-band assertion
-       fires once for preemptable class 0 on port 0, started with a time to
-       close of 0
-   * - Power tests except ``idle`` and ``rx_overflow``
+   * - ``express_latency_mixed`` and ``step_at_offer``
      - pass
-     - ``bank_sleep``, ``bank_wake_burst``, the four edge tests,
-       ``mixed``, ``ets``, ``ets_step``, ``gate_regs`` and ``gate_quick``
+     - No guard-band assertion fires since close times are no longer forced
+       to 0 while a queue holds frames
    * - ``idle``
-     - fail
-     - Over 1.2 ms the gate scheduler enable is high in 6.9% and the
-       register file enable in 7.0% of core cycles. Every other slice is at
-       0.7% or less.
+     - pass
+     - Over 1.2 ms the gate scheduler enable is high in 3.467% of core
+       cycles, the register file in 0.054%, FRER in 0.037% and lookup in
+       0.017%. Every other slice stays off.
    * - ``rx_overflow``
      - pass
-     - No frame was truncated at 600 MHz, in the burst of minimum frames or
-       across the bank wakes. At 100 MHz each 10G port had all 12 full
-       frames truncated and all 12 short frames received, with RX_OCTETS
-       from the received frames only. The 400-byte frame after the overflow
-       and the frame per port at 600 MHz were received whole.
-   * - ``reset_mid_frame``
+     - No frame was truncated at 600 MHz. At 100 MHz each 10G port had all
+       12 full frames truncated and all 12 short frames received, and the
+       frame after the overflow was received whole.
+   * - Other power tests, ``reset_mid_frame``
      - pass
      - The queued frame was offered 64 ns after the transmit reset ended
-   * - ``step_at_offer``
-     - fail
-     - The guard-band assertion fires 6 times for preemptable class 0 on
-       ports 0, 1, 5 and 6, started with a time to close of 0 while the time
-       is being stepped. Every opening and wire interval matched the
-       schedule.
 
-``make coverage`` after ``make test`` gives 96.8% of the RTL's lines and
-97.7% of its branches, as Verilator counts them (one point per block and per
-branch arm). Two cover points of the bound checkers were never hit in that
-run: an offer withdrawn by egress selection (``c_withdrawn``), and a pulse
-dropped at a synchronizer in reset (``c_dropped_in_reset``).
-
-The pulse synchronizer test (``pgt_sync_tb``) now asserts the destination
-reset between the source edge that raises a pulse and the edge that samples
-it, once per clock pair, and hits ``c_dropped_in_reset`` three times. At the
-top level the cover point cannot be reached, because the transmit bridges
-raise their pulses only while busy is low, and a core reset lowers the pulse
-in the same instant as it raises busy.
-
-``c_withdrawn`` was not hit by ``step_at_offer``, which steps the time across
-the offers of all eight ports 150 times. An offer is made only when its guard
+``make coverage`` after that run gives 97.0% of the RTL's lines and 97.8% of
+its branches, as Verilator counts them (one point per block and per branch
+arm). One cover point of the bound checkers was never hit: an offer withdrawn
+by egress selection (``c_withdrawn``). An offer is made only when its guard
 band passes, which leaves at least ``L_max`` before its close or hold rise, so
-only the realignment after a step closes a gate under a waiting offer. The
-cover point is reached only if an offer waits for ``start_ready`` at the cycle
-of a step, and the sweep found no such cycle.
+only the realignment after a time step closes a gate under a waiting offer.
+``step_at_offer`` steps the time across the offers of all eight ports 150
+times and found no cycle in which an offer waited for ``start_ready``.
+
+The pulse synchronizer test (``pgt_sync_tb``) asserts the destination reset
+between the source edge that raises a pulse and the edge that samples it, and
+hits ``c_dropped_in_reset``. At the top level that cover point cannot be
+reached, because the transmit bridges raise their pulses only while busy is
+low, and a core reset lowers the pulse in the same instant as it raises busy.

@@ -1077,6 +1077,11 @@ once its preload is in. Hold and LPI edges are evaluated early by their own
 synchronizer latency and reach the client within ``G`` of the schedule. Closes
 are enforced by the guard band.
 
+A port shows one opening at a time. When a swap or the end of a cycle cuts an
+entry so that two openings of a port lie less than ``L_max`` apart, the later
+opening is evaluated only after the nearer one has passed, so a frame for it
+can start up to ``L_max`` less that gap after its opening.
+
 A frame that waits for its opening does not keep ``lpi_req`` low. Every other
 frame of the port keeps ``lpi_req`` low from the core cycle in which it is
 started until its last beat has transferred, so ``lpi_req`` rises later than
@@ -1108,7 +1113,10 @@ the base time is taken from the new list, starting from entry 0 at the base
 time. A frame started before the swap therefore fits the new list's closes, and
 the new list's first close or silent run is respected across the swap. A hold
 raised by the old list falls at the new list's first set-and-release entry or
-silent-run end. After the swap, the admin bank holds the previous operating
+silent-run end. A silent run of the old list that continues across the base time
+into a silent entry 0 of the new list has its wake after the base time, so its
+wake lead and its LPI threshold (wake lead plus ``MIN_SLEEP``) are the new
+list's. A silent run that ends at the base time keeps the old list's values. After the swap, the admin bank holds the previous operating
 list, so you must write every entry again before the next commit. While CTRL
 bit 1 or bit 2 reads 1, a write to INTERVAL stores nothing in the list, and a
 further commit is ignored. Clearing CTRL bit 0 stops the list and cancels an armed

@@ -77,7 +77,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 | `make test` | unit benches (leaf cells, lookup, buffer, FRER, gate scheduler) and the top-level tests on fixed seeds, ending with a pass and fail count |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, commit order and reference counts, and the same properties as concurrent SVA in Verilator |
 | `make coverage` | line, branch and cover-point totals of the RTL from the data `make test` leaves |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv` for the units listed in `MUTANT_UNITS` |
+| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, for every unit |
 | `make model` | the Murphi models of 802.1CB recovery and the FRER pipeline (outside CI) |
 | `make synth` | synthesis with the OpenROAD flow in `$FLOW_HOME` and timing at both ASAP7 corners (outside CI) |
 
@@ -122,7 +122,18 @@ Failing checks:
 - The receive FIFO overflows only with the core clock below about 234 MHz, so `rx_overflow`
   exercises the truncation at 100 MHz, where the other timing figures of the specification do
   not hold.
-SURVIVORS
+- Mutant M31: with the time follower's post condition inverted, snapshots are sent back to back.
+  Stamps stay within the specification's 7 ns bound in ets_step, ets, ets_wrap, lpi_arrival
+  and swap_wake, so no test at that bound catches it.
+- Mutant M33: with the gate engine's `event_valid` reset to 1, every gate test still passes. Its
+  only expected effect is one early wake after reset. A proof needs the scheduler around the
+  engine and was not finished.
+- Mutant M36: the top bit of the switch slot of `ahead_times` is never written. eqy proves 477
+  of the 478 partitions of `pgt_gate_engine`, and a bounded miter reached only step 8, which is
+  too short to count.
+- Mutant M43: with `psel` dropped from the register file work term, apb_wake and 12 other
+  top-level tests still pass. eqy finds only that term different, and no test shows register
+  file work after an access ends.
 Missed or unmeasured targets:
 
 - 600 MHz is not met after synthesis, after two attempts. The best figure is a worst setup slack
@@ -150,6 +161,10 @@ Checks not run or not in CI:
 
 - `make lint` covers the simulation build. The `PGT_ASAP7` build, which maps RAMs and the
   clock gates onto platform cells, is read only by `make synth`.
+- Mutant M18 is settled by a bounded miter of the time follower (30 steps of both clocks), which
+  assumes the nanoseconds field of `ptp_time` below 10^9, as specified, and starts both copies
+  from one state. `guard_close`, the catching test of M22, runs 234 µs against the 333 µs of the
+  mutant watchdog.
 - The formal proofs cover the FIFO, the round-robin arbiter, the commit order and the
   reference-count pipeline. The FRER duplicate rule is checked by a bound assertion and the
   Murphi models, not by a proof of the RTL.

@@ -645,6 +645,12 @@ The last run of every row gave these outcomes (seed 1).
    * - ``buffer``
      - M09, M12
      - killed. M07 and M08 are waived, M10 and M11 are proved equivalent.
+   * - ``buffer``
+     - M44, M45
+     - killed by ``buffer/bank_holdoff`` and ``buffer/bank_fill``. Both rows
+       were drawn from the allocator alone, whose bank sleep logic had no
+       row, with ``draw.sh -n 2 -s 3`` and a file list of
+       ``pgt_buf_alloc.v``.
    * - ``rx``
      - M13, M14, M16
      - killed. M15 is proved equivalent.

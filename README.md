@@ -152,7 +152,7 @@ Missed or unmeasured targets:
   their flop counts have not been reviewed against their rates.
 - The CI run is above half an hour: `make test` alone took 29 minutes with seven jobs on eight
   cores, of which the top-level bench takes about 9 minutes to compile, and `make mutants`
-  builds three shared mutant benches and runs 34 rows on top of it.
+  builds three shared mutant benches and runs 36 rows on top of it.
 - There is no `make pnr` target, so place and route and the gate-level check from unknown values
   in Icarus have not been run. The register file's clock gate opens on `psel` directly, and the
   hold check of `psel` at that gate is left to place and route.

@@ -146,8 +146,8 @@ BENCH_TESTS_buffer := $(BUFFER_TESTS)
 BENCH_TESTS_frer := $(FRER_TESTS)
 BENCH_BINARY_gate := build/gate/obj/V$(GATE_TOP)
 BENCH_TESTS_gate := $(GATE_TESTS)
-# Start the longest test first, so that it does not run alone at the end
-BENCH_TESTS_top := express_latency $(filter-out express_latency,$(TOP_TESTS))
+# Start the longest tests first, so that none runs alone at the end
+BENCH_TESTS_top := $(filter express_latency_%,$(TOP_TESTS)) $(filter-out express_latency_%,$(TOP_TESTS))
 WATCHDOG ?= 4000000
 BENCH_ARGS_top = +verilator+error+limit+100000 +WATCHDOG=$(WATCHDOG)
 

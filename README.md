@@ -102,7 +102,7 @@ row names the make target that measured it.
 | Slice clock enables with all ports idle and lists running, 1.2 ms | gate scheduler 3.467%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
 | Core clock after synthesis, slow corner | worst setup slack −1,625.8 ps at 1.667 ns, of which 1,806 ps is one unbuffered gate driving the read address of the 64 gate list macros. The next worst path is −37.5 ps (37 levels) | 600 MHz | `make synth` |
 | Cells after synthesis | 1,087,563 cells, 193,729 flops, 184 RAM macros | | `make synth` |
-| Line and branch coverage of the RTL | 97.0% of lines, 97.8% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
+| Line and branch coverage of the RTL | 97.0% of lines, 97.9% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
 | Formal proofs | 4 unbounded proofs and 3 covers pass, and the same properties hold as SVA under random stimulus | | `make formal` |
 
 ## Known issues
@@ -114,7 +114,7 @@ listed test that passes. `make mutants` does the same for a surviving mutant nam
 Failing checks:
 
 - Coverage is below its target for cover points. `make coverage` gives 97.0% of the RTL's lines
-  and 97.8% of its branches as Verilator counts them (one point per block and per branch arm),
+  and 97.9% of its branches as Verilator counts them (one point per block and per branch arm),
   above the 90% limit, but one of the 41 cover points of the bound checkers is never hit: an
   offer withdrawn by egress selection (`c_withdrawn`). It needs a time step in the one or two
   cycles in which an offer waits for `start_ready`, and `step_at_offer` found no such cycle in
@@ -150,9 +150,10 @@ Missed or unmeasured targets:
   macros. The transmit bridges (333,790 cells for eight), the gate scheduler (254,026 cells,
   41,290 flops) and the receive bridges (224,865 cells for eight) are the largest units, and
   their flop counts have not been reviewed against their rates.
-- The CI run is above half an hour: `make test` alone took 29 minutes with seven jobs on eight
-  cores, of which the top-level bench takes about 9 minutes to compile, and `make mutants`
-  builds three shared mutant benches and runs 36 rows on top of it.
+- The CI run is just above half an hour on eight cores: lint, elab and `make test` took 22
+  minutes in `.ci/run` from a clean clone (the top-level bench takes about 9 minutes to
+  compile), and `make formal`, `make coverage` and `make mutants` 10 more (mutants 8.6 minutes
+  for 35 rows in three shared bench builds and eight row builds).
 - There is no `make pnr` target, so place and route and the gate-level check from unknown values
   in Icarus have not been run. The register file's clock gate opens on `psel` directly, and the
   hold check of `psel` at that gate is left to place and route.

@@ -11,7 +11,7 @@ RTL_LIST := rtl/pgt_switch.f
 RTL_FILES = $(shell grep -v '^+' $(RTL_LIST))
 LIB_CHECKERS := $(addprefix dv/checkers/,pgt_sync_bit_chk.sv pgt_reset_sync_chk.sv \
   pgt_sync_pulse_chk.sv pgt_sync_data_chk.sv pgt_async_fifo_chk.sv pgt_clock_gate_chk.sv \
-  pgt_ram_sp_chk.sv pgt_ram_1r1w_chk.sv pgt_lib_bind.sv)
+  pgt_ram_sp_chk.sv pgt_ram_1r1w_chk.sv pgt_chk_arm.sv pgt_lib_bind.sv)
 
 # Coverage data for make coverage. COVERAGE= gives a faster build without it.
 COVERAGE ?= --coverage-line --coverage-user dv/coverage/testbench.vlt
@@ -28,7 +28,8 @@ LIB_SOURCES := -f rtl/lib.f $(LIB_CHECKERS)
 
 LOOKUP_TOP := pgt_lookup_tb
 LOOKUP_SOURCES := -Idv/tb/lookup rtl/lib/pgt_ram_sp.v rtl/common/pgt_rr_arbiter.v $(wildcard rtl/lookup/*.v) \
-  dv/checkers/pgt_ram_sp_chk.sv dv/checkers/pgt_lookup_chk.sv dv/tb/lookup/pgt_lookup_tb.sv
+  dv/checkers/pgt_ram_sp_chk.sv dv/checkers/pgt_chk_arm.sv dv/checkers/pgt_lookup_chk.sv \
+  dv/tb/lookup/pgt_lookup_bind.sv dv/tb/lookup/pgt_lookup_tb.sv
 LOOKUP_TESTS := random move same_set full_set aging apb_traffic stream flood filter nonstream \
   throughput aging_order
 

@@ -95,8 +95,11 @@ simulator's error count at the end and fails if any assertion fired, and it
 reports failures during the first reset apart from later ones.
 
 A test prints its progress and ends with exactly one line, ``PASS <name>`` or
-``FAIL <name>: <reason>``. A watchdog (``+WATCHDOG=<cycles>``, 2,000,000 core
-cycles by default) fails a hung test. ``+PPM=<n>`` spreads the port clocks
+``FAIL <name>: <reason>``. Every bound checker arms once its reset has been low
+at a clock edge and is then released. A checker that never armed prints its
+own ``FAIL`` line when the simulation ends, so the test fails even after
+``PASS``. A watchdog (``+WATCHDOG=<cycles>``, 2,000,000 core cycles by
+default) fails a hung test. ``+PPM=<n>`` spreads the port clocks
 over ±n ppm of their nominal frequency. Port clocks share one phase
 unless you give ``+SPREAD_PHASE``, because every distinct edge time costs a full
 evaluation of the design. ``+TRACE`` prints every frame at the clients and every

@@ -72,10 +72,18 @@ module pgt_async_fifo_chk #(
 
   // Check the write side
   // Flops start random, so no property holds before the first reset
-  bit rd_rst_n_seen = 1'b0;
-  bit wr_rst_n_seen = 1'b0;
-  always @(negedge rd_rst_n) rd_rst_n_seen <= 1'b1;
-  always @(negedge wr_rst_n) wr_rst_n_seen <= 1'b1;
+  logic rd_rst_n_seen;
+  logic wr_rst_n_seen;
+  pgt_chk_arm u_arm_rd (
+      .clk       (rd_clk),
+      .rst_n     (rd_rst_n),
+      .reset_seen(rd_rst_n_seen)
+  );
+  pgt_chk_arm u_arm_wr (
+      .clk       (wr_clk),
+      .rst_n     (wr_rst_n),
+      .reset_seen(wr_rst_n_seen)
+  );
 
   a_wr_known :
   assert property (@(posedge wr_clk) disable iff (!wr_rst_n || !wr_rst_n_seen) wr_known)

@@ -126,8 +126,12 @@ module pgt_egress_chk #(
 
   // Check the start handshake
   // Flops start random, so no property holds before the first reset
-  bit rst_n_seen = 1'b0;
-  always @(negedge rst_n) rst_n_seen <= 1'b1;
+  logic rst_n_seen;
+  pgt_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(rst_n_seen)
+  );
 
   // An offer may be withdrawn only when its gate closes, or when hold rises
   // over a preemptable offer

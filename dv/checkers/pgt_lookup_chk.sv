@@ -108,11 +108,13 @@ module pgt_lookup_chk (
   end
 
   // Check the request side
-  // Flops start random, so no property holds before the first reset. A reset
-  // that is low from time 0 has no falling edge, so a clock edge in reset also
-  // arms the checks.
-  bit rst_n_seen = 1'b0;
-  always @(negedge rst_n or posedge clk) if (!rst_n) rst_n_seen <= 1'b1;
+  // Flops start random, so no property holds before the first reset
+  logic rst_n_seen;
+  pgt_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(rst_n_seen)
+  );
 
   a_known_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) !$isunknown(lkp_req_ready))
@@ -230,8 +232,12 @@ module pgt_lookup_order_chk (
 );
 
   int unsigned queued;
-  bit rst_n_seen = 1'b0;
-  always @(negedge rst_n or posedge clk) if (!rst_n) rst_n_seen <= 1'b1;
+  logic rst_n_seen;
+  pgt_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(rst_n_seen)
+  );
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) queued <= 0;
@@ -280,8 +286,12 @@ module pgt_lookup_stream_chk #(
   localparam int ROWS = 1 << ROW_WIDTH;
 
   int unsigned reads_seen[SEARCHES];
-  bit rst_n_seen = 1'b0;
-  always @(negedge rst_n or posedge clk) if (!rst_n) rst_n_seen <= 1'b1;
+  logic rst_n_seen;
+  pgt_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(rst_n_seen)
+  );
 
   // Count the rows each search has compared since it joined
   always_ff @(posedge clk or negedge rst_n) begin

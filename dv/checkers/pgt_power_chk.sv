@@ -66,8 +66,12 @@ module pgt_power_chk (
   wire reg_en = slice_en[PGT_SLICE_REGFILE];
 
   // Flops start random, so no property holds before the first reset
-  bit rst_n_seen = 1'b0;
-  always @(negedge rst_n) rst_n_seen <= 1'b1;
+  logic rst_n_seen;
+  pgt_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(rst_n_seen)
+  );
 
   // Count the cycles and rises of each enable, for the report at the end
   longint cycles;

@@ -8,8 +8,12 @@ module pgt_reg_counters_chk (
     input [119:0] carry_out
 );
 
-  bit rst_n_seen = 1'b0;
-  always @(negedge rst_n) rst_n_seen <= 1'b1;
+  logic rst_n_seen;
+  pgt_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(rst_n_seen)
+  );
 
   // A second carry while one is pending would be lost
   a_carry_kept :

@@ -14,9 +14,13 @@ module pgt_reset_sync_chk #(
   wire input_settled;
 
   // Flops start random, so nothing holds before the first reset
-  bit reset_seen = 1'b0;
+  logic reset_seen;
 
-  always @(negedge rst_n_in) reset_seen <= 1'b1;
+  pgt_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n_in),
+      .reset_seen(reset_seen)
+  );
 
   // Conditions for the properties
   assign input_settled = cycles_in_released == STAGES;

@@ -33,8 +33,12 @@ module pgt_sync_bit_chk #(
   end
 
   // Flops start random, so no property holds before the first reset
-  bit rst_n_seen = 1'b0;
-  always @(negedge rst_n) rst_n_seen <= 1'b1;
+  logic rst_n_seen;
+  pgt_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(rst_n_seen)
+  );
 
   a_reset_value :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) first_cycle |-> q == RESET_WORD)

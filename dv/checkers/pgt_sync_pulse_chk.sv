@@ -46,12 +46,24 @@ module pgt_sync_pulse_chk (
 
   // Check the source side
   // Flops start random, so no property holds before the first reset
-  bit both_rst_n_seen = 1'b0;
-  bit dst_rst_n_seen = 1'b0;
-  bit src_rst_n_seen = 1'b0;
-  always @(negedge both_rst_n) both_rst_n_seen <= 1'b1;
-  always @(negedge dst_rst_n) dst_rst_n_seen <= 1'b1;
-  always @(negedge src_rst_n) src_rst_n_seen <= 1'b1;
+  logic both_rst_n_seen;
+  logic dst_rst_n_seen;
+  logic src_rst_n_seen;
+  pgt_chk_arm u_arm_both (
+      .clk       (dst_clk),
+      .rst_n     (both_rst_n),
+      .reset_seen(both_rst_n_seen)
+  );
+  pgt_chk_arm u_arm_dst (
+      .clk       (dst_clk),
+      .rst_n     (dst_rst_n),
+      .reset_seen(dst_rst_n_seen)
+  );
+  pgt_chk_arm u_arm_src (
+      .clk       (src_clk),
+      .rst_n     (src_rst_n),
+      .reset_seen(src_rst_n_seen)
+  );
 
   a_src_known :
   assert property (@(posedge src_clk) disable iff (!src_rst_n || !src_rst_n_seen) src_known)

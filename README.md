@@ -169,10 +169,10 @@ Checks not run or not in CI:
 - The formal proofs cover the FIFO, the round-robin arbiter, the commit order and the
   reference-count pipeline. The FRER duplicate rule is checked by a bound assertion and the
   Murphi models, not by a proof of the RTL.
-- The bound checkers arm on a falling reset edge. The lookup checker now also arms when its
-  bench starts in reset, but the buffer, FRER and gate checkers use the old pattern, and their
-  benches start with reset low, so they may stay off for some seeds (found by reading, not run).
-  `pgt_ram_sp_chk` is compiled into the lookup bench but not bound there.
+- The gate scheduler and bridge checkers (`pgt_gate_chk`, `pgt_rx_bridge_chk`,
+  `pgt_tx_bridge_chk`) still arm on a falling reset edge, so with a reset low from time 0 they
+  may stay off for some seeds, and no test fails when they do (by reading). Every other bound
+  checker arms from the reset level through `pgt_chk_arm` and fails its test if it never armed.
 
 Weaknesses:
 

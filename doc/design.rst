@@ -174,27 +174,34 @@ Egress selection
 
 Each port has one selector (``pgt_egress_select``) that serves both of its
 paths. It recomputes the wire time of every head frame in a four-stage
-pipeline from the head length and R-tag flags. Times are held in units of
-1/15 ns, in which a core cycle, a 10G byte, a 1G byte and the scheduler's
+pipeline from the head length and R-tag flags. Times are held in units of 1/15
+ns, in which a core cycle, a 10G byte, a 1G byte and the scheduler's
 nanosecond are all whole numbers, so no stage needs more than one add. The
 selector projects the end of the last express frame and the end of the
 preemptable frames it has started, as the guard-band rules of the
-specification describe. ``L_max`` is 232 core cycles plus 3 port cycles
-(405.9 ns at 10G, 410.7 ns at 1G). It is selection, dequeue, 218 cycles of
-read grants, RAM read and edit (229 cycles), rounded up, plus the FIFO
-crossing. A close or hold time is scaled in one stage and compared with the
-projected end in the next, so a new gate time reaches an offer in 3 core
-cycles, as the selection step of ``L_max`` assumes. The margin added to every
-frame is the edge tolerance of two port cycles, those 3 core cycles and 1 ns,
-because the scheduler's whole nanoseconds need not fall by exactly 5 over 3
-cycles. The highest passing class on a free path is offered, express first,
-and no new offer is made for eight cycles after a start.
+specification describe. ``L_max`` is 232 core cycles plus 3 port cycles (405.9
+ns at 10G, 410.7 ns at 1G). It is selection, up to 2 cycles for the buffer to
+take the offer, dequeue, 218 cycles of read grants, RAM read and edit (231
+cycles), rounded up, plus the FIFO crossing. The egress checker asserts that
+no offer waits longer than those 2 cycles. A close or hold time is scaled in
+one stage and compared with the projected end in the next, so a new gate time
+reaches an offer in 3 core cycles, as the selection step of ``L_max`` assumes.
+The margin added to every frame is the edge tolerance of two port cycles,
+those 3 core cycles and 1 ns, because the scheduler's whole nanoseconds need
+not fall by exactly 5 over 3 cycles. The highest passing class on a free path
+is offered, express first, and no new offer is made for eight cycles after a
+start.
 
-A close time of 0 stops every start of its class. Because the selector decides
-on a value 3 cycles old, it relies on the scheduler never to force a close time
-to 0 while an offer can stand. Apart from a closed gate, a forced 0 must start
-while every queue of the port is empty and last until the times are valid
-again, so no offer is made on a value sampled before such a gap.
+A close time of 0 stops every start of its class. A saturated close or hold
+time is scaled like any other, so it bounds a frame by its value rather than
+letting every frame pass. The projections are kept two bits wider than the
+wider of a scaled close time and a wire time, because a projection can pass
+the largest close time by one frame, its tail and ``L_max``. Because the
+selector decides on a value 3 cycles old, it relies on the scheduler never to
+force a close time to 0 while an offer can stand. Apart from a closed gate, a
+forced 0 must start while every queue of the port is empty and last until the
+times are valid again, so no offer is made on a value sampled before such a
+gap.
 
 An express candidate is tested from ``max(t + L_max, Ex)`` plus the part of the
 preemptable projection that cannot be preempted (at most ``Np``), or from the

@@ -903,6 +903,7 @@ parts are:
 Step                                                     Shortest     Longest
 =======================================================  ===========  ===========
 Selection                                                3 Tc         3 Tc
+Wait for the buffer to take the start                    0 Tc         2 Tc
 Dequeue                                                  2 Tc         2 Tc
 Read grants of the header word and ``P`` data words      (1 + P) Tc   218 Tc
 RAM read                                                 3 Tc         3 Tc
@@ -944,19 +945,24 @@ Port  ``L_min``                     ``L_max``
 1G    14 Tc + 2 Tp = 39.3 ns        232 Tc + 3 Tp = 410.7 ns
 ====  ============================  ============================
 
-``L_max`` rounds the sum of the longest column (229 Tc) up to 232 Tc. A frame
-shorter than ``P`` data words is presented as soon as it is complete, so its
-shortest latency is correspondingly less. The scheduler evaluates gate
-openings ``L_max`` early, and the guard band assumes ``L_max``.
+The selector offers each start to the buffer, which takes it within 2 Tc
+unless the offer is withdrawn. ``L_max`` rounds the sum of the longest column
+(231 Tc) up to 232 Tc. A frame shorter than ``P`` data words is presented as
+soon as it is complete, so its shortest latency is correspondingly less. The
+scheduler evaluates gate openings ``L_max`` early, and the guard band assumes
+``L_max``.
 
 Guard bands
 ~~~~~~~~~~~
 
 All times in this section are on the PTP timescale as seen by the core at the
-decision time ``t``. For a frame ``f`` at a port with byte time ``bt`` (0.8 ns
-at 10G, 8 ns at 1G), the egress length ``Le`` is the received length plus 6
-if an R-tag is inserted, or minus 6 if one is removed. Its wire time, which
-includes preamble, FCS and the minimum inter-frame gap, is::
+decision time ``t``, the core cycle in which the selector offers the start.
+Because ``L_max`` includes the wait for the buffer to take the offer, the rules
+below hold for a start taken up to 2 Tc after ``t``. For a frame ``f`` at a
+port with byte time ``bt`` (0.8 ns at 10G, 8 ns at 1G), the egress length
+``Le`` is the received length plus 6 if an R-tag is inserted, or minus 6 if
+one is removed. Its wire time, which includes preamble, FCS and the minimum
+inter-frame gap, is::
 
     D(f) = (max(Le, 60) + 24) * bt
 
@@ -966,8 +972,13 @@ mCRC. When preemption is active, a preemptable frame on the wire can therefore
 hold back an express frame by at most 123 bytes of wire time,
 ``Np = 123 * bt``. The edge tolerance is ``G = 2
 Tp``. The scheduler gives, per class ``c``, the time ``Uc`` until its gate
-closes and the time ``Uh`` until hold next rises (see `Gate scheduler`_). The
-selector keeps two projections per port:
+closes and the time ``Uh`` until hold next rises (see `Gate scheduler`_), in
+whole nanoseconds that saturate at the largest value of their field. The
+selector takes a saturated value, an unlimited one included, as that many
+nanoseconds. The largest value must exceed ``L_max + D + G`` for the longest
+frame at 1G (12,858.7 ns), so that a frame held back by a saturated value still
+passes in time to start as soon as the wire is free. The selector keeps two
+projections per port:
 
 * ``Ex``, the projected end of the last express frame started.
 * ``Pp``, the projected end of the preemptable frames started. It stands

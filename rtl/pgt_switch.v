@@ -680,7 +680,8 @@ module pgt_switch (
   generate
     for (gp = 0; gp < PGT_PORTS; gp = gp + 1) begin : g_tx
       pgt_egress_select #(
-          .XG((gp < PGT_XG_PORTS) ? 1 : 0)
+          .XG         ((gp < PGT_XG_PORTS) ? 1 : 0),
+          .UNTIL_WIDTH(PGT_UNTIL_WIDTH)
       ) u_egress_select (
           .clk             (slice_clk[PGT_SLICE_EGRESS_LSB+gp]),
           .rst_n           (rst_n),

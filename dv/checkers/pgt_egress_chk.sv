@@ -1,33 +1,34 @@
 // Egress selection checker
 
 module pgt_egress_chk #(
-    parameter integer XG = 0
+    parameter integer XG = 0,
+    parameter integer UNTIL_WIDTH = 24
 ) (
-    input logic            clk,
-    input logic            rst_n,
-    input logic [     7:0] q_nonempty,
-    input logic [8*11-1:0] q_head_len,
-    input logic [     7:0] q_head_rtag,
-    input logic [     7:0] q_head_seq_valid,
-    input logic [     1:0] ctx_busy,
-    input logic            start_valid,
-    input logic            start_ready,
-    input logic [     2:0] start_class,
-    input logic            start_path,
-    input logic            start_timed,
-    input logic [    30:0] start_release,
-    input logic            cfg_port_enable,
-    input logic            cfg_backbone,
-    input logic [     7:0] cfg_path_map,
-    input logic            preempt_active,
-    input logic            abort,
-    input logic [     7:0] gsc_open,
-    input logic [     7:0] gsc_open_early,
-    input logic [    30:0] gsc_open_time,
-    input logic [8*24-1:0] gsc_until_close,
-    input logic            gsc_hold,
-    input logic [    23:0] gsc_until_hold,
-    input logic [     7:0] gsc_close_lpi
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [              7:0] q_nonempty,
+    input logic [         8*11-1:0] q_head_len,
+    input logic [              7:0] q_head_rtag,
+    input logic [              7:0] q_head_seq_valid,
+    input logic [              1:0] ctx_busy,
+    input logic                     start_valid,
+    input logic                     start_ready,
+    input logic [              2:0] start_class,
+    input logic                     start_path,
+    input logic                     start_timed,
+    input logic [             30:0] start_release,
+    input logic                     cfg_port_enable,
+    input logic                     cfg_backbone,
+    input logic [              7:0] cfg_path_map,
+    input logic                     preempt_active,
+    input logic                     abort,
+    input logic [              7:0] gsc_open,
+    input logic [              7:0] gsc_open_early,
+    input logic [             30:0] gsc_open_time,
+    input logic [8*UNTIL_WIDTH-1:0] gsc_until_close,
+    input logic                     gsc_hold,
+    input logic [  UNTIL_WIDTH-1:0] gsc_until_hold,
+    input logic [              7:0] gsc_close_lpi
 );
 
   `include "pgt_defs.vh"
@@ -39,10 +40,11 @@ module pgt_egress_chk #(
   localparam longint TAIL = 123 * BYTE_TIME;
   localparam longint EDGE = 2 * PORT_CYCLE;
 
-  // Longest start latency, 232 core cycles and 3 port cycles
+  // Longest start latency, 232 core cycles and 3 port cycles, of which at
+  // most 2 core cycles are an offer's wait for start_ready
   localparam longint LMAX = 232 * CYCLE + 3 * PORT_CYCLE;
+  localparam int START_WAIT_LIMIT = 2;
 
-  localparam longint NEVER = -1;
   localparam logic PATH_EXPRESS = 1'(PGT_PATH_EXPRESS);
   localparam logic PATH_PREEMPT = 1'(PGT_PATH_PREEMPT);
   localparam longint RTAG_BYTES = longint'(PGT_RTAG_BYTES);
@@ -59,8 +61,9 @@ module pgt_egress_chk #(
     return (length + OVERHEAD_BYTES) * BYTE_TIME;
   endfunction
 
-  function automatic longint to_units(logic [23:0] ns);
-    return &ns ? NEVER : longint'(ns) * 15;
+  // Take a saturated time as its value, which is a lower bound
+  function automatic longint to_units(logic [UNTIL_WIDTH-1:0] ns);
+    return longint'(ns) * 15;
   endfunction
 
   function automatic longint max2(longint a, longint b);
@@ -86,21 +89,15 @@ module pgt_egress_chk #(
     free_preempt = max2(max2(LMAX, express_left), preempt_left);
     free_express = preempt_active ? max2(LMAX, express_left) + min2(preempt_left, TAIL) :
         free_preempt;
-    frame_deadline = to_units(gsc_until_close[start_class*24+:24]);
+    frame_deadline = to_units(gsc_until_close[start_class*UNTIL_WIDTH+:UNTIL_WIDTH]);
     if (start_path == PATH_EXPRESS) begin
       frame_amount = frame_time;
-      guard_ok = frame_deadline == NEVER || free_express + frame_amount + EDGE <= frame_deadline;
+      guard_ok = free_express + frame_amount + EDGE <= frame_deadline;
     end else begin
-      if (to_units(
-              gsc_until_hold
-          ) != NEVER && (frame_deadline == NEVER || to_units(
-              gsc_until_hold
-          ) < frame_deadline)) begin
-        frame_deadline = to_units(gsc_until_hold);
-      end
+      frame_deadline = min2(frame_deadline, to_units(gsc_until_hold));
       frame_amount = (preempt_active && !gsc_close_lpi[start_class]) ? min2(frame_time, TAIL) :
           frame_time;
-      guard_ok = frame_deadline == NEVER || free_preempt + frame_amount + EDGE <= frame_deadline;
+      guard_ok = free_preempt + frame_amount + EDGE <= frame_deadline;
     end
   end
 
@@ -146,6 +143,21 @@ module pgt_egress_chk #(
       start_path
   ) == PATH_PREEMPT && gsc_hold))
   else $error("start withdrawn or changed before it was accepted");
+
+  // The start wait is a row of L_max, so an offer must be taken or withdrawn
+  // within it
+  int unsigned start_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) start_wait <= 0;
+    else if (start_valid && !start_ready) start_wait <= start_wait + 1;
+    else start_wait <= 0;
+  end
+
+  a_start_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      start_valid |-> start_wait <= START_WAIT_LIMIT)
+  else $error("offer of class %0d waited %0d cycles for start_ready", start_class, start_wait);
 
   a_start_enabled :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) accept |-> cfg_port_enable && !abort)
@@ -223,4 +235,7 @@ module pgt_egress_chk #(
 
 endmodule
 
-bind pgt_egress_select pgt_egress_chk #(.XG(XG)) u_egress_chk (.*);
+bind pgt_egress_select pgt_egress_chk #(
+    .XG         (XG),
+    .UNTIL_WIDTH(UNTIL_WIDTH)
+) u_egress_chk (.*);

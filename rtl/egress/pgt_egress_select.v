@@ -1,37 +1,38 @@
 // Egress selection
 
 module pgt_egress_select #(
-    parameter integer XG = 0
+    parameter integer XG = 0,
+    parameter integer UNTIL_WIDTH = 24
 ) (
-    input  wire            clk,
-    input  wire            rst_n,
-    input  wire [     7:0] q_nonempty,
-    input  wire [8*11-1:0] q_head_len,
-    input  wire [     7:0] q_head_rtag,
-    input  wire [     7:0] q_head_seq_valid,
-    input  wire [     1:0] ctx_busy,
-    output wire            start_valid,
-    input  wire            start_ready,
-    output wire [     2:0] start_class,
-    output wire            start_path,
-    output wire            start_timed,
-    output wire [    30:0] start_release,
-    input  wire            cfg_port_enable,
-    input  wire            cfg_backbone,
-    input  wire [     7:0] cfg_path_map,
-    input  wire            preempt_active,
+    input  wire                     clk,
+    input  wire                     rst_n,
+    input  wire [              7:0] q_nonempty,
+    input  wire [         8*11-1:0] q_head_len,
+    input  wire [              7:0] q_head_rtag,
+    input  wire [              7:0] q_head_seq_valid,
+    input  wire [              1:0] ctx_busy,
+    output wire                     start_valid,
+    input  wire                     start_ready,
+    output wire [              2:0] start_class,
+    output wire                     start_path,
+    output wire                     start_timed,
+    output wire [             30:0] start_release,
+    input  wire                     cfg_port_enable,
+    input  wire                     cfg_backbone,
+    input  wire [              7:0] cfg_path_map,
+    input  wire                     preempt_active,
     /* verilator lint_off SYMRSVDWORD */
     // The interface fixes this name; it is not used as a C++ symbol
-    input  wire            abort,
+    input  wire                     abort,
     /* verilator lint_on SYMRSVDWORD */
-    input  wire [     7:0] gsc_open,
-    input  wire [     7:0] gsc_open_early,
-    input  wire [    30:0] gsc_open_time,
-    input  wire [8*24-1:0] gsc_until_close,
-    input  wire            gsc_hold,
-    input  wire [    23:0] gsc_until_hold,
-    input  wire [     7:0] gsc_close_lpi,
-    output wire            busy
+    input  wire [              7:0] gsc_open,
+    input  wire [              7:0] gsc_open_early,
+    input  wire [             30:0] gsc_open_time,
+    input  wire [8*UNTIL_WIDTH-1:0] gsc_until_close,
+    input  wire                     gsc_hold,
+    input  wire [  UNTIL_WIDTH-1:0] gsc_until_hold,
+    input  wire [              7:0] gsc_close_lpi,
+    output wire                     busy
 );
 
   `include "pgt_defs.vh"
@@ -39,8 +40,11 @@ module pgt_egress_select #(
   // Times are kept in units of 1/15 ns. A core cycle (5/3 ns), a 10G byte
   // (0.8 ns), a 1G byte (8 ns) and the gate scheduler's nanosecond are then
   // all whole numbers of units, and every scaling is one add of two shifts.
-  localparam integer TIME_WIDTH = PGT_UNTIL_WIDTH + 4;
+  // A projection can pass the longest close or hold time by one frame, its
+  // tail and L_max, so two bits above the wider of the two are kept.
   localparam integer WIRE_WIDTH = 18;
+  localparam integer SCALED_WIDTH = UNTIL_WIDTH + 4;
+  localparam integer TIME_WIDTH = ((SCALED_WIDTH > WIRE_WIDTH) ? SCALED_WIDTH : WIRE_WIDTH) + 2;
   localparam integer CYCLE_UNITS = 25;
   localparam integer BYTE_UNITS = (XG != 0) ? 12 : 120;
   localparam integer PORT_CYCLE_UNITS = (XG != 0) ? 96 : 120;
@@ -49,17 +53,19 @@ module pgt_egress_select #(
   localparam integer TAIL_BYTES = 123;
   localparam integer TAIL_UNITS = TAIL_BYTES * BYTE_UNITS;
 
-  // Longest start latency L_max: selection, dequeue, read grants of the
-  // header and the preload, RAM read, edit and FIFO write (229 core cycles,
-  // rounded up to 232), then the FIFO crossing to the client
+  // Longest start latency L_max: selection, the wait for start_ready,
+  // dequeue, read grants of the header and the preload, RAM read, edit and
+  // FIFO write (231 core cycles, rounded up to 232), then the FIFO crossing
+  // to the client
   localparam integer SELECT_CYCLES = 3;
+  localparam integer START_WAIT_CYCLES = 2;
   localparam integer DEQUEUE_CYCLES = 2;
   localparam integer READ_GRANT_CYCLES = 218;
   localparam integer RAM_CYCLES = 3;
   localparam integer EDIT_CYCLES = 3;
-  localparam integer ROUND_CYCLES = 3;
-  localparam integer LMAX_CORE_CYCLES = SELECT_CYCLES + DEQUEUE_CYCLES + READ_GRANT_CYCLES +
-      RAM_CYCLES + EDIT_CYCLES + ROUND_CYCLES;
+  localparam integer ROUND_CYCLES = 1;
+  localparam integer LMAX_CORE_CYCLES = SELECT_CYCLES + START_WAIT_CYCLES + DEQUEUE_CYCLES +
+      READ_GRANT_CYCLES + RAM_CYCLES + EDIT_CYCLES + ROUND_CYCLES;
   localparam integer LMAX_PORT_CYCLES = 3;
   localparam integer LMAX_UNITS = LMAX_CORE_CYCLES * CYCLE_UNITS +
       LMAX_PORT_CYCLES * PORT_CYCLE_UNITS;
@@ -79,7 +85,7 @@ module pgt_egress_select #(
 
   localparam [0:0] PATH_EXPRESS = PGT_PATH_EXPRESS[0:0];
   localparam [0:0] PATH_PREEMPT = PGT_PATH_PREEMPT[0:0];
-  localparam [TIME_WIDTH-1:0] TIME_NEVER = {TIME_WIDTH{1'b1}};
+  localparam [TIME_WIDTH-1:0] TIME_FAR = {TIME_WIDTH{1'b1}};
   localparam [TIME_WIDTH-1:0] LMAX = LMAX_UNITS[TIME_WIDTH-1:0];
   localparam [TIME_WIDTH-1:0] TAIL = TAIL_UNITS[TIME_WIDTH-1:0];
   localparam [TIME_WIDTH-1:0] CYCLE = CYCLE_UNITS[TIME_WIDTH-1:0];
@@ -156,6 +162,7 @@ module pgt_egress_select #(
   wire                            egr_offer_allowed;
   wire                            egr_config_changed;
   wire                            egr_can_offer;
+  wire    [       TIME_WIDTH-1:0] egr_hold_wide;
   wire    [       TIME_WIDTH-1:0] egr_lmax_express_now;
   wire    [       TIME_WIDTH-1:0] egr_tail_block_now;
   wire    [       TIME_WIDTH-1:0] egr_all_free_now;
@@ -178,8 +185,8 @@ module pgt_egress_select #(
         q_nonempty[c], q_head_rtag[c], q_head_seq_valid[c], head_length
       };
       wire key_changed;
-      wire [PGT_UNTIL_WIDTH-1:0] close_ns = gsc_until_close[c*PGT_UNTIL_WIDTH+:PGT_UNTIL_WIDTH];
-      wire [TIME_WIDTH-1:0] close_wide = {{(TIME_WIDTH - PGT_UNTIL_WIDTH) {1'b0}}, close_ns};
+      wire [UNTIL_WIDTH-1:0] close_ns = gsc_until_close[c*UNTIL_WIDTH+:UNTIL_WIDTH];
+      wire [TIME_WIDTH-1:0] close_wide = {{(TIME_WIDTH - UNTIL_WIDTH) {1'b0}}, close_ns};
       wire [WIRE_WIDTH-1:0] bytes_wide;
       wire relaxed = cfg_path_map[c] & preempt_active & ~gsc_close_lpi[c];
       wire [TIME_WIDTH-1:0] free_s4;
@@ -269,12 +276,11 @@ module pgt_egress_select #(
         end
       end
 
-      // Convert the time to close into units
+      // Convert the time to close into units. A saturated time is only a lower
+      // bound, so it is converted like any other, never taken as unlimited.
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          egr_until_s3 <= TIME_NEVER;
-        end else if (&close_ns) begin
-          egr_until_s3 <= TIME_NEVER;
+          egr_until_s3 <= TIME_FAR;
         end else begin
           egr_until_s3 <= (close_wide << 4) - close_wide;
         end
@@ -292,8 +298,7 @@ module pgt_egress_select #(
         end
       end
 
-      // Compare with the close and the next hold. Never is all ones, so no
-      // end can pass it.
+      // Compare with the close and the next hold
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           egr_fit_s6 <= 1'b0;
@@ -308,13 +313,13 @@ module pgt_egress_select #(
   endgenerate
 
   // Convert the time to the next hold
+  assign egr_hold_wide = {{(TIME_WIDTH - UNTIL_WIDTH) {1'b0}}, gsc_until_hold};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      egr_hold_until_s3 <= TIME_NEVER;
-    end else if (&gsc_until_hold) begin
-      egr_hold_until_s3 <= TIME_NEVER;
+      egr_hold_until_s3 <= TIME_FAR;
     end else begin
-      egr_hold_until_s3 <= ({4'd0, gsc_until_hold} << 4) - {4'd0, gsc_until_hold};
+      egr_hold_until_s3 <= (egr_hold_wide << 4) - egr_hold_wide;
     end
   end
 
@@ -558,10 +563,10 @@ module pgt_egress_select #(
     end
   end
 
-  assign start_valid   = egr_offer_valid & egr_offer_allowed;
-  assign start_class   = egr_offer_class;
-  assign start_path    = egr_offer_path;
-  assign start_timed   = egr_offer_timed;
+  assign start_valid = egr_offer_valid & egr_offer_allowed;
+  assign start_class = egr_offer_class;
+  assign start_path = egr_offer_path;
+  assign start_timed = egr_offer_timed;
   assign start_release = egr_offer_release;
 
   // Report an offer or a projected frame for the clock enable. The wire-free

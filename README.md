@@ -188,8 +188,9 @@ Weaknesses:
   for 8 cycles after a queue fills when all had been empty for 8 cycles or more, which holds
   back that start. This relies on the gate slice staying clocked for 7 cycles after the last
   queue empties, which the power checker asserts.
-- An offer that waits one or two cycles for `start_ready` starts later than its decision, and
-  only the rounding slack of `L_max` covers that wait (by reading).
+- The wait of an offer for `start_ready` is a row of `L_max` (at most 2 core cycles). The bound
+  comes from reading the buffer's start condition, and the egress checker asserts it in every
+  top-level test, but no test drives the wait to its limit.
 - The transmit port side compares only bit 0 of the seconds with a release time, so a time step
   of exactly 2 s looks like no step.
 - A frame that finishes at its client just as the core side resets can lose its TX count in the

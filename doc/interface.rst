@@ -779,7 +779,10 @@ Recovery reset and timeout
 
 A tick is ``FRER_TICK`` core cycles (600,000, or 1 ms, after reset). After a
 write to ``FRER_TICK``, the next tick comes at most the new number of core
-cycles later. On every tick a background scan visits all 256 handles. For a
+cycles later. ``FRER_TICK`` is never below 512 unless it is 0, which stops
+the ticks. A write of 1 to 511 stores 512 and reads back as 512, because a
+shorter tick could come before the scan of the previous one has ended. On
+every tick a background scan visits all 256 handles. For a
 handle with ``cfg.recover`` set, ``take_any`` = 0 and ``cfg.timeout`` not zero,
 it decrements ``remaining``, and when ``remaining`` reaches 0 it performs a
 recovery reset::
@@ -1261,7 +1264,8 @@ Offset  Register          Access  Reset         Fields
 0x024   BANK_TIMING       RW      0x0040_0010   [7:0] wake lead, [23:16] sleep hold-off
                                                 (core cycles)
 0x028   BANK_STATUS       RO      0x0000_FF00   [7:0] ``bank_sleep``, [15:8] bank usable
-0x02C   FRER_TICK         RW      0x0009_27C0   [23:0] core cycles per tick
+0x02C   FRER_TICK         RW      0x0009_27C0   [23:0] core cycles per tick, 0 or
+                                                at least 512
 0x030   FRER_LATENT       RW      0x0010_03E8   [15:0] test period in ticks,
                                                 [31:16] difference threshold
 0x034   FREE_CELLS        RO      0x0000_03F8   [10:0] free cells, not counting

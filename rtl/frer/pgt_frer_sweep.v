@@ -54,8 +54,9 @@ module pgt_frer_sweep (
       (frer_scans + 1'b1 >= cfg_latent_period);
 
   // Hold ticks that arrive during a scan or the clear. Past fifteen waiting
-  // ticks a new one is dropped, which only a FRER_TICK shorter than a scan can
-  // cause.
+  // ticks a new one is dropped. The register keeps FRER_TICK at twice a scan
+  // or more, so a scan ends before the next tick unless commits and commands
+  // take about half of its cycles.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frer_pending <= {PENDING_WIDTH{1'b0}};

@@ -26,6 +26,10 @@ localparam [15:0] PGT_REG_FREE_CELLS = 16'h0034;
 localparam [15:0] PGT_REG_FREE_DESC = 16'h0038;
 localparam [15:0] PGT_REG_MIN_SLEEP = 16'h003C;
 
+// Shortest FRER tick, a 256-handle scan with room for the commits and
+// commands that delay its visits
+localparam [23:0] PGT_FRER_TICK_MIN = 24'd512;
+
 // Per-port configuration, stride 4
 localparam [15:0] PGT_REG_PORT_CFG = 16'h0040;
 localparam [15:0] PGT_REG_NONSTREAM_MASK = 16'h0060;

@@ -205,6 +205,11 @@ module pgt_regfile (
   reg [31:0] frer_state_q;
   reg [31:0] frer_count_q;
 
+  // Raise a FRER tick shorter than a scan to the shortest one. Zero is kept,
+  // because it stops the ticks.
+  wire [23:0] frer_tick_write = ((pwdata[23:0] != 24'd0) && (pwdata[23:0] < PGT_FRER_TICK_MIN)) ?
+      PGT_FRER_TICK_MIN : pwdata[23:0];
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cfg_learn_enable <= 1'b1;
@@ -240,7 +245,7 @@ module pgt_regfile (
           cfg_bank_wake_lead <= pwdata[7:0];
           cfg_bank_holdoff <= pwdata[23:16];
         end
-        PGT_REG_FRER_TICK: cfg_frer_tick <= pwdata[23:0];
+        PGT_REG_FRER_TICK: cfg_frer_tick <= frer_tick_write;
         PGT_REG_FRER_LATENT: cfg_frer_latent <= pwdata;
         PGT_REG_MIN_SLEEP: cfg_min_sleep <= pwdata[23:0];
         default: ;

@@ -178,8 +178,9 @@ Weaknesses:
 
 - The FRER state RAM is 1R1W and the unit clears it for 256 cycles after a core reset, during
   which commits wait. A command waits behind the scans of ticks that arrived before it, so
-  continuous commits can delay it, and a tick beyond 15 waiting is dropped (only a `FRER_TICK`
-  shorter than one 256-cycle scan can cause this).
+  continuous commits can delay it. A tick beyond 15 waiting is dropped. `FRER_TICK` is at
+  least 512 cycles (a write of 1 to 511 stores 512), so this needs commits and commands in
+  about half the cycles of every tick, far above line rate (by reading).
 - The specification does not say what happens to the history and LOST when the history length
   of a live stream is changed, nor which tick carries the first latent test.
 - While a swap is armed, the gate scheduler flags every close for the whole-frame rule, which is

@@ -69,10 +69,12 @@ TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge
   edge_gate mixed ets ets_wrap ets_step gate_regs gate_quick apb_wake cmd_reset
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
-.PHONY: all check lint elab test test-bench test-one mutants formal coverage model synth clean
+.PHONY: all check lint elab test test-units test-bench test-one mutants formal coverage model synth clean
 all: check
 
-check: lint elab test formal coverage mutants
+# Every check, with the top-level build and tests started at once and the other steps beside them
+check:
+	@JOBS=$(JOBS) SEED=$(SEED) dv/scripts/check.sh
 
 # Lint
 lint:
@@ -154,14 +156,24 @@ BENCH_ARGS_top = +verilator+error+limit+100000 +WATCHDOG=$(WATCHDOG)
 
 test:
 	@rm -f build/results.txt; mkdir -p build
+	@$(MAKE) -s test-units
+	@$(MAKE) -s test-bench BENCH=top || true
+	@dv/scripts/run_tests.sh summary
+
+# Leaf cell and unit benches, adding to the results of the run. The benches build side by side,
+# longest first, and a bench that fails to build fails its tests.
+UNIT_BINARIES = $(BENCH_BINARY_frer) $(BENCH_BINARY_buffer) $(BENCH_BINARY_gate) $(BENCH_BINARY_lookup) \
+  $(foreach tb,$(LIB_BENCHES),build/lib/$(tb)/V$(tb))
+test-units:
+	@mkdir -p build
+	@$(MAKE) -s -k -j $(words $(UNIT_BINARIES)) $(UNIT_BINARIES) || true
 	@for tb in $(LIB_BENCHES); do \
 	  $(MAKE) -s build/lib/$$tb/V$$tb || true; \
 	  $(RUN) lib build/lib/$$tb/V$$tb $(SEED) $$tb; \
 	done
-	@for bench in lookup buffer frer gate top; do \
+	@for bench in lookup buffer frer gate; do \
 	  $(MAKE) -s test-bench BENCH=$$bench || true; \
 	done
-	@dv/scripts/run_tests.sh summary
 
 test-bench:
 	@$(MAKE) -s $(BENCH_BINARY_$(BENCH)) || true

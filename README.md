@@ -71,10 +71,11 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 
 | Command | What it runs |
 |---|---|
-| `make check` | lint, elab, test, formal, coverage and the landed mutants: the CI command (`.ci/run` calls it) |
+| `make check` | lint, elab, test, formal, coverage and the landed mutants, side by side with the top-level build started first, ending with the start, length and verdict of every step: the CI command (`.ci/run` calls it) |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches other than the 21 clock gates, loops, undriven and multiply driven nets |
 | `make test` | unit benches (leaf cells, lookup, buffer, FRER, gate scheduler) and the top-level tests on fixed seeds, ending with a pass and fail count |
+| `make test-units` | the leaf cell and unit benches alone, built side by side |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, commit order and reference counts, and the same properties as concurrent SVA in Verilator |
 | `make coverage` | line, branch and cover-point totals of the RTL from the data `make test` leaves |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, for every unit |

@@ -193,15 +193,25 @@ coverage:
 	@python3 dv/scripts/coverage.py
 
 # Proofs at small sizes, and the same properties as concurrent SVA in Verilator
-FORMAL_PROOFS := fifo arbiter commit_order refcount
+FORMAL_PROOFS := fifo arbiter commit_order refcount frer_step
+FORMAL_SIZES := PGT_CELLS:1024/PGT_CELLS:64 PGT_CELL_WIDTH:10/PGT_CELL_WIDTH:6 \
+  PGT_CELLS_PER_BANK:128/PGT_CELLS_PER_BANK:8 PGT_BANK_CELL_WIDTH:7/PGT_BANK_CELL_WIDTH:3 \
+  PGT_STREAMS:256/PGT_STREAMS:2 PGT_STREAM_WIDTH:8/PGT_STREAM_WIDTH:1 \
+  PGT_SEQ_WIDTH:16/PGT_SEQ_WIDTH:6 PGT_FRER_LENGTH_WIDTH:5/PGT_FRER_LENGTH_WIDTH:3 \
+  PGT_FRER_HISTORY_WIDTH:32/PGT_FRER_HISTORY_WIDTH:8 PGT_FRER_TIMEOUT_WIDTH:16/PGT_FRER_TIMEOUT_WIDTH:3
 FORMAL_SIM_SOURCES := rtl/lib/pgt_async_fifo.v rtl/lib/pgt_sync_bit.v rtl/lib/pgt_ram_1r1w.v \
   rtl/common/pgt_rr_arbiter.v rtl/common/pgt_commit_arb.v rtl/buffer/pgt_buf_refcount.v \
+  rtl/frer/pgt_frer_step.v rtl/frer/pgt_frer_forward_ram.v rtl/frer/pgt_frer_state.v \
+  rtl/buffer/pgt_buf_alloc.v \
   $(wildcard dv/formal/pgt_*_formal.sv) dv/formal/pgt_formal_tb.sv
 formal:
 	@mkdir -p build/formal/small build/formal/sim
-	@sed -e 's/PGT_CELLS = 1024;/PGT_CELLS = 16;/' -e 's/PGT_CELL_WIDTH = 10;/PGT_CELL_WIDTH = 4;/' \
+	@sed $(foreach size,$(FORMAL_SIZES),-e 's/$(subst /,;/,$(subst :, = ,$(size)));/') \
 	  rtl/include/pgt_defs.vh >build/formal/small/pgt_defs.vh
-	@grep -q 'PGT_CELLS = 16;' build/formal/small/pgt_defs.vh
+	@for size in $(FORMAL_SIZES); do \
+	  grep -q "$$(echo $$size | cut -d/ -f2 | sed 's/:/ = /');" build/formal/small/pgt_defs.vh || \
+	    { echo "formal: $$size not applied to pgt_defs.vh"; exit 1; }; \
+	done
 	@passed=0; failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  echo "formal: $$proof"; rm -rf build/formal/$${proof}_*; \
@@ -213,7 +223,7 @@ formal:
 	  done; \
 	done; \
 	echo "formal: concurrent SVA of the same properties in Verilator"; \
-	if verilator $(SIM_FLAGS) -Ibuild/formal/small $(FORMAL_SIM_SOURCES) --top-module pgt_formal_tb \
+	if verilator -Ibuild/formal/small $(SIM_FLAGS) $(FORMAL_SIM_SOURCES) --top-module pgt_formal_tb \
 	     -Mdir build/formal/sim -o Vformal >build/formal/sim/build.log 2>&1 && \
 	   build/formal/sim/Vformal +verilator+seed+$(SEED) +verilator+rand+reset+2 >build/formal/sim/run.log 2>&1 && \
 	   grep -q '^PASS formal_sim' build/formal/sim/run.log && ! grep -q 'Error' build/formal/sim/run.log; then \

@@ -656,7 +656,7 @@ The last run of every row gave these outcomes (seed 1).
      - killed. M15 is proved equivalent.
    * - ``common``
      - M18
-     - proved equivalent by a bounded check (below)
+     - proved equivalent by k-induction (below)
    * - ``common``
      - M31
      - survived ``top/ets_step``, ``ets``, ``ets_wrap``, ``lpi_arrival`` and
@@ -706,10 +706,12 @@ The last run of every row gave these outcomes (seed 1).
 
 M18 differs from the product line only when the loaded nanoseconds reach
 2^31 after the wrap, which needs a ``ptp_time`` nanoseconds field of about
-3.1 × 10^9. ``dv/mutants/eqy/M18.sby`` checks the time follower against its
-mutant for 30 steps of both clocks, for the 10G and 1G periods, with the
-field below 10^9 and both copies started from one state. A cover task shows
-that the first snapshot is loaded by step 14.
+3.1 × 10^9. ``dv/mutants/eqy/M18.sby`` proves the time follower equivalent to
+its mutant by k-induction at depth 4, for the 10G and 1G periods, with both
+clocks free, both copies started in reset from any register values and the
+field below 10^9. The induction holds the two copies in lockstep and every held
+snapshot below 10^9 ns. A cover task shows a snapshot that wraps the second
+loaded by step 26. Run it with ``dv/mutants/eqy/prove.sh M18``.
 
 The last run of the rows touched here (M18, M22, M27, M31 and M43 in one
 shared top-level build, ``JOBS=2``) took 8 minutes 54 seconds of wall time,

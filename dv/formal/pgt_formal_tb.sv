@@ -17,6 +17,10 @@ module pgt_formal_tb;
   logic        out_ready;
   logic [31:0] stimulus;
   logic [31:0] more;
+  logic [31:0] frer_draw;
+  logic [ 2:0] step_kind;
+  logic [15:0] step_seq;
+  logic [103:0] step_loose;
 
   always #1 clk = ~clk;
   always #1.3 wr_clk = ~wr_clk;
@@ -56,6 +60,15 @@ module pgt_formal_tb;
       .room              (stimulus[24])
   );
 
+  pgt_frer_step_formal u_frer_step (
+      .clk  (clk),
+      .kind (step_kind),
+      .rtag (frer_draw[3]),
+      .seq  (step_seq),
+      .cfg  (more),
+      .loose(step_loose)
+  );
+
   // Draw new inputs away from the clock edges
   always @(negedge clk) begin
     stimulus      <= $urandom;
@@ -66,8 +79,27 @@ module pgt_formal_tb;
     out_ready     <= more[2] | more[3];
   end
 
+  // Offer mostly commits near the window, with the other operations now and then
+  always @(negedge clk) begin
+    frer_draw  <= $urandom;
+    step_loose <= {$urandom, $urandom, $urandom, $urandom} & ~(104'd1 << 81) | (104'd1 << 82);
+    step_kind  <= (frer_draw[8:4] != 5'd0) ? 3'd2 : frer_draw[11:9];
+    step_seq   <= 16'(u_frer_step.kept[16+:16] + 16'($signed(frer_draw[15:12])));
+  end
+
   always @(negedge wr_clk) wr_valid <= $urandom_range(0, 2) != 0;
   always @(negedge rd_clk) rd_ready <= $urandom_range(0, 2) != 0;
+
+  // Count watched passes and refused repeats, to show the checks were exercised
+  int step_passes = 0;
+  int step_refused = 0;
+
+  always @(posedge clk) begin
+    if (u_frer_step.watched_passes) step_passes <= step_passes + 1;
+    if (u_frer_step.in_window && u_frer_step.recovering &&
+        (u_frer_step.seq[5:0] == u_frer_step.watched) && !u_frer_step.watched_passes)
+      step_refused <= step_refused + 1;
+  end
 
   initial begin
     int seed;
@@ -75,6 +107,8 @@ module pgt_formal_tb;
     $display("formal_sim: %0d cycles of random stimulus", CYCLES);
     repeat (CYCLES) @(posedge clk);
     $display("formal_sim: fifo %0d words, commits %0d", u_fifo.rd_count, u_commit_order.taken_seq[0]);
+    $display("formal_sim: frer step %0d watched passes, %0d repeats refused", step_passes,
+             step_refused);
     $display("PASS formal_sim");
     $finish;
   end

@@ -4,26 +4,29 @@ xg
 reach
 
 [options]
-ge: mode bmc
-xg: mode bmc
+ge: mode prove
+xg: mode prove
+ge: depth 4
+xg: depth 4
 reach: mode cover
-depth 30
+reach: depth 40
 multiclock on
 
 [engines]
-smtbmc bitwuzla
+smtbmc yices
 
 [script]
+# Give the mutated copy its own module name
 read_verilog -Irtl/include gate/pgt_time_follower.v
+xg: chparam -set PERIOD_NS 6 -set PERIOD_FRAC_NUM 2 -set PERIOD_FRAC_DEN 5 pgt_time_follower
 rename pgt_time_follower pgt_time_follower_gate
-read_verilog -Irtl/include pgt_time_follower.v pgt_reset_sync.v pgt_sync_data.v pgt_sync_bit.v
-read_verilog -formal pgt_time_follower_miter.sv
-xg: chparam -set PERIOD_NS 6 -set PERIOD_FRAC_NUM 2 -set PERIOD_FRAC_DEN 5 pgt_time_follower_miter
-hierarchy -top pgt_time_follower_miter
 proc
-# Start both copies from one state, because the time registers carry no reset
-setundef -zero -init
-prep -top pgt_time_follower_miter
+write_verilog -noattr pgt_time_follower_gate.v
+design -reset
+ge: read_slang -DFORMAL -Irtl/include pgt_time_follower_gate.v pgt_time_follower.v pgt_reset_sync.v pgt_sync_data.v pgt_sync_bit.v pgt_time_follower_lockstep.sv --top pgt_time_follower_lockstep
+reach: read_slang -DFORMAL -Irtl/include pgt_time_follower_gate.v pgt_time_follower.v pgt_reset_sync.v pgt_sync_data.v pgt_sync_bit.v pgt_time_follower_lockstep.sv --top pgt_time_follower_lockstep
+xg: read_slang -DFORMAL -Irtl/include pgt_time_follower_gate.v pgt_time_follower.v pgt_reset_sync.v pgt_sync_data.v pgt_sync_bit.v pgt_time_follower_lockstep.sv --top pgt_time_follower_lockstep -G PERIOD_NS=6 -G PERIOD_FRAC_NUM=2 -G PERIOD_FRAC_DEN=5
+prep -top pgt_time_follower_lockstep
 
 [files]
 rtl/include rtl/include
@@ -32,5 +35,4 @@ rtl/common/pgt_time_follower.v
 rtl/lib/pgt_reset_sync.v
 rtl/lib/pgt_sync_data.v
 rtl/lib/pgt_sync_bit.v
-rtl/lib/pgt_sync_pulse.v
-dv/mutants/eqy/pgt_time_follower_miter.sv
+dv/mutants/eqy/pgt_time_follower_lockstep.sv

@@ -162,9 +162,9 @@ Checks not run or not in CI:
 
 - `make lint` covers the simulation build. The `PGT_ASAP7` build, which maps RAMs and the
   clock gates onto platform cells, is read only by `make synth`.
-- Mutant M18 is settled by a bounded miter of the time follower (30 steps of both clocks), which
-  assumes the nanoseconds field of `ptp_time` below 10^9, as specified, and starts both copies
-  from one state. `guard_close`, the catching test of M22, runs 234 µs against the 333 µs of the
+- Mutant M18 is proved equivalent by k-induction on a lockstep miter of the time follower, which
+  assumes the nanoseconds field of `ptp_time` below 10^9, as specified. It is run by
+  `dv/mutants/eqy/prove.sh M18`, not by `make formal`. `guard_close`, the catching test of M22, runs 234 µs against the 333 µs of the
   mutant watchdog.
 - The formal proofs cover the FIFO, the round-robin arbiter, the commit order and the
   reference-count pipeline. The FRER duplicate rule is checked by a bound assertion and the

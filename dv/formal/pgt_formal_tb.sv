@@ -21,6 +21,20 @@ module pgt_formal_tb;
   logic [ 2:0] step_kind;
   logic [15:0] step_seq;
   logic [103:0] step_loose;
+  logic [31:0] alloc_draw;
+  logic [ 7:0] alloc_request;
+  logic        alloc_free;
+  logic [ 5:0] alloc_free_cell;
+  logic [63:0] alloc_owned = 64'd0;
+  logic [ 7:0] bank_low = 8'd20;
+  logic [ 7:0] bank_high = 8'd12;
+  logic [31:0] pipe_draw;
+  logic [ 2:0] pipe_kind;
+  logic        pipe_handle;
+  logic [15:0] pipe_seq;
+  logic [31:0] pipe_cfg;
+  logic [ 2:0] pipe_length;
+  int          pipe_cycle = 0;
 
   always #1 clk = ~clk;
   always #1.3 wr_clk = ~wr_clk;
@@ -69,6 +83,27 @@ module pgt_formal_tb;
       .loose(step_loose)
   );
 
+  pgt_alloc_formal u_alloc (
+      .clk            (clk),
+      .request        (alloc_request),
+      .first          (alloc_draw[15:8]),
+      .free_offer     (alloc_free),
+      .free_offer_cell(alloc_free_cell),
+      .bank_low       ({3'd0, bank_low}),
+      .bank_high      ({3'd0, bank_high}),
+      .bank_wake_lead (8'd3),
+      .bank_holdoff   (8'd4)
+  );
+
+  pgt_frer_pipe_formal u_frer_pipe (
+      .clk   (clk),
+      .kind  (pipe_kind),
+      .handle(pipe_handle),
+      .rtag  (pipe_draw[3]),
+      .seq   (pipe_seq),
+      .cfg   (pipe_cfg)
+  );
+
   // Draw new inputs away from the clock edges
   always @(negedge clk) begin
     stimulus      <= $urandom;
@@ -87,12 +122,57 @@ module pgt_formal_tb;
     step_seq   <= 16'(u_frer_step.kept[16+:16] + 16'($signed(frer_draw[15:12])));
   end
 
+  // Request cells now and then, and free a random owned cell
+  always @(negedge clk) begin
+    alloc_draw      <= $urandom;
+    alloc_request   <= alloc_draw[23:16] & alloc_draw[31:24] & {8{alloc_draw[0]}};
+    alloc_free_cell <= 6'($urandom);
+    alloc_free      <= 1'b0;
+    if (alloc_owned[alloc_free_cell] && alloc_draw[1]) alloc_free <= 1'b1;
+    if (alloc_draw[7:2] == 6'd0) begin
+      bank_low  <= 8'($urandom_range(0, 40));
+      bank_high <= 8'($urandom_range(0, 40));
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int port = 0; port < 8; port++) begin
+      if (u_alloc.ack[port] && u_alloc.ok[port]) alloc_owned[u_alloc.answer_cell[port*6+:6]] <= 1'b1;
+    end
+    if (u_alloc.free_valid) alloc_owned[u_alloc.free_offer_cell] <= 1'b0;
+  end
+
+  // Clear both streams, then offer mostly commits near the window
+  always @(negedge clk) begin
+    pipe_cycle  <= pipe_cycle + 1;
+    pipe_draw   <= $urandom;
+    pipe_handle <= pipe_draw[4];
+    pipe_seq    <= 16'(u_frer_pipe.model_recov + 6'($signed(pipe_draw[15:12])));
+    pipe_cfg    <= {16'd3, 5'd0, pipe_length, 6'd0, 1'b1, pipe_draw[16] & pipe_draw[17]};
+    if (pipe_draw[31:26] == 6'd0) pipe_length <= 3'($urandom);
+    if (pipe_cycle < 4) pipe_kind <= 3'd7;
+    else if (pipe_cycle < 8) pipe_kind <= 3'd5;
+    else if (pipe_draw[9:5] != 5'd0) pipe_kind <= 3'd2;
+    else pipe_kind <= pipe_draw[12:10];
+  end
+
   always @(negedge wr_clk) wr_valid <= $urandom_range(0, 2) != 0;
   always @(negedge rd_clk) rd_ready <= $urandom_range(0, 2) != 0;
 
   // Count watched passes and refused repeats, to show the checks were exercised
   int step_passes = 0;
   int step_refused = 0;
+  int pipe_passes = 0;
+  int pipe_refused = 0;
+  int alloc_grants = 0;
+
+  always @(posedge clk) begin
+    if (u_frer_pipe.watched_passes) pipe_passes <= pipe_passes + 1;
+    if (u_frer_pipe.in_window && u_frer_pipe.recovering &&
+        (u_frer_pipe.seq_s4 == u_frer_pipe.watched) && !u_frer_pipe.watched_passes)
+      pipe_refused <= pipe_refused + 1;
+    if (u_alloc.watched_granted) alloc_grants <= alloc_grants + 1;
+  end
 
   always @(posedge clk) begin
     if (u_frer_step.watched_passes) step_passes <= step_passes + 1;
@@ -109,6 +189,9 @@ module pgt_formal_tb;
     $display("formal_sim: fifo %0d words, commits %0d", u_fifo.rd_count, u_commit_order.taken_seq[0]);
     $display("formal_sim: frer step %0d watched passes, %0d repeats refused", step_passes,
              step_refused);
+    $display("formal_sim: frer pipeline %0d watched passes, %0d repeats refused", pipe_passes,
+             pipe_refused);
+    $display("formal_sim: allocator %0d grants of the watched cell", alloc_grants);
     $display("PASS formal_sim");
     $finish;
   end

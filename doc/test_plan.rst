@@ -564,9 +564,17 @@ Formal proofs
 harness drives its unit with free inputs, filtered so that they obey the
 unit's handshake rules, and states its properties twice: as immediate
 assertions for the proof and as concurrent SVA. The second form runs in
-Verilator under random stimulus (``formal_sim``) with the same harnesses. The
-proofs are unbounded (``abc pdr``), and each harness also has a cover run that
-shows the property is reached.
+Verilator under random stimulus (``formal_sim``) with the same harnesses and
+the same reduced sizes. Every proof is unbounded, by ``abc pdr`` or by
+k-induction (``smtbmc``), and each harness also has a cover run that shows the
+property is reached. A k-induction proof adds assertions that tie the
+harness's model to the unit's registers, so that the property becomes
+inductive. They are proved along with it.
+
+The sizes are reduced by rewriting ``pgt_defs.vh`` into
+``build/formal/small`` (``FORMAL_SIZES`` in the Makefile): 64 cells in eight
+banks of 8, 2 stream handles, 6-bit sequence numbers, a history of up to 8
+and a 3-bit reset timeout. The step harness is proved at full size.
 
 .. list-table::
    :header-rows: 1
@@ -591,7 +599,31 @@ shows the property is reached.
      - A frame reaches the free walker exactly two cycles after its last
        reference ends, never earlier and never twice, through the
        read-modify-write pipeline with forwarding
-     - 16 cells (``PGT_CELLS`` reduced at build time)
+     - 64 cells (``pdr``)
+   * - ``pgt_frer_step_formal``
+     - From any state word and for every operation, the recovery step never
+       passes a number again within its window: once number ``n`` has
+       passed, it does not pass until ``recov_seq`` is at least
+       ``2^S - H + 1`` past ``n``, counted from the number itself. A reset
+       (``take_any`` set) or a change of ``H`` ends the watch.
+     - Full size, 16-bit numbers, history 32 (k-induction, depth 4)
+   * - ``pgt_frer_pipe_formal``
+     - The same rule at the output of the state pipeline
+       (``pgt_frer_state``, ``pgt_frer_forward_ram``), for any sequence of
+       operations on two streams, once a stream is cleared. Every operation
+       also reads the ``recov_seq`` that the specification's algorithm gives
+       after the operations before it, which checks the forwarding.
+     - 2 streams, 6-bit numbers (k-induction, depth 6)
+   * - ``pgt_alloc_formal``
+     - The allocator never hands out a cell that a port owns, nor one cell to
+       two ports. Cells return only while owned, and a returned cell can be
+       handed out again once.
+     - 64 cells in 8 banks, bank sleep and wake active (k-induction, depth 4)
+
+The free walker (``pgt_buf_free``) has no proof. A harness that checked each
+returned chain against a reference queue did not finish its k-induction in
+ten minutes, so it was dropped. The guard-band rule of egress selection and the
+read-grant bound behind ``L_max`` have no formal harness either.
 
 Mutants
 -------

@@ -14,22 +14,22 @@ module pgt_alloc_formal (
 
   `include "pgt_defs.vh"
 
-  reg                       rst_n = 1'b0;
-  reg  [PGT_CELL_WIDTH-1:0] watched;
-  reg                       watched_owned = 1'b0;
-  wire [               7:0] ack;
-  wire [               7:0] ok;
-  wire [              79:0] answer_cell;
-  wire                      link_valid;
-  wire [               9:0] link_address;
-  wire [               9:0] link_data;
-  wire [               7:0] bank_sleep;
-  wire [               7:0] bank_usable;
-  wire                      bank_busy;
-  wire [              10:0] free_cells;
-  wire                      free_valid;
-  wire [               9:0] free_cell;
-  integer                   port;
+  reg                          rst_n = 1'b0;
+  reg     [PGT_CELL_WIDTH-1:0] watched;
+  reg                          watched_owned = 1'b0;
+  wire    [               7:0] ack;
+  wire    [               7:0] ok;
+  wire    [              79:0] answer_cell;
+  wire                         link_valid;
+  wire    [               9:0] link_address;
+  wire    [               9:0] link_data;
+  wire    [               7:0] bank_sleep;
+  wire    [               7:0] bank_usable;
+  wire                         bank_busy;
+  wire    [              10:0] free_cells;
+  wire                         free_valid;
+  wire    [               9:0] free_cell;
+  integer                      port;
 
   pgt_buf_alloc u_alloc (
       .clk                   (clk),
@@ -72,7 +72,8 @@ module pgt_alloc_formal (
     watched_granted = 1'b0;
     granted_twice   = 1'b0;
     for (port = 0; port < PGT_PORTS; port = port + 1) begin
-      if (ack[port] && ok[port] && (answer_cell[port*PGT_CELL_WIDTH+:PGT_CELL_WIDTH] == watched)) begin
+      if (ack[port] && ok[port] &&
+          (answer_cell[port*PGT_CELL_WIDTH+:PGT_CELL_WIDTH] == watched)) begin
         granted_twice   = watched_granted;
         watched_granted = 1'b1;
       end
@@ -104,8 +105,8 @@ module pgt_alloc_formal (
   wire exclusive = !(watched_granted && (watched_owned || granted_twice));
 
   // Find the watched cell in its bank's free map and found register
-  wire [ PGT_BANKS-1:0] bank_free_bit;
-  wire [ PGT_BANKS-1:0] bank_found;
+  wire [PGT_BANKS-1:0] bank_free_bit;
+  wire [PGT_BANKS-1:0] bank_found;
   wire [PGT_BANK_WIDTH-1:0] watched_bank = watched[PGT_CELL_WIDTH-1-:PGT_BANK_WIDTH];
   wire [PGT_BANK_CELL_WIDTH-1:0] watched_index = watched[PGT_BANK_CELL_WIDTH-1:0];
   genvar bank;

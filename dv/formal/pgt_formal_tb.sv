@@ -6,35 +6,35 @@ module pgt_formal_tb;
 
   localparam integer CYCLES = 200000;
 
-  logic        clk = 1'b0;
-  logic        wr_clk = 1'b0;
-  logic        rd_clk = 1'b0;
-  logic        wr_valid;
-  logic        rd_ready;
-  logic        enable;
-  logic [ 7:0] request_offer;
-  logic [ 7:0] offer_valid;
-  logic        out_ready;
-  logic [31:0] stimulus;
-  logic [31:0] more;
-  logic [31:0] frer_draw;
-  logic [ 2:0] step_kind;
-  logic [15:0] step_seq;
+  logic         clk = 1'b0;
+  logic         wr_clk = 1'b0;
+  logic         rd_clk = 1'b0;
+  logic         wr_valid;
+  logic         rd_ready;
+  logic         enable;
+  logic [  7:0] request_offer;
+  logic [  7:0] offer_valid;
+  logic         out_ready;
+  logic [ 31:0] stimulus;
+  logic [ 31:0] more;
+  logic [ 31:0] frer_draw;
+  logic [  2:0] step_kind;
+  logic [ 15:0] step_seq;
   logic [103:0] step_loose;
-  logic [31:0] alloc_draw;
-  logic [ 7:0] alloc_request;
-  logic        alloc_free;
-  logic [ 5:0] alloc_free_cell;
-  logic [63:0] alloc_owned = 64'd0;
-  logic [ 7:0] bank_low = 8'd20;
-  logic [ 7:0] bank_high = 8'd12;
-  logic [31:0] pipe_draw;
-  logic [ 2:0] pipe_kind;
-  logic        pipe_handle;
-  logic [15:0] pipe_seq;
-  logic [31:0] pipe_cfg;
-  logic [ 2:0] pipe_length;
-  int          pipe_cycle = 0;
+  logic [ 31:0] alloc_draw;
+  logic [  7:0] alloc_request;
+  logic         alloc_free;
+  logic [  5:0] alloc_free_cell;
+  logic [ 63:0] alloc_owned = 64'd0;
+  logic [  7:0] bank_low = 8'd20;
+  logic [  7:0] bank_high = 8'd12;
+  logic [ 31:0] pipe_draw;
+  logic [  2:0] pipe_kind;
+  logic         pipe_handle;
+  logic [ 15:0] pipe_seq;
+  logic [ 31:0] pipe_cfg;
+  logic [  2:0] pipe_length;
+  int           pipe_cycle = 0;
 
   always #1 clk = ~clk;
   always #1.3 wr_clk = ~wr_clk;
@@ -137,7 +137,8 @@ module pgt_formal_tb;
 
   always @(posedge clk) begin
     for (int port = 0; port < 8; port++) begin
-      if (u_alloc.ack[port] && u_alloc.ok[port]) alloc_owned[u_alloc.answer_cell[port*6+:6]] <= 1'b1;
+      if (u_alloc.ack[port] && u_alloc.ok[port])
+        alloc_owned[u_alloc.answer_cell[port*6+:6]] <= 1'b1;
     end
     if (u_alloc.free_valid) alloc_owned[u_alloc.free_offer_cell] <= 1'b0;
   end
@@ -186,7 +187,8 @@ module pgt_formal_tb;
     if ($value$plusargs("verilator+seed+%d", seed)) void'($urandom(seed));
     $display("formal_sim: %0d cycles of random stimulus", CYCLES);
     repeat (CYCLES) @(posedge clk);
-    $display("formal_sim: fifo %0d words, commits %0d", u_fifo.rd_count, u_commit_order.taken_seq[0]);
+    $display("formal_sim: fifo %0d words, commits %0d", u_fifo.rd_count,
+             u_commit_order.taken_seq[0]);
     $display("formal_sim: frer step %0d watched passes, %0d repeats refused", step_passes,
              step_refused);
     $display("formal_sim: frer pipeline %0d watched passes, %0d repeats refused", pipe_passes,

@@ -14,31 +14,31 @@ module pgt_frer_pipe_formal (
   localparam integer SEQ_SPACE = 1 << PGT_SEQ_WIDTH;
   localparam [PGT_SEQ_WIDTH-1:0] SEQ_HALF = 1 << (PGT_SEQ_WIDTH - 1);
 
-  reg                                rst_n = 1'b0;
-  reg  [        PGT_CMT_WIDTH-1:0] enter_record;
-  wire [  PGT_FRER_KIND_WIDTH-1:0] kind_s4;
-  wire [     PGT_STREAM_WIDTH-1:0] handle_s4;
-  wire [        PGT_CMT_WIDTH-1:0] record_s4;
-  wire [PGT_FRER_SELECT_WIDTH-1:0] select_s4;
-  wire                             latent_s4;
-  wire [       PGT_FRC_EVENTS-1:0] event_s4;
+  reg                               rst_n = 1'b0;
+  reg  [         PGT_CMT_WIDTH-1:0] enter_record;
+  wire [   PGT_FRER_KIND_WIDTH-1:0] kind_s4;
+  wire [      PGT_STREAM_WIDTH-1:0] handle_s4;
+  wire [         PGT_CMT_WIDTH-1:0] record_s4;
+  wire [ PGT_FRER_SELECT_WIDTH-1:0] select_s4;
+  wire                              latent_s4;
+  wire [        PGT_FRC_EVENTS-1:0] event_s4;
   wire [PGT_FRER_HISTORY_WIDTH-1:0] history_s4;
-  wire [PGT_FRER_LENGTH_WIDTH-1:0] length_s4;
-  wire [PGT_FRER_LENGTH_WIDTH-1:0] distance_s4;
-  wire [                     31:0] rsp_cfg_s4;
-  wire [                     31:0] rsp_state_s4;
-  wire                             state_busy;
-  reg  [PGT_FRER_LENGTH_WIDTH-1:0] length_s2;
-  reg  [PGT_FRER_LENGTH_WIDTH-1:0] length_s3;
-  reg  [PGT_FRER_LENGTH_WIDTH-1:0] length_s4_cfg;
-  reg  [     PGT_STREAM_WIDTH-1:0] watched_handle;
-  reg  [        PGT_SEQ_WIDTH-1:0] watched;
-  reg                              model_known = 1'b0;
-  reg                              model_take_any;
-  reg  [        PGT_SEQ_WIDTH-1:0] model_recov;
-  reg  [PGT_FRER_LENGTH_WIDTH-1:0] model_length;
-  reg                              watched_passed = 1'b0;
-  reg  [          PGT_SEQ_WIDTH:0] advance;
+  wire [ PGT_FRER_LENGTH_WIDTH-1:0] length_s4;
+  wire [ PGT_FRER_LENGTH_WIDTH-1:0] distance_s4;
+  wire [                      31:0] rsp_cfg_s4;
+  wire [                      31:0] rsp_state_s4;
+  wire                              state_busy;
+  reg  [ PGT_FRER_LENGTH_WIDTH-1:0] length_s2;
+  reg  [ PGT_FRER_LENGTH_WIDTH-1:0] length_s3;
+  reg  [ PGT_FRER_LENGTH_WIDTH-1:0] length_s4_cfg;
+  reg  [      PGT_STREAM_WIDTH-1:0] watched_handle;
+  reg  [         PGT_SEQ_WIDTH-1:0] watched;
+  reg                               model_known = 1'b0;
+  reg                               model_take_any;
+  reg  [         PGT_SEQ_WIDTH-1:0] model_recov;
+  reg  [ PGT_FRER_LENGTH_WIDTH-1:0] model_length;
+  reg                               watched_passed = 1'b0;
+  reg  [           PGT_SEQ_WIDTH:0] advance;
 
   always @(*) begin
     enter_record = {PGT_CMT_WIDTH{1'b0}};
@@ -109,7 +109,7 @@ module pgt_frer_pipe_formal (
     if (!rst_n) begin
       model_known <= 1'b0;
     end else if (watched_op && (kind_s4 == PGT_FRER_KIND_CLEAR)) begin
-      model_known <= 1'b1;
+      model_known  <= 1'b1;
       model_length <= {PGT_FRER_LENGTH_WIDTH{1'b0}};
     end else if (watched_op && (kind_s4 == PGT_FRER_KIND_CONFIG)) begin
       model_length <= length_s4_cfg;

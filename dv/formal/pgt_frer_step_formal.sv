@@ -1,11 +1,11 @@
 // FRER recovery step duplicate harness
 
 module pgt_frer_step_formal (
-    input wire        clk,
-    input wire [ 2:0] kind,
-    input wire        rtag,
-    input wire [15:0] seq,
-    input wire [31:0] cfg,
+    input wire         clk,
+    input wire [  2:0] kind,
+    input wire         rtag,
+    input wire [ 15:0] seq,
+    input wire [ 31:0] cfg,
     input wire [103:0] loose
 );
 
@@ -13,17 +13,17 @@ module pgt_frer_step_formal (
 
   localparam integer SEQ_SPACE = 1 << PGT_SEQ_WIDTH;
 
-  reg  [         PGT_FRS_WIDTH-1:0] kept;
-  wire [         PGT_FRS_WIDTH-1:0] word;
-  wire [         PGT_FRS_WIDTH-1:0] next_word;
-  wire                              generated;
-  wire                              discard;
-  wire [        PGT_FRC_EVENTS-1:0] event_flags;
-  wire [ PGT_FRER_LENGTH_WIDTH-1:0] distance;
-  wire                              recovered;
-  reg  [         PGT_SEQ_WIDTH-1:0] watched;
-  reg                               watched_passed = 1'b0;
-  reg  [           PGT_SEQ_WIDTH:0] advance;
+  reg  [        PGT_FRS_WIDTH-1:0] kept;
+  wire [        PGT_FRS_WIDTH-1:0] word;
+  wire [        PGT_FRS_WIDTH-1:0] next_word;
+  wire                             generated;
+  wire                             discard;
+  wire [       PGT_FRC_EVENTS-1:0] event_flags;
+  wire [PGT_FRER_LENGTH_WIDTH-1:0] distance;
+  wire                             recovered;
+  reg  [        PGT_SEQ_WIDTH-1:0] watched;
+  reg                              watched_passed = 1'b0;
+  reg  [          PGT_SEQ_WIDTH:0] advance;
 
   pgt_frer_step u_step (
       .frer_kind     (kind),
@@ -90,8 +90,7 @@ module pgt_frer_step_formal (
   wire no_repeat = !(in_window && watched_passes);
 
   // Hold the window facts that make the proof inductive
-  wire [PGT_FRER_HISTORY_WIDTH-1:0] history_now =
-      word[PGT_FRS_HISTORY_LSB+:PGT_FRER_HISTORY_WIDTH];
+  wire [PGT_FRER_HISTORY_WIDTH-1:0] history_now = word[PGT_FRS_HISTORY_LSB+:PGT_FRER_HISTORY_WIDTH];
   wire advance_known = !watched_passed || advance[PGT_SEQ_WIDTH] ||
       ((advance[PGT_SEQ_WIDTH-1:0] == recov_now - watched) && !word[PGT_FRS_TAKE_ANY]);
   wire watched_marked = !watched_passed || (advance > length_now) ||
@@ -105,7 +104,7 @@ module pgt_frer_step_formal (
   end
 
   always @(posedge clk) begin
-    cover (in_window && (kind == PGT_FRER_KIND_COMMIT) && rtag && (seq[PGT_SEQ_WIDTH-1:0] == watched) && discard &&
+    cover (in_window && recovering && (seq[PGT_SEQ_WIDTH-1:0] == watched) && discard &&
            (advance != 0));
     cover (watched_passed && !in_window && watched_passes);
   end

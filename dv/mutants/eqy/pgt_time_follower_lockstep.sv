@@ -96,7 +96,6 @@ module pgt_time_follower_lockstep #(
   end
 
   // Show that a snapshot is loaded and then wraps the second
-  always @* cover (gold_valid && gold.u_snapshot_sync.dst_valid_q &&
-                   gold.load_wrap_sum[32]);
+  always @* cover (gold_valid && gold.u_snapshot_sync.dst_valid_q && gold.load_wrap_sum[32]);
 
 endmodule

@@ -75,7 +75,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches other than the 21 clock gates, loops, undriven and multiply driven nets |
 | `make test` | unit benches (leaf cells, lookup, buffer, FRER, gate scheduler) and the top-level tests on fixed seeds, ending with a pass and fail count |
-| `make formal` | SymbiYosys proofs of the FIFO, arbiter, commit order and reference counts, and the same properties as concurrent SVA in Verilator |
+| `make formal` | SymbiYosys proofs of the FIFO, arbiter, commit order, reference counts, FRER recovery step and pipeline, and cell allocator, and the same properties as concurrent SVA in Verilator |
 | `make coverage` | line, branch and cover-point totals of the RTL from the data `make test` leaves |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, for every unit |
 | `make model` | the Murphi models of 802.1CB recovery and the FRER pipeline (outside CI) |
@@ -103,7 +103,7 @@ row names the make target that measured it.
 | Core clock after synthesis, slow corner | worst setup slack −1,625.8 ps at 1.667 ns, of which 1,806 ps is one unbuffered gate driving the read address of the 64 gate list macros. The next worst path is −37.5 ps (37 levels) | 600 MHz | `make synth` |
 | Cells after synthesis | 1,087,563 cells, 193,729 flops, 184 RAM macros | | `make synth` |
 | Line and branch coverage of the RTL | 97.0% of lines, 97.9% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
-| Formal proofs | 4 unbounded proofs and 3 covers pass, and the same properties hold as SVA under random stimulus | | `make formal` |
+| Formal proofs | 7 unbounded proofs (pdr or k-induction) and 6 covers pass, and the same properties hold as SVA under random stimulus | | `make formal` |
 
 ## Known issues
 
@@ -164,11 +164,12 @@ Checks not run or not in CI:
   clock gates onto platform cells, is read only by `make synth`.
 - Mutant M18 is proved equivalent by k-induction on a lockstep miter of the time follower, which
   assumes the nanoseconds field of `ptp_time` below 10^9, as specified. It is run by
-  `dv/mutants/eqy/prove.sh M18`, not by `make formal`. `guard_close`, the catching test of M22, runs 234 µs against the 333 µs of the
-  mutant watchdog.
-- The formal proofs cover the FIFO, the round-robin arbiter, the commit order and the
-  reference-count pipeline. The FRER duplicate rule is checked by a bound assertion and the
-  Murphi models, not by a proof of the RTL.
+  `dv/mutants/eqy/prove.sh M18`, not by `make formal`. `guard_close`, the catching test of
+  M22, runs 234 µs against the 333 µs of the mutant watchdog.
+- The formal proofs cover the FIFO, the round-robin arbiter, the commit order, the
+  reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
+  and the cell allocator (64 cells). The free walker, the guard-band rule of egress selection
+  and the read-grant bound behind `L_max` have no proof.
 - The bound checkers arm on a falling reset edge. The lookup checker now also arms when its
   bench starts in reset, but the buffer, FRER and gate checkers use the old pattern, and their
   benches start with reset low, so they may stay off for some seeds (found by reading, not run).

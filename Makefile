@@ -218,7 +218,8 @@ formal:
 	  sby -f --prefix build/formal/$$proof dv/formal/pgt_$$proof.sby >build/formal/$$proof.log 2>&1; \
 	  for status in build/formal/$${proof}_*/status; do \
 	    task=$$(basename $$(dirname $$status)); \
-	    if grep -q '^PASS' $$status; then passed=$$((passed + 1)); echo "formal: $$task passed"; \
+	    took=$$(grep -o 'Elapsed clock time.*(\([0-9]*\))' build/formal/$$task/logfile.txt | grep -o '[0-9]*)$$' | tr -d ')'); \
+	    if grep -q '^PASS' $$status; then passed=$$((passed + 1)); echo "formal: $$task passed in $${took:-?} s"; \
 	    else failed=$$((failed + 1)); echo "formal: $$task FAILED ($$(head -c 60 $$status))"; fi; \
 	  done; \
 	done; \

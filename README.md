@@ -183,6 +183,11 @@ Weaknesses:
   shorter than one 256-cycle scan can cause this).
 - The specification does not say what happens to the history and LOST when the history length
   of a live stream is changed, nor which tick carries the first latent test.
+- Raising the history length of a live stream can pass a number a second time within
+  `2^16 - H + 1` of it, against the duplicate rule of the specification's vector recovery. A
+  number that has left the old window has no history bit, and the longer window takes it back in
+  (found by the step proof with the watch kept across a change of `H`). The proofs end their
+  watch at such a change.
 - While a swap is armed, the gate scheduler flags every close for the whole-frame rule, which is
   safe but costs throughput.
 - The gate scheduler forces every close time to 0 while all queues of the switch are empty, and

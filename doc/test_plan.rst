@@ -566,15 +566,16 @@ unit's handshake rules, and states its properties twice: as immediate
 assertions for the proof and as concurrent SVA. The second form runs in
 Verilator under random stimulus (``formal_sim``) with the same harnesses and
 the same reduced sizes. Every proof is unbounded, by ``abc pdr`` or by
-k-induction (``smtbmc``), and each harness also has a cover run that shows the
-property is reached. A k-induction proof adds assertions that tie the
+k-induction (``smtbmc``), and every harness but the arbiter's also has a cover
+run that shows the property is reached. A k-induction proof adds assertions that tie the
 harness's model to the unit's registers, so that the property becomes
 inductive. They are proved along with it.
 
 The sizes are reduced by rewriting ``pgt_defs.vh`` into
 ``build/formal/small`` (``FORMAL_SIZES`` in the Makefile): 64 cells in eight
 banks of 8, 2 stream handles, 6-bit sequence numbers, a history of up to 8
-and a 3-bit reset timeout. The step harness is proved at full size.
+and a 3-bit reset timeout. The step harness is proved at full size, and its
+cover run and its simulation use the reduced sizes.
 
 .. list-table::
    :header-rows: 1
@@ -604,7 +605,8 @@ and a 3-bit reset timeout. The step harness is proved at full size.
      - From any state word and for every operation, the recovery step never
        passes a number again within its window: once number ``n`` has
        passed, it does not pass until ``recov_seq`` is at least
-       ``2^S - H + 1`` past ``n``, counted from the number itself. A reset
+       ``2^S - H + 1`` past ``n``, where ``S`` is the width of the sequence
+       number, counted from the number itself. A reset
        (``take_any`` set) or a change of ``H`` ends the watch.
      - Full size, 16-bit numbers, history 32 (k-induction, depth 4)
    * - ``pgt_frer_pipe_formal``
@@ -616,13 +618,13 @@ and a 3-bit reset timeout. The step harness is proved at full size.
      - 2 streams, 6-bit numbers (k-induction, depth 6)
    * - ``pgt_alloc_formal``
      - The allocator never hands out a cell that a port owns, nor one cell to
-       two ports. Cells return only while owned, and a returned cell can be
-       handed out again once.
+       two ports. Cells return only while owned, so a returned cell is
+       handed out again at most once before it returns.
      - 64 cells in 8 banks, bank sleep and wake active (k-induction, depth 4)
 
 The free walker (``pgt_buf_free``) has no proof. A harness that checked each
-returned chain against a reference queue did not finish its k-induction in
-ten minutes, so it was dropped. The guard-band rule of egress selection and the
+returned chain against a reference queue reached no result within ten
+minutes, so it is not part of ``make formal``. The guard-band rule of egress selection and the
 read-grant bound behind ``L_max`` have no formal harness either.
 
 Mutants

@@ -73,13 +73,18 @@ all: check
 
 check: lint elab test formal coverage mutants
 
-# Lint
+# Lint, with the RAM and clock gate cells of the ASAP7 build modelled in dv/models
+MACRO_MODELS := $(wildcard dv/models/*.v)
 lint:
 	@echo "lint: verilator -Wall on $(RTL_LIST)"
 	@mkdir -p build/lint
 	verilator --lint-only -Wall -I$(INCLUDE) -f $(RTL_LIST) --top-module pgt_switch
 	@echo "lint: slang on $(RTL_LIST)"
 	slang -I$(INCLUDE) -f $(RTL_LIST) --top pgt_switch -q
+	@echo "lint: verilator -Wall and slang on the PGT_ASAP7 build with $(MACRO_MODELS)"
+	verilator --lint-only -Wall -I$(INCLUDE) +define+PGT_ASAP7 -f $(RTL_LIST) $(MACRO_MODELS) \
+	  --top-module pgt_switch
+	slang -I$(INCLUDE) -DPGT_ASAP7 -f $(RTL_LIST) $(MACRO_MODELS) --top pgt_switch -q
 	@echo "lint: passed"
 
 # Elaboration checks. The behavioural clock gate holds the one intended latch

@@ -1,7 +1,10 @@
 # Phosgenite-TSN in ASAP7
 
 export PLATFORM    = asap7
-export DESIGN_NAME = pgt_switch
+
+# Lay out the block or one unit of it (PGT_UNIT=pgt_frer)
+PGT_UNIT ?= pgt_switch
+export DESIGN_NAME = $(PGT_UNIT)
 
 PGT_SYN_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST))))
 PGT_ROOT    := $(abspath $(PGT_SYN_DIR)/..)
@@ -52,3 +55,4 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # Floorplan
 export MACRO_PLACE_HALO = 2 2
+export CORE_UTILIZATION ?= 40

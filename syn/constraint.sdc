@@ -3,11 +3,54 @@
 # Keep the core clock first, because the flow takes the synthesis target from
 # the first period in this file. Units are picoseconds.
 create_clock -name clk -period 1667 [get_ports clk]
+set core_period [get_property [get_clocks clk] period]
 
-# Port clocks
+# Port clocks of the block
 foreach {bus count period} {xg_rx_clk 2 6400 xg_tx_clk 2 6400 ge_rx_clk 6 8000 ge_tx_clk 6 8000} {
   for {set port 0} {$port < $count} {incr port} {
-    create_clock -name $bus$port -period $period [get_ports "$bus\[$port\]"]
+    if {[llength [get_ports -quiet "$bus\[$port\]"]]} {
+      create_clock -name $bus$port -period $period [get_ports "$bus\[$port\]"]
+    }
+  }
+}
+
+# Port clocks of a bridge laid out alone, 10G with a 64-bit client bus
+foreach {clock data} {rx_clk rx_data tx_clk tx_e_data} {
+  if {[llength [get_ports -quiet $clock]]} {
+    set period [expr {[llength [get_ports $data*]] == 64 ? 6400 : 8000}]
+    create_clock -name $clock -period $period [get_ports $clock]
+  }
+}
+
+# Give the gated slice clock of a unit laid out alone the core period. It is
+# the core clock behind a clock gate, so it shares the core clock's group.
+set core_clocks [get_clocks clk]
+if {[llength [get_ports -quiet slice_clk]] &&
+    [get_property [get_ports slice_clk] direction] eq "input"} {
+  create_clock -name slice_clk -period $core_period [get_ports slice_clk]
+  lappend core_clocks [get_clocks slice_clk]
+}
+
+# Port delays, see the timing table of the specification. The maximum is 30%
+# of the port clock's period. The minimum input delay of 50 ps is one register
+# of the driving block in the fast corner, and the minimum output delay of
+# -50 ps leaves the receiving register 50 ps of hold time.
+set input_delay [dict create]
+set constrained [dict create]
+proc set_port_delays {clock ports} {
+  global input_delay constrained
+  set maximum [expr {round(0.3 * [get_property [get_clocks $clock] period])}]
+  foreach port $ports {
+    set name [get_full_name $port]
+    dict set constrained $name $clock
+    if {[get_property $port direction] eq "input"} {
+      dict set input_delay $name $maximum
+      set_input_delay -clock $clock -max $maximum $port
+      set_input_delay -clock $clock -min 50 $port
+    } else {
+      set_output_delay -clock $clock -max $maximum $port
+      set_output_delay -clock $clock -min -50 $port
+    }
   }
 }
 
@@ -17,74 +60,98 @@ proc port_slice {bus port width} {
   for {set bit [expr {$port * $width}]} {$bit < ($port + 1) * $width} {incr bit} {
     lappend names "$bus\[$bit\]"
   }
-  return [get_ports $names]
+  return [get_ports -quiet $names]
 }
 
-# Give ports a maximum delay of 30% of their clock period and a minimum of 0
-proc set_port_delays {clock ports} {
-  global input_delay
-  set maximum [expr {round(0.3 * [get_property [get_clocks $clock] period])}]
-  foreach port $ports {
-    if {[get_property $port direction] eq "input"} {
-      dict set input_delay [get_full_name $port] $maximum
-      set_input_delay -clock $clock -max $maximum $port
-      set_input_delay -clock $clock -min 0 $port
-    } else {
-      set_output_delay -clock $clock -max $maximum $port
-      set_output_delay -clock $clock -min 0 $port
-    }
-  }
-}
-
-# Core ports
-set input_delay [dict create]
-set_port_delays clk [get_ports {rst_n test_en strap[*] psel penable pwrite paddr[*] pwdata[*]
-  pstrb[*] pprot[*] prdata[*] pready pslverr irq ptp_time[*] ptp_step port_clk_en[*]
-  bank_sleep[*] slice_clk_en[*]}]
-
-# 10G client ports
+# 10G client ports of the block
 for {set port 0} {$port < 2} {incr port} {
-  set ports {}
-  foreach {bus width} {xg_rx_rst_n 1 xg_rx_valid 1 xg_rx_data 64 xg_rx_keep 8 xg_rx_last 1
-    xg_rx_error 1} {
-    lappend ports {*}[port_slice $bus $port $width]
+  if {[llength [get_clocks -quiet xg_rx_clk$port]]} {
+    set ports {}
+    foreach {bus width} {xg_rx_rst_n 1 xg_rx_valid 1 xg_rx_data 64 xg_rx_keep 8 xg_rx_last 1
+      xg_rx_error 1} {
+      lappend ports {*}[port_slice $bus $port $width]
+    }
+    set_port_delays xg_rx_clk$port $ports
   }
-  set_port_delays xg_rx_clk$port $ports
 
-  set ports {}
-  foreach {bus width} {xg_tx_rst_n 1 xg_tx_e_valid 1 xg_tx_e_data 64 xg_tx_e_keep 8
-    xg_tx_e_last 1 xg_tx_e_error 1 xg_tx_e_ready 1 xg_tx_p_valid 1 xg_tx_p_data 64
-    xg_tx_p_keep 8 xg_tx_p_last 1 xg_tx_p_error 1 xg_tx_p_ready 1 xg_tx_hold 1
-    xg_tx_lpi_req 1 xg_tx_preempt_active 1} {
-    lappend ports {*}[port_slice $bus $port $width]
+  if {[llength [get_clocks -quiet xg_tx_clk$port]]} {
+    set ports {}
+    foreach {bus width} {xg_tx_rst_n 1 xg_tx_e_valid 1 xg_tx_e_data 64 xg_tx_e_keep 8
+      xg_tx_e_last 1 xg_tx_e_error 1 xg_tx_e_ready 1 xg_tx_p_valid 1 xg_tx_p_data 64
+      xg_tx_p_keep 8 xg_tx_p_last 1 xg_tx_p_error 1 xg_tx_p_ready 1 xg_tx_hold 1
+      xg_tx_lpi_req 1 xg_tx_preempt_active 1} {
+      lappend ports {*}[port_slice $bus $port $width]
+    }
+    set_port_delays xg_tx_clk$port $ports
   }
-  set_port_delays xg_tx_clk$port $ports
 }
 
-# 1G client ports
+# 1G client ports of the block
 for {set port 0} {$port < 6} {incr port} {
-  set ports {}
-  foreach {bus width} {ge_rx_rst_n 1 ge_rx_valid 1 ge_rx_data 8 ge_rx_last 1 ge_rx_error 1} {
-    lappend ports {*}[port_slice $bus $port $width]
+  if {[llength [get_clocks -quiet ge_rx_clk$port]]} {
+    set ports {}
+    foreach {bus width} {ge_rx_rst_n 1 ge_rx_valid 1 ge_rx_data 8 ge_rx_last 1 ge_rx_error 1} {
+      lappend ports {*}[port_slice $bus $port $width]
+    }
+    set_port_delays ge_rx_clk$port $ports
   }
-  set_port_delays ge_rx_clk$port $ports
 
-  set ports {}
-  foreach {bus width} {ge_tx_rst_n 1 ge_tx_e_valid 1 ge_tx_e_data 8 ge_tx_e_last 1
-    ge_tx_e_error 1 ge_tx_e_ready 1 ge_tx_p_valid 1 ge_tx_p_data 8 ge_tx_p_last 1
-    ge_tx_p_error 1 ge_tx_p_ready 1 ge_tx_hold 1 ge_tx_lpi_req 1 ge_tx_preempt_active 1} {
-    lappend ports {*}[port_slice $bus $port $width]
+  if {[llength [get_clocks -quiet ge_tx_clk$port]]} {
+    set ports {}
+    foreach {bus width} {ge_tx_rst_n 1 ge_tx_e_valid 1 ge_tx_e_data 8 ge_tx_e_last 1
+      ge_tx_e_error 1 ge_tx_e_ready 1 ge_tx_p_valid 1 ge_tx_p_data 8 ge_tx_p_last 1
+      ge_tx_p_error 1 ge_tx_p_ready 1 ge_tx_hold 1 ge_tx_lpi_req 1 ge_tx_preempt_active 1} {
+      lappend ports {*}[port_slice $bus $port $width]
+    }
+    set_port_delays ge_tx_clk$port $ports
   }
-  set_port_delays ge_tx_clk$port $ports
 }
+
+# Client ports of a bridge laid out alone. The reset status, word and pending
+# flags belong to the core side.
+foreach {clock pattern} {rx_clk rx_* tx_clk tx_*} {
+  if {[llength [get_clocks -quiet $clock]]} {
+    set ports {}
+    foreach port [get_ports $pattern] {
+      set name [get_full_name $port]
+      if {$name ni {rx_clk tx_clk rx_reset_active rx_word_valid tx_pending}} {
+        lappend ports $port
+      }
+    }
+    set_port_delays $clock $ports
+  }
+}
+
+# Time every other port against the core clock
+set clock_ports {}
+foreach clock [all_clocks] {
+  foreach source [get_property $clock sources] {
+    lappend clock_ports [get_full_name $source]
+  }
+}
+set ports {}
+foreach port [all_inputs] {
+  set name [get_full_name $port]
+  if {![dict exists $constrained $name] && $name ni $clock_ports} {
+    lappend ports $port
+  }
+}
+foreach port [all_outputs] {
+  if {![dict exists $constrained [get_full_name $port]]} {
+    lappend ports $port
+  }
+}
+set_port_delays clk $ports
 
 # Declare every clock asynchronous to every other. OpenSTA drops all
 # exceptions on paths between asynchronous groups, so -allow_paths keeps those
 # paths timed and the crossing bounds below take effect. A crossing that is
 # not through a synchronizer then shows up as a failing path.
-set groups {}
+set groups [list -group $core_clocks]
 foreach clock [all_clocks] {
-  lappend groups -group $clock
+  if {[get_name $clock] ni {clk slice_clk}} {
+    lappend groups -group $clock
+  }
 }
 set_clock_groups -name unrelated -asynchronous -allow_paths {*}$groups
 

@@ -68,7 +68,7 @@ TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge
   edge_gate mixed ets ets_wrap ets_step gate_regs gate_quick apb_wake cmd_reset
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
-.PHONY: all check lint elab test test-bench test-one mutants formal coverage model synth clean
+.PHONY: all check lint elab test test-bench test-one mutants formal coverage model synth pnr netlist-check clean
 all: check
 
 check: lint elab test formal coverage mutants
@@ -241,6 +241,18 @@ model:
 # Synthesis and timing in ASAP7, outside CI
 synth:
 	syn/run_synth.sh
+
+# Place and route by unit, outside CI. PNR_UNITS picks units of syn/run_pnr.sh.
+PNR_UNITS ?=
+pnr:
+	syn/run_pnr.sh $(PNR_UNITS)
+
+# Reset checks in Icarus of the unit netlists that make pnr left in build/pnr
+NETLIST_UNITS ?= $(wildcard build/pnr/*)
+ASAP7_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v) $(ASAP7_CELL_DIR)/empty.v
+netlist-check:
+	syn/netlist_check.py $(NETLIST_UNITS) --cells $(ASAP7_CELL_MODELS) $(wildcard dv/models/fake*.v)
 
 clean:
 	rm -rf build

@@ -83,6 +83,27 @@ nominal frequency. A port whose ``port_clk_en`` bit is low may have its receive
 and transmit clocks stopped. When the bit rises, both clocks must run for 16
 port cycles before the port can receive a frame.
 
+Port timing
+~~~~~~~~~~~
+
+Every port is timed against the clock of its row in the port table, and the
+static ports (``test_en``, ``strap``) against ``clk``. Times are in
+picoseconds from the rising edge of that clock at the block's boundary. An
+input must be stable from the time in the "Input settles" column until the
+next edge, and must not change for the "Input holds" time after an edge. An
+output is stable from the "Output settles" time until the next edge, and keeps
+its previous value for the "Output holds" time after an edge. The resets follow
+the input figures of their own clock.
+
+=================================  ======  =======  ======  =======  ======
+Clock                              Period  Input    Input   Output   Output
+                                           settles  holds   settles  holds
+=================================  ======  =======  ======  =======  ======
+``clk``                            1667    500      50      1167     50
+``xg_rx_clk``, ``xg_tx_clk``       6400    1920     50      4480     50
+``ge_rx_clk``, ``ge_tx_clk``       8000    2400     50      5600     50
+=================================  ======  =======  ======  =======  ======
+
 Resets
 ------
 

@@ -31,10 +31,11 @@ if {[llength [get_ports -quiet slice_clk]] &&
   lappend core_clocks [get_clocks slice_clk]
 }
 
-# Port delays, see the timing table of the specification. The maximum is 30%
-# of the port clock's period. The minimum input delay of 50 ps is one register
-# of the driving block in the fast corner, and the minimum output delay of
-# -50 ps leaves the receiving register 50 ps of hold time.
+# Port delays from the port timing table of the interface specification. The
+# maximum is 30% of the port clock's period. The minimum input delay of 50 ps is
+# one register of the driving block in the fast corner, and the minimum output
+# delay of -50 ps keeps every output for 50 ps after the edge, for the hold
+# time of the receiving register. Place and route repairs hold to both.
 set input_delay [dict create]
 set constrained [dict create]
 proc set_port_delays {clock ports} {

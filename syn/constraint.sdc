@@ -123,7 +123,8 @@ foreach {clock pattern} {rx_clk rx_* tx_clk tx_*} {
   }
 }
 
-# Time every other port against the core clock
+# Time every other port against the core clock. The gated clocks that power
+# control drives out are clocks and are timed at their loads in the block.
 set clock_ports {}
 foreach clock [all_clocks] {
   foreach source [get_property $clock sources] {
@@ -138,7 +139,8 @@ foreach port [all_inputs] {
   }
 }
 foreach port [all_outputs] {
-  if {![dict exists $constrained [get_full_name $port]]} {
+  if {![dict exists $constrained [get_full_name $port]] &&
+      ![regexp {^slice_clk\[} [get_full_name $port]]} {
     lappend ports $port
   }
 }

@@ -90,6 +90,18 @@ run_unit() {
     fi
   fi
 
+  # Refuse latches and combinational loops, which the flow passes with a warning
+  local synth_log=$work/logs/asap7/$top/base/1_2_yosys.log
+  if [ ! -f "$synth_log" ] || [ ! -f "$reports/synth_stat.txt" ]; then
+    echo "pnr: $name FAILED, no synthesis log or statistics"
+    return 1
+  fi
+  if grep -qiE 'latch inferred|logic loop' "$synth_log" ||
+    grep -qE 'DHLx|DLLx|\$_?DLATCH' "$reports/synth_stat.txt"; then
+    echo "pnr: $name FAILED, latch or combinational loop in synthesis, see $synth_log"
+    return 1
+  fi
+
   # Time the routed unit at both corners
   PGT_LAYOUT_REPORT=$reports/layout.rpt PGT_REPORT_DIR=$reports \
     make "${flow_args[@]}" run RUN_SCRIPT="$root/syn/pnr_timing.tcl" >"$build/layout.log" 2>&1 || {

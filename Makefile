@@ -68,7 +68,7 @@ TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge
   edge_gate mixed ets ets_wrap ets_step gate_regs gate_quick apb_wake cmd_reset
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
-.PHONY: all check lint elab test test-bench test-one mutants formal coverage model synth pnr netlist-check clean
+.PHONY: all check lint elab test test-bench test-one mutants formal coverage model synth pnr netlist-check netlist-test clean
 all: check
 
 check: lint elab test formal coverage mutants
@@ -253,6 +253,30 @@ ASAP7_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v) $(ASAP7_CELL_DIR)/empty.v
 netlist-check:
 	syn/netlist_check.py $(NETLIST_UNITS) --cells $(ASAP7_CELL_MODELS) $(wildcard dv/models/fake*.v)
+
+# One top-level test with a unit's routed netlist in place of its RTL. The unit's
+# checker binds to signals that the netlist no longer has, so it is left out.
+NETLIST_UNIT ?= frer
+NETLIST_TOP ?= pgt_frer
+NETLIST_TEST ?= frer_end_to_end
+NETLIST_FILE = build/pnr/$(NETLIST_UNIT)/work/results/asap7/$(NETLIST_TOP)/base/6_final.v
+NETLIST_RTL = $(filter-out $(shell grep -l '^module $(NETLIST_TOP)\b' $(RTL_FILES)),$(RTL_FILES))
+NETLIST_CHECKERS = $(filter-out $(shell grep -l '^bind $(NETLIST_TOP) ' dv/checkers/*.sv), \
+  $(wildcard dv/checkers/*.sv))
+netlist-test:
+	@test -f $(NETLIST_FILE) || (echo "netlist-test: FAILED, no netlist $(NETLIST_FILE)"; false)
+	@echo "netlist-test: building the top bench with $(NETLIST_FILE)"
+	@mkdir -p build/netlist_top
+	verilator $(SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TOP_OPT) --output-split-cfuncs 5000 \
+	  -I$(INCLUDE) $(NETLIST_RTL) $(NETLIST_CHECKERS) -f dv/tb/top/pgt_tb.f \
+	  $(NETLIST_FILE) $(ASAP7_CELL_MODELS) $(wildcard dv/models/fake*.v) --top-module $(TOP_TOP) \
+	  -Mdir build/netlist_top/obj -o V$(TOP_TOP) >build/netlist_top/build.log 2>&1 || \
+	  (tail -20 build/netlist_top/build.log; echo "netlist-test: FAILED to build"; false)
+	@rm -f build/results.txt
+	@RUN_ARGS="$(BENCH_ARGS_top)" $(RUN) top build/netlist_top/obj/V$(TOP_TOP) $(SEED) $(NETLIST_TEST)
+	@! grep -q '^FAIL' build/results.txt && grep -q '^PASS' build/results.txt && \
+	  echo "netlist-test: $(NETLIST_TEST) passed with $(NETLIST_FILE)" || \
+	  (echo "netlist-test: FAILED"; false)
 
 clean:
 	rm -rf build

@@ -25,8 +25,8 @@ foreach {clock data} {rx_clk rx_data tx_clk tx_e_data} {
 # Give the gated slice clock of a unit laid out alone the core period. It is
 # the core clock behind a clock gate, so it shares the core clock's group.
 set core_clocks [get_clocks clk]
-if {[llength [get_ports -quiet slice_clk]] &&
-    [get_property [get_ports slice_clk] direction] eq "input"} {
+set slice_ports [get_ports -quiet slice_clk]
+if {[llength $slice_ports] == 1 && [get_property [lindex $slice_ports 0] direction] eq "input"} {
   create_clock -name slice_clk -period $core_period [get_ports slice_clk]
   lappend core_clocks [get_clocks slice_clk]
 }

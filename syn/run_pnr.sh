@@ -102,7 +102,9 @@ run_unit() {
     return 1
   fi
 
-  # Time the routed unit at both corners
+  # Time the routed unit at both corners. The flow's run target does not pass
+  # on the tool's status, so the check relies on a fresh report.
+  rm -f "$reports/layout.rpt"
   PGT_LAYOUT_REPORT=$reports/layout.rpt PGT_REPORT_DIR=$reports \
     make "${flow_args[@]}" run RUN_SCRIPT="$root/syn/pnr_timing.tcl" >"$build/layout.log" 2>&1 || {
     echo "pnr: $name FAILED in the layout timing, log in $build/layout.log"

@@ -72,7 +72,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 | Command | What it runs |
 |---|---|
 | `make check` | lint, elab, test, formal, coverage and the landed mutants: the CI command (`.ci/run` calls it) |
-| `make lint` | Verilator `-Wall` and slang on the shipped build |
+| `make lint` | Verilator `-Wall` and slang on the simulation build and on the `PGT_ASAP7` build with the cell models of `dv/models` |
 | `make elab` | Yosys reads the whole design and checks for latches other than the 21 clock gates, loops, undriven and multiply driven nets |
 | `make test` | unit benches (leaf cells, lookup, buffer, FRER, gate scheduler) and the top-level tests on fixed seeds, ending with a pass and fail count |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, commit order and reference counts, and the same properties as concurrent SVA in Verilator |
@@ -80,9 +80,13 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, for every unit |
 | `make model` | the Murphi models of 802.1CB recovery and the FRER pipeline (outside CI) |
 | `make synth` | synthesis with the OpenROAD flow in `$FLOW_HOME` and timing at both ASAP7 corners (outside CI) |
+| `make pnr` | place and route of each unit with the OpenROAD flow, checked for routing, DRC and slack at both corners (outside CI, `PNR_UNITS` picks units) |
+| `make netlist-check` | the synthesized and routed unit netlists that `make pnr` left, run in Icarus from unknown state through reset (outside CI) |
+| `make netlist-test` | one top-level test with a unit's routed netlist in place of its RTL, FRER and `frer_end_to_end` by default (outside CI) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with scapy,
-tshark, rumur for `make model`, and the OpenROAD flow for `make synth`. `.ci/run` installs tshark
+tshark, rumur for `make model`, the OpenROAD flow for `make synth` and `make pnr`, and Icarus
+Verilog for `make netlist-check`. `.ci/run` installs tshark
 and scapy when they are missing. scapy comes from PyPI and tshark from Debian, as named.
 
 ## Measured results
@@ -145,7 +149,9 @@ Missed or unmeasured targets:
   1,617 ps required, and the next worst path, from the same state to the list's issue index, is
   −37.5 ps over 37 levels. The buffer paths of the first run now pass (+103 ps). Hold at the slow
   corner fails by 18.9 ps on the `ptp_time` inputs and 9.8 ps on transmit ready inputs, all with
-  a zero minimum input delay, which hold repair in place and route is expected to fix.
+  a zero minimum input delay. The constraints now give every port the minimum delays of the
+  port timing table in the interface specification and leave hold to place and route, and
+  `make synth` has not been run again with them.
 - The design is 1,087,563 cells after synthesis (`make synth`), with 193,729 flops and 184 RAM
   macros. The transmit bridges (333,790 cells for eight), the gate scheduler (254,026 cells,
   41,290 flops) and the receive bridges (224,865 cells for eight) are the largest units, and
@@ -160,8 +166,6 @@ Missed or unmeasured targets:
 
 Checks not run or not in CI:
 
-- `make lint` covers the simulation build. The `PGT_ASAP7` build, which maps RAMs and the
-  clock gates onto platform cells, is read only by `make synth`.
 - Mutant M18 is settled by a bounded miter of the time follower (30 steps of both clocks), which
   assumes the nanoseconds field of `ptp_time` below 10^9, as specified, and starts both copies
   from one state. `guard_close`, the catching test of M22, runs 234 µs against the 333 µs of the

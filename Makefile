@@ -254,17 +254,17 @@ ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v) $(ASAP7_CELL_DIR)/empt
 netlist-check:
 	syn/netlist_check.py $(NETLIST_UNITS) --cells $(ASAP7_CELL_MODELS) $(wildcard dv/models/fake*.v)
 
-# One top-level test with a unit's routed netlist in place of its RTL. The unit's
-# checker binds to signals that the netlist no longer has, so it is left out.
+# One top-level test with a unit's synthesized netlist in place of its RTL. The
+# unit's checker binds to signals that the netlist no longer has, so it is left out.
 NETLIST_UNIT ?= frer
 NETLIST_TOP ?= pgt_frer
 NETLIST_TEST ?= frer_end_to_end
-NETLIST_FILE = build/pnr/$(NETLIST_UNIT)/work/results/asap7/$(NETLIST_TOP)/base/6_final.v
+NETLIST_FILE ?= build/pnr/$(NETLIST_UNIT)/work/results/asap7/$(NETLIST_TOP)/base/1_2_yosys.v
 NETLIST_RTL = $(filter-out $(shell grep -l '^module $(NETLIST_TOP)\b' $(RTL_FILES)),$(RTL_FILES))
 NETLIST_CHECKERS = $(filter-out $(shell grep -l '^bind $(NETLIST_TOP) ' dv/checkers/*.sv), \
   $(wildcard dv/checkers/*.sv))
-netlist-test:
-	@test -f $(NETLIST_FILE) || (echo "netlist-test: FAILED, no netlist $(NETLIST_FILE)"; false)
+NETLIST_BINARY := build/netlist_top/obj/V$(TOP_TOP)
+$(NETLIST_BINARY): $(NETLIST_FILE) $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* dv/model/*)
 	@echo "netlist-test: building the top bench with $(NETLIST_FILE)"
 	@mkdir -p build/netlist_top
 	verilator $(SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TOP_OPT) --output-split-cfuncs 5000 \
@@ -272,8 +272,10 @@ netlist-test:
 	  $(NETLIST_FILE) $(ASAP7_CELL_MODELS) $(wildcard dv/models/fake*.v) --top-module $(TOP_TOP) \
 	  -Mdir build/netlist_top/obj -o V$(TOP_TOP) >build/netlist_top/build.log 2>&1 || \
 	  (tail -20 build/netlist_top/build.log; echo "netlist-test: FAILED to build"; false)
+
+netlist-test: $(NETLIST_BINARY)
 	@rm -f build/results.txt
-	@RUN_ARGS="$(BENCH_ARGS_top)" $(RUN) top build/netlist_top/obj/V$(TOP_TOP) $(SEED) $(NETLIST_TEST)
+	@RUN_ARGS="$(BENCH_ARGS_top)" $(RUN) top $(NETLIST_BINARY) $(SEED) $(NETLIST_TEST)
 	@! grep -q '^FAIL' build/results.txt && grep -q '^PASS' build/results.txt && \
 	  echo "netlist-test: $(NETLIST_TEST) passed with $(NETLIST_FILE)" || \
 	  (echo "netlist-test: FAILED"; false)

@@ -69,20 +69,25 @@ TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge
   edge_gate mixed ets ets_wrap ets_step gate_regs gate_quick apb_wake cmd_reset
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
-.PHONY: all check lint elab test test-units test-bench test-one mutants formal coverage model synth clean
+.PHONY: all check lint elab test test-units test-bench test-one mutants formal coverage model synth pnr netlist-check netlist-test clean
 all: check
 
 # Every check, with the top-level build and tests started at once and the other steps beside them
 check:
 	@JOBS=$(JOBS) SEED=$(SEED) dv/scripts/check.sh
 
-# Lint
+# Lint, with the RAM and clock gate cells of the ASAP7 build modelled in dv/models
+MACRO_MODELS := $(wildcard dv/models/*.v)
 lint:
 	@echo "lint: verilator -Wall on $(RTL_LIST)"
 	@mkdir -p build/lint
 	verilator --lint-only -Wall -I$(INCLUDE) -f $(RTL_LIST) --top-module pgt_switch
 	@echo "lint: slang on $(RTL_LIST)"
 	slang -I$(INCLUDE) -f $(RTL_LIST) --top pgt_switch -q
+	@echo "lint: verilator -Wall and slang on the PGT_ASAP7 build with $(MACRO_MODELS)"
+	verilator --lint-only -Wall -I$(INCLUDE) +define+PGT_ASAP7 -f $(RTL_LIST) $(MACRO_MODELS) \
+	  --top-module pgt_switch
+	slang -I$(INCLUDE) -DPGT_ASAP7 -f $(RTL_LIST) $(MACRO_MODELS) --top pgt_switch -q
 	@echo "lint: passed"
 
 # Elaboration checks. The behavioural clock gate holds the one intended latch
@@ -260,6 +265,44 @@ model:
 # Synthesis and timing in ASAP7, outside CI
 synth:
 	syn/run_synth.sh
+
+# Place and route by unit, outside CI. PNR_UNITS picks units of syn/run_pnr.sh.
+PNR_UNITS ?=
+pnr:
+	syn/run_pnr.sh $(PNR_UNITS)
+
+# Reset checks in Icarus of the unit netlists that make pnr left in build/pnr
+NETLIST_UNITS ?= $(wildcard build/pnr/*)
+ASAP7_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v) $(ASAP7_CELL_DIR)/empty.v
+netlist-check:
+	syn/netlist_check.py $(NETLIST_UNITS) --cells $(ASAP7_CELL_MODELS) $(wildcard dv/models/fake*.v)
+
+# One top-level test with a unit's synthesized netlist in place of its RTL. The
+# unit's checker binds to signals that the netlist no longer has, so it is left out.
+NETLIST_UNIT ?= frer
+NETLIST_TOP ?= pgt_frer
+NETLIST_TEST ?= frer_end_to_end
+NETLIST_FILE ?= build/pnr/$(NETLIST_UNIT)/work/results/asap7/$(NETLIST_TOP)/base/1_2_yosys.v
+NETLIST_RTL = $(filter-out $(shell grep -l '^module $(NETLIST_TOP)\b' $(RTL_FILES)),$(RTL_FILES))
+NETLIST_CHECKERS = $(filter-out $(shell grep -l '^bind $(NETLIST_TOP) ' dv/checkers/*.sv), \
+  $(wildcard dv/checkers/*.sv))
+NETLIST_BINARY := build/netlist_top/obj/V$(TOP_TOP)
+$(NETLIST_BINARY): $(NETLIST_FILE) $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* dv/model/*)
+	@echo "netlist-test: building the top bench with $(NETLIST_FILE)"
+	@mkdir -p build/netlist_top
+	verilator $(SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TOP_OPT) --output-split-cfuncs 5000 \
+	  -I$(INCLUDE) $(NETLIST_RTL) $(NETLIST_CHECKERS) -f dv/tb/top/pgt_tb.f \
+	  $(NETLIST_FILE) $(ASAP7_CELL_MODELS) $(wildcard dv/models/fake*.v) --top-module $(TOP_TOP) \
+	  -Mdir build/netlist_top/obj -o V$(TOP_TOP) >build/netlist_top/build.log 2>&1 || \
+	  (tail -20 build/netlist_top/build.log; echo "netlist-test: FAILED to build"; false)
+
+netlist-test: $(NETLIST_BINARY)
+	@rm -f build/results.txt
+	@RUN_ARGS="$(BENCH_ARGS_top)" $(RUN) top $(NETLIST_BINARY) $(SEED) $(NETLIST_TEST)
+	@! grep -q '^FAIL' build/results.txt && grep -q '^PASS' build/results.txt && \
+	  echo "netlist-test: $(NETLIST_TEST) passed with $(NETLIST_FILE)" || \
+	  (echo "netlist-test: FAILED"; false)
 
 clean:
 	rm -rf build

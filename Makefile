@@ -226,7 +226,8 @@ formal:
 	echo "formal: concurrent SVA of the same properties in Verilator"; \
 	if verilator -Ibuild/formal/small $(SIM_FLAGS) $(FORMAL_SIM_SOURCES) --top-module pgt_formal_tb \
 	     -Mdir build/formal/sim -o Vformal >build/formal/sim/build.log 2>&1 && \
-	   build/formal/sim/Vformal +verilator+seed+$(SEED) +verilator+rand+reset+2 >build/formal/sim/run.log 2>&1 && \
+	   build/formal/sim/Vformal +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	     +verilator+coverage+file+build/formal/sim/coverage.dat >build/formal/sim/run.log 2>&1 && \
 	   grep -q '^PASS formal_sim' build/formal/sim/run.log && ! grep -q 'Error' build/formal/sim/run.log; then \
 	  passed=$$((passed + 1)); echo "formal: formal_sim passed"; \
 	else failed=$$((failed + 1)); echo "formal: formal_sim FAILED (see build/formal/sim)"; fi; \

@@ -1108,10 +1108,10 @@ Writing CTRL bit 1 commits the admin list:
    run, to the next hold rise and, per class, to the next close, so that
    nothing has to look ahead at run time. Sums saturate, so a run or a hold
    distance that ends 2^32 ns or more after its entry starts reads as never.
-   CTRL bit 1 falls within 3,000 core cycles (5 µs) of the commit write, even
+   CTRL bit 1 falls within 4,000 core cycles (6.7 µs) of the commit write, even
    when all eight ports commit at once while every port runs entries of the
    minimum interval.
-#. The commit lead ``Lc`` is 6,000 ns. When the port's ``lpi_req`` is high at
+#. The commit lead ``Lc`` is 8,000 ns. When the port's ``lpi_req`` is high at
    the commit write, the operating list's ``WAKE_LEAD`` is added to it. With
    ``tw`` the PTP time of the commit write, a base time earlier than
    ``tw + Lc`` is treated as past. It is moved forward by whole cycles to the

@@ -966,10 +966,7 @@ mCRC. When preemption is active, a preemptable frame on the wire can therefore
 hold back an express frame by at most 123 bytes of wire time,
 ``Np = 123 * bt``. The edge tolerance is ``G = 2
 Tp``. The scheduler gives, per class ``c``, the time ``Uc`` until its gate
-closes and the time ``Uh`` until hold next rises (see `Gate scheduler`_). Both
-are 14-bit counts of nanoseconds that saturate at 16,383 ns. This is more than
-the longest 1G wire time with an R-tag (12,384 ns) plus ``L_max``, so a
-saturated value never holds back a frame that the true value would pass. The
+closes and the time ``Uh`` until hold next rises (see `Gate scheduler`_). The
 selector keeps two projections per port:
 
 * ``Ex``, the projected end of the last express frame started.
@@ -1021,6 +1018,11 @@ Each port can run a gate control list of up to 64 entries against
 ``ptp_time``. While a port's scheduler is disabled (``GATE(p)`` CTRL bit 0 = 0),
 or enabled but with no list swapped in yet, all its gates are open, ``Uc`` and
 ``Uh`` are unlimited, and ``hold`` and ``lpi_req`` stay low.
+
+``Uc`` and ``Uh`` are 14-bit counts of nanoseconds that saturate at 16,383 ns,
+and an unlimited value is shown as 16,383 ns. This exceeds ``L_max + D + G``
+for the longest 1G frame, so saturation never delays a frame's start on the
+wire.
 
 List format and schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~

@@ -27,9 +27,9 @@ module pgt_egress_select #(
     input  wire [     7:0] gsc_open,
     input  wire [     7:0] gsc_open_early,
     input  wire [    30:0] gsc_open_time,
-    input  wire [8*24-1:0] gsc_until_close,
+    input  wire [8*14-1:0] gsc_until_close,
     input  wire            gsc_hold,
-    input  wire [    23:0] gsc_until_hold,
+    input  wire [    13:0] gsc_until_hold,
     input  wire [     7:0] gsc_close_lpi,
     output wire            busy
 );

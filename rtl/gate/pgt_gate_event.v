@@ -3,18 +3,18 @@
 module pgt_gate_event #(
     parameter integer TAG_WIDTH = 1
 ) (
-    input  wire                   clk,
-    input  wire                   rst_n,
-    input  wire                   in_valid,
-    input  wire                   in_live,
-    input  wire [          8*34-1:0] in_times,
-    input  wire [             33:0] in_elapsed,
-    input  wire [             79:0] in_start,
-    input  wire [  TAG_WIDTH-1:0] in_tag,
-    output reg                    out_valid,
-    output reg  [             33:0] out_offset,
-    output reg  [             79:0] out_start,
-    output reg  [  TAG_WIDTH-1:0] out_tag
+    input  wire                 clk,
+    input  wire                 rst_n,
+    input  wire                 in_valid,
+    input  wire                 in_live,
+    input  wire [     8*34-1:0] in_times,
+    input  wire [         33:0] in_elapsed,
+    input  wire [         79:0] in_start,
+    input  wire [TAG_WIDTH-1:0] in_tag,
+    output reg                  out_valid,
+    output reg  [         33:0] out_offset,
+    output reg  [         79:0] out_start,
+    output reg  [TAG_WIDTH-1:0] out_tag
 );
 
   `include "pgt_defs.vh"
@@ -42,17 +42,17 @@ module pgt_gate_event #(
   endfunction
 
   reg [CANDIDATES*TW-1:0] ahead_s1;
-  reg [           79:0] start_s1;
-  reg [  TAG_WIDTH-1:0] tag_s1;
-  reg                   valid_s1;
-  reg [          4*TW-1:0] pair_s2;
-  reg [           79:0] start_s2;
-  reg [  TAG_WIDTH-1:0] tag_s2;
-  reg                   valid_s2;
-  reg [          2*TW-1:0] quad_s3;
-  reg [           79:0] start_s3;
-  reg [  TAG_WIDTH-1:0] tag_s3;
-  reg                   valid_s3;
+  reg [             79:0] start_s1;
+  reg [    TAG_WIDTH-1:0] tag_s1;
+  reg                     valid_s1;
+  reg [         4*TW-1:0] pair_s2;
+  reg [             79:0] start_s2;
+  reg [    TAG_WIDTH-1:0] tag_s2;
+  reg                     valid_s2;
+  reg [         2*TW-1:0] quad_s3;
+  reg [             79:0] start_s3;
+  reg [    TAG_WIDTH-1:0] tag_s3;
+  reg                     valid_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -75,12 +75,12 @@ module pgt_gate_event #(
           ahead_of(in_times[candidate*TW+:TW], in_elapsed) : {TW{1'b0}};
     end
     start_s1 <= in_start;
-    tag_s1 <= in_tag;
+    tag_s1   <= in_tag;
 
     // Reduce to the nearest
     for (candidate = 0; candidate < 4; candidate = candidate + 1) begin
-      pair_s2[candidate*TW+:TW] <= earlier_of(ahead_s1[2*candidate*TW+:TW],
-                                              ahead_s1[(2*candidate+1)*TW+:TW]);
+      pair_s2[candidate*TW+:TW] <=
+          earlier_of(ahead_s1[2*candidate*TW+:TW], ahead_s1[(2*candidate+1)*TW+:TW]);
     end
     start_s2 <= start_s1;
     tag_s2 <= tag_s1;

@@ -88,7 +88,7 @@ module pgt_gate_list (
     input [UW-1:0] b;
     reg [32:0] sum;
     begin
-      sum = {1'b0, a} + {9'd0, b};
+      sum = {1'b0, a} + {{(33 - UW) {1'b0}}, b};
       if ((&b) || (|sum[32:UW])) begin
         sat_until = {UW{1'b1}};
       end else begin

@@ -35,9 +35,9 @@ module pgt_gate_sched (
     output wire [  63:0] gsc_open,
     output wire [  63:0] gsc_open_early,
     output wire [ 247:0] gsc_open_time,
-    output wire [1535:0] gsc_until_close,
+    output wire [ 895:0] gsc_until_close,
     output wire [  63:0] gsc_close_lpi,
-    output wire [ 191:0] gsc_until_hold,
+    output wire [ 111:0] gsc_until_hold,
 
     // Hold and low-power idle, evaluated early by their synchronizer latency
     output wire [   7:0] gsc_hold,

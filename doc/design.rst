@@ -601,6 +601,30 @@ The port is shared in this order:
 An entry read can therefore wait for up to six pass writes already in
 flight.
 
+.. list-table:: Gate scheduler storage
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Array
+     - Size
+     - Implementation
+   * - Lists and annotations
+     - 1,024 x 386
+     - ``pgt_ram_sp``, eight 256 x 256 macros in ASAP7
+   * - Admin write queue
+     - 4 x 52
+     - Flops
+   * - Event sets, current and next
+     - 16 x 684
+     - Flops, two in each engine
+
+The unit holds 38,020 flop bits, counted by a Yosys run on
+``pgt_gate_sched`` alone (``read_slang``, then ``proc; opt -fast; memory
+-nomap; opt -fast``, adding the queue). No make target measures this figure.
+The two event sets of each engine, with their close times in 34 bits, are the
+largest share, and the unit is still well above the 15,000 flops it is sized
+for.
+
 An annotated entry holds, all times from the entry start and saturating:
 
 ===================  ==========================================================

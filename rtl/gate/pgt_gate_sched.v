@@ -79,7 +79,6 @@ module pgt_gate_sched (
   reg  [                31:0] admin_k      [0:PGT_PORTS-1];
   reg  [                31:0] op_cycle     [0:PGT_PORTS-1];
   reg  [                31:0] op_k         [0:PGT_PORTS-1];
-  reg  [                79:0] arm_base     [0:PGT_PORTS-1];
   reg  [                79:0] commit_deadline[0:PGT_PORTS-1];
   reg  [                31:0] op_wake_lead [0:PGT_PORTS-1];
   reg  [        PGT_PORTS-1:0] op_bank;
@@ -427,7 +426,6 @@ module pgt_gate_sched (
         op_cycle[port_index] <= 32'd0;
         op_k[port_index] <= 32'd0;
         op_wake_lead[port_index] <= 32'd0;
-        arm_base[port_index] <= 80'd0;
         commit_deadline[port_index] <= 80'd0;
       end
       op_bank <= {PGT_PORTS{1'b0}};
@@ -531,7 +529,6 @@ module pgt_gate_sched (
                 base_add_port <= port_index[PW-1:0];
               end else begin
                 commit_state[port_index] <= COMMIT_ARMED;
-                arm_base[port_index] <= admin_base[port_index];
                 armed[port_index] <= 1'b1;
                 arm_event[port_index] <= 1'b1;
               end
@@ -544,7 +541,7 @@ module pgt_gate_sched (
               commit_state[port_index] <= COMMIT_POSITION;
             end else if (base_sum_valid && base_sum_port == port_index[PW-1:0]) begin
               commit_state[port_index] <= COMMIT_ARMED;
-              arm_base[port_index] <= base_sum;
+              admin_base[port_index] <= base_sum;
               armed[port_index] <= 1'b1;
               arm_event[port_index] <= 1'b1;
             end
@@ -654,7 +651,7 @@ module pgt_gate_sched (
   // Port engines
   generate
     for (gp = 0; gp < PGT_PORTS; gp = gp + 1) begin : g_engine
-      assign swap_base[gp*80+:80] = arm_base[gp];
+      assign swap_base[gp*80+:80] = admin_base[gp];
       assign admin_cycle_flat[gp*32+:32] = admin_cycle[gp];
       assign admin_k_flat[gp*32+:32] = admin_k[gp];
       assign op_cycle_flat[gp*32+:32] = op_cycle[gp];

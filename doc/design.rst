@@ -618,7 +618,7 @@ flight.
      - 16 x 684
      - Flops, two in each engine
 
-The unit holds 38,020 flop bits, counted by a Yosys run on
+The unit holds 37,380 flop bits, counted by a Yosys run on
 ``pgt_gate_sched`` alone (``read_slang``, then ``proc; opt -fast; memory
 -nomap; opt -fast``, adding the queue). No make target measures this figure.
 The two event sets of each engine, with their close times in 34 bits, are the

@@ -238,6 +238,7 @@ such, and it is listed among the known issues of the README.
        one word, eight 256x256 macros. Engine reads win the port, pass writes
        are placed where no read starts, and the pass reads in slots granted
        one cycle ahead.
-     - Gate unit tests and the top-level gate tests. The address of an entry
-       read still comes from the reader's arbiter without a register, so the
-       timing of that net has not been measured.
+     - Gate unit tests. The top-level gate tests have not been run on this
+       design. The address of an entry read still comes from the reader's
+       arbiter without a register, and the timing of that net has not been
+       measured.

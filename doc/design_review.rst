@@ -242,3 +242,12 @@ such, and it is listed among the known issues of the README.
        design. The address of an entry read still comes from the reader's
        arbiter without a register, and the timing of that net has not been
        measured.
+   * - R24
+     - A list starts with a silent entry of 2 µs, has an open entry, and ends
+       with a silent entry of 3 µs, with a threshold of 6 µs. The second round
+       of the backward pass added the wrapped 3 µs to the run before entry 0
+       again, so entry 0 was judged eligible in a 5 µs run.
+     - medium
+     - The wrapped run is added in the first round only.
+     - Found by reading. The gate unit tests pass with the fix, and no test
+       yet builds this list.

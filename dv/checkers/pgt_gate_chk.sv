@@ -1,6 +1,8 @@
 // Gate scheduler checker
 
-module pgt_gate_chk (
+module pgt_gate_chk #(
+    parameter integer UNTIL_WIDTH = 14
+) (
     input logic          clk,
     input logic          rst_n,
     input logic          ptp_step,
@@ -13,7 +15,7 @@ module pgt_gate_chk (
     input logic [   7:0] gsc_swap_done,
     input logic [  63:0] gsc_open,
     input logic [  63:0] gsc_open_early,
-    input logic [1535:0] gsc_until_close,
+    input logic [64*UNTIL_WIDTH-1:0] gsc_until_close,
     input logic [   7:0] gsc_hold,
     input logic [   7:0] gsc_lpi
 );
@@ -21,8 +23,12 @@ module pgt_gate_chk (
   `include "pgt_defs.vh"
 
   // Flops start random, so no property holds before the first reset
-  bit rst_n_seen = 1'b0;
-  always @(negedge rst_n) rst_n_seen <= 1'b1;
+  logic rst_n_seen;
+  pgt_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(rst_n_seen)
+  );
 
   // Cycles since the last time step
   int unsigned since_step;
@@ -73,9 +79,9 @@ module pgt_gate_chk (
     for (genvar c = 0; c < PGT_CLASSES; c++) begin : g_class
       a_closed_until :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-          !open[c] |-> gsc_until_close[(p*8+c)*24+:24] == 24'd0)
+          !open[c] |-> gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH] == '0)
       else $error("port %0d class %0d closed with %0d ns left", p, c,
-                  gsc_until_close[(p*8+c)*24+:24]);
+                  gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH]);
     end
 
     // Low-power idle is requested only inside a silent run, where hold is high
@@ -117,4 +123,4 @@ module pgt_gate_chk (
 
 endmodule
 
-bind pgt_gate_sched pgt_gate_chk u_gate_chk (.*);
+bind pgt_gate_sched pgt_gate_chk #(.UNTIL_WIDTH(PGT_UNTIL_WIDTH)) u_gate_chk (.*);

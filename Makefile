@@ -148,9 +148,11 @@ BENCH_TESTS_lookup := $(LOOKUP_TESTS)
 BENCH_TESTS_buffer := $(BUFFER_TESTS)
 BENCH_TESTS_frer := $(FRER_TESTS)
 BENCH_BINARY_gate := build/gate/obj/V$(GATE_TOP)
-BENCH_TESTS_gate := $(GATE_TESTS)
 # Start the longest tests first, so that none runs alone at the end
-BENCH_TESTS_top := $(filter express_latency_%,$(TOP_TESTS)) $(filter-out express_latency_%,$(TOP_TESTS))
+GATE_FIRST := annotate random swap_future
+BENCH_TESTS_gate := $(filter $(GATE_FIRST),$(GATE_TESTS)) $(filter-out $(GATE_FIRST),$(GATE_TESTS))
+TOP_FIRST := express_latency_%
+BENCH_TESTS_top := $(filter $(TOP_FIRST),$(TOP_TESTS)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 WATCHDOG ?= 4000000
 BENCH_ARGS_top = +verilator+error+limit+100000 +WATCHDOG=$(WATCHDOG)
 

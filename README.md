@@ -151,10 +151,15 @@ Missed or unmeasured targets:
   macros. The transmit bridges (333,790 cells for eight), the gate scheduler (254,026 cells,
   41,290 flops) and the receive bridges (224,865 cells for eight) are the largest units, and
   their flop counts have not been reviewed against their rates.
-- The CI run is just above half an hour on eight cores: lint, elab and `make test` took 22
-  minutes in `.ci/run` from a clean clone (the top-level bench takes about 9 minutes to
-  compile), and `make formal`, `make coverage` and `make mutants` 10 more (mutants 8.6 minutes
-  for 35 rows in three shared bench builds and eight row builds).
+- The last CI run that ran the steps one after another took about 32 minutes on a loaded
+  eight-core machine: lint, elab and `make test` 22 minutes (the top-level bench about 9 minutes
+  to compile), and `make formal`, `make coverage` and `make mutants` 10 more (mutants 8.6
+  minutes). `make check` now starts the top-level build at once, builds the unit benches
+  beside it (the FRER bench is the longest, one C++ file of 3.7 MB that took 12 minutes at a
+  load of 20), and runs the mutants beside the top-level tests. Only the top-level build, its
+  tests and coverage then lie on the longest chain, so it is expected to end well under 30
+  minutes, but it has not been timed in a full run. Each run reports the start and length of
+  every step.
 - There is no `make pnr` target, so place and route and the gate-level check from unknown values
   in Icarus have not been run. The register file's clock gate opens on `psel` directly, and the
   hold check of `psel` at that gate is left to place and route.

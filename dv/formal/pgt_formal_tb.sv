@@ -35,6 +35,11 @@ module pgt_formal_tb;
   logic [ 31:0] pipe_cfg;
   logic [  2:0] pipe_length;
   int           pipe_cycle = 0;
+  logic [ 31:0] guard_draw;
+  logic [ 32:0] guard_close;
+  logic [ 10:0] guard_hold;
+  logic [ 31:0] guard_reload;
+  logic [ 17:0] guard_config;
 
   always #1 clk = ~clk;
   always #1.3 wr_clk = ~wr_clk;
@@ -104,6 +109,26 @@ module pgt_formal_tb;
       .cfg   (pipe_cfg)
   );
 
+  pgt_egress_guard_formal u_egress_guard (
+      .clk              (clk),
+      .nonempty_offer   (guard_draw[2:0]),
+      .length_pick      (guard_draw[8:3]),
+      .rtag_offer       (guard_draw[11:9]),
+      .seq_valid_offer  (guard_draw[14:12]),
+      .ctx_busy         (guard_draw[16:15] & guard_draw[18:17]),
+      .ready_offer      (guard_draw[19]),
+      .open_offer       (guard_draw[22:20] | guard_draw[25:23]),
+      .open_early       (guard_draw[28:26] & guard_draw[31:29]),
+      .close_report     (guard_close),
+      .close_reload     (guard_reload[2:0]),
+      .close_reload_units(guard_reload[31:16]),
+      .hold_offer       (more[4] & more[5]),
+      .hold_report      (guard_hold),
+      .hold_reload      (guard_reload[3]),
+      .hold_reload_units(guard_reload[31:16] ^ 16'h5a5a),
+      .config_offer     (guard_config)
+  );
+
   // Draw new inputs away from the clock edges
   always @(negedge clk) begin
     stimulus      <= $urandom;
@@ -157,6 +182,22 @@ module pgt_formal_tb;
     else pipe_kind <= pipe_draw[12:10];
   end
 
+  // Report close and hold times at or a little below the true ones
+  function automatic logic [10:0] report_ns(input logic [15:0] units);
+    int report;
+    report = int'(units) / 15 - $urandom_range(0, 2);
+    return 11'((report < 0) ? 0 : (report > 2047) ? 2047 : report);
+  endfunction
+
+  always @(negedge clk) begin
+    guard_draw   <= $urandom;
+    guard_reload <= {16'($urandom_range(4000, 40000)), 16'($urandom)};
+    guard_config <= 18'($urandom);
+    for (int index = 0; index < 3; index++)
+      guard_close[index*11+:11] <= report_ns(u_egress_guard.close_left[index*16+:16]);
+    guard_hold <= report_ns(u_egress_guard.hold_left);
+  end
+
   always @(negedge wr_clk) wr_valid <= $urandom_range(0, 2) != 0;
   always @(negedge rd_clk) rd_ready <= $urandom_range(0, 2) != 0;
 
@@ -166,6 +207,8 @@ module pgt_formal_tb;
   int pipe_passes = 0;
   int pipe_refused = 0;
   int alloc_grants = 0;
+  int guard_express = 0;
+  int guard_preempt = 0;
 
   always @(posedge clk) begin
     if (u_frer_pipe.watched_passes) pipe_passes <= pipe_passes + 1;
@@ -173,6 +216,8 @@ module pgt_formal_tb;
         (u_frer_pipe.seq_s4 == u_frer_pipe.watched) && !u_frer_pipe.watched_passes)
       pipe_refused <= pipe_refused + 1;
     if (u_alloc.watched_granted) alloc_grants <= alloc_grants + 1;
+    if (u_egress_guard.offer_new && u_egress_guard.express) guard_express <= guard_express + 1;
+    if (u_egress_guard.offer_new && !u_egress_guard.express) guard_preempt <= guard_preempt + 1;
   end
 
   always @(posedge clk) begin
@@ -194,6 +239,8 @@ module pgt_formal_tb;
     $display("formal_sim: frer pipeline %0d watched passes, %0d repeats refused", pipe_passes,
              pipe_refused);
     $display("formal_sim: allocator %0d grants of the watched cell", alloc_grants);
+    $display("formal_sim: egress guard band %0d express and %0d preemptable starts",
+             guard_express, guard_preempt);
     $display("PASS formal_sim");
     $finish;
   end

@@ -217,7 +217,7 @@ FORMAL_SIZES := PGT_CELLS:1024/PGT_CELLS:64 PGT_CELL_WIDTH:10/PGT_CELL_WIDTH:6 \
 FORMAL_SIM_SOURCES := rtl/lib/pgt_async_fifo.v rtl/lib/pgt_sync_bit.v rtl/lib/pgt_ram_1r1w.v \
   rtl/common/pgt_rr_arbiter.v rtl/common/pgt_commit_arb.v rtl/buffer/pgt_buf_refcount.v \
   rtl/frer/pgt_frer_step.v rtl/frer/pgt_frer_forward_ram.v rtl/frer/pgt_frer_state.v \
-  rtl/buffer/pgt_buf_alloc.v rtl/egress/pgt_egress_select.v \
+  rtl/buffer/pgt_buf_alloc.v rtl/buffer/pgt_buf_read.v rtl/egress/pgt_egress_select.v \
   $(wildcard dv/formal/pgt_*_formal.sv) dv/formal/pgt_formal_tb.sv
 formal:
 	@mkdir -p build/formal/small build/formal/sim

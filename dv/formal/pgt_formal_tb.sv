@@ -40,6 +40,10 @@ module pgt_formal_tb;
   logic [ 10:0] guard_hold;
   logic [ 31:0] guard_reload;
   logic [ 17:0] guard_config;
+  logic [ 31:0] grant_draw;
+  logic [ 63:0] grant_heads;
+  logic [639:0] grant_lengths;
+  logic [383:0] grant_cells;
 
   always #1 clk = ~clk;
   always #1.3 wr_clk = ~wr_clk;
@@ -129,6 +133,29 @@ module pgt_formal_tb;
       .config_offer     (guard_config)
   );
 
+  pgt_read_grant_formal u_read_grant (
+      .clk          (clk),
+      .port_enable  (8'hff),
+      .abort_offer  ({7'd0, grant_draw[31:30] == 2'd0 && grant_draw[29:24] == 6'd0}),
+      .tx_abort     (8'd0),
+      .room         (grant_draw[0] | grant_draw[1]),
+      .start_valid  (grant_draw[9:2] | grant_draw[17:10]),
+      .start_class  ({grant_draw, grant_draw[31:24]} ^ grant_lengths[23:0]),
+      .start_path   (grant_draw[25:18]),
+      .start_timed  (8'd0),
+      .head_valid   (grant_heads),
+      .head_first   (grant_cells),
+      .length_offer (grant_lengths),
+      .head_cells   (grant_cells[255:0]),
+      .pick_valid   (grant_draw[26]),
+      .pick_bank    (grant_draw[29:27]),
+      .pick_offer   (grant_draw[30]),
+      .read_data    (128'd0),
+      .link_data    (grant_cells[9:0]),
+      .release_ready(grant_draw[31]),
+      .credit_offer (grant_draw[15:0] & grant_draw[31:16])
+  );
+
   // Draw new inputs away from the clock edges
   always @(negedge clk) begin
     stimulus      <= $urandom;
@@ -182,6 +209,15 @@ module pgt_formal_tb;
     else pipe_kind <= pipe_draw[12:10];
   end
 
+  // Start frames of random length on every port, with the write port in the way now and then
+  always @(negedge clk) begin
+    grant_draw  <= $urandom;
+    grant_heads <= {$urandom, $urandom} | {$urandom, $urandom};
+    grant_cells <= {12{$urandom}};
+    for (int queue = 0; queue < 64; queue++)
+      grant_lengths[queue*10+:10] <= ($urandom_range(0, 3) == 0) ? 10'($urandom) : 10'($urandom_range(0, 60));
+  end
+
   // Report close and hold times at or a little below the true ones
   function automatic logic [10:0] report_ns(input logic [15:0] units);
     int report;
@@ -208,6 +244,8 @@ module pgt_formal_tb;
   int pipe_refused = 0;
   int alloc_grants = 0;
   int guard_express = 0;
+  int grant_watched = 0;
+  int grant_longest = 0;
   int guard_preempt = 0;
 
   always @(posedge clk) begin
@@ -216,6 +254,9 @@ module pgt_formal_tb;
         (u_frer_pipe.seq_s4 == u_frer_pipe.watched) && !u_frer_pipe.watched_passes)
       pipe_refused <= pipe_refused + 1;
     if (u_alloc.watched_granted) alloc_grants <= alloc_grants + 1;
+    if (u_read_grant.watch_start) grant_watched <= grant_watched + 1;
+    if (u_read_grant.watching && u_read_grant.elapsed > grant_longest)
+      grant_longest <= int'(u_read_grant.elapsed);
     if (u_egress_guard.offer_new && u_egress_guard.express) guard_express <= guard_express + 1;
     if (u_egress_guard.offer_new && !u_egress_guard.express) guard_preempt <= guard_preempt + 1;
   end
@@ -241,6 +282,8 @@ module pgt_formal_tb;
     $display("formal_sim: allocator %0d grants of the watched cell", alloc_grants);
     $display("formal_sim: egress guard band %0d express and %0d preemptable starts",
              guard_express, guard_preempt);
+    $display("formal_sim: read grant %0d watched starts, longest wait %0d cycles", grant_watched,
+             grant_longest);
     $display("PASS formal_sim");
     $finish;
   end

@@ -568,9 +568,9 @@ harness drives its unit with free inputs, filtered so that they obey the
 unit's handshake rules, and states its properties twice: as immediate
 assertions for the proof and as concurrent SVA. The second form runs in
 Verilator under random stimulus (``formal_sim``) with the same harnesses and
-the same reduced sizes. Every proof is unbounded, by ``abc pdr`` or by
-k-induction (``smtbmc``), and every harness but the arbiter's also has a cover
-run that shows the property is reached. A k-induction proof adds assertions that tie the
+the same reduced sizes. Every proof but the guard band's is unbounded, by
+``abc pdr`` or by k-induction (``smtbmc``), and every harness but the
+arbiter's also has a cover run that shows the property is reached. A k-induction proof adds assertions that tie the
 harness's model to the unit's registers, so that the property becomes
 inductive. They are proved along with it.
 
@@ -624,11 +624,44 @@ cover run and its simulation use the reduced sizes.
        two ports. Cells return only while owned, so a returned cell is
        handed out again at most once before it returns.
      - 64 cells in 8 banks, bank sleep and wake active (k-induction, depth 4)
+   * - ``pgt_egress_guard_formal``
+     - At the cycle an offer is first made, an express frame's end,
+       ``max(t + L_max, Ex)`` plus ``min(Rp, Np)`` with preemption active or
+       ``max(t + L_max, Ex, Pp)`` without it, plus ``D + G``, lies at or
+       before its close. A preemptable frame starts only with hold low, and
+       ``max(t + L_max, Ex, Pp)`` plus ``min(D, Np)`` (relaxed rule) or ``D``
+       (whole-frame rule) plus ``G`` lies at or before both its close and the
+       next hold rise. The harness keeps ``Ex`` and ``Pp`` itself by the
+       specification's rules.
+     - One 10G port, classes 0 to 2, lengths 60, 90, 200 and 1,500 bytes,
+       11-bit close and hold times (bounded, 21 steps)
 
 The free walker (``pgt_buf_free``) has no proof. A harness that checked each
 returned chain against a reference queue reached no result within ten
-minutes, so it is not part of ``make formal``. The guard-band rule of egress selection and the
-read-grant bound behind ``L_max`` have no formal harness either.
+minutes, so it is not part of ``make formal``.
+
+The guard band harness drives true close and hold times that count down
+by one core cycle (25 units of 1/15 ns) and move only once they are
+reached. The reported times, in whole nanoseconds, may lie below the true
+ones but never above them. The configuration (R-tag rule, path map,
+preemption, whole-frame flags) is free but held from reset, and the buffer
+takes every offer within 2 cycles. The proof is bounded at 21 steps, which
+reach a second start after reset (a preemptable start at step 11 and an
+express offer behind it at step 20 in the cover run). k-induction at depth
+12 fails, because the harness's projections are not tied to the selector's
+registers, and step 22 alone takes over a minute.
+
+The read grant bound has a harness (``pgt_read_grant_formal``) but no
+proof, and ``make formal`` runs it only in the simulation. It watches a start
+on the express path of port 3 whose transmit FIFO has room for two words
+and checks that the header and first data word are granted within 218
+cycles, the read grant step of ``L_max``. The other contexts' starts, frame
+lengths (60 to 1,083 bytes), credits and the write port's bank picks are free.
+The write port may win the watched context's bank in at most 100 of those
+cycles, the specification's losses in the 218-cycle window, and the watched
+port is never aborted. ``abc pdr`` had reached frame 93 after three minutes
+without a result, so it is left out of ``FORMAL_PROOFS``. In the simulation
+the longest wait seen is 11 cycles, far from the bound.
 
 Mutants
 -------

@@ -76,7 +76,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 | `make elab` | Yosys reads the whole design and checks for latches other than the 21 clock gates, loops, undriven and multiply driven nets |
 | `make test` | unit benches (leaf cells, lookup, buffer, FRER, gate scheduler) and the top-level tests on fixed seeds, ending with a pass and fail count |
 | `make test-units` | the leaf cell and unit benches alone, built side by side |
-| `make formal` | SymbiYosys proofs of the FIFO, arbiter, commit order, reference counts, FRER recovery step and pipeline, and cell allocator, and the same properties as concurrent SVA in Verilator |
+| `make formal` | SymbiYosys proofs of the FIFO, arbiter, commit order, reference counts, FRER recovery step and pipeline, and cell allocator, a bounded check of the egress guard band, and the same properties as concurrent SVA in Verilator, with the read grant bound |
 | `make coverage` | line, branch and cover-point totals of the RTL from the data `make test` leaves |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, for every unit |
 | `make model` | the Murphi models of 802.1CB recovery and the FRER pipeline (outside CI) |
@@ -104,7 +104,7 @@ row names the make target that measured it.
 | Core clock after synthesis, slow corner | worst setup slack −1,625.8 ps at 1.667 ns, of which 1,806 ps is one unbuffered gate driving the read address of the 64 gate list macros. The next worst path is −37.5 ps (37 levels) | 600 MHz | `make synth` |
 | Cells after synthesis | 1,087,563 cells, 193,729 flops, 184 RAM macros | | `make synth` |
 | Line and branch coverage of the RTL | 97.0% of lines, 97.9% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
-| Formal proofs | 7 unbounded proofs (pdr or k-induction) and 6 covers pass, and the same properties hold as SVA under random stimulus | | `make formal` |
+| Formal proofs | 7 unbounded proofs (pdr or k-induction), the egress guard band bounded at 21 steps and 7 covers pass, and the same properties and the read grant bound hold as SVA under random stimulus | | `make formal` |
 
 ## Known issues
 
@@ -174,8 +174,13 @@ Checks not run or not in CI:
   M22, runs 234 µs against the 333 µs of the mutant watchdog.
 - The formal proofs cover the FIFO, the round-robin arbiter, the commit order, the
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
-  and the cell allocator (64 cells). The free walker, the guard-band rule of egress selection
-  and the read-grant bound behind `L_max` have no proof.
+  and the cell allocator (64 cells). The free walker has no proof.
+- The egress guard band is checked at every start only up to 21 steps after reset, which
+  reach two starts (one 10G port, three classes, four frame lengths). k-induction does not
+  close on it.
+- The read grant bound behind `L_max` (header and first data word of an express start granted
+  within 218 cycles) has a harness but no proof, because `abc pdr` did not close it within three
+  minutes. `make formal` checks it only as SVA under random stimulus.
 - The gate scheduler and bridge checkers (`pgt_gate_chk`, `pgt_rx_bridge_chk`,
   `pgt_tx_bridge_chk`) still arm on a falling reset edge, so with a reset low from time 0 they
   may stay off for some seeds, and no test fails when they do (by reading). Every other bound

@@ -658,8 +658,9 @@ and checks that the header and first data word are granted within 218
 cycles, the read grant step of ``L_max``. The other contexts' starts, frame
 lengths (60 to 1,083 bytes), credits and the write port's bank picks are free.
 The write port may win the watched context's bank in at most 100 of those
-cycles, the specification's losses in the 218-cycle window, and the watched
-port is never aborted. ``abc pdr`` had reached frame 93 after three minutes
+cycles, the specification's losses in the 218-cycle window. No port is
+aborted, because a port reset that cuts a frame lets its path start again
+without reading the frame out, which the derivation leaves out. ``abc pdr`` had reached frame 93 after three minutes
 without a result, so it is left out of ``FORMAL_PROOFS``. In the simulation
 the longest wait seen is 11 cycles, far from the bound.
 

@@ -136,7 +136,6 @@ module pgt_formal_tb;
   pgt_read_grant_formal u_read_grant (
       .clk          (clk),
       .port_enable  (8'hff),
-      .abort_offer  ({7'd0, grant_draw[31:30] == 2'd0 && grant_draw[29:24] == 6'd0}),
       .tx_abort     (8'd0),
       .room         (grant_draw[0] | grant_draw[1]),
       .start_valid  (grant_draw[9:2] | grant_draw[17:10]),

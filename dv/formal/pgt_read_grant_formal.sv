@@ -2,7 +2,6 @@
 
 module pgt_read_grant_formal (
     input wire [     7:0] port_enable,
-    input wire [     7:0] abort_offer,
     input wire [     7:0] tx_abort,
     input wire            room,
     input wire [     7:0] start_valid,
@@ -51,9 +50,10 @@ module pgt_read_grant_formal (
     assign head_length_flat[queue*11+:11] = {1'b0, length_offer[queue*10+:10]} + 11'd60;
   end
 
-  // Never abort the watched port, and return a credit only for a word its
-  // FIFO holds
-  assign abort = abort_offer & ~(8'd1 << WATCH_PORT);
+  // Abort no port, because a port reset that cuts a frame lets its path start
+  // again without reading the frame out, which the L_max derivation leaves
+  // out. Return a credit only for a word the watched FIFO holds.
+  assign abort = 8'd0;
   assign credit = credit_offer &
       ~({15'd0, u_read.g_context[WATCH].buf_credit >= PGT_TXF_CREDITS[4:0]} << WATCH);
 

@@ -649,7 +649,8 @@ takes every offer within 2 cycles. The proof is bounded at 21 steps, which
 reach a second start after reset (a preemptable start at step 11 and an
 express offer behind it at step 20 in the cover run). k-induction at depth
 12 fails, because the harness's projections are not tied to the selector's
-registers, and step 22 alone takes over a minute.
+registers, ``abc pdr`` was still at frame 8 after four minutes, and step 22
+alone takes over a minute. The bounded run takes 80 to 115 s.
 
 The read grant bound has a harness (``pgt_read_grant_formal``) but no
 proof, and ``make formal`` runs it only in the simulation. It watches a start

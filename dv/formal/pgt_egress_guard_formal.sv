@@ -22,7 +22,7 @@ module pgt_egress_guard_formal (
 
   `include "pgt_defs.vh"
 
-  // Spec figures at 10G in units of 1/15 ns
+  // Figures at 10G in units of 1/15 ns
   localparam integer CLASSES = 3;
   localparam integer UNTIL_WIDTH = 11;
   localparam integer W = 20;

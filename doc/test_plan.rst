@@ -661,9 +661,11 @@ lengths (60 to 1,083 bytes), credits and the write port's bank picks are free.
 The write port may win the watched context's bank in at most 100 of those
 cycles, the specification's losses in the 218-cycle window. No port is
 aborted, because a port reset that cuts a frame lets its path start again
-without reading the frame out, which the derivation leaves out. ``abc pdr`` had reached frame 93 after three minutes
-without a result, so it is left out of ``FORMAL_PROOFS``. In the simulation
-the longest wait seen is 11 cycles, far from the bound.
+without reading the frame out, which the derivation leaves out. ``abc pdr``
+had reached frame 107 after seven minutes without a result, so the harness
+is left out of ``FORMAL_PROOFS``. In the simulation the longest wait seen
+is 11 cycles, far from the bound, because the random starts rarely meet at
+one edge.
 
 Mutants
 -------

@@ -179,7 +179,7 @@ Checks not run or not in CI:
   reach two starts (one 10G port, three classes, four frame lengths). k-induction does not
   close on it.
 - The read grant bound behind `L_max` (header and first data word of an express start granted
-  within 218 cycles) has a harness but no proof, because `abc pdr` did not close it within three
+  within 218 cycles) has a harness but no proof, because `abc pdr` did not close it within seven
   minutes. `make formal` checks it only as SVA under random stimulus.
 - The gate scheduler and bridge checkers (`pgt_gate_chk`, `pgt_rx_bridge_chk`,
   `pgt_tx_bridge_chk`) still arm on a falling reset edge, so with a reset low from time 0 they

@@ -153,9 +153,11 @@ BENCH_TESTS_lookup := $(LOOKUP_TESTS)
 BENCH_TESTS_buffer := $(BUFFER_TESTS)
 BENCH_TESTS_frer := $(FRER_TESTS)
 BENCH_BINARY_gate := build/gate/obj/V$(GATE_TOP)
-BENCH_TESTS_gate := $(GATE_TESTS)
 # Start the longest tests first, so that none runs alone at the end
-BENCH_TESTS_top := $(filter express_latency_%,$(TOP_TESTS)) $(filter-out express_latency_%,$(TOP_TESTS))
+GATE_FIRST := annotate random swap_future
+BENCH_TESTS_gate := $(filter $(GATE_FIRST),$(GATE_TESTS)) $(filter-out $(GATE_FIRST),$(GATE_TESTS))
+TOP_FIRST := express_latency_%
+BENCH_TESTS_top := $(filter $(TOP_FIRST),$(TOP_TESTS)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 WATCHDOG ?= 4000000
 BENCH_ARGS_top = +verilator+error+limit+100000 +WATCHDOG=$(WATCHDOG)
 
@@ -211,7 +213,7 @@ coverage:
 	@python3 dv/scripts/coverage.py
 
 # Proofs at small sizes, and the same properties as concurrent SVA in Verilator
-FORMAL_PROOFS := fifo arbiter commit_order refcount frer_step frer_pipe alloc
+FORMAL_PROOFS := fifo arbiter commit_order refcount frer_step frer_pipe alloc egress_guard
 FORMAL_SIZES := PGT_CELLS:1024/PGT_CELLS:64 PGT_CELL_WIDTH:10/PGT_CELL_WIDTH:6 \
   PGT_CELLS_PER_BANK:128/PGT_CELLS_PER_BANK:8 PGT_BANK_CELL_WIDTH:7/PGT_BANK_CELL_WIDTH:3 \
   PGT_STREAMS:256/PGT_STREAMS:2 PGT_STREAM_WIDTH:8/PGT_STREAM_WIDTH:1 \
@@ -220,7 +222,7 @@ FORMAL_SIZES := PGT_CELLS:1024/PGT_CELLS:64 PGT_CELL_WIDTH:10/PGT_CELL_WIDTH:6 \
 FORMAL_SIM_SOURCES := rtl/lib/pgt_async_fifo.v rtl/lib/pgt_sync_bit.v rtl/lib/pgt_ram_1r1w.v \
   rtl/common/pgt_rr_arbiter.v rtl/common/pgt_commit_arb.v rtl/buffer/pgt_buf_refcount.v \
   rtl/frer/pgt_frer_step.v rtl/frer/pgt_frer_forward_ram.v rtl/frer/pgt_frer_state.v \
-  rtl/buffer/pgt_buf_alloc.v \
+  rtl/buffer/pgt_buf_alloc.v rtl/buffer/pgt_buf_read.v rtl/egress/pgt_egress_select.v \
   $(wildcard dv/formal/pgt_*_formal.sv) dv/formal/pgt_formal_tb.sv
 formal:
 	@mkdir -p build/formal/small build/formal/sim

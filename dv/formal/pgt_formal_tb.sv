@@ -35,6 +35,15 @@ module pgt_formal_tb;
   logic [ 31:0] pipe_cfg;
   logic [  2:0] pipe_length;
   int           pipe_cycle = 0;
+  logic [ 31:0] guard_draw;
+  logic [ 32:0] guard_close;
+  logic [ 10:0] guard_hold;
+  logic [ 31:0] guard_reload;
+  logic [ 17:0] guard_config;
+  logic [ 31:0] grant_draw;
+  logic [ 63:0] grant_heads;
+  logic [639:0] grant_lengths;
+  logic [383:0] grant_cells;
 
   always #1 clk = ~clk;
   always #1.3 wr_clk = ~wr_clk;
@@ -104,6 +113,48 @@ module pgt_formal_tb;
       .cfg   (pipe_cfg)
   );
 
+  pgt_egress_guard_formal u_egress_guard (
+      .clk              (clk),
+      .nonempty_offer   (guard_draw[2:0]),
+      .length_pick      (guard_draw[8:3]),
+      .rtag_offer       (guard_draw[11:9]),
+      .seq_valid_offer  (guard_draw[14:12]),
+      .ctx_busy         (guard_draw[16:15] & guard_draw[18:17]),
+      .ready_offer      (guard_draw[19]),
+      .open_offer       (guard_draw[22:20] | guard_draw[25:23]),
+      .open_early       (guard_draw[28:26] & guard_draw[31:29]),
+      .close_report     (guard_close),
+      .close_reload     (guard_reload[2:0]),
+      .close_reload_units(guard_reload[31:16]),
+      .hold_offer       (more[4] & more[5]),
+      .hold_report      (guard_hold),
+      .hold_reload      (guard_reload[3]),
+      .hold_reload_units(guard_reload[31:16] ^ 16'h5a5a),
+      .config_offer     (guard_config)
+  );
+
+  pgt_read_grant_formal u_read_grant (
+      .clk          (clk),
+      .port_enable  (8'hff),
+      .tx_abort     (8'd0),
+      .room         (grant_draw[0] | grant_draw[1]),
+      .start_valid  (grant_draw[9:2] | grant_draw[17:10]),
+      .start_class  ({grant_draw, grant_draw[31:24]} ^ grant_lengths[23:0]),
+      .start_path   (grant_draw[25:18]),
+      .start_timed  (8'd0),
+      .head_valid   (grant_heads),
+      .head_first   (grant_cells),
+      .length_offer (grant_lengths),
+      .head_cells   (grant_cells[255:0]),
+      .pick_valid   (grant_draw[26]),
+      .pick_bank    (grant_draw[29:27]),
+      .pick_offer   (grant_draw[30]),
+      .read_data    (128'd0),
+      .link_data    (grant_cells[9:0]),
+      .release_ready(grant_draw[31]),
+      .credit_offer (grant_draw[15:0] & grant_draw[31:16])
+  );
+
   // Draw new inputs away from the clock edges
   always @(negedge clk) begin
     stimulus      <= $urandom;
@@ -157,6 +208,31 @@ module pgt_formal_tb;
     else pipe_kind <= pipe_draw[12:10];
   end
 
+  // Start frames of random length on every port, with the write port in the way now and then
+  always @(negedge clk) begin
+    grant_draw  <= $urandom;
+    grant_heads <= {$urandom, $urandom} | {$urandom, $urandom};
+    grant_cells <= {12{$urandom}};
+    for (int queue = 0; queue < 64; queue++)
+      grant_lengths[queue*10+:10] <= ($urandom_range(0, 3) == 0) ? 10'($urandom) : 10'($urandom_range(0, 60));
+  end
+
+  // Report close and hold times at or a little below the true ones
+  function automatic logic [10:0] report_ns(input logic [15:0] units);
+    int report;
+    report = int'(units) / 15 - $urandom_range(0, 2);
+    return 11'((report < 0) ? 0 : (report > 2047) ? 2047 : report);
+  endfunction
+
+  always @(negedge clk) begin
+    guard_draw   <= $urandom;
+    guard_reload <= {16'($urandom_range(4000, 40000)), 16'($urandom)};
+    guard_config <= 18'($urandom);
+    for (int index = 0; index < 3; index++)
+      guard_close[index*11+:11] <= report_ns(u_egress_guard.close_left[index*16+:16]);
+    guard_hold <= report_ns(u_egress_guard.hold_left);
+  end
+
   always @(negedge wr_clk) wr_valid <= $urandom_range(0, 2) != 0;
   always @(negedge rd_clk) rd_ready <= $urandom_range(0, 2) != 0;
 
@@ -166,6 +242,10 @@ module pgt_formal_tb;
   int pipe_passes = 0;
   int pipe_refused = 0;
   int alloc_grants = 0;
+  int guard_express = 0;
+  int grant_watched = 0;
+  int grant_longest = 0;
+  int guard_preempt = 0;
 
   always @(posedge clk) begin
     if (u_frer_pipe.watched_passes) pipe_passes <= pipe_passes + 1;
@@ -173,6 +253,11 @@ module pgt_formal_tb;
         (u_frer_pipe.seq_s4 == u_frer_pipe.watched) && !u_frer_pipe.watched_passes)
       pipe_refused <= pipe_refused + 1;
     if (u_alloc.watched_granted) alloc_grants <= alloc_grants + 1;
+    if (u_read_grant.watch_start) grant_watched <= grant_watched + 1;
+    if (u_read_grant.watching && u_read_grant.elapsed > grant_longest)
+      grant_longest <= int'(u_read_grant.elapsed);
+    if (u_egress_guard.offer_new && u_egress_guard.express) guard_express <= guard_express + 1;
+    if (u_egress_guard.offer_new && !u_egress_guard.express) guard_preempt <= guard_preempt + 1;
   end
 
   always @(posedge clk) begin
@@ -194,6 +279,10 @@ module pgt_formal_tb;
     $display("formal_sim: frer pipeline %0d watched passes, %0d repeats refused", pipe_passes,
              pipe_refused);
     $display("formal_sim: allocator %0d grants of the watched cell", alloc_grants);
+    $display("formal_sim: egress guard band %0d express and %0d preemptable starts",
+             guard_express, guard_preempt);
+    $display("formal_sim: read grant %0d watched starts, longest wait %0d cycles", grant_watched,
+             grant_longest);
     $display("PASS formal_sim");
     $finish;
   end

@@ -61,7 +61,8 @@ TOP_TESTS_BASE := smoke flood xg vlan_pcp errors limits descriptors replicate or
 TOP_TESTS_GATE := gate_all_open guard_paused swap_close swap_wake silent_hold hold_before_silence \
   guard_close guard_hold long_open guard_silence edge_spread swap_all_ports step_edge step_at_offer \
   lpi_arrival gate_random express_latency_1 express_latency_2 express_latency_3 express_latency_4 \
-  express_latency_mixed lpi_coverage
+  express_latency_mixed lpi_coverage swap_in_silence swap_hold_entry base_time_lead \
+  swap_near_entry_xg step_in_commit long_cycle_lpi all_silent withdrawn_offer guard_wait_limit
 TOP_TESTS_FRER := frer_end_to_end frer_wrap_reset frer_replica_drop frer_timeout frer_latent \
   bad_status_then_good_twin
 TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \

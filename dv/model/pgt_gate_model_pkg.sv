@@ -4,7 +4,10 @@ package pgt_gate_model_pkg;
 
   localparam longint NEVER = 64'sh3FFF_FFFF_FFFF_FFFF;
   localparam longint NS_PER_SECOND = 64'd1_000_000_000;
-  localparam longint UNTIL_LIMIT = 64'hFF_FFFF;
+  `include "pgt_defs.vh"
+
+  // Saturation of the times to a close and to the next hold rise
+  localparam longint UNTIL_LIMIT = (64'd1 << PGT_UNTIL_WIDTH) - 1;
   localparam real CORE_NS = 5.0 / 3.0;
   localparam int OP_SET = 0;
   localparam int OP_HOLD = 1;
@@ -13,6 +16,18 @@ package pgt_gate_model_pkg;
   // Register offsets within a port's gate block
   localparam int GATE_BLOCK = 'h0C00;
   localparam int GATE_STRIDE = 'h40;
+
+  // Commit lead and the longest cycle the commit uses
+  localparam longint COMMIT_LEAD = 8000;
+  localparam longint COMMIT_CYCLES = 4000;
+  localparam longint CYCLE_LIMIT = 64'h7FFF_FFFF;
+
+  // Cycle start at or before a time, for times on either side of the base
+  function automatic longint cycle_floor(longint base, longint cycle, longint at);
+    longint count = (at - base) / cycle;
+    if (base + count * cycle > at) count--;
+    return base + count * cycle;
+  endfunction
 
   typedef struct {
     longint start;
@@ -90,6 +105,7 @@ package pgt_gate_model_pkg;
   class pgt_gate_phase;
     pgt_gate_list list;
     longint start;
+    longint armed_at;
     int serial;
   endclass
 
@@ -125,6 +141,7 @@ package pgt_gate_model_pkg;
       pgt_gate_phase phase = new;
       phase.list = null;
       phase.start = start;
+      phase.armed_at = start;
       phase.serial = serial++;
       return phase;
     endfunction
@@ -151,21 +168,59 @@ package pgt_gate_model_pkg;
       window_stop = -1;
     endfunction
 
-    // Commit the admin list; returns the effective base time
+    // Lead a base time needs at a commit write or a step: more while LPI is requested
+    function longint lead_at(longint now);
+      pgt_gate_list operating = null;
+      foreach (phases[i]) if (phases[i].start <= now) operating = phases[i].list;
+      if (operating != null && lpi(now)) return COMMIT_LEAD + operating.wake_lead;
+      return COMMIT_LEAD;
+    endfunction
+
+    // Commit the admin list; returns the effective base time. A base time earlier than the
+    // write plus the commit lead moves forward by whole cycles.
     function longint commit(longint now);
       pgt_gate_phase phase;
       pgt_gate_list list;
+      longint earliest;
       if (!enabled || armed(now)) return -1;
       list = admin.copy();
-      if (list.base <= now)
-        list.base += ((now - list.base + list.cycle - 1) / list.cycle) * list.cycle;
+      if (list.cycle > CYCLE_LIMIT) list.cycle = CYCLE_LIMIT;
+      earliest = now + lead_at(now);
+      if (list.base < earliest)
+        list.base += ((earliest - list.base + list.cycle - 1) / list.cycle) * list.cycle;
       phase = new;
       phase.list = list;
       phase.start = list.base;
+      phase.armed_at = now;
       phase.serial = serial++;
       phases.push_back(phase);
       window_stop = -1;
       return list.base;
+    endfunction
+
+    // Move an armed swap to the base time that the block chose
+    function void rebase(longint base);
+      pgt_gate_phase phase = phases[phases.size()-1];
+      if (phase.list == null) return;
+      phase.list.base = base;
+      phase.start = base;
+      window_stop = -1;
+    endfunction
+
+    // Time at which an armed swap was seen armed
+    function void armed_seen(longint at);
+      phases[phases.size()-1].armed_at = at;
+      window_stop = -1;
+    endfunction
+
+    // After a step, an armed swap whose base time lies within the lead of the new time
+    // happens at the realignment, keeping its base time for the position
+    function void step(longint prior, longint now, longint realigned);
+      pgt_gate_phase phase = phases[phases.size()-1];
+      longint lead = lead_at(prior);
+      window_stop = -1;
+      if (phase.list == null || phase.start <= prior || phase.start >= now + lead) return;
+      phase.start = realigned;
     endfunction
 
     // Drop phases that ended long ago
@@ -249,7 +304,7 @@ package pgt_gate_model_pkg;
         offsets[k] = list.offset(k);
         ends[k] = list.finish(k);
       end
-      cycle_start = list.base + ((low - list.base) / list.cycle) * list.cycle;
+      cycle_start = cycle_floor(list.base, list.cycle, low);
       while (cycle_start < high) begin
         for (int k = 0; k < list.length; k++) begin
           longint start = cycle_start + offsets[k];
@@ -317,9 +372,12 @@ package pgt_gate_model_pkg;
           open_rise = NEVER;
           carried = 0;
         end
+        // A set-and-hold entry 0 at the swap rises ahead of the base time, once armed
         if (slot.op == OP_HOLD && open_rise == NEVER) begin
           longint rise = slot.start - slot.hold_advance;
           longint phase_start = phases[slot.phase].start;
+          if (crossing && slot.start == phase_start && phases[slot.phase].armed_at < phase_start)
+            phase_start = phases[slot.phase].armed_at;
           open_rise = rise > phase_start ? rise : phase_start;
         end
         if (slot.op == OP_HOLD) carried = 0;
@@ -343,19 +401,52 @@ package pgt_gate_model_pkg;
         else begin
           // Take the wake lead and minimum sleep of the list in force where the run ends
           pgt_gate_slot last = slot;
-          for (int j = i + 1; j < count && slots[j].gates == 0; j++) last = slots[j];
-          if (slot.run_stop - slot.run_start > last.wake_lead + last.min_sleep)
-            lpis.push_back('{slot.run_start, slot.run_stop - last.wake_lead});
+          int boundary = -1;
+          int j;
+          bit long_run;
+          for (j = i + 1; j < count && slots[j].gates == 0; j++) begin
+            last = slots[j];
+            if (boundary < 0 && slots[j].phase != slot.phase) boundary = j;
+          end
+          if (boundary < 0 && j < count && slots[j].phase != slot.phase) boundary = j;
+          long_run = slot.run_stop - slot.run_start > last.wake_lead + last.min_sleep;
+
+          // A swap armed within the run judges it again at the arming
+          if (boundary >= 0 && phases[slots[boundary].phase].armed_at > slot.run_start) begin
+            longint armed = phases[slots[boundary].phase].armed_at;
+            bit was_long = long_alone(phases[slot.phase].list, slot.run_start);
+            if (long_run)
+              lpis.push_back('{was_long ? slot.run_start : armed, slot.run_stop - last.wake_lead});
+            else if (was_long) lpis.push_back('{slot.run_start, armed});
+          end
+          else if (long_run) lpis.push_back('{slot.run_start, slot.run_stop - last.wake_lead});
         end
       end
       merge_into(spans, holds);
     endfunction
 
-    // Union of spans, sorted by start
+    // Whether a list alone would give LPI to its silent run from a time
+    function bit long_alone(pgt_gate_list list, longint from);
+      longint cycle_start;
+      if (list == null) return 0;
+      if (list.silent_length() == list.cycle) return 1;
+      cycle_start = cycle_floor(list.base, list.cycle, from);
+      for (int turn = 0; turn < 3; turn++) begin
+        for (int k = 0; k < list.length; k++) begin
+          longint start = cycle_start + list.offset(k);
+          if (list.offset(k) < 0) break;
+          if (start > from && list.gates[k] != 0)
+            return start - from > list.wake_lead + list.min_sleep;
+        end
+        cycle_start += list.cycle;
+      end
+      return 1;
+    endfunction
+
     // A hold entry of the old list just after a swap whose advance starts before the swap
     // still raises hold, because only rises after the base time come from the new list.
     function longint rise_before(pgt_gate_list list, longint at);
-      longint cycle_start = list.base + ((at - list.base) / list.cycle) * list.cycle;
+      longint cycle_start = cycle_floor(list.base, list.cycle, at);
       longint best = NEVER;
       for (int turn = 0; turn < 2; turn++) begin
         for (int k = 0; k < list.length; k++) begin
@@ -370,6 +461,7 @@ package pgt_gate_model_pkg;
       return best;
     endfunction
 
+    // Union of spans, sorted by start
     function automatic void merge_into(span_t spans[$], ref span_t result[$]);
       result.delete();
       spans.sort() with (item.start);
@@ -569,6 +661,12 @@ package pgt_gate_model_pkg;
     min_sleep = 10000;
   endfunction
 
+  // A time step from before to now: each port realigns within 100 (p + 1) core cycles
+  function automatic void step_all(longint prior, longint now);
+    for (int p = 0; p < 8; p++)
+      if (ports[p] != null) ports[p].step(prior, now, now + longint'(100.0 * (p + 1) * CORE_NS));
+  endfunction
+
   // Mirror of an APB write into the gate and sleep registers
   function automatic void reg_write(bit [15:0] address, bit [31:0] value, longint now);
     int p;
@@ -599,6 +697,7 @@ package pgt_gate_model_pkg;
 
   real ptp_offset_ns = 0.0;
   real exempt_until[8];
+  real express_first[8][$];
   express_start_t express_starts[$];
   edge_span_t hold_seen[8][$];
   edge_span_t lpi_seen[8][$];
@@ -633,6 +732,7 @@ package pgt_gate_model_pkg;
     real stop = first + wire_ns(length, port < 2 ? 0.8 : 8.0);
     longint probe = longint'(first + guard);
     longint close;
+    express_first[port].push_back(ptp_at(offered_sim));
     if (!model.enabled || first_sim < exempt_until[port]) return "";
     wire_checks++;
     express_starts.push_back('{port, klass, ptp_at(offered_sim), first,

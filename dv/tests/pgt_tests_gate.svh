@@ -1,6 +1,5 @@
 // Top-level tests: gates, hold, preemption and low-power idle
 
-int gate_serial = 0;
 longint gate_window_start = 0;
 real express_latency_limit = 0.0;
 bit gate_opening_check = 0;
@@ -28,13 +27,9 @@ task automatic min_sleep_write(int value);
   pgt_gate_model_pkg::reg_write(PGT_REG_MIN_SLEEP, 32'(value), ptp_now());
 endtask
 
-// Write a list and commit it; the admin list must be written whole before every commit
-task automatic gate_list(int port, longint base, longint cycle, input bit [7:0] gates[$],
-                         input int ops[$], input longint intervals[$], longint hold_advance = 0,
-                         longint wake_lead = 2000, bit wait_commit = 1);
-  logic [31:0] value;
-  gate_write(port, PGT_REG_GATE_BASE_NS, 32'(base % 1_000_000_000));
-  gate_write(port, PGT_REG_GATE_BASE_SEC_LO, 32'(base / 1_000_000_000));
+// Write the admin list and its timing, all but the base time
+task automatic gate_entries(int port, longint cycle, input bit [7:0] gates[$], input int ops[$],
+                            input longint intervals[$], longint hold_advance, longint wake_lead);
   gate_write(port, PGT_REG_GATE_BASE_SEC_HI, 32'd0);
   gate_write(port, PGT_REG_GATE_CYCLE, 32'(cycle));
   gate_write(port, PGT_REG_GATE_LENGTH, 32'(gates.size()));
@@ -45,12 +40,13 @@ task automatic gate_list(int port, longint base, longint cycle, input bit [7:0] 
     gate_write(port, PGT_REG_GATE_ENTRY, {22'd0, 2'(ops[k]), gates[k]});
     gate_write(port, PGT_REG_GATE_INTERVAL, 32'(intervals[k]));
   end
-  gate_write(port, PGT_REG_GATE_CTRL, 32'h3);
-  if (!wait_commit) return;
+endtask
 
-  // Wait for the annotation pass
+// Wait for the annotation pass of a commit
+task automatic commit_wait(int port, longint base);
+  logic [31:0] value;
   for (int i = 0; i < 1000; i++) begin
-    reg_read(PGT_REG_GATE + 16'(port) * PGT_REG_GATE_STRIDE, value);
+    reg_read(gate_address(port, PGT_REG_GATE_CTRL), value);
     if (!value[1]) break;
   end
   if (value[1]) fail($sformatf("port %0d commit still pending after 1,000 reads", port));
@@ -58,42 +54,113 @@ task automatic gate_list(int port, longint base, longint cycle, input bit [7:0] 
     fail($sformatf("port %0d swap not armed after its commit", port));
 endtask
 
-// Tagged frame from one station to another with a serial number in its payload
+// Write a list and commit it; the admin list must be written whole before every commit
+task automatic gate_list(int port, longint base, longint cycle, input bit [7:0] gates[$],
+                         input int ops[$], input longint intervals[$], longint hold_advance = 0,
+                         longint wake_lead = 2000, bit wait_commit = 1);
+  gate_write(port, PGT_REG_GATE_BASE_NS, 32'(base % 1_000_000_000));
+  gate_write(port, PGT_REG_GATE_BASE_SEC_LO, 32'(base / 1_000_000_000));
+  gate_entries(port, cycle, gates, ops, intervals, hold_advance, wake_lead);
+  gate_write(port, PGT_REG_GATE_CTRL, 32'h3);
+  if (wait_commit) commit_wait(port, base);
+endtask
+
+// Commit a written list with its base time a chosen lead after the commit write. Returns the
+// base time and the time at which the commit write completed.
+task automatic commit_with_lead(int port, longint lead, output longint base,
+                                output longint commit_at);
+  longint started = ptp_now();
+  longint write_ns;
+  gate_write(port, PGT_REG_GATE_BASE_SEC_HI, 32'd0);
+  write_ns = ptp_now() - started;
+  base = ptp_now() + 3 * write_ns + lead;
+  gate_write(port, PGT_REG_GATE_BASE_NS, 32'(base % 1_000_000_000));
+  gate_write(port, PGT_REG_GATE_BASE_SEC_LO, 32'(base / 1_000_000_000));
+  gate_write(port, PGT_REG_GATE_CTRL, 32'h3);
+  commit_at = ptp_now();
+endtask
+
+// Poll the operating bank of a port until it flips. The flip lies between the start of the
+// read before the one that saw it and the end of that read; -1 when none came by the deadline.
+task automatic bank_flip(int port, longint deadline, output longint low, output longint high);
+  logic [31:0] value;
+  logic bank;
+  longint previous;
+  reg_read(gate_address(port, PGT_REG_GATE_STATUS), value);
+  bank = value[8];
+  low = -1;
+  high = -1;
+  previous = ptp_now();
+  while (ptp_now() < deadline) begin
+    longint started = ptp_now();
+    reg_read(gate_address(port, PGT_REG_GATE_STATUS), value);
+    if (value[8] != bank) begin
+      low = previous;
+      high = ptp_now();
+      return;
+    end
+    previous = started;
+  end
+endtask
+
+// Forget the model's timeline after a step and leave frames around it unjudged
+function automatic void gate_stepped(real realign_ns);
+  pgt_gate_model_pkg::exempt(real'($realtime) + realign_ns + 500.0 + 411.0);
+  foreach (pgt_gate_model_pkg::ports[p]) pgt_gate_model_pkg::ports[p].window_stop = -1;
+endfunction
+
+// Frames built by gen_frames.py: phase 0 teaches the stations, phase 1 is a pool keyed by
+// source, destination and PCP, and phase 2 is the random traffic in file order
+int gate_pool[string][$];
+int gate_turn[string];
+
+function automatic string gate_key(int from_port, int to_port, int pcp);
+  return $sformatf("%0d/%0d/%0d", from_port, to_port, pcp);
+endfunction
+
+task automatic load_gate_frames();
+  load_case("gate");
+  gate_pool.delete();
+  gate_turn.delete();
+  foreach (case_frames[i]) begin
+    pgt_frame frame = case_frames[i];
+    if (frame.phase != 1 || frame.data.size() < 16) continue;
+    gate_pool[gate_key(frame.port, frame.data[4], frame.data[14][7:5])].push_back(i);
+  end
+  $display("[%0t] %s: %0d frame keys in the gate pool", $time, test_name, gate_pool.num());
+endtask
+
+// A frame list that lacks a frame the test needs stops the test
+function automatic void gate_pool_missing(string what);
+  $display("FAIL %s: no frame %s in the gate list of gen_frames.py", test_name, what);
+  $finish;
+endfunction
+
+// Next pool frame of one key with a length in a range, taking the lengths in turn
+function automatic pgt_frame gate_frame_in(int to_port, int from_port, int pcp, int low, int high);
+  string key = gate_key(from_port, to_port, pcp);
+  int fits[$];
+  int turn;
+  if (!gate_pool.exists(key)) gate_pool_missing(key);
+  foreach (gate_pool[key][i]) begin
+    int length = case_frames[gate_pool[key][i]].data.size();
+    if (length >= low && length <= high) fits.push_back(gate_pool[key][i]);
+  end
+  if (fits.size() == 0) gate_pool_missing($sformatf("%s of %0d to %0d bytes", key, low, high));
+  turn = gate_turn.exists(key) ? gate_turn[key] : 0;
+  gate_turn[key] = turn + 1;
+  if (low != high) return case_frames[fits[$urandom_range(0, fits.size() - 1)]].copy();
+  return case_frames[fits[turn % fits.size()]].copy();
+endfunction
+
 function automatic pgt_frame gate_frame(int to_port, int from_port, int length, int pcp);
-  pgt_frame frame = new;
-  bit [47:0] da = {32'h0200_0000, 8'(to_port), 8'h01};
-  bit [47:0] sa = {32'h0200_0000, 8'(from_port), 8'h02};
-  for (int i = 5; i >= 0; i--) frame.data.push_back(da[8*i+:8]);
-  for (int i = 5; i >= 0; i--) frame.data.push_back(sa[8*i+:8]);
-  frame.data.push_back(8'h81);
-  frame.data.push_back(8'h00);
-  frame.data.push_back({3'(pcp), 5'd0});
-  frame.data.push_back(8'h01);
-  frame.data.push_back(8'h88);
-  frame.data.push_back(8'hB5);
-  frame.data.push_back(8'(gate_serial >> 24));
-  frame.data.push_back(8'(gate_serial >> 16));
-  frame.data.push_back(8'(gate_serial >> 8));
-  frame.data.push_back(8'(gate_serial));
-  while (frame.data.size() < length) frame.data.push_back(8'(frame.data.size() + gate_serial));
-  frame.port = from_port;
-  gate_serial++;
-  return frame;
+  return gate_frame_in(to_port, from_port, pcp, length, length);
 endfunction
 
 // Teach the address table every station behind its port
 task automatic learn_gate_stations();
-  for (int port = 0; port < 8; port++) begin
-    pgt_frame frame = new;
-    bit [47:0] sa = {32'h0200_0000, 8'(port), 8'h01};
-    frame.data = '{8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF, 8'hFF};
-    for (int i = 5; i >= 0; i--) frame.data.push_back(sa[8*i+:8]);
-    frame.data.push_back(8'h88);
-    frame.data.push_back(8'hB5);
-    while (frame.data.size() < 64) frame.data.push_back(8'(port));
-    rx_send(port, frame);
-  end
-  drain();
+  load_gate_frames();
+  run_phase(0);
   gate_window_start = ptp_now();
 endtask
 
@@ -720,11 +787,15 @@ task automatic test_gate_random();
     phy_wake(port, 1500.0 - 2 * tolerance(port));
     gate_list(port, base + $urandom_range(0, 5000), total, gates, ops, intervals, advance, 1500);
   end
-  for (int burst = 0; burst < 60; burst++) begin
-    int from = $urandom_range(0, 7);
-    int to = (from + $urandom_range(1, 7)) % 8;
-    rx_send(from, gate_frame(to, from, $urandom_range(64, 1518), $urandom_range(0, 7)));
-    wait_ns($urandom_range(200, 3000));
+  foreach (case_frames[i]) begin
+    pgt_frame frame;
+    if (case_frames[i].phase != 2) continue;
+
+    // The gap field holds the wait after the frame here, not idle cycles ahead of it
+    frame = case_frames[i].copy();
+    frame.gap = 0;
+    rx_send(frame.port, frame);
+    wait_ns(case_frames[i].gap);
   end
   wait_ns(60_000);
   drain(1_000_000);
@@ -769,7 +840,7 @@ task automatic test_express_latency(int part);
     longint opening = base + round * cycle + closed;
     pgt_frame frame;
     wait_until(base + round * cycle + $urandom_range(0, 200));
-    frame = gate_frame(0, source, 64 + $urandom_range(0, 96), 7);
+    frame = gate_frame_in(0, source, 7, 64, 160);
     rx_send(source, frame);
 
     // The frame must be stored before the opening is evaluated, with the preemptable path busy
@@ -806,8 +877,8 @@ task automatic test_express_latency_mixed();
   gate_opening_check = 1;
   for (int round = 0; round < openings; round++) begin
     wait_until(base + round * cycle + $urandom_range(0, 1000));
-    rx_send(1, gate_frame(0, 1, 64 + $urandom_range(0, 236), 7));
-    for (int i = 0; i < 3; i++) rx_send(1, gate_frame(0, 1, $urandom_range(1200, 1518), 0));
+    rx_send(1, gate_frame_in(0, 1, 7, 64, 300));
+    for (int i = 0; i < 3; i++) rx_send(1, gate_frame_in(0, 1, 0, 1200, 1518));
     if (round % 50 == 49) $display("[%0t] %s: %0d openings", $time, test_name, round + 1);
   end
   wait_until(base + (openings + 1) * cycle);
@@ -889,6 +960,632 @@ task automatic test_lpi_coverage();
   if (runs < 4 || worst < 90.0) fail($sformatf("LPI coverage %0.1f%% over %0d runs", worst, runs));
   drain(200_000);
   check_gate_edges(8'h10, base);
+endtask
+
+// Swaps armed inside silent runs of the old list whose new entry 0 opens class 7. A run that
+// ends at the base time keeps the old list's wake lead, and one shortened below the LPI
+// threshold drops lpi_req at the arming.
+task automatic test_swap_in_silence();
+  longint old_base;
+  longint silent;
+  longint base;
+  longint write_at;
+  longint armed_low;
+  longint armed_high;
+  longint wake[3] = '{2500, 5000, 2500};
+  logic [31:0] value;
+  int port = 5;
+  int measured = 0;
+  int runs;
+  real worst;
+  learn_gate_stations();
+  min_sleep_write(2000);
+  phy_wake(port, 2500.0 - 2 * tolerance(port));
+  old_base = ptp_now() + 20_000;
+  gate_list(port, old_base, 50_000, '{8'h80, 8'h00}, '{0, 0}, '{5000, 45_000}, 0, 3000);
+  gate_opening_check = 1;
+  silent = old_base + 50_000 + 5000;
+  for (int round = 0; round < 3; round++) begin
+    pgt_gate_model_pkg::pgt_gate_port model = pgt_gate_model_pkg::port_model(port);
+
+    // Round 1 asks for a base time inside the lead that LPI lengthens, and round 2 for one
+    // that leaves the run too short for LPI under a long minimum sleep
+    if (round == 1) min_sleep_write(30_000);
+    wait_until(silent + (round == 2 ? 3000 : 8000));
+    reg_read(gate_address(port, PGT_REG_GATE_STATUS), value);
+    if (!value[9]) fail($sformatf("round %0d: LPI not requested when the swap is armed", round));
+    write_at = ptp_now();
+    base = round == 1 ? write_at + pgt_gate_model_pkg::COMMIT_LEAD + wake[0] - 1000 :
+        round == 2 ? write_at + pgt_gate_model_pkg::COMMIT_LEAD + wake[1] + 1000 :
+        silent + 22_000;
+    gate_list(port, base, 50_000, '{8'h80, 8'h00}, '{0, 0}, '{5000, 45_000}, 0, wake[round], 0);
+
+    // The arming lies between the last read that saw the commit pending and the first that
+    // saw it armed
+    armed_low = ptp_now();
+    armed_high = -1;
+    for (int i = 0; i < 1000 && armed_high < 0; i++) begin
+      longint started = ptp_now();
+      reg_read(gate_address(port, PGT_REG_GATE_CTRL), value);
+      if (value[1]) armed_low = started;
+      else armed_high = ptp_now();
+    end
+    if (armed_high < 0 || !value[2]) fail($sformatf("round %0d: swap not armed", round));
+    model.armed_seen(armed_low);
+    rx_send(6, gate_frame(port, 6, 300, 7));
+    $display("[%0t] %s: round %0d, base time %0d ns after the commit write, swap at %0d ns",
+             $time, test_name, round, base - write_at, model.armed_base() - write_at);
+    if (round == 1 && model.armed_base() != base + 50_000)
+      fail("the model does not move a base time inside the lead with LPI up");
+
+    // A run cut below its threshold drops lpi_req at the arming, within the crossing time
+    if (round == 2) begin
+      real fall;
+      wait_ns(300);
+      fall = pgt_gate_model_pkg::lpi_seen[port].size() == 0 ? 1.0e30 :
+          pgt_gate_model_pkg::lpi_seen[port][pgt_gate_model_pkg::lpi_seen[port].size()-1].stop;
+      $display("[%0t] %s: LPI fell %0.1f ns after the commit write, armed by %0d ns", $time,
+               test_name, fall - real'(write_at), armed_high - write_at);
+      if (fall > real'(armed_high) + 3 * tolerance(port) || fall < real'(write_at))
+        fail($sformatf("LPI fell %0.1f ns after the commit write, armed within %0d ns",
+                       fall - real'(write_at), armed_high - write_at));
+    end
+    wait_until(model.armed_base() + 30_000);
+    if (round < 2) begin
+      check_gate_edges(8'h20, round == 0 ? old_base : silent - 5000);
+      measured += gate_openings_measured;
+    end
+    silent = next_start(model.armed_base(), 50_000, 10_000) + 5000;
+  end
+  wait_until(ptp_now() + 60_000);
+  worst = lpi_coverage(port, silent - 55_000, ptp_now(), runs);
+  $display("[%0t] %s: LPI covers at least %0.1f%% of each of %0d later silent runs, target 90%%",
+           $time, test_name, worst, runs);
+  if (runs < 1 || worst < 90.0) fail($sformatf("LPI coverage %0.1f%% over %0d runs", worst, runs));
+  drain(100_000);
+  check_gate_edges(8'h20, base - 1000);
+  measured += gate_openings_measured;
+  if (measured < 3) fail($sformatf("%0d frames due at a base time measured", measured));
+endtask
+
+// A swap whose new entry 0 is set-and-hold raises hold one hold advance before the base time
+task automatic test_swap_hold_entry();
+  longint old_base;
+  longint base;
+  int port = 6;
+  learn_gate_stations();
+  port_paths(port, 8'h01, 1);
+  old_base = ptp_now() + 20_000;
+  gate_list(port, old_base, 10_000, '{8'h81}, '{0}, '{10_000});
+  gate_stream(port, 3, 1518, 0, 140_000);
+  gate_opening_check = 1;
+  for (int round = 0; round < 3; round++) begin
+    wait_until(old_base + 10_000 + 40_000 * round);
+    base = ptp_now() + 20_000 + 130 * round;
+    if (round % 2 == 0)
+      gate_list(port, base, 10_000, '{8'h80, 8'h01}, '{1, 2}, '{3000, 7000}, 2000);
+    else gate_list(port, base, 10_000, '{8'h81, 8'h81}, '{2, 0}, '{5000, 5000});
+    wait_until(base - 6000);
+    if (round % 2 == 0) rx_send(2, gate_frame(port, 2, 200, 7));
+    wait_until(base + 3000);
+  end
+  wait_until(ptp_now() + 30_000);
+  drain(200_000);
+  check_gate_edges(8'h40, old_base);
+  if (gate_openings_measured < 2)
+    fail($sformatf("%0d of 2 frames due at a set-and-hold base time measured",
+                   gate_openings_measured));
+endtask
+
+// Operating bank flips of several ports, polled in turn. Each flip lies between the start of
+// the port's previous read and the end of the read that saw it, or stays -1.
+task automatic bank_flips(bit [7:0] ports, longint deadline, output longint low[8],
+                          output longint high[8]);
+  logic [31:0] value;
+  logic bank[8];
+  longint previous[8];
+  bit [7:0] waiting = ports;
+  for (int port = 0; port < 8; port++) begin
+    low[port] = -1;
+    high[port] = -1;
+    if (!ports[port]) continue;
+    reg_read(gate_address(port, PGT_REG_GATE_STATUS), value);
+    bank[port] = value[8];
+    previous[port] = ptp_now();
+  end
+  while (waiting != 0 && ptp_now() < deadline) begin
+    for (int port = 0; port < 8; port++) begin
+      longint started = ptp_now();
+      if (!waiting[port]) continue;
+      reg_read(gate_address(port, PGT_REG_GATE_STATUS), value);
+      if (value[8] != bank[port]) begin
+        low[port] = previous[port];
+        high[port] = ptp_now();
+        waiting[port] = 0;
+      end
+      previous[port] = started;
+    end
+  end
+endtask
+
+// Base times just inside and just outside the commit lead on all eight ports at once, while
+// every port runs entries of the minimum interval, then steps while the swaps are armed
+task automatic test_base_time_lead();
+  longint cycle = 4096;
+  longint start;
+  longint offsets[8] = '{-300, 300, -30, 30, -100, 100, -20, 20};
+  longint write_ns;
+  longint commit_at[8];
+  longint base[8];
+  longint armed[8];
+  longint low[8];
+  longint high[8];
+  longint strobe = 0;
+  longint worst_commit = 0;
+  real realign_ns = 100 * 8 * 5.0 / 3.0 + 500.0;
+  bit [7:0] fast[$];
+  int plain[$];
+  longint intervals[$];
+  learn_gate_stations();
+  for (int port = 0; port < 8; port++) port_paths(port, 8'h01, 1);
+  for (int k = 0; k < 8; k++) begin
+    fast.push_back((k < 4 ? 8'h80 : 8'h00) | 8'h01 | 8'(2 << (k % 3)));
+    plain.push_back(0);
+    intervals.push_back(512);
+  end
+  start = ptp_now() + 20_000;
+  for (int port = 0; port < 8; port++) gate_list(port, start, cycle, fast, plain, intervals);
+  wait_until(start);
+
+  // Round 0 places the base times around the lead, round 1 steps forward with the swaps armed
+  // and round 2 steps back
+  for (int round = 0; round < 3; round++) begin
+    bit [7:0] other[$];
+    longint started;
+    longint step = round == 1 ? 3000 : round == 2 ? -3000 : 0;
+    logic [31:0] value;
+    bit [7:0] pending = 8'hFF;
+    longint busy_since[8];
+    foreach (fast[k]) other.push_back(round % 2 == 0 ? fast[k] ^ 8'h80 : fast[k]);
+    for (int port = 0; port < 8; port++) gate_entries(port, cycle, other, plain, intervals, 0, 2000);
+
+    // Base registers first, then the eight commit writes back to back
+    started = ptp_now();
+    gate_write(0, PGT_REG_GATE_INDEX, 32'd0);
+    write_ns = ptp_now() - started;
+    started = ptp_now();
+    for (int port = 0; port < 8; port++) begin
+      longint lead = round == 0 ? pgt_gate_model_pkg::COMMIT_LEAD + offsets[port] :
+          round == 1 && port % 2 == 0 ? pgt_gate_model_pkg::COMMIT_LEAD + 2000 :
+          pgt_gate_model_pkg::COMMIT_LEAD + (round == 1 ? 6000 : 2000);
+      base[port] = started + (16 + port + 1) * write_ns + lead;
+      gate_write(port, PGT_REG_GATE_BASE_NS, 32'(base[port] % 1_000_000_000));
+      gate_write(port, PGT_REG_GATE_BASE_SEC_LO, 32'(base[port] / 1_000_000_000));
+    end
+    for (int port = 0; port < 8; port++) begin
+      gate_write(port, PGT_REG_GATE_CTRL, 32'h3);
+      commit_at[port] = ptp_now();
+      busy_since[port] = commit_at[port];
+      armed[port] = pgt_gate_model_pkg::port_model(port).armed_base();
+    end
+
+    // CTRL bit 1 falls within the commit bound of each commit write
+    while (pending != 0 && ptp_now() < commit_at[7] + 20_000) begin
+      for (int port = 0; port < 8; port++) begin
+        longint read_at = ptp_now();
+        if (!pending[port]) continue;
+        reg_read(gate_address(port, PGT_REG_GATE_CTRL), value);
+        if (value[1]) busy_since[port] = read_at;
+        else pending[port] = 0;
+      end
+    end
+    for (int port = 0; port < 8; port++) begin
+      if (pending[port]) fail($sformatf("round %0d port %0d: commit still pending after 20 us",
+                                        round, port));
+      if (busy_since[port] - commit_at[port] > worst_commit)
+        worst_commit = busy_since[port] - commit_at[port];
+    end
+    $display("[%0t] %s: round %0d, commit bit seen high up to %0d ns after the write, limit %0d cycles",
+             $time, test_name, round, worst_commit, pgt_gate_model_pkg::COMMIT_CYCLES);
+    if (real'(worst_commit) > real'(pgt_gate_model_pkg::COMMIT_CYCLES) * 5.0 / 3.0)
+      fail($sformatf("commit pending %0d ns after its write", worst_commit));
+
+    // A step with the swaps armed moves the time towards the base times or back from them
+    if (step != 0) begin
+      longint prior;
+      wait_until(commit_at[7] + 1000);
+      gate_stepped(realign_ns);
+      prior = ptp_now();
+      u_tsu.step_by(step);
+      strobe = ptp_now();
+      pgt_gate_model_pkg::step_all(prior, strobe);
+      $display("[%0t] %s: time stepped by %0d ns with eight swaps armed", $time, test_name, step);
+    end
+    bank_flips(8'hFF, commit_at[7] + 3 * cycle + 20_000, low, high);
+
+    // Compare every flip with the base time the model took, or with the realignment
+    for (int port = 0; port < 8; port++) begin
+      pgt_gate_model_pkg::pgt_gate_port model = pgt_gate_model_pkg::port_model(port);
+      longint lead = base[port] - commit_at[port];
+      longint want = model.armed_base();
+      bit realigned = want != armed[port];
+      $display("[%0t] %s: round %0d port %0d, base %0d ns after the commit write, model swap %0d ns after it, bank flip %0d to %0d ns",
+               $time, test_name, round, port, lead, want - commit_at[port], low[port] - commit_at[port],
+               high[port] - commit_at[port]);
+      if (low[port] < 0) begin
+        fail($sformatf("round %0d port %0d: no swap seen", round, port));
+        continue;
+      end
+      if (lead > pgt_gate_model_pkg::COMMIT_LEAD - 8 && lead < pgt_gate_model_pkg::COMMIT_LEAD + 8) begin
+        $display("[%0t] %s: port %0d lead within 8 ns of the limit, not judged", $time,
+                 test_name, port);
+        model.rebase(high[port] > base[port] + cycle / 2 ? base[port] + cycle : base[port]);
+        continue;
+      end
+      if (realigned) begin
+        if (real'(high[port] - strobe) > 100.0 * (port + 1) * 5.0 / 3.0 + 40.0 ||
+            low[port] < strobe - 40)
+          fail($sformatf("round %0d port %0d: swap %0d ns after the step, limit %0d cycles",
+                         round, port, high[port] - strobe, 100 * (port + 1)));
+      end else if (high[port] < want - 16 || low[port] > want + 16)
+        fail($sformatf("round %0d port %0d: swap %0d to %0d ns from the model's %0d ns after the commit",
+                       round, port, low[port] - want, high[port] - want, want - commit_at[port]));
+    end
+    for (int port = 0; port < 8; port++) rx_send((port + 1) % 8, gate_frame(port, (port + 1) % 8, 64, 7));
+    wait_until(ptp_now() + 4000);
+  end
+  wait_until(ptp_now() + 20_000);
+  drain(200_000);
+  check_gate_edges(8'hFF, strobe + 3000);
+endtask
+
+// A 10G swap 30 ns after an old entry starts, with hold up and a preemptable stream
+task automatic test_swap_near_entry_xg();
+  longint old_base;
+  longint cycle = 8000;
+  longint base = 0;
+  learn_gate_stations();
+  port_paths(0, 8'h01, 1);
+  old_base = ptp_now() + 20_000;
+  gate_list(0, old_base, cycle, '{8'h01, 8'h41}, '{2, 1}, '{4000, 4000}, 1000);
+  gate_stream(0, 1, 1518, 0, 120_000);
+  gate_opening_check = 1;
+  express_latency_limit = 40.0 * 5.0 / 3.0 + 3.0 * 6.4;
+  for (int round = 0; round < 4; round++) begin
+    longint entry;
+
+    // Entry 1 of the old list, or entry 1 of the list swapped in last round
+    wait_until(ptp_now() + 3000);
+    entry = round == 0 ? next_start(old_base, cycle, 14_000) + 4000 :
+        next_start(base, cycle, 14_000) + 2000;
+    base = entry + 30;
+    gate_list(0, base, cycle, '{8'h80, 8'h41, 8'h01}, '{2, 1, 0}, '{2000, 3000, 3000}, 1000);
+    wait_until(base - 3000);
+    rx_send(2, gate_frame(0, 2, 200, 7));
+    wait_until(base + 2 * cycle);
+  end
+  wait_until(ptp_now() + 10_000);
+  drain(200_000);
+  check_gate_edges(8'h01, old_base);
+  if (gate_openings_measured < 4)
+    fail($sformatf("%0d of 4 openings at a base time measured", gate_openings_measured));
+endtask
+
+// A step that lands in entry 63 while a 64-entry commit pass runs
+task automatic test_step_in_commit();
+  longint cycle = 64 * 512;
+  longint start;
+  longint target;
+  longint strobe_cycle;
+  int commit_port = 7;
+  longint prior;
+  real realign_ns = 100 * 8 * 5.0 / 3.0 + 500.0;
+  bit [7:0] gates[$];
+  int ops[$];
+  longint intervals[$];
+  logic [31:0] value;
+  learn_gate_stations();
+  min_sleep_write(2000);
+  for (int port = 0; port < 8; port++) begin
+    port_paths(port, 8'h01, 1);
+    phy_wake(port, 1500.0 - 2 * tolerance(port));
+  end
+  for (int k = 0; k < 64; k++) begin
+    gates.push_back(k >= 40 && k < 60 ? 8'h00 : k % 4 < 2 ? 8'h81 : 8'h01);
+    ops.push_back(k == 61 ? 1 : k == 0 ? 2 : 0);
+    intervals.push_back(512);
+  end
+  start = ptp_now() + 20_000;
+  for (int port = 0; port < 8; port++)
+    gate_list(port, start, cycle, gates, ops, intervals, 600, 1500);
+  wait_until(start + cycle + 5000);
+  for (int port = 0; port < 8; port++) rx_send((port + 1) % 8, gate_frame(port, (port + 1) % 8, 64, 7));
+
+  // Commit a second list on port 7, then step into entry 63 of the lists in force
+  foreach (gates[k]) gates[k] = ~gates[k] & 8'h81;
+  gate_write(commit_port, PGT_REG_GATE_BASE_NS, 32'((start + 20 * cycle) % 1_000_000_000));
+  gate_write(commit_port, PGT_REG_GATE_BASE_SEC_LO, 32'((start + 20 * cycle) / 1_000_000_000));
+  gate_entries(commit_port, cycle, gates, ops, intervals, 600, 1500);
+  gate_write(commit_port, PGT_REG_GATE_CTRL, 32'h3);
+  target = next_start(start, cycle, 10_000) + 63 * 512 + 200;
+  gate_stepped(realign_ns + real'(pgt_gate_model_pkg::COMMIT_CYCLES) * 5.0 / 3.0);
+  prior = ptp_now();
+  strobe_cycle = u_tsu.cycle + 2;
+  u_tsu.step_on_cycle(strobe_cycle, target - longint'(u_tsu.now_ns()) - 2);
+  pgt_gate_model_pkg::step_all(prior, ptp_now());
+  $display("[%0t] %s: time stepped into entry 63 during the commit of port %0d", $time, test_name,
+           commit_port);
+  reg_read(gate_address(commit_port, PGT_REG_GATE_CTRL), value);
+  if (!value[1]) fail("the commit pass had ended before the step");
+
+  // Each port realigned within 100 (p + 1) core cycles of the strobe
+  for (int port = 0; port < 7; port++) begin
+    while (u_tsu.cycle + 2 < strobe_cycle + 100 * (port + 1)) @(posedge clk);
+    reg_read(gate_address(port, PGT_REG_GATE_CTRL), value);
+    if (value[3]) fail($sformatf("port %0d still realigning %0d core cycles after the step", port,
+                                 100 * (port + 1)));
+  end
+  while (u_tsu.cycle + 2 < strobe_cycle + pgt_gate_model_pkg::COMMIT_CYCLES +
+         100 * (commit_port + 1))
+    @(posedge clk);
+  reg_read(gate_address(commit_port, PGT_REG_GATE_CTRL), value);
+  if (value[3] || value[1])
+    fail($sformatf("port %0d commit or realignment still running %0d cycles after the step",
+                   commit_port, pgt_gate_model_pkg::COMMIT_CYCLES + 100 * (commit_port + 1)));
+  if (!value[2]) fail($sformatf("port %0d swap no longer armed after the step", commit_port));
+  for (int round = 0; round < 6; round++) begin
+    wait_until(ptp_now() + cycle / 2);
+    for (int port = 0; port < 8; port++)
+      rx_send((port + 1) % 8, gate_frame(port, (port + 1) % 8, 64, 7));
+  end
+  wait_until(ptp_now() + 2 * cycle);
+  drain(200_000);
+  check_gate_edges(8'hFF, target + 6000);
+endtask
+
+// Express frames at the guard band's limit on all eight ports, whose class 7 windows open at
+// one instant so that starts wait for the buffer. A 1G frame whose Wx + D + G lands within 2 ns
+// of t + Uc starts in the first window, and one a byte longer waits for the long window. At 10G
+// a byte is shorter than a core cycle, so those ports send only frames that fit.
+task automatic test_guard_wait_limit();
+  longint base;
+  longint cycle = 40_000;
+  longint window[8];
+  int length[8];
+  learn_gate_stations();
+  for (int port = 0; port < 8; port++) begin
+    real wire_time;
+    port_paths(port, 8'h00, 1);
+    length[port] = port < 2 ? 1000 : 200;
+    wire_time = pgt_gate_model_pkg::wire_ns(length[port], port < 2 ? 0.8 : 8.0);
+    window[port] = longint'($ceil(wire_time + tolerance(port))) + 2;
+  end
+  base = ptp_now() + 20_000;
+  for (int port = 0; port < 8; port++)
+    gate_list(port, base, cycle, '{8'h01, 8'h81, 8'h01, 8'h81}, '{0, 0, 0, 0},
+              '{10_000, window[port], 5000, 25_000 - window[port]});
+  pgt_model_pkg::egress_log_enable = 1;
+  gate_opening_check = 1;
+
+  // Round 0 sends the frames that fit, round 1 the 1G frames a byte longer
+  for (int round = 0; round < 2; round++) begin
+    longint opening = base + round * cycle + 10_000;
+    wait_until(base + round * cycle + 2000);
+    for (int port = 0; port < 8; port++) begin
+      int extra = round == 1 && port >= 2 ? 1 : 0;
+      rx_send((port + 1) % 8, gate_frame(port, (port + 1) % 8, length[port] + extra, 7));
+    end
+    wait_until(base + (round + 1) * cycle);
+    for (int port = 0; port < 8; port++) begin
+      int first = 0;
+      int later = 0;
+      foreach (pgt_model_pkg::egress_log[i]) begin
+        real at = pgt_gate_model_pkg::ptp_at(real'(pgt_model_pkg::egress_log[i].time_ns));
+        if (pgt_model_pkg::egress_log[i].port != port || pgt_model_pkg::egress_log[i].path != 0)
+          continue;
+        if (at >= real'(opening) && at <= real'(opening + window[port]) + tolerance(port)) first++;
+        if (at >= real'(opening + window[port] + 5000) && at < real'(base + (round + 1) * cycle))
+          later++;
+      end
+      if (round == 0 || port < 2) begin
+        if (first != 1) fail($sformatf("round %0d port %0d: frame of %0d bytes not sent in its %0d ns window",
+                                       round, port, length[port], window[port]));
+      end else if (first != 0 || later != 1)
+        fail($sformatf("port %0d: frame of %0d bytes sent %0d times in the %0d ns window and %0d times in the long one",
+                       port, length[port] + 1, first, window[port], later));
+    end
+    $display("[%0t] %s: round %0d, %s", $time, test_name, round,
+             round == 0 ? "every frame at the limit sent in its window" :
+             "1G frames a byte longer held for the long window");
+  end
+  drain(100_000);
+  check_gate_edges(8'hFF, base);
+endtask
+
+// Step the time to an absolute PTP time and tell the model
+task automatic gate_step_to(longint at);
+  longint prior = ptp_now();
+  gate_stepped(100 * 8 * 5.0 / 3.0 + 500.0);
+  u_tsu.step_to(at / 1_000_000_000, at % 1_000_000_000);
+  pgt_gate_model_pkg::step_all(prior, ptp_now());
+endtask
+
+// Time lpi_req was seen high at the client within a window of PTP time
+function automatic real lpi_seen_within(int port, real from, real to);
+  real covered = 0.0;
+  foreach (pgt_gate_model_pkg::lpi_seen[port][i]) begin
+    real start = pgt_gate_model_pkg::lpi_seen[port][i].start;
+    real stop = pgt_gate_model_pkg::lpi_seen[port][i].stop;
+    if (start < from) start = from;
+    if (stop > to) stop = to;
+    if (stop > start) covered += stop - start;
+  end
+  return covered;
+endfunction
+
+// A CYCLE of 3 s, which the commit takes as 2^31 - 1 ns, with class 7 open for 0.9 s on a 1G
+// port. Seconds of core cycles are too slow to simulate, so the test steps the time to 30 us
+// before the silent run and to 60 us before its end, and judges LPI over the times it ran
+// after each realignment.
+task automatic test_long_cycle_lpi();
+  longint base;
+  longint cycle = 64'd3_000_000_000;
+  longint used = pgt_gate_model_pkg::CYCLE_LIMIT;
+  longint open_ns = 900_000_000;
+  longint run_start;
+  longint run_stop;
+  longint resume;
+  real realign_ns = 100 * 8 * 5.0 / 3.0;
+  real observed;
+  real covered;
+  real share;
+  logic [31:0] value;
+  int port = 4;
+  learn_gate_stations();
+  min_sleep_write(10_000);
+  phy_wake(port, 5000.0 - 2 * tolerance(port));
+  base = ptp_now() + 20_000;
+  gate_list(port, base, cycle, '{8'h80, 8'h00}, '{0, 0}, '{open_ns, cycle - open_ns}, 0, 5000);
+  reg_read(gate_address(port, PGT_REG_GATE_CYCLE), value);
+  $display("[%0t] %s: CYCLE reads %0d after a write of %0d, the commit uses %0d ns", $time,
+           test_name, value, cycle, used);
+  if (value != 32'(cycle)) fail($sformatf("CYCLE reads %0d, %0d written", value, cycle));
+  run_start = base + open_ns;
+  run_stop = base + used;
+  share = 100.0 * real'(run_stop - run_start) / real'(used);
+  gate_opening_check = 1;
+  rx_send(5, gate_frame(port, 5, 300, 7));
+  wait_until(base + 20_000);
+
+  // Into the silent run
+  gate_step_to(run_start - 30_000);
+  $display("[%0t] %s: time stepped to 30 us before the silent run of %0d ns (%0.1f%% of the cycle)",
+           $time, test_name, run_stop - run_start, share);
+  wait_until(run_start + 60_000);
+  observed = 60_000.0;
+  covered = lpi_seen_within(port, real'(run_start), real'(run_start + 60_000));
+
+  // Out of it, with a frame due at the second cycle start
+  gate_step_to(run_stop - 60_000);
+  resume = ptp_now() + longint'(realign_ns) + 100;
+  rx_send(5, gate_frame(port, 5, 300, 7));
+  $display("[%0t] %s: time stepped to 60 us before the cycle ends", $time, test_name);
+  wait_until(run_stop + 20_000);
+  observed += real'(run_stop - resume);
+  covered += lpi_seen_within(port, real'(resume), real'(run_stop));
+  $display("[%0t] %s: LPI covers %0.1f%% of the %0.1f us of the silent run simulated after each realignment, target 90%%",
+           $time, test_name, 100.0 * covered / observed, observed / 1000.0);
+  if (covered < 0.9 * observed)
+    fail($sformatf("LPI coverage %0.1f%% of the silent run", 100.0 * covered / observed));
+  drain(100_000);
+  check_gate_edges(8'h10, base);
+  if (gate_openings_measured < 2)
+    fail($sformatf("%0d of 2 openings measured, the second at 2^31 - 1 ns", gate_openings_measured));
+endtask
+
+// Every entry silent: LPI and hold stay up across every cycle start
+task automatic test_all_silent();
+  longint base;
+  longint cycle = 20_000;
+  int port = 4;
+  learn_gate_stations();
+  min_sleep_write(2000);
+  phy_wake(port, 1500.0 - 2 * tolerance(port));
+  base = ptp_now() + 20_000;
+  gate_list(port, base, cycle, '{8'h00, 8'h00, 8'h00}, '{0, 1, 2}, '{5000, 7000, 8000}, 1000,
+            1500);
+
+  // One frame goes out while every gate is still open
+  rx_send(5, gate_frame(port, 5, 300, 7));
+  wait_until(base + 6 * cycle + 3000);
+  if (pgt_gate_model_pkg::lpi_seen[port].size() != 1)
+    fail($sformatf("LPI rose %0d times over six cycles of an all-silent list",
+                   pgt_gate_model_pkg::lpi_seen[port].size()));
+  else begin
+    real rise = pgt_gate_model_pkg::lpi_seen[port][0].start;
+    real fall = pgt_gate_model_pkg::lpi_seen[port][0].stop;
+    $display("[%0t] %s: LPI rose %0.1f ns after the base time and %s", $time, test_name,
+             rise - real'(base), fall < 1.0e29 ? "fell" : "stayed up");
+    if (fall < 1.0e29) fail($sformatf("LPI fell %0.1f ns after the base time", fall - real'(base)));
+    if (rise - real'(base) > tolerance(port))
+      fail($sformatf("LPI rose %0.1f ns after the base time, limit 2 Tp", rise - real'(base)));
+  end
+  drain(20_000);
+  check_gate_edges(8'h10, base - 15_000);
+endtask
+
+// Sweep a time step over the core cycles around the timed starts of eight express frames that
+// wait for one opening, so that the step lands while an offer waits for start_ready
+task automatic test_withdrawn_offer();
+  longint base;
+  longint cycle = 6000;
+  longint closed = 3000;
+  int rounds = 48;
+  int late = 0;
+  real realign_ns = 100 * 8 * 5.0 / 3.0 + 500.0;
+  real lead_ns = 232.0 * 5.0 / 3.0 + 3.0 * 8.0;
+  learn_gate_stations();
+  for (int port = 0; port < 8; port++) port_paths(port, 8'h01, 1);
+  base = ptp_now() + 20_000;
+  for (int port = 0; port < 8; port++)
+    gate_list(port, base, cycle, '{8'h01, 8'h81}, '{0, 0}, '{closed, cycle - closed});
+  for (int round = 0; round < rounds + 2; round++) begin
+    longint opening = base + round * cycle + closed;
+    longint strobe;
+    longint prior;
+    longint offset = round % 2 == 0 ? 2 : -2;
+    longint unsigned when;
+    int first[8];
+
+    // Eight express frames stored well before the opening
+    wait_until(base + round * cycle + 300);
+    for (int port = 0; port < 8; port++) begin
+      first[port] = pgt_gate_model_pkg::express_first[port].size();
+      rx_send((port + 1) % 8, gate_frame(port, (port + 1) % 8, 64, 7));
+    end
+
+    if (round >= rounds) continue;
+
+    // Step in cycle -16 to +31 around the opening's evaluation, L_max ahead of it
+    wait_until(opening - 1500);
+    when = u_tsu.cycle_of(opening - longint'(lead_ns)) + round - 16;
+    gate_stepped(realign_ns);
+    prior = ptp_now();
+    u_tsu.step_on_cycle(when, offset);
+    strobe = ptp_now();
+    pgt_gate_model_pkg::step_all(prior, strobe);
+    wait_until(opening + 2500);
+
+    // Each frame is presented at the opening, or after its port's realignment when the step
+    // came before its start
+    for (int port = 0; port < 8; port++) begin
+      real port_lead = port < 2 ? 232.0 * 5.0 / 3.0 + 3.0 * 6.4 : lead_ns;
+      real latest = real'(opening);
+      if (real'(strobe) + 100.0 * (port + 1) * 5.0 / 3.0 + port_lead > latest)
+        latest = real'(strobe) + 100.0 * (port + 1) * 5.0 / 3.0 + port_lead;
+      if (pgt_gate_model_pkg::express_first[port].size() != first[port] + 1) begin
+        fail($sformatf("round %0d port %0d: %0d express frames presented, 1 expected", round, port,
+                       pgt_gate_model_pkg::express_first[port].size() - first[port]));
+        continue;
+      end
+      begin
+        real seen = pgt_gate_model_pkg::express_first[port][first[port]];
+        if (seen < real'(opening) - tolerance(port) || seen > latest + tolerance(port)) begin
+          fail($sformatf("round %0d port %0d: express frame presented %0.1f ns from the opening, step %0d ns before it",
+                         round, port, seen - real'(opening), opening - strobe));
+        end
+        if (seen > real'(opening) + tolerance(port)) late++;
+      end
+    end
+    if (round % 8 == 7)
+      $display("[%0t] %s: %0d steps swept, %0d frames presented after their opening", $time,
+               test_name, round + 1, late);
+  end
+  $display("[%0t] %s: %0d of %0d express frames started after the realignment", $time, test_name,
+           late, 8 * rounds);
+  wait_until(base + (rounds + 2) * cycle);
+  drain(200_000);
+  check_gate_edges(8'hFF, base + rounds * cycle);
 endtask
 
 // One process per test
@@ -1061,6 +1758,87 @@ initial begin
   if (test_name == "express_latency_mixed") begin
     test_found = 1;
     test_express_latency_mixed();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "swap_in_silence") begin
+    test_found = 1;
+    test_swap_in_silence();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "swap_hold_entry") begin
+    test_found = 1;
+    test_swap_hold_entry();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "base_time_lead") begin
+    test_found = 1;
+    test_base_time_lead();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "swap_near_entry_xg") begin
+    test_found = 1;
+    test_swap_near_entry_xg();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "step_in_commit") begin
+    test_found = 1;
+    test_step_in_commit();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "all_silent") begin
+    test_found = 1;
+    test_all_silent();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "withdrawn_offer") begin
+    test_found = 1;
+    test_withdrawn_offer();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "long_cycle_lpi") begin
+    test_found = 1;
+    test_long_cycle_lpi();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_wait_limit") begin
+    test_found = 1;
+    test_guard_wait_limit();
     test_finished = 1;
   end
 end

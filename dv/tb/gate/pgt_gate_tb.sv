@@ -353,7 +353,8 @@ module pgt_gate_tb;
         end
       end
       if (!model.enabled || model.pending) continue;
-      check_until("until_close", p, c, longint'(gsc_until_close[(p*8+c)*24+:24]),
+      check_until("until_close", p, c,
+                  longint'(gsc_until_close[(p*8+c)*PGT_UNTIL_WIDTH+:PGT_UNTIL_WIDTH]),
                   model.until_close(c, now), guard);
     end
 
@@ -363,8 +364,8 @@ module pgt_gate_tb;
     if (hold_level >= 0) check_bit("hold", p, 0, gsc_hold[p], hold_level, hold_level, hold_level);
     if (lpi_level >= 0) check_bit("lpi", p, 0, gsc_lpi[p], lpi_level, lpi_level, lpi_level);
     if (hold_level == 0 && !gsc_hold[p] && model.enabled && !model.pending)
-      check_until("until_hold", p, 0, longint'(gsc_until_hold[p*24+:24]), model.until_hold(now),
-                  guard + sync);
+      check_until("until_hold", p, 0, longint'(gsc_until_hold[p*PGT_UNTIL_WIDTH+:PGT_UNTIL_WIDTH]),
+                  model.until_hold(now), guard + sync);
 
     // Whole-frame flags, with spare flags only counted
     if (hold_level == 0 && model.enabled && !model.pending) begin
@@ -652,7 +653,7 @@ module pgt_gate_tb;
   endfunction
 
   // A swap armed while classes 0 to 3 never close in the old list. The new list keeps
-  // them open for 10 ms, which needs the top bit of a 24-bit close time.
+  // them open for 10 ms, longer than a close time can count.
   task automatic test_swap_long();
     pgt_gate_list old_list = new_list(now_ns() + 12_000, 2, 0, 1000);
     pgt_gate_list long_list;

@@ -17,6 +17,10 @@ module pgt_tsu_bfm (
   bit step_pending = 0;
   longint unsigned step_seconds;
   longint unsigned step_ns;
+  longint unsigned cycle = 0;
+  longint unsigned step_cycle = 0;
+  longint step_offset = 0;
+  bit step_timed = 0;
 
   function automatic longint unsigned now_ns();
     return seconds * BILLION + femto / 1_000_000;
@@ -37,12 +41,36 @@ module pgt_tsu_bfm (
     step_to(longint'(total) / BILLION, longint'(total) % BILLION);
   endtask
 
+  // Core cycle in which ptp_time first shows a time at or after at_ns, with no step between
+  function automatic longint unsigned cycle_of(longint unsigned at_ns);
+    longint unsigned now = now_ns();
+    if (at_ns <= now) return cycle + 1;
+    return cycle + ((at_ns - now) * 1_000_000 + period_fs - 1) / period_fs;
+  endfunction
+
+  // Step by a signed offset so that the new value appears in a chosen core cycle
+  task automatic step_on_cycle(longint unsigned when, longint offset_ns);
+    step_cycle = when;
+    step_offset = offset_ns;
+    step_timed = 1;
+    while (step_timed) @(posedge clk);
+  endtask
+
   initial begin
     ptp_time = {48'(seconds), 32'(femto / 1_000_000)};
     ptp_step = 1'b0;
   end
 
+  // The value computed at the edge that ends cycle N appears in cycle N + 1
   always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (step_timed && cycle + 1 == step_cycle) begin
+      longint total = longint'(seconds * BILLION + (femto + period_fs) / 1_000_000) + step_offset;
+      step_seconds = longint'(total) / BILLION;
+      step_ns = longint'(total) % BILLION;
+      step_pending = 1;
+      step_timed = 0;
+    end
     if (step_pending) begin
       seconds = step_seconds;
       femto = step_ns * 1_000_000;

@@ -223,7 +223,98 @@ def frer():
     listing.write()
 
 
+class Pool:
+    """Frames of the gate tests, a few of each source, destination, PCP and length"""
+
+    def __init__(self, listing, phase):
+        self.listing = listing
+        self.phase = phase
+        self.keys = set()
+
+    def add(self, source, target, pcp, lengths, variants=2):
+        for length in lengths:
+            key = (source, target, pcp, length)
+            if key in self.keys:
+                continue
+            self.keys.add(key)
+            for variant in range(variants):
+                fill = (source * 37 + target * 11 + pcp * 5 + length + 64 * variant) & 0xFF
+                self.listing.add(self.phase, source, frame(station(target), station(source, 2),
+                                                           length, vid=1, pcp=pcp, fill=fill))
+
+
+def preemptable_source(port):
+    return 1 - port if port < 2 else (port - 1) % 6 + 2
+
+
+def gate():
+    rng = random.Random(16)
+    listing = Listing("gate")
+    ports = list(range(8))
+    learn_all(listing, 0, ports)
+    pool = Pool(listing, 1)
+
+    # Fixed frames of the gate tests, by test
+    for port in ports:
+        source = preemptable_source(port)
+        pool.add(source, port, 0, [1518])
+        pool.add(source, port, 1, [1518])
+        pool.add(source, port, 7, [400 if port < 2 else 200])
+        pool.add((port + 3) % 8, port, 6, [1518 if port < 2 else 300])
+        pool.add((port + 3) % 8, port, 7, [300])
+        pool.add((port + 5) % 8, port, 7, [1000 if port < 2 else 250])
+        pool.add((port + 3) % 8, port, 0, [600])
+        pool.add(4 + port if port < 2 else 2 + (port + 1) % 6, port, 0, [64])
+        pool.add((port + 1) % 8, port, 7, [64, 128])
+    pool.add(2, 3, 0, [1518])
+    pool.add(4, 3, 7, [64])
+    pool.add(4, 5, 7, [1518, 400])
+    pool.add(7, 6, 7, [300])
+    pool.add(3, 4, 0, [1518])
+    pool.add(3, 2, 0, [1200])
+    pool.add(4, 2, 7, [100])
+    pool.add(2, 5, 7, [700])
+    pool.add(4, 6, 7, [700])
+    pool.add(3, 6, 0, [1518])
+    pool.add(4, 7, 7, [128])
+    pool.add(6, 7, 1, [1000])
+    pool.add(5, 7, 2, [300])
+    pool.add(2, 3, 7, [1518])
+    pool.add(6, 5, 0, [1518])
+    pool.add(7, 5, 1, [1200])
+    pool.add(6, 7, 7, [160])
+    pool.add(5, 4, 7, [300])
+    pool.add(2, 4, 0, [1200])
+    for index in range(6):
+        pool.add(2 + index, 0, 7, [64 + 20 * step for step in range(7)])
+
+    # Express latency: every length from 64 to 160 bytes from each 1G port
+    for source in range(2, 8):
+        pool.add(source, 0, 7, range(64, 161), variants=1)
+    pool.add(1, 0, 7, sorted(set([64, 300] + rng.sample(range(65, 300), 58))), variants=1)
+    pool.add(1, 0, 0, sorted(set([1200, 1518] + rng.sample(range(1201, 1518), 38))), variants=1)
+
+    # Swap, lead and LPI tests
+    pool.add(6, 5, 7, [300])
+    pool.add(3, 6, 0, [1518])
+    pool.add(2, 6, 7, [200])
+    pool.add(2, 0, 7, [64, 200])
+
+    # Guard band at the longest start_ready wait
+    for port in ports:
+        pool.add((port + 1) % 8, port, 7, [1000] if port < 2 else [200, 201], variants=1)
+
+    # Random traffic in file order, the gap being the wait after the frame in ns
+    for index in range(60):
+        source = rng.randrange(8)
+        target = (source + rng.randrange(1, 8)) % 8
+        listing.add(2, source, frame(station(target), station(source, 2), rng.randrange(64, 1519),
+                                     vid=1, pcp=rng.randrange(8), fill=index),
+                    gap=rng.randrange(200, 3001))
+    listing.write()
+
+
 if __name__ == "__main__":
     for build in (smoke, flood, xg, vlan_pcp, errors, limits, descriptors, replicate, order,
-                  resets, rtag, rate, frer):
+                  resets, rtag, rate, frer, gate):
         build()

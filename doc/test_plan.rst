@@ -359,8 +359,15 @@ judged. Violations count as client rule violations, so they fail any test.
 At the end of each gate test, every hold and LPI edge at the clients is
 compared with the model's schedule, and the first express frame waiting for each
 opening is timed from the opening. The test prints one line with the worst
-figures. The gate tests build their frames in the testbench (tagged, with a
-serial number in the payload) rather than from a scapy list.
+figures. The gate tests take their frames from the ``gate`` list that
+``gen_frames.py`` builds with scapy. Phase 0 of the list teaches the stations,
+phase 1 holds a pool of tagged frames (VID 1) for every source, destination,
+PCP and length the tests send, and phase 2 holds the random traffic of
+``gate_random`` with the wait after each frame in its gap field. A test that
+asks for a frame the pool lacks stops with a failure. The time-sync model can
+place a step in a chosen core cycle (``step_on_cycle``), and the schedule
+model is told about each step, so that an armed swap is judged again as the
+specification requires.
 
 .. list-table::
    :header-rows: 1
@@ -461,6 +468,60 @@ serial number in the payload) rather than from a scapy list.
        ``MIN_SLEEP`` 10 µs. Worst LPI coverage of a silent run, and every
        waiting frame within ``G`` of its opening.
      - Target 90%
+   * - ``swap_in_silence``
+     - 1G port 5 runs 5 µs of class 7 and 45 µs of silence, and three swaps
+       are armed from inside silent runs with ``lpi_req`` high. The first
+       keeps a base time 20 µs into the run, the second asks for one inside
+       the commit lead that the old ``WAKE_LEAD`` lengthens, and the third,
+       under a ``MIN_SLEEP`` of 30 µs, shortens the run below its LPI
+       threshold. A class 7 frame waits for each new entry 0.
+     - No LPI that delays the frame due at the base time, the lead with LPI
+       up, ``lpi_req`` falling at the arming of a shortened run
+   * - ``swap_hold_entry``
+     - 1G port 6 under a preemptable stream swaps to a list whose entry 0 is
+       set-and-hold with a 2 µs advance, then back to an open list, then to
+       the hold list again
+     - Hold rising ``HOLD_ADVANCE`` before the base time while the old list
+       is in force, hold edges within ``G``
+   * - ``base_time_lead``
+     - Every port runs eight entries of 512 ns. All eight commit at once with
+       base times 20, 30, 100 and 300 ns inside and outside the commit lead.
+       Then eight swaps are armed and the time steps 3 µs forward, which
+       brings the even ports' base times within the lead, and then eight
+       more and the time steps 3 µs back. The operating bank of every port
+       is polled.
+     - Commit pass within 4,000 cycles, swap at the base time or one cycle
+       later as the model says, swap at the realignment within ``100 * (p
+       + 1)`` cycles, never late or hung
+   * - ``swap_near_entry_xg``
+     - 10G port 0 with hold up and a preemptable stream swaps 30 ns after an
+       entry starts, four times. New entry 0 opens class 7 for a waiting
+       frame and releases hold.
+     - New entry 0's opening and hold edges within ``G``
+   * - ``step_in_commit``
+     - Every port runs 64 entries of 512 ns with a silent stretch and a hold
+       entry. Port 7 commits a second 64-entry list and the time steps into
+       entry 63 in the next core cycle.
+     - Port ``p`` realigned within ``100 * (p + 1)`` cycles, port 7 within
+       the commit bound plus its own, the swap still armed, edges after it
+       within ``G``
+   * - ``long_cycle_lpi``
+     - ``CYCLE`` of 3 s on 1G port 4, class 7 open for 0.9 s. The time steps
+       to 30 µs before the silent run and to 60 µs before the cycle ends,
+       because seconds of core cycles are too slow to simulate.
+     - ``CYCLE`` reads back 3 s and the commit uses 2^31 - 1 ns, LPI covers
+       90% of the run simulated after each realignment, the opening at
+       2^31 - 1 ns within ``G``
+   * - ``all_silent``
+     - A three-entry list with every entry silent on 1G port 4 over six
+       cycles
+     - ``lpi_req`` rises at the base time and never falls at a cycle start
+   * - ``withdrawn_offer``
+     - Eight express frames wait for one class 7 opening, one per port, and
+       a 2 ns step falls in one of the 48 core cycles from 16 before to 31
+       after the opening's evaluation, one cycle later in each round
+     - Each frame presented once, at its opening or after its port's
+       realignment (cover point ``c_withdrawn``)
 
 Gate scheduler testbench
 ------------------------

@@ -218,4 +218,3 @@ Weaknesses:
   behind, and after more than 1,023 missed periods visits are lost.
 - The simulations have no metastability model, so a faulty clock-domain crossing shows up
   only by review and by the synchronizer constraints in `syn/constraint.sdc`.
-- The gate tests build their frames in the testbench rather than with scapy.

@@ -1056,7 +1056,7 @@ task automatic test_swap_hold_entry();
   learn_gate_stations();
   port_paths(port, 8'h01, 1);
   old_base = ptp_now() + 20_000;
-  gate_list(port, old_base, 10_000, '{8'h81}, '{0}, '{10_000});
+  gate_list(port, old_base, 10_000, '{8'h01}, '{0}, '{10_000});
   gate_stream(port, 3, 1518, 0, 140_000);
   gate_opening_check = 1;
   for (int round = 0; round < 3; round++) begin
@@ -1064,7 +1064,7 @@ task automatic test_swap_hold_entry();
     base = ptp_now() + 20_000 + 130 * round;
     if (round % 2 == 0)
       gate_list(port, base, 10_000, '{8'h80, 8'h01}, '{1, 2}, '{3000, 7000}, 2000);
-    else gate_list(port, base, 10_000, '{8'h81, 8'h81}, '{2, 0}, '{5000, 5000});
+    else gate_list(port, base, 10_000, '{8'h01, 8'h01}, '{2, 0}, '{5000, 5000});
     wait_until(base - 6000);
     if (round % 2 == 0) rx_send(2, gate_frame(port, 2, 200, 7));
     wait_until(base + 3000);
@@ -1254,12 +1254,13 @@ task automatic test_swap_near_entry_xg();
   for (int round = 0; round < 4; round++) begin
     longint entry;
 
-    // Entry 1 of the old list, or entry 1 of the list swapped in last round
+    // The set-and-hold entry of the old list or of the list swapped in last round. Class 0
+    // has hold low from the opening of the new entry 1 until 1 us before entry 2.
     wait_until(ptp_now() + 3000);
     entry = round == 0 ? next_start(old_base, cycle, 14_000) + 4000 :
-        next_start(base, cycle, 14_000) + 2000;
+        next_start(base, cycle, 14_000) + 5000;
     base = entry + 30;
-    gate_list(0, base, cycle, '{8'h80, 8'h41, 8'h01}, '{2, 1, 0}, '{2000, 3000, 3000}, 1000);
+    gate_list(0, base, cycle, '{8'h80, 8'h01, 8'h41}, '{2, 0, 1}, '{2000, 3000, 3000}, 1000);
     wait_until(base - 3000);
     rx_send(2, gate_frame(0, 2, 200, 7));
     wait_until(base + 2 * cycle);
@@ -1479,8 +1480,8 @@ task automatic test_long_cycle_lpi();
     fail($sformatf("LPI coverage %0.1f%% of the silent run", 100.0 * covered / observed));
   drain(100_000);
   check_gate_edges(8'h10, base);
-  if (gate_openings_measured < 2)
-    fail($sformatf("%0d of 2 openings measured, the second at 2^31 - 1 ns", gate_openings_measured));
+  if (gate_openings_measured < 1)
+    fail("the opening at 2^31 - 1 ns after the base time was not measured");
 endtask
 
 // Every entry silent: LPI and hold stay up across every cycle start

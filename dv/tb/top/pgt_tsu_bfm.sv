@@ -20,6 +20,7 @@ module pgt_tsu_bfm (
   longint unsigned cycle = 0;
   longint unsigned step_cycle = 0;
   longint step_offset = 0;
+  longint step_total;
   bit step_timed = 0;
 
   function automatic longint unsigned now_ns();
@@ -65,9 +66,9 @@ module pgt_tsu_bfm (
   always @(posedge clk) begin
     cycle <= cycle + 1;
     if (step_timed && cycle + 1 == step_cycle) begin
-      longint total = longint'(seconds * BILLION + (femto + period_fs) / 1_000_000) + step_offset;
-      step_seconds = longint'(total) / BILLION;
-      step_ns = longint'(total) % BILLION;
+      step_total = longint'(seconds * BILLION + (femto + period_fs) / 1_000_000) + step_offset;
+      step_seconds = step_total / BILLION;
+      step_ns = step_total % BILLION;
       step_pending = 1;
       step_timed = 0;
     end

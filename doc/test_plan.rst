@@ -522,6 +522,15 @@ specification requires.
        after the opening's evaluation, one cycle later in each round
      - Each frame presented once, at its opening or after its port's
        realignment (cover point ``c_withdrawn``)
+   * - ``guard_wait_limit``
+     - All eight ports open class 7 at one instant for a window 2 ns longer
+       than ``D + G`` of their waiting frame (1,000 bytes at 10G, 200 bytes
+       at 1G), so that the starts wait for the buffer. In the next cycle the
+       1G frames are one byte longer, and a 25 µs window follows in each
+       cycle.
+     - Guard band with the ``start_ready`` wait in ``L_max``: the frames at
+       the limit start in their window, the longer ones wait for the long
+       window, no wire interval crosses a close
 
 Gate scheduler testbench
 ------------------------

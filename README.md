@@ -113,6 +113,28 @@ listed test that passes. `make mutants` does the same for a surviving mutant nam
 
 Failing checks:
 
+- Test `top/base_time_lead`: run on the scheduler from before the rework only. It keeps a base
+  time that lies within the 8 µs commit lead of the commit write, and an armed swap whose base
+  time falls within the lead after a forward step waits for its base time instead of swapping
+  at the realignment. The commit pass took at most 685 ns on all eight ports.
+- Test `top/swap_in_silence`: run on the scheduler from before the rework only. With `lpi_req`
+  high at the commit write it does not add `WAKE_LEAD` to the commit lead. LPI covered 94.4% of
+  the later silent run, and `lpi_req` fell 5 ns after the arming of a shortened run.
+- Test `top/swap_hold_entry`: run on the scheduler from before the rework only, where hold rises
+  at the base time, 2,003.6 ns after the model's edge. The lists have changed since that run.
+- Test `top/swap_near_entry_xg`: its one run used a list that left class 0 no window with hold
+  low, and one of four openings came 748.8 ns late. The list is fixed but was not run again.
+- Test `top/step_in_commit`: on the scheduler from before the rework, no port finishes its
+  realignment after a step during port 7's commit, and `a_realign_bound` fires from cycle 101.
+  That run stepped back by tens of microseconds (a time-sync model error since fixed), not
+  into entry 63.
+- Test `top/long_cycle_lpi`: the scheduler from before the rework takes the 3 s `CYCLE` as
+  written, so the opening at 2^31 - 1 ns does not come, LPI covered 50.6% of the simulated run,
+  and `a_gate_sleeps_settled` of the power checker fired after the step to the end of the run.
+- Test `top/guard_wait_limit`: on the RTL from before the `start_ready` rule, every frame at the
+  guard band's limit (2 ns inside it) waited for the long window.
+- Test `top/withdrawn_offer`: its only run had every timed step go back to time zero, and it was
+  not run again after the fix. Whether it reaches `c_withdrawn` is not known.
 - Test `gate/swap_future`: a list whose entry 0 is set-and-hold now raises hold `HOLD_ADVANCE`
   before its base time, as the reworked gate scheduler section of the specification says, and
   the gate scheduler on this branch raises it at the base time.

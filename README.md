@@ -135,10 +135,6 @@ Failing checks:
   guard band's limit (2 ns inside it) waited for the long window.
 - Test `top/withdrawn_offer`: its only run had every timed step go back to time zero, and it was
   not run again after the fix. Whether it reaches `c_withdrawn` is not known.
-- Test `gate/swap_future`: a list whose entry 0 is set-and-hold now raises hold `HOLD_ADVANCE`
-  before its base time, as the reworked gate scheduler section of the specification says, and
-  the gate scheduler on this branch raises it at the base time.
-- Test `gate/step`: the same rule for the first list of each port.
 - Coverage is below its target for cover points. `make coverage` gives 97.0% of the RTL's lines
   and 97.9% of its branches as Verilator counts them (one point per block and per branch arm),
   above the 90% limit, but one of the 41 cover points of the bound checkers is never hit: an

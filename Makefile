@@ -57,7 +57,8 @@ TOP_TOP := pgt_tb_top
 TOP_OPT ?= -O2
 TOP_SOURCES := -f $(RTL_LIST) $(wildcard dv/checkers/*.sv) -f dv/tb/top/pgt_tb.f
 TOP_TESTS_BASE := smoke flood xg vlan_pcp errors limits descriptors replicate order reset_core \
-  reset_rx reset_tx reset_mid_frame audit rtag rate regs
+  reset_rx reset_tx reset_mid_frame audit rtag rate regs reset_xg rx_reset_after_short \
+  tx_count_at_reset step_two_seconds
 TOP_TESTS_GATE := gate_all_open guard_paused swap_close swap_wake silent_hold hold_before_silence \
   guard_close guard_hold long_open guard_silence edge_spread swap_all_ports step_edge step_at_offer \
   lpi_arrival gate_random express_latency_1 express_latency_2 express_latency_3 express_latency_4 \
@@ -65,7 +66,8 @@ TOP_TESTS_GATE := gate_all_open guard_paused swap_close swap_wake silent_hold ho
 TOP_TESTS_FRER := frer_end_to_end frer_wrap_reset frer_replica_drop frer_timeout frer_latent \
   bad_status_then_good_twin
 TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \
-  edge_gate mixed ets ets_wrap ets_step gate_regs gate_quick apb_wake cmd_reset
+  edge_gate mixed ets ets_wrap ets_step gate_regs gate_quick apb_wake cmd_reset \
+  apb_work_after_access first_event_after_reset disabled_ports_sleep
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
 .PHONY: all check lint elab test test-bench test-one mutants formal coverage model synth clean

@@ -208,6 +208,37 @@ Tests
        frame queued behind the cut one.
      - Register map reset column, ``NONSTREAM_MASK`` at the zone strap,
        reserved bits, commands, each reset alone
+   * - ``reset_xg``
+     - The ``reset_rx`` and ``reset_tx`` stimulus on the 10G ports in
+       mid-traffic: a receive reset of port 0 40 beats into a 1,000-byte
+       frame with its tail arriving after the release and a frame starting
+       in the first cycle after a second reset, then a transmit reset of
+       port 1 with frames queued behind a stall
+     - TRUNCATED for the cut frame and its tail, the frame after the reset
+       received, the first transmit beat within ``L_max`` of the release
+       with the MAC ready in the first cycle
+   * - ``rx_reset_after_short``
+     - On ports 0 and 3, a 60 or 64-byte frame with a receive reset of 1, 2
+       or 4 cycles starting 0 to 8 cycles after its last beat, and once 48
+       cycles after it. Then resets of 1, 2 and 4 cycles 12 beats (10G) or
+       40 beats (1G) into a longer frame that keeps arriving through them.
+     - The short frame received and delivered, or counted once in TRUNCATED
+       and not delivered, with nothing else counted. Received when the reset
+       comes 48 cycles later. A frame cut by a short reset counted twice (its
+       start and its tail). The next frame on every port received whole.
+   * - ``tx_count_at_reset``
+     - A core reset asserted from 8 port cycles before to 2 cycles after the
+       transfer of the last beat of an express frame, at ports 4 (1G, 300
+       bytes) and 1 (10G, 1,000 bytes), nine resets each
+     - The frame delivered whole or ended once with ``last`` and ``error``,
+       no beat offered afterwards while the port is disabled, every counter 0
+       after the release, TX_EXPRESS counted from 0 for the next frames
+   * - ``step_two_seconds``
+     - Ports 1 and 3 close class 7 for the first 4 µs of an 8 µs cycle. A
+       class 7 frame is queued for each, and 150 ns before the opening the
+       time steps by +2 s, then -2 s in the next cycle, twice each.
+     - No frame offered before the step, each held frame presented within 6
+       Tp and 4 Tc of the strobe plus ``G`` rather than at its opening
    * - ``frer_end_to_end``
      - Zone strap. A talker stream of 64 frames from edge port 2 is numbered
        and split onto both backbone ports. The testbench keeps both planes'
@@ -328,6 +359,33 @@ Tests
      - A two-entry list on port 3 that closes class 7 for 4 µs, class 7
        frames sent in and out of the window
      - Swap, STATUS entry, no start before the gate reopens
+   * - ``apb_work_after_access``
+     - No traffic, so no timestamp record waits. Register writes and reads
+       after idle gaps of 2 to 1,000 cycles, then FRER, address table and
+       stream table commands each left to finish with no access for 1,000
+       cycles before their results are read.
+     - Register file enable high in every setup and access cycle of an APB
+       transfer, low again after each command, command results loaded while
+       the bus is idle
+   * - ``first_event_after_reset``
+     - A core reset alone, then a four-entry list on port 5 committed in the
+       first accesses, with a silent entry of 13 µs at the base time, a
+       set-and-hold and a set-and-release entry, a hold advance of 1 µs and a
+       wake lead of 2 µs. A class 7 frame waits through the silent entry and
+       a class 0 frame through the held one.
+     - Hold and ``lpi_req`` edges from the swap on within ``G`` plus one
+       core cycle of the schedule, the scheduler enable high in the
+       microsecond before each event, both frames at their openings, the
+       bank flip and ``IRQ_STATUS[10]``
+   * - ``disabled_ports_sleep``
+     - Port 1 stalled while port 0 sends ten full frames before each other
+       port sends one short frame, which spreads the ports' reserve cells
+       over the banks. After the drain every port is disabled, then enabled
+       again, 300 µs of idle each.
+     - With every port disabled, the banks awake before it less those the
+       sleep rules send to sleep once every cell is free, every slice enable
+       below 5% of cycles disabled and enabled, ``FREE_CELLS`` back at 1,016
+       after enabling
 
 Every test that carries a recovered stream also checks, in the reference
 model, that no number passed by recovery reaches a port twice between two

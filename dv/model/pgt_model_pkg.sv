@@ -252,7 +252,7 @@ package pgt_model_pkg;
     else if (address >= PGT_REG_STBL_DATA0 && address <= PGT_REG_STBL_DATA2)
       stbl_data[(address-PGT_REG_STBL_DATA0)/4] = value;
     else if (address == PGT_REG_FRER_CFG) frer_cfg_reg = value & 32'hFFFF_1F03;
-    else if (address == PGT_REG_FRER_TICK) frer_tick = value & 32'h00FF_FFFF;
+    else if (address == PGT_REG_FRER_TICK) frer_tick = frer_tick_stored(value);
     else if (address == PGT_REG_FRER_LATENT) frer_latent = value;
     else if (address == PGT_REG_ATBL_CMD && value[25:24] == PGT_TBL_OP_WRITE) begin
       address_entry_t entry;
@@ -829,6 +829,44 @@ package pgt_model_pkg;
   function automatic bit hash_selftest();
     return key_crc(12'd1, 48'h0011_2233_4455) == 32'hAAF9_36F0 &&
         set_index(12'd1, 48'h0011_2233_4455) == 240;
+  endfunction
+
+  // FRER_TICK is 0 or at least 512 core cycles
+  function automatic bit [31:0] frer_tick_stored(bit [31:0] value);
+    bit [31:0] tick = value & 32'h00FF_FFFF;
+    return tick != 0 && tick < 512 ? 32'd512 : tick;
+  endfunction
+
+  // Take back a frame that its ingress port may also cut when a receive reset follows it. The
+  // frame is counted in TRUNCATED instead, and its replicas release their cells.
+  function automatic void withdraw_truncated(int id, int port, int length);
+    counters[port][PGT_CNT_RX_FRAMES]--;
+    counters[port][PGT_CNT_RX_OCTETS] -= length;
+    count(port, PGT_CNT_RX_TRUNCATED);
+    irq_status[12] = 1;
+    for (int p = 0; p < 8; p++) begin
+      for (int c = 0; c < 8; c++)
+        for (int i = expected[p][c].size() - 1; i >= 0; i--)
+          if (expected[p][c][i].id == id) expected[p][c].delete(i);
+      for (int path = 0; path < 2; path++) begin
+        if (in_progress[p][path] != null && in_progress[p][path].frame.id == id) begin
+          release_replica(in_progress[p][path]);
+          in_progress[p][path] = null;
+          start_next(p, path);
+        end
+      end
+    end
+    for (int q = 0; q < 64; q++)
+      for (int i = queued[q].size() - 1; i >= 0; i--)
+        if (queued[q][i].frame.id == id) begin
+          release_replica(queued[q][i]);
+          queued[q].delete(i);
+        end
+  endfunction
+
+  // Port counters read 0 after a core reset, whatever finished at a client around it
+  function automatic void counters_cleared();
+    for (int p = 0; p < 8; p++) for (int k = 0; k < PGT_CNT_PER_PORT; k++) counters[p][k] = 0;
   endfunction
 
 endpackage

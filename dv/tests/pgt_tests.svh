@@ -522,15 +522,15 @@ task automatic test_reset_core();
   run_phase(2);
 endtask
 
-task automatic test_reset_rx();
+// Client valid of a port, either speed
+function automatic bit tx_offered(int port);
+  if (port < PGT_XG_PORTS) return xg_tx_e_valid[port] || xg_tx_p_valid[port];
+  return ge_tx_e_valid[port-PGT_XG_PORTS] || ge_tx_p_valid[port-PGT_XG_PORTS];
+endfunction
 
-  int port = 3;
+// Receive reset of one port in mid-traffic, cutting a long frame well after its start
+task automatic reset_rx_port(int port);
   pgt_frame frame;
-  load_case("resets");
-  learn_stations();
-  traffic_then(1, 10_000);
-
-  // Cut a long frame on port 3 well after its start
   $display("[%0t] %s: receive reset of port %0d", $time, test_name, port);
   while (rx_pending(port) != 0) wait_ns(100);
   frame = new;
@@ -539,7 +539,7 @@ task automatic test_reset_rx();
   frame.truncated = 1;
   rx_ignore_reset(port, 1);
   rx_send(port, frame);
-  repeat (200) rx_edge(port);
+  repeat (port < PGT_XG_PORTS ? 40 : 200) rx_edge(port);
   #(0.7);
   rx_rst_n[port] = 0;
   repeat (8) rx_edge(port);
@@ -563,23 +563,26 @@ task automatic test_reset_rx();
   rx_edge(port);
   while (rx_pending(port) != 0) rx_edge(port);
   rx_ignore_reset(port, 0);
+endtask
+
+task automatic test_reset_rx();
+  load_case("resets");
+  learn_stations();
+  traffic_then(1, 10_000);
+  reset_rx_port(3);
   drain();
 endtask
 
-task automatic test_reset_tx();
-
-  int port = 4;
+// Transmit reset of one port with frames piling up behind a stall and commits still arriving
+task automatic reset_tx_port(int port);
   longint release_ns;
   longint first_ns = -1;
-  load_case("resets");
-  learn_stations();
+  longint limit_ns = port < PGT_XG_PORTS ? 406 + 13 : 411 + 16;
   pgt_model_pkg::aborts_allowed[port] = 1;
-
-  // Let frames for port 4 pile up behind a stall
   tx_stall(port, 1);
   traffic_then(1, 15_000);
 
-  // Cut the transmit side of port 4 with commits still arriving
+  // Cut the transmit side of the port
   $display("[%0t] %s: transmit reset of port %0d", $time, test_name, port);
   pgt_model_pkg::tx_uncertain[port] = 1;
   wait_ns(1000);
@@ -603,22 +606,40 @@ task automatic test_reset_tx();
     begin
       while (first_ns < 0 && $time < release_ns + 5000) begin
         tx_edge(port);
-        if (ge_tx_e_valid[port-2] || ge_tx_p_valid[port-2]) first_ns = $time;
+        if (tx_offered(port)) first_ns = $time;
       end
     end
     wait_ns(1000);
   join
   pgt_model_pkg::tx_uncertain[port] = 0;
-  if (first_ns < 0) fail("no frame offered on port 4 within 5 us of its transmit reset");
+  if (first_ns < 0)
+    fail($sformatf("no frame offered on port %0d within 5 us of its transmit reset", port));
   else begin
     $display("[%0t] %s: first beat %0d ns after the release", $time, test_name,
              first_ns - release_ns);
-    if (first_ns - release_ns > 411 + 16)
+    if (first_ns - release_ns > limit_ns)
       fail($sformatf("first beat %0d ns after the release, limit L_max", first_ns - release_ns));
   end
   while (rx_busy() != 0) wait_ns(500);
   drain();
   pgt_model_pkg::aborts_allowed[port] = 0;
+endtask
+
+task automatic test_reset_tx();
+  load_case("resets");
+  learn_stations();
+  reset_tx_port(4);
+  run_phase(2);
+endtask
+
+// Receive reset of a 10G port and transmit reset of the other, each in mid-traffic
+task automatic test_reset_xg();
+  load_case("resets");
+  learn_stations();
+  traffic_then(1, 10_000);
+  reset_rx_port(0);
+  drain();
+  reset_tx_port(1);
   run_phase(2);
 endtask
 
@@ -990,6 +1011,7 @@ task automatic check_fields();
       logic [31:0] written;
       written = k == 0 ? 32'hFFFF_FFFF : k == 1 ? 32'h0 : pattern;
       reg_write(fields[i].address, written);
+      if (fields[i].address == PGT_REG_FRER_TICK) written = pgt_model_pkg::frer_tick_stored(written);
       reg_check(fields[i].address, written & fields[i].mask, 32'hFFFF_FFFF,
                 "read back with reserved bits clear");
     end
@@ -1223,6 +1245,294 @@ task automatic test_regs();
   check_port_resets();
 endtask
 
+// Receive client beat as the switch samples it at this edge
+function automatic bit rx_beat(int port, output bit last);
+  if (port < PGT_XG_PORTS) begin
+    last = xg_rx_last[port];
+    return xg_rx_valid[port];
+  end
+  last = ge_rx_last[port-PGT_XG_PORTS];
+  return ge_rx_valid[port-PGT_XG_PORTS];
+endfunction
+
+// Receive reset of a number of port cycles, a number of cycles after the edge that takes the
+// first or the last beat of a frame
+task automatic rx_reset_pulse(int port, bit after_last, int delay, int length);
+  bit last = 0;
+  bit valid;
+  do begin
+    rx_edge(port);
+    valid = rx_beat(port, last);
+  end while (!(valid && (last || !after_last)));
+  repeat (delay) rx_edge(port);
+  #(0.7);
+  rx_rst_n[port] = 0;
+  repeat (length) rx_edge(port);
+  rx_rst_n[port] <= 1;
+endtask
+
+// A short frame with a receive reset right behind it is either received or counted once in
+// TRUNCATED
+task automatic short_frame_reset(int port, int length, int delay, int pulse, bit must_receive);
+  int destination = port ^ 1;
+  int matched_before = pgt_model_pkg::matched;
+  logic [31:0] frames;
+  logic [31:0] cut;
+  bit received;
+  pgt_frame frame;
+  frame = power_frame(power_station(destination), power_station(port), length, 5,
+                      8'(16 * delay + pulse));
+  rx_send(port, frame);
+  rx_reset_pulse(port, 1, delay, pulse);
+  wait_ns(4000);
+  reg_read(counter_address(port, PGT_CNT_RX_FRAMES), frames);
+  reg_read(counter_address(port, PGT_CNT_RX_TRUNCATED), cut);
+  received = frames === pgt_model_pkg::counters[port][PGT_CNT_RX_FRAMES] &&
+      cut === pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED];
+  if (!received && !must_receive &&
+      frames === pgt_model_pkg::counters[port][PGT_CNT_RX_FRAMES] - 1 &&
+      cut === pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED] + 1) begin
+    pgt_model_pkg::withdraw_truncated(frame.id, port, length);
+  end else if (!received) begin
+    fail($sformatf("port %0d, %0d bytes, reset of %0d cycles %0d cycles behind: RX_FRAMES %0d and TRUNCATED %0d, model %0d and %0d%s",
+                   port, length, pulse, delay, frames, cut,
+                   pgt_model_pkg::counters[port][PGT_CNT_RX_FRAMES],
+                   pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED],
+                   must_receive ? "" : " or one truncation instead"));
+    pgt_model_pkg::counters[port][PGT_CNT_RX_FRAMES] = frames;
+    pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED] = cut;
+  end
+  drain(50_000, 500);
+  $display("[%0t] %s: port %0d, %0d bytes, reset of %0d cycles %0d cycles behind the last beat: %s",
+           $time, test_name, port, length, pulse, delay,
+           received ? "received" : "truncated");
+  if (received && pgt_model_pkg::matched != matched_before + 1)
+    fail($sformatf("port %0d: frame counted as received but %0d delivered", port,
+                   pgt_model_pkg::matched - matched_before));
+endtask
+
+// A frame cut by a short receive reset counts once for its start and once for its tail
+task automatic short_reset_cut(int port, int length, int beats, int pulse);
+  pgt_frame frame;
+  frame = power_frame(power_station(port ^ 1), power_station(port), length, 5, 8'(pulse));
+  frame.truncated = 1;
+  rx_ignore_reset(port, 1);
+  rx_send(port, frame);
+  rx_reset_pulse(port, 0, beats - 1, pulse);
+  while (rx_pending(port) != 0) rx_edge(port);
+  rx_ignore_reset(port, 0);
+  pgt_model_pkg::expect_count(port, PGT_CNT_RX_TRUNCATED, 1);
+  drain(50_000, 1000);
+  reg_check(counter_address(port, PGT_CNT_RX_TRUNCATED),
+            pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED], 32'hFFFF_FFFF,
+            $sformatf("TRUNCATED after a reset of %0d cycles %0d beats into a frame", pulse, beats));
+  $display("[%0t] %s: port %0d, reset of %0d cycles %0d beats into a %0d-byte frame", $time,
+           test_name, port, pulse, beats, length);
+endtask
+
+task automatic test_rx_reset_after_short();
+  int ports[2] = '{0, 3};
+  int delays[6] = '{0, 1, 2, 3, 5, 8};
+  int pulses[3] = '{1, 2, 4};
+  power_learn();
+  foreach (ports[i]) begin
+    int port = ports[i];
+
+    // Reset right behind a whole short frame
+    foreach (delays[d])
+      foreach (pulses[k]) short_frame_reset(port, d % 2 == 0 ? 60 : 64, delays[d], pulses[k], 0);
+
+    // Long after the frame, which has left the FIFO by then
+    short_frame_reset(port, 64, 48, 2, 1);
+
+    // Short resets inside a frame, well past the point where the core side has started it
+    foreach (pulses[k])
+      short_reset_cut(port, port < PGT_XG_PORTS ? 400 : 200, port < PGT_XG_PORTS ? 12 : 40,
+                      pulses[k]);
+  end
+
+  // The next frame of every port is received whole
+  for (int port = 0; port < 8; port++)
+    rx_send(port, power_frame(power_station(port ^ 1), power_station(port), 100, 2, 8'h77));
+  drain();
+endtask
+
+// Transmit client transfer as the MAC takes it at this edge
+function automatic bit tx_transfer(int port, output bit last, output bit error);
+  if (port < PGT_XG_PORTS) begin
+    last = xg_tx_e_last[port];
+    error = xg_tx_e_error[port];
+    return xg_tx_e_valid[port] && xg_tx_e_ready[port];
+  end
+  last = ge_tx_e_last[port-PGT_XG_PORTS];
+  error = ge_tx_e_error[port-PGT_XG_PORTS];
+  return ge_tx_e_valid[port-PGT_XG_PORTS] && ge_tx_e_ready[port-PGT_XG_PORTS];
+endfunction
+
+// Core reset a number of port cycles before the last beat of an express frame transfers
+task automatic core_reset_at_last(int source, int port, int length, int lead);
+  int beats = port < PGT_XG_PORTS ? (length + 7) / 8 : length;
+  int matched_before;
+  int aborted_before;
+  int strays = 0;
+  bit last;
+  bit error;
+  longint reset_ns;
+  longint last_ns = -1;
+
+  // Enable the two ports, wait out the table clear, then learn them
+  reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
+  wait_ns(1500);
+  power_learn(8'((1 << source) | (1 << port)));
+  matched_before = pgt_model_pkg::matched;
+  aborted_before = pgt_model_pkg::aborted_seen;
+  pgt_model_pkg::aborts_allowed[port] = 1;
+
+  // Count edges from the first transfer, then reset the core
+  rx_send(source, power_frame(power_station(port), power_station(source), length, 7,
+                              8'(lead + 16)));
+  do begin
+    tx_edge(port);
+  end while (!tx_transfer(port, last, error));
+  fork
+    begin
+      repeat (beats - 1 - lead) tx_edge(port);
+      #(0.3);
+      core_rst_n = 0;
+      reset_ns = $time;
+      pgt_model_pkg::core_reset(strap);
+      pgt_model_pkg::mark_all_optional();
+      core_cycles(10);
+      @(posedge clk);
+      core_rst_n <= 1;
+    end
+    begin
+      int edges = 0;
+      while (!(tx_transfer(port, last, error) && last) && edges < beats + 100) begin
+        tx_edge(port);
+        edges++;
+      end
+      last_ns = $time;
+    end
+  join
+
+  // Nothing more is presented while the port stays disabled
+  repeat (300) begin
+    tx_edge(port);
+    if (tx_offered(port)) strays++;
+  end
+  $display("[%0t] %s: port %0d, core reset %0d ns before the last beat: %0d delivered, %0d ended with the error flag",
+           $time, test_name, port, last_ns - reset_ns, pgt_model_pkg::matched - matched_before,
+           pgt_model_pkg::aborted_seen - aborted_before);
+  if (strays != 0) fail($sformatf("port %0d: valid high in %0d cycles after the core reset", port,
+                                  strays));
+  if (pgt_model_pkg::matched - matched_before + pgt_model_pkg::aborted_seen - aborted_before != 1)
+    fail($sformatf("port %0d: %0d frames delivered and %0d ended with the error flag, 1 frame expected",
+                   port, pgt_model_pkg::matched - matched_before,
+                   pgt_model_pkg::aborted_seen - aborted_before));
+
+  // Every counter reads 0 after the core reset, the frame's TX count among them
+  for (int p = 0; p < 8; p++)
+    for (int index = 0; index < PGT_CNT_PER_PORT; index++)
+      reg_check(counter_address(p, index), 0, 32'hFFFF_FFFF,
+                $sformatf("counter of port %0d after a core reset at the last beat", p));
+  pgt_model_pkg::counters_cleared();
+  pgt_model_pkg::aborts_allowed[port] = 0;
+endtask
+
+task automatic test_tx_count_at_reset();
+  int leads[9] = '{-2, -1, 0, 1, 2, 3, 4, 6, 8};
+  foreach (leads[i]) core_reset_at_last(2, 4, 300, leads[i]);
+  foreach (leads[i]) core_reset_at_last(0, 1, 1000, leads[i]);
+
+  // Frames after the last reset are counted from 0
+  reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
+  wait_ns(1500);
+  power_learn();
+  rx_send(2, power_frame(power_station(4), power_station(2), 300, 7, 8'h31));
+  rx_send(0, power_frame(power_station(1), power_station(0), 1000, 7, 8'h32));
+  drain();
+endtask
+
+// First express offer at every client, in simulation time
+real offer_times[8][$];
+
+for (genvar port = 0; port < 8; port++) begin : g_offer_mon
+  wire valid;
+  bit offered = 0;
+  if (port < PGT_XG_PORTS) begin : g_xg_port
+    assign valid = xg_tx_e_valid[port];
+  end else begin : g_ge_port
+    assign valid = ge_tx_e_valid[port-PGT_XG_PORTS];
+  end
+  always @(posedge tx_clk[port]) begin
+    if (valid && !offered) offer_times[port].push_back($realtime);
+    offered <= valid;
+  end
+end
+
+// Steps of exactly two seconds while express frames are held for their opening
+task automatic test_step_two_seconds();
+  int ports[2] = '{1, 3};
+  int sources[2] = '{0, 2};
+  longint cycle = 8000;
+  longint closed = 4000;
+  longint base;
+  power_learn();
+
+  // Class 7 closed for the first half of every cycle on ports 1 and 3
+  base = u_tsu.now_ns() + 20_000;
+  foreach (ports[i])
+    power_gate_list(ports[i], '{8'h7F, 8'hFF}, '{0, 0}, '{int'(closed), int'(cycle - closed)},
+                    base);
+  power_gate_swapped(8'h0A, base);
+  for (int round = 0; round < 4; round++) begin
+    longint start;
+    longint opening;
+    longint offset = round % 2 == 0 ? 64'sd2_000_000_000 : -64'sd2_000_000_000;
+    real strobe;
+
+    // Queue one class 7 frame per port while the gate is closed
+    start = base + ((u_tsu.now_ns() - base) / cycle + 1) * cycle;
+    opening = start + closed;
+    while (u_tsu.now_ns() < start + 500) @(posedge clk);
+    foreach (ports[i]) begin
+      offer_times[ports[i]].delete();
+      rx_send(sources[i], power_frame(power_station(ports[i]), power_station(sources[i]),
+                                      64 + round, 7, 8'(round)));
+    end
+
+    // Step 150 ns before the opening, with both frames held for it
+    while (u_tsu.now_ns() < opening - 150) @(posedge clk);
+    foreach (ports[i])
+      if (offer_times[ports[i]].size() != 0)
+        fail($sformatf("port %0d: class 7 frame offered %0.1f ns before the step, gate closed",
+                       ports[i], $realtime - offer_times[ports[i]][0]));
+    $display("[%0t] %s: step by %0d ns, 150 ns before an opening", $time, test_name, offset);
+    u_tsu.step_by(offset);
+    strobe = $realtime;
+    wait_ns(1000);
+
+    // Both frames are presented at once, not at the opening
+    foreach (ports[i]) begin
+      real period = ports[i] < PGT_XG_PORTS ? XG_PERIOD : GE_PERIOD;
+      real limit = 8 * period + 4 * CORE_PERIOD;
+      if (offer_times[ports[i]].size() == 0)
+        fail($sformatf("port %0d: held frame not presented within 1 us of the step", ports[i]));
+      else begin
+        real delay = offer_times[ports[i]][0] - strobe;
+        $display("[%0t] %s: port %0d presented the held frame %0.1f ns after the strobe, limit %0.1f",
+                 $time, test_name, ports[i], delay, limit);
+        if (delay > limit)
+          fail($sformatf("port %0d: held frame presented %0.1f ns after a step of %0d ns, limit %0.1f ns",
+                         ports[i], delay, offset, limit));
+      end
+    end
+    drain(50_000, 500);
+  end
+  foreach (ports[i]) reg_write(gate_address(ports[i], PGT_REG_GATE_CTRL), 0);
+endtask
+
 // One process per test keeps each test body in its own coroutine
 bit test_started = 0;
 bit test_found = 0;
@@ -1377,6 +1687,42 @@ initial begin
   if (test_name == "regs") begin
     test_found = 1;
     test_regs();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "reset_xg") begin
+    test_found = 1;
+    test_reset_xg();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "rx_reset_after_short") begin
+    test_found = 1;
+    test_rx_reset_after_short();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "tx_count_at_reset") begin
+    test_found = 1;
+    test_tx_count_at_reset();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "step_two_seconds") begin
+    test_found = 1;
+    test_step_two_seconds();
     test_finished = 1;
   end
 end

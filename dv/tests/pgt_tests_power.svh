@@ -134,7 +134,8 @@ function automatic logic [15:0] gate_address(int port, logic [15:0] offset);
 endfunction
 
 task automatic power_gate_list(int port, logic [7:0] gates[$], int operations[$],
-                               int intervals[$], longint start_ns, int hold_advance = 0);
+                               int intervals[$], longint start_ns, int hold_advance = 0,
+                               int wake_lead = 0);
   longint cycle = 0;
   logic [31:0] value;
   reg_write(gate_address(port, PGT_REG_GATE_INDEX), 0);
@@ -150,7 +151,7 @@ task automatic power_gate_list(int port, logic [7:0] gates[$], int operations[$]
   reg_write(gate_address(port, PGT_REG_GATE_LENGTH), 32'(gates.size()));
   reg_write(gate_address(port, PGT_REG_GATE_CYCLE), 32'(cycle));
   reg_write(gate_address(port, PGT_REG_GATE_HOLD_ADVANCE), 32'(hold_advance));
-  reg_write(gate_address(port, PGT_REG_GATE_WAKE_LEAD), 0);
+  reg_write(gate_address(port, PGT_REG_GATE_WAKE_LEAD), 32'(wake_lead));
   reg_write(gate_address(port, PGT_REG_GATE_BASE_NS), 32'(start_ns % 1_000_000_000));
   reg_write(gate_address(port, PGT_REG_GATE_BASE_SEC_LO), 32'(start_ns / 1_000_000_000));
   reg_write(gate_address(port, PGT_REG_GATE_BASE_SEC_HI), 0);
@@ -1255,6 +1256,338 @@ initial begin
   if (test_name == "apb_wake") begin
     test_found = 1;
     test_apb_wake();
+    test_finished = 1;
+  end
+end
+
+// Setup phases that find the register file asleep
+int power_apb_setup_asleep = 0;
+
+always @(posedge clk) begin
+  if (power_apb_watch && core_rst_n && psel && !penable &&
+      slice_clk_en[PGT_SLICE_REGFILE] !== 1'b1)
+    power_apb_setup_asleep++;
+end
+
+// Let the register file enable fall with nothing pending, then check that it did
+task automatic power_regfile_idle(int cycles, string what);
+  core_cycles(cycles);
+  if (slice_clk_en[PGT_SLICE_REGFILE] !== 1'b0)
+    fail($sformatf("register file enable still high %0d cycles after %s", cycles, what));
+endtask
+
+// Register file work that outlasts the access, and the enable ahead of every access
+task automatic test_apb_work_after_access();
+  int gaps[5] = '{2, 7, 30, 200, 1000};
+  logic [31:0] value;
+  int set = pgt_model_pkg::set_index(12'd9, 48'h0200_0000_5A5A);
+
+  // Nothing pending: no traffic has run, so no timestamp record waits
+  reg_check(PGT_REG_IRQ_STATUS, 32'h0, 32'hFF, "no timestamp record waiting");
+  power_regfile_idle(300, "the last access");
+  power_apb_watch = 1;
+
+  // Writes and reads of a plain register after idle gaps of every length
+  foreach (gaps[i]) begin
+    logic [31:0] threshold = 32'(100 + 7 * i);
+    core_cycles(gaps[i]);
+    reg_write(PGT_REG_QUEUE_THRESHOLD + 16'(4 * (8 * i + 3)), threshold);
+    core_cycles(gaps[(i + 2) % 5]);
+    reg_check(PGT_REG_QUEUE_THRESHOLD + 16'(4 * (8 * i + 3)), threshold, 32'hFFFF_FFFF,
+              "threshold after an idle gap");
+  end
+  $display("[%0t] %s: plain accesses done, %0d setup and %0d access cycles found the enable low",
+           $time, test_name, power_apb_setup_asleep, power_apb_asleep);
+
+  // FRER commands whose results arrive after the access, read only after the enable has fallen
+  $display("[%0t] %s: FRER commands left to finish without accesses", $time, test_name);
+  reg_write(PGT_REG_FRER_CFG, 32'h0007_0A02);
+  reg_write(PGT_REG_FRER_CMD, {6'd0, 2'd2, 16'd0, 8'd40});
+  power_regfile_idle(1000, "a FRER configuration write");
+  reg_write(PGT_REG_FRER_CMD, {6'd0, 2'd3, 16'd0, 8'd40});
+  power_regfile_idle(1000, "a FRER reset command");
+  reg_write(PGT_REG_FRER_CFG, 32'h0);
+  reg_write(PGT_REG_FRER_CMD, {6'd0, 2'd1, 4'd0, 4'd7, 8'd0, 8'd40});
+  power_regfile_idle(1000, "a FRER read command");
+  reg_check(PGT_REG_FRER_CMD, {6'd0, 2'd1, 4'd0, 4'd7, 8'd0, 8'd40}, 32'h830F_00FF,
+            "FRER_CMD after its read completed alone");
+  reg_check(PGT_REG_FRER_CFG, 32'h0007_0A02, 32'hFFFF_FFFF, "FRER_CFG loaded by the read");
+  reg_check(PGT_REG_FRER_STATE, 32'hFFFF_0000, 32'hFFFF_FFFF, "FRER_STATE loaded by the read");
+  reg_check(PGT_REG_FRER_COUNT, 32'd1, 32'hFFFF_FFFF, "RESETS loaded by the read");
+
+  // Address table write and find, each left to finish alone
+  $display("[%0t] %s: table commands left to finish without accesses", $time, test_name);
+  reg_write(PGT_REG_ATBL_DATA0, 32'h0000_5A5A);
+  reg_write(PGT_REG_ATBL_DATA1, {4'd0, 12'd9, 16'h0200});
+  reg_write(PGT_REG_ATBL_DATA2, 32'h0000_0340);
+  reg_write(PGT_REG_ATBL_CMD, {6'd0, PGT_TBL_OP_WRITE, 6'd0, 2'd3, 7'd0, 9'(set)});
+  power_regfile_idle(1000, "an address table write");
+  reg_write(PGT_REG_ATBL_DATA2, 32'h0);
+  reg_write(PGT_REG_ATBL_CMD, {6'd0, PGT_TBL_OP_FIND, 24'd0});
+  power_regfile_idle(1000, "an address table find");
+  reg_check(PGT_REG_ATBL_CMD, {2'b01, 4'd0, PGT_TBL_OP_FIND, 6'd0, 2'd3, 7'd0, 9'(set)},
+            32'hC303_01FF, "ATBL_CMD after a find completed alone");
+  reg_check(PGT_REG_ATBL_DATA2, 32'h0000_0340, 32'hFFFF_FFFF, "ATBL_DATA2 loaded by the find");
+
+  // Stream table write and read, each left to finish alone
+  reg_write(PGT_REG_STBL_DATA0, 32'hC200_4000);
+  reg_write(PGT_REG_STBL_DATA1, {1'b1, 3'd0, 12'd40, 16'h0180});
+  reg_write(PGT_REG_STBL_DATA2, {16'd0, 8'd12, 8'h30});
+  reg_write(PGT_REG_STBL_CMD, {6'd0, PGT_TBL_OP_WRITE, 16'd0, 8'd250});
+  power_regfile_idle(1000, "a stream table write");
+  for (int i = 0; i < 3; i++) reg_write(PGT_REG_STBL_DATA0 + 16'(4 * i), 32'h0);
+  reg_write(PGT_REG_STBL_CMD, {6'd0, PGT_TBL_OP_READ, 16'd0, 8'd250});
+  power_regfile_idle(1000, "a stream table read");
+  reg_check(PGT_REG_STBL_DATA1, {1'b1, 3'd0, 12'd40, 16'h0180}, 32'hFFFF_FFFF,
+            "STBL_DATA1 loaded by the read");
+  reg_check(PGT_REG_STBL_DATA2, {16'd0, 8'd12, 8'h30}, 32'hFFFF_FFFF,
+            "STBL_DATA2 loaded by the read");
+
+  // Remove the stream entry again
+  for (int i = 0; i < 3; i++) reg_write(PGT_REG_STBL_DATA0 + 16'(4 * i), 32'h0);
+  reg_write(PGT_REG_STBL_CMD, {6'd0, PGT_TBL_OP_WRITE, 16'd0, 8'd250});
+  power_command_wait(PGT_REG_STBL_CMD, "stream table clear");
+  power_apb_watch = 0;
+  $display("[%0t] %s: %0d setup and %0d access cycles found the register file enable low", $time,
+           test_name, power_apb_setup_asleep, power_apb_asleep);
+  if (power_apb_setup_asleep != 0)
+    fail($sformatf("register file enable low in %0d APB setup cycles, one cycle before the access",
+                   power_apb_setup_asleep));
+  if (power_apb_asleep != 0)
+    fail($sformatf("register file enable low in %0d APB access cycles", power_apb_asleep));
+endtask
+
+// Hold and LPI edges at one client, in PTP time at the port clock edge
+longint power_hold_edges[8][$];
+longint power_lpi_edges[8][$];
+longint power_gate_enable_high[$];
+bit power_gate_watch = 0;
+
+for (genvar port = 0; port < 8; port++) begin : g_power_edges
+  wire hold_now;
+  wire lpi_now;
+  logic hold_last = 0;
+  logic lpi_last = 0;
+  if (port < PGT_XG_PORTS) begin : g_xg_port
+    assign hold_now = xg_tx_hold[port];
+    assign lpi_now = xg_tx_lpi_req[port];
+  end else begin : g_ge_port
+    assign hold_now = ge_tx_hold[port-PGT_XG_PORTS];
+    assign lpi_now = ge_tx_lpi_req[port-PGT_XG_PORTS];
+  end
+  always @(posedge tx_clk[port]) begin
+    if (power_gate_watch && hold_now !== hold_last) power_hold_edges[port].push_back(power_ptp_ns());
+    if (power_gate_watch && lpi_now !== lpi_last) power_lpi_edges[port].push_back(power_ptp_ns());
+    hold_last <= hold_now;
+    lpi_last <= lpi_now;
+  end
+end
+
+always @(posedge clk)
+  if (power_gate_watch && slice_clk_en[PGT_SLICE_GATE] === 1'b1)
+    power_gate_enable_high.push_back(power_ptp_ns());
+
+// Edges seen against the schedule, each within the edge tolerance and a reference cycle
+task automatic power_edges_check(string what, longint seen[$], longint due[$], real period);
+  real tolerance = 2 * period + CORE_PERIOD;
+  if (seen.size() != due.size()) begin
+    fail($sformatf("%s: %0d edges at the client, %0d in the schedule", what, seen.size(),
+                   due.size()));
+    foreach (seen[i]) $display("[%0t] %s: %s edge %0d at %0d", $time, test_name, what, i, seen[i]);
+    return;
+  end
+  foreach (due[i]) begin
+    longint error = seen[i] - due[i];
+    $display("[%0t] %s: %s edge %0d at %0d ns from the schedule", $time, test_name, what, i, error);
+    if (real'(error) > tolerance || real'(-error) > tolerance)
+      fail($sformatf("%s edge %0d is %0d ns from the schedule, tolerance %0.1f ns", what, i, error,
+                     tolerance));
+  end
+endtask
+
+// Gate events of a list committed in the first accesses after a core reset
+task automatic test_first_event_after_reset();
+  int port = 5;
+  longint base;
+  longint cycle = 26_000;
+  longint due_hold[$];
+  longint due_lpi[$];
+  longint events[$];
+  logic [31:0] value;
+  logic [31:0] bank_before;
+
+  // Reset the core alone, then enable two ports and commit the list at once
+  $display("[%0t] %s: core reset, then a list committed in the first accesses", $time, test_name);
+  power_core_reset();
+  reg_write(PGT_REG_PORT_ENABLE, 32'h30);
+  base = u_tsu.now_ns() + 6000;
+  power_gate_watch = 1;
+  power_gate_list(port, '{8'h00, 8'hFF, 8'h80, 8'hFF}, '{0, 0, 1, 2},
+                  '{13_000, 5_000, 4_000, 4_000}, base, 1000, 2000);
+  reg_read(gate_address(port, PGT_REG_GATE_STATUS), bank_before);
+
+  // A class 7 frame waits through the silent entry, a class 0 frame through the held one
+  while (u_tsu.now_ns() < base + 2000) @(posedge clk);
+  offer_times[port].delete();
+  rx_send(4, power_frame(power_station(port), power_station(4), 64, 7, 8'h51));
+  while (u_tsu.now_ns() < base + 19_000) @(posedge clk);
+  rx_send(4, power_frame(power_station(port), power_station(4), 64, 0, 8'h52));
+  while (u_tsu.now_ns() < base + cycle + 3000) @(posedge clk);
+  power_gate_watch = 0;
+
+  // Silent hold and LPI from the swap, programmed hold around the held entry
+  due_hold = '{base, base + 13_000, base + 17_000, base + 22_000, base + cycle};
+  due_lpi = '{base, base + 11_000, base + cycle};
+  power_edges_check("hold", power_hold_edges[port], due_hold, GE_PERIOD);
+  power_edges_check("lpi_req", power_lpi_edges[port], due_lpi, GE_PERIOD);
+
+  // The scheduler slice runs ahead of every event
+  events = '{base, base + 11_000, base + 13_000, base + 17_000, base + 22_000};
+  foreach (events[i]) begin
+    bit seen = 0;
+    foreach (power_gate_enable_high[k])
+      if (power_gate_enable_high[k] >= events[i] - 1000 && power_gate_enable_high[k] <= events[i])
+        seen = 1;
+    if (!seen)
+      fail($sformatf("gate scheduler enable low through the microsecond before event %0d", i));
+  end
+
+  // Frames at their openings
+  if (offer_times[port].size() != 2)
+    fail($sformatf("port %0d offered %0d express frames, 2 expected", port,
+                   offer_times[port].size()));
+  else begin
+    longint opened[2] = '{base + 13_000, base + 22_000};
+    for (int i = 0; i < 2; i++) begin
+      real at = offer_times[port][i] + real'(u_tsu.now_ns()) - $realtime;
+      $display("[%0t] %s: frame %0d offered %0.1f ns from its opening", $time, test_name, i,
+               at - real'(opened[i]));
+      if (at - real'(opened[i]) > 2 * GE_PERIOD + CORE_PERIOD ||
+          real'(opened[i]) - at > 2 * GE_PERIOD + CORE_PERIOD)
+        fail($sformatf("frame %0d offered %0.1f ns from its opening", i, at - real'(opened[i])));
+    end
+  end
+
+  // Swap status
+  reg_read(gate_address(port, PGT_REG_GATE_STATUS), value);
+  if (value[8] === bank_before[8]) fail("operating bank did not flip at the swap");
+  reg_check(gate_address(port, PGT_REG_GATE_CTRL), 32'h1, 32'hF, "gate CTRL after the swap");
+  reg_check(PGT_REG_IRQ_STATUS, 32'h400, 32'h400, "list swapped interrupt");
+  reg_write(gate_address(port, PGT_REG_GATE_CTRL), 0);
+  drain(50_000, 500);
+  reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
+  wait_ns(1000);
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "apb_work_after_access") begin
+    test_found = 1;
+    test_apb_work_after_access();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "first_event_after_reset") begin
+    test_found = 1;
+    test_first_event_after_reset();
+    test_finished = 1;
+  end
+end
+
+// Duty of every slice enable over a window with no APB traffic
+task automatic power_duty_check(longint window_ns, string what);
+  longint high_before[PGT_SLICES];
+  longint cycles_before;
+  high_before = power_slice_high;
+  cycles_before = power_slice_cycles;
+  $display("[%0t] %s: measuring the slice enables over %0d ns, %s", $time, test_name, window_ns,
+           what);
+  power_slice_count = 1;
+  wait_ns(window_ns);
+  power_slice_count = 0;
+  for (int i = 0; i < PGT_SLICES; i++) begin
+    longint high = power_slice_high[i] - high_before[i];
+    longint total = power_slice_cycles - cycles_before;
+    if (high * 100 >= total * 5 || i == PGT_SLICE_REGFILE || i == PGT_SLICE_BUFFER)
+      $display("[%0t] %s: slice %0d enabled in %0d of %0d cycles, %s", $time, test_name, i, high,
+               total, what);
+    if (high * 100 >= total * 5)
+      fail($sformatf("slice %0d enabled in %0d of %0d cycles %s, limit below 5%%", i, high, total,
+                     what));
+  end
+endtask
+
+// Awake banks left once every bank in a set is wholly free, from the sleep rules
+function automatic logic [7:0] power_sleep_awake(logic [7:0] awake, int high);
+  logic [7:0] result = awake;
+  for (int b = 7; b >= 0; b--) begin
+    int free = 0;
+    for (int k = 0; k < 8; k++) if (result[k]) free += PGT_CELLS_PER_BANK;
+    if (result[b] && free - PGT_CELLS_PER_BANK >= high) result[b] = 0;
+  end
+  return result;
+endfunction
+
+// Spread the reserve cells over the banks, drain, then disable every port
+task automatic test_disabled_ports_sleep();
+  logic [31:0] value;
+  logic [7:0] awake;
+  int sent = 0;
+  power_learn();
+  power_settle_reserve();
+  wait_ns(2000);
+  power_bank_check(8'h03, "idle at the reset marks");
+
+  // Move the allocation on by about a bank before each port takes its next reserve cell
+  reg_write(PGT_REG_QUEUE_THRESHOLD + 16'(4 * (1 * 8 + 0)), 32'd2047);
+  reg_write(PGT_REG_QUEUE_THRESHOLD + 16'(4 * (1 * 8 + 5)), 32'd2047);
+  tx_stall(1, 1);
+  for (int port = 2; port < 8; port++) begin
+    for (int i = 0; i < 10; i++)
+      rx_send(0, power_frame(power_station(1), power_station(0), 1518, -1, sent++));
+    power_quiet(500);
+    rx_send(port, power_frame(power_station(1), power_station(port), 64, 5, sent++));
+    power_quiet(500);
+  end
+  $display("[%0t] %s: %0d cells in use with port 1 stalled", $time, test_name, power_used_cells());
+  power_free_check("port 1 stalled");
+  tx_stall(1, 0);
+  drain();
+  wait_ns(3000);
+  power_free_check("after the drain");
+  power_bank_consistent("after the drain, every port enabled");
+  reg_read(PGT_REG_BANK_STATUS, value);
+  awake = ~value[7:0];
+
+  // With every port disabled, each spare cell is back and the banks sleep down to the marks
+  $display("[%0t] %s: every port disabled with banks %08b awake", $time, test_name, awake);
+  reg_write(PGT_REG_PORT_ENABLE, 32'h00);
+  wait_ns(3000);
+  reg_read(PGT_REG_FREE_CELLS, value);
+  $display("[%0t] %s: FREE_CELLS %0d with every port disabled", $time, test_name, value[10:0]);
+  power_bank_check(power_sleep_awake(awake, 192), "every port disabled");
+  power_ets_clear();
+  power_duty_check(300_000, "every port disabled");
+
+  // Enabled again and idle, the ports take their reserve cells back
+  reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
+  wait_ns(3000);
+  power_free_check("every port enabled again");
+  power_bank_consistent("every port enabled again");
+  power_duty_check(300_000, "every port enabled and idle");
+
+  // Traffic runs as before
+  power_learn();
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "disabled_ports_sleep") begin
+    test_found = 1;
+    test_disabled_ports_sleep();
     test_finished = 1;
   end
 end

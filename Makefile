@@ -64,7 +64,7 @@ TOP_TESTS_GATE := gate_all_open guard_paused swap_close swap_wake silent_hold ho
   lpi_arrival gate_random express_latency_1 express_latency_2 express_latency_3 express_latency_4 \
   express_latency_mixed lpi_coverage
 TOP_TESTS_FRER := frer_end_to_end frer_wrap_reset frer_replica_drop frer_timeout frer_latent \
-  bad_status_then_good_twin
+  bad_status_then_good_twin frer_tick_bound
 TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \
   edge_gate mixed ets ets_wrap ets_step gate_regs gate_quick apb_wake cmd_reset \
   apb_work_after_access first_event_after_reset disabled_ports_sleep

@@ -232,7 +232,11 @@ Tests
        bytes) and 1 (10G, 1,000 bytes), nine resets each
      - The frame delivered whole or ended once with ``last`` and ``error``,
        no beat offered afterwards while the port is disabled, every counter 0
-       after the release, TX_EXPRESS counted from 0 for the next frames
+       after the release, TX_EXPRESS counted from 0 for the next frames.
+       Then a transmit reset from 1 cycle before to 1 cycle after the last
+       beat, and a disable written 1 to 3 cycles before it, at both ports,
+       with TX_EXPRESS counting the frame exactly when it ended without the
+       error flag.
    * - ``step_two_seconds``
      - Ports 1 and 3 close class 7 for the first 4 µs of an 8 µs cycle. A
        class 7 frame is queued for each, and 150 ns before the opening the
@@ -272,6 +276,14 @@ Tests
      - Eight numbers, every second one with a bad FCS on plane A ahead of its
        good twin on plane B
      - Every number delivered once, bad replicas outside TAGGED
+   * - ``frer_tick_bound``
+     - Zone strap. ``FRER_TICK`` written with 1, 511, 0, 512, 513 and 100,
+       then a listener stream with a timeout of 8 ticks passes one number.
+       Then the ticks are stopped with a write of 0 while another number
+       passes, and started again with 512.
+     - Read-back of 512, 512, 0, 512, 513 and 512, the timeout reset 7 to 8
+       ticks of 512 cycles after the pass, no reset while the ticks are
+       stopped, RESETS and the FRER counters
 
    * - ``idle``
      - One broadcast from every port, then every port enabled and idle with

@@ -1440,6 +1440,45 @@ task automatic core_reset_at_last(int source, int port, int length, int lead);
   pgt_model_pkg::aborts_allowed[port] = 0;
 endtask
 
+// Transmit reset or disable of a port a number of port cycles before the last beat of an express
+// frame transfers. The frame counts in TX_EXPRESS exactly when it ends without the error flag.
+task automatic port_cut_at_last(int source, int port, int length, int lead, bit disable_port);
+  int beats = port < PGT_XG_PORTS ? (length + 7) / 8 : length;
+  int matched_before = pgt_model_pkg::matched;
+  bit last;
+  bit error;
+  pgt_model_pkg::aborts_allowed[port] = 1;
+  rx_send(source, power_frame(power_station(port), power_station(source), length, 7,
+                              8'(lead + 48)));
+  do begin
+    tx_edge(port);
+  end while (!tx_transfer(port, last, error));
+  repeat (beats - 1 - lead) tx_edge(port);
+  if (disable_port) begin
+    reg_write(PGT_REG_PORT_ENABLE, 32'hFF & ~(32'd1 << port));
+    pgt_model_pkg::abort_port(port);
+    wait_ns(2000);
+    reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
+  end else begin
+    #(0.3);
+    pgt_model_pkg::tx_down[port] = 1;
+    pgt_model_pkg::abort_port(port);
+    tx_rst_n[port] = 0;
+    repeat (20) tx_edge(port);
+    tx_rst_n[port] <= 1;
+    pgt_model_pkg::tx_down[port] = 0;
+  end
+  wait_ns(2000);
+  $display("[%0t] %s: port %0d %s %0d cycles before the last beat, frame %s", $time, test_name,
+           port, disable_port ? "disabled" : "reset", lead,
+           pgt_model_pkg::matched != matched_before ? "delivered" : "cut");
+  reg_check(counter_address(port, PGT_CNT_TX_EXPRESS),
+            pgt_model_pkg::counters[port][PGT_CNT_TX_EXPRESS], 32'hFFFF_FFFF,
+            $sformatf("TX_EXPRESS after a %s %0d cycles before the last beat",
+                      disable_port ? "disable" : "transmit reset", lead));
+  pgt_model_pkg::aborts_allowed[port] = 0;
+endtask
+
 task automatic test_tx_count_at_reset();
   int leads[9] = '{-2, -1, 0, 1, 2, 3, 4, 6, 8};
   foreach (leads[i]) core_reset_at_last(2, 4, 300, leads[i]);
@@ -1451,6 +1490,15 @@ task automatic test_tx_count_at_reset();
   power_learn();
   rx_send(2, power_frame(power_station(4), power_station(2), 300, 7, 8'h31));
   rx_send(0, power_frame(power_station(1), power_station(0), 1000, 7, 8'h32));
+  drain();
+
+  // A transmit reset or a disable right behind the last beat
+  for (int lead = -1; lead <= 1; lead++) begin
+    port_cut_at_last(2, 4, 300, lead, 0);
+    port_cut_at_last(0, 1, 1000, lead, 0);
+    port_cut_at_last(2, 4, 300, lead + 2, 1);
+    port_cut_at_last(0, 1, 1000, lead + 2, 1);
+  end
   drain();
 endtask
 

@@ -495,3 +495,74 @@ initial begin
     test_finished = 1;
   end
 end
+
+// Core cycles from a pass to its stream's timeout reset
+task automatic frer_reset_delay(bit [15:0] seq, longint limit_ns, output longint delay_ns);
+  pgt_frame frame;
+  logic [31:0] resets;
+  logic [31:0] before;
+  frer_command(FRER_LISTENER, 1, 7, before);
+  frame = tagged_frame(seq);
+  rx_send(0, frame);
+  while (rx_pending(0) != 0) @(posedge clk);
+  delay_ns = -1;
+  do begin
+    frer_command(FRER_LISTENER, 1, 7, resets);
+    if (resets != before) delay_ns = $time - frame.end_ns;
+  end while (delay_ns < 0 && $time < frame.end_ns + limit_ns);
+endtask
+
+// FRER_TICK below its bound, then the timeout it gives
+task automatic test_frer_tick_bound();
+  logic [31:0] written[6] = '{32'd1, 32'd511, 32'd0, 32'd512, 32'd513, 32'd100};
+  logic [31:0] stored[6] = '{32'd512, 32'd512, 32'd0, 32'd512, 32'd513, 32'd512};
+  int timeout = 8;
+  real tick_ns = 512 * CORE_PERIOD;
+  longint delay;
+  load_case("frer");
+  restart(PGT_STRAP_ZONE);
+
+  // Read-back of each value
+  foreach (written[i]) begin
+    reg_write(PGT_REG_FRER_TICK, written[i]);
+    reg_check(PGT_REG_FRER_TICK, stored[i], 32'hFFFF_FFFF,
+              $sformatf("FRER_TICK after a write of %0d", written[i]));
+  end
+
+  // A write of 100 ticks every 512 cycles, so the stream resets 7 to 8 ticks after its pass
+  setup_listener(4, timeout);
+  pgt_model_pkg::capture_enable = 8'(1 << FRER_EDGE);
+  wait_first_tick(1000);
+  frer_reset_delay(16'd40, 20_000, delay);
+  $display("[%0t] %s: reset %0d ns after the pass, %0.1f to %0.1f ns for ticks of 512 cycles",
+           $time, test_name, delay, (timeout - 1) * tick_ns, timeout * tick_ns);
+  if (delay < 0) fail("no timeout reset within 20 us of the pass");
+  else if (real'(delay) < (timeout - 1) * tick_ns || real'(delay) > timeout * tick_ns + 300.0)
+    fail($sformatf("timeout reset %0d ns after the pass, ticks of 512 cycles give %0.1f to %0.1f ns",
+                   delay, (timeout - 1) * tick_ns, timeout * tick_ns));
+  for (int i = 0; i < timeout; i++) void'(pgt_model_pkg::frer_scan(0));
+
+  // A write of 0 stops the ticks, and 512 starts them again
+  $display("[%0t] %s: ticks stopped", $time, test_name);
+  reg_write(PGT_REG_FRER_TICK, 32'd0);
+  frer_reset_delay(16'd90, 3 * timeout * 1000, delay);
+  if (delay >= 0) fail($sformatf("timeout reset %0d ns after the pass with the ticks stopped", delay));
+  reg_write(PGT_REG_FRER_TICK, 32'd512);
+  wait_ns(2 * timeout * 1000);
+  for (int i = 0; i < timeout; i++) void'(pgt_model_pkg::frer_scan(0));
+  expect_frer(FRER_LISTENER, 7, 2, "after the ticks restarted");
+  drain(50_000, 500);
+  pgt_model_pkg::capture_enable = 0;
+  check_listener(40, 1);
+  pgt_model_pkg::captured[FRER_EDGE].delete();
+  check_frer(FRER_LISTENER);
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "frer_tick_bound") begin
+    test_found = 1;
+    test_frer_tick_bound();
+    test_finished = 1;
+  end
+end

@@ -11,7 +11,7 @@ RTL_LIST := rtl/pgt_switch.f
 RTL_FILES = $(shell grep -v '^+' $(RTL_LIST))
 LIB_CHECKERS := $(addprefix dv/checkers/,pgt_sync_bit_chk.sv pgt_reset_sync_chk.sv \
   pgt_sync_pulse_chk.sv pgt_sync_data_chk.sv pgt_async_fifo_chk.sv pgt_clock_gate_chk.sv \
-  pgt_ram_sp_chk.sv pgt_ram_1r1w_chk.sv pgt_lib_bind.sv)
+  pgt_ram_sp_chk.sv pgt_ram_1r1w_chk.sv pgt_chk_arm.sv pgt_lib_bind.sv)
 
 # Coverage data for make coverage. COVERAGE= gives a faster build without it.
 COVERAGE ?= --coverage-line --coverage-user dv/coverage/testbench.vlt
@@ -28,7 +28,8 @@ LIB_SOURCES := -f rtl/lib.f $(LIB_CHECKERS)
 
 LOOKUP_TOP := pgt_lookup_tb
 LOOKUP_SOURCES := -Idv/tb/lookup rtl/lib/pgt_ram_sp.v rtl/common/pgt_rr_arbiter.v $(wildcard rtl/lookup/*.v) \
-  dv/checkers/pgt_ram_sp_chk.sv dv/checkers/pgt_lookup_chk.sv dv/tb/lookup/pgt_lookup_tb.sv
+  dv/checkers/pgt_ram_sp_chk.sv dv/checkers/pgt_chk_arm.sv dv/checkers/pgt_lookup_chk.sv \
+  dv/tb/lookup/pgt_lookup_bind.sv dv/tb/lookup/pgt_lookup_tb.sv
 LOOKUP_TESTS := random move same_set full_set aging apb_traffic stream flood filter nonstream \
   throughput aging_order
 
@@ -70,10 +71,12 @@ TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge
   apb_work_after_access first_event_after_reset disabled_ports_sleep
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
-.PHONY: all check lint elab test test-bench test-one mutants formal coverage model synth clean
+.PHONY: all check lint elab test test-units test-bench test-one mutants formal coverage model synth clean
 all: check
 
-check: lint elab test formal coverage mutants
+# Every check, with the top-level build and tests started at once and the other steps beside them
+check:
+	@JOBS=$(JOBS) SEED=$(SEED) dv/scripts/check.sh
 
 # Lint
 lint:
@@ -155,14 +158,24 @@ BENCH_ARGS_top = +verilator+error+limit+100000 +WATCHDOG=$(WATCHDOG)
 
 test:
 	@rm -f build/results.txt; mkdir -p build
+	@$(MAKE) -s test-units
+	@$(MAKE) -s test-bench BENCH=top || true
+	@dv/scripts/run_tests.sh summary
+
+# Leaf cell and unit benches, adding to the results of the run. The benches build side by side,
+# longest first, and a bench that fails to build fails its tests.
+UNIT_BINARIES = $(BENCH_BINARY_frer) $(BENCH_BINARY_buffer) $(BENCH_BINARY_gate) $(BENCH_BINARY_lookup) \
+  $(foreach tb,$(LIB_BENCHES),build/lib/$(tb)/V$(tb))
+test-units:
+	@mkdir -p build
+	@$(MAKE) -s -k -j $(words $(UNIT_BINARIES)) $(UNIT_BINARIES) || true
 	@for tb in $(LIB_BENCHES); do \
 	  $(MAKE) -s build/lib/$$tb/V$$tb || true; \
 	  $(RUN) lib build/lib/$$tb/V$$tb $(SEED) $$tb; \
 	done
-	@for bench in lookup buffer frer gate top; do \
+	@for bench in lookup buffer frer gate; do \
 	  $(MAKE) -s test-bench BENCH=$$bench || true; \
 	done
-	@dv/scripts/run_tests.sh summary
 
 test-bench:
 	@$(MAKE) -s $(BENCH_BINARY_$(BENCH)) || true

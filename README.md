@@ -71,10 +71,11 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 
 | Command | What it runs |
 |---|---|
-| `make check` | lint, elab, test, formal, coverage and the landed mutants: the CI command (`.ci/run` calls it) |
+| `make check` | lint, elab, test, formal, coverage and the landed mutants, side by side with the top-level build started first, ending with the start, length and verdict of every step: the CI command (`.ci/run` calls it) |
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys reads the whole design and checks for latches other than the 21 clock gates, loops, undriven and multiply driven nets |
 | `make test` | unit benches (leaf cells, lookup, buffer, FRER, gate scheduler) and the top-level tests on fixed seeds, ending with a pass and fail count |
+| `make test-units` | the leaf cell and unit benches alone, built side by side |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, commit order and reference counts, and the same properties as concurrent SVA in Verilator |
 | `make coverage` | line, branch and cover-point totals of the RTL from the data `make test` leaves |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, for every unit |
@@ -169,17 +170,18 @@ Checks not run or not in CI:
 - The formal proofs cover the FIFO, the round-robin arbiter, the commit order and the
   reference-count pipeline. The FRER duplicate rule is checked by a bound assertion and the
   Murphi models, not by a proof of the RTL.
-- The bound checkers arm on a falling reset edge. The lookup checker now also arms when its
-  bench starts in reset, but the buffer, FRER and gate checkers use the old pattern, and their
-  benches start with reset low, so they may stay off for some seeds (found by reading, not run).
-  `pgt_ram_sp_chk` is compiled into the lookup bench but not bound there.
+- The gate scheduler and bridge checkers (`pgt_gate_chk`, `pgt_rx_bridge_chk`,
+  `pgt_tx_bridge_chk`) still arm on a falling reset edge, so with a reset low from time 0 they
+  may stay off for some seeds, and no test fails when they do (by reading). Every other bound
+  checker arms from the reset level through `pgt_chk_arm` and fails its test if it never armed.
 
 Weaknesses:
 
 - The FRER state RAM is 1R1W and the unit clears it for 256 cycles after a core reset, during
   which commits wait. A command waits behind the scans of ticks that arrived before it, so
-  continuous commits can delay it, and a tick beyond 15 waiting is dropped (only a `FRER_TICK`
-  shorter than one 256-cycle scan can cause this).
+  continuous commits can delay it. A tick beyond 15 waiting is dropped. `FRER_TICK` is at
+  least 512 cycles (a write of 1 to 511 stores 512), so this needs commits and commands in
+  about half the cycles of every tick, far above line rate (by reading).
 - The specification does not say what happens to the history and LOST when the history length
   of a live stream is changed, nor which tick carries the first latent test.
 - While a swap is armed, the gate scheduler flags every close for the whole-frame rule, which is
@@ -188,8 +190,9 @@ Weaknesses:
   for 8 cycles after a queue fills when all had been empty for 8 cycles or more, which holds
   back that start. This relies on the gate slice staying clocked for 7 cycles after the last
   queue empties, which the power checker asserts.
-- An offer that waits one or two cycles for `start_ready` starts later than its decision, and
-  only the rounding slack of `L_max` covers that wait (by reading).
+- The wait of an offer for `start_ready` is a row of `L_max` (at most 2 core cycles). The bound
+  comes from reading the buffer's start condition, and the egress checker asserts it in every
+  top-level test, but no test drives the wait to its limit.
 - The transmit port side compares only bit 0 of the seconds with a release time, so a time step
   of exactly 2 s looks like no step.
 - A frame that finishes at its client just as the core side resets can lose its TX count in the

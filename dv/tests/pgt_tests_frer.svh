@@ -500,15 +500,15 @@ end
 task automatic frer_reset_delay(bit [15:0] seq, longint limit_ns, output longint delay_ns);
   pgt_frame frame;
   logic [31:0] resets;
-  logic [31:0] before;
-  frer_command(FRER_LISTENER, 1, 7, before);
+  logic [31:0] resets_before;
+  frer_command(FRER_LISTENER, 1, 7, resets_before);
   frame = tagged_frame(seq);
   rx_send(0, frame);
   while (rx_pending(0) != 0) @(posedge clk);
   delay_ns = -1;
   do begin
     frer_command(FRER_LISTENER, 1, 7, resets);
-    if (resets != before) delay_ns = $time - frame.end_ns;
+    if (resets != resets_before) delay_ns = $time - frame.end_ns;
   end while (delay_ns < 0 && $time < frame.end_ns + limit_ns);
 endtask
 

@@ -1450,6 +1450,8 @@ task automatic port_cut_at_last(int source, int port, int length, int lead, bit 
   pgt_model_pkg::aborts_allowed[port] = 1;
   rx_send(source, power_frame(power_station(port), power_station(source), length, 7,
                               8'(lead + 48)));
+  while (rx_pending(source) != 0) @(posedge clk);
+  pgt_model_pkg::mark_port_optional(port);
   do begin
     tx_edge(port);
   end while (!tx_transfer(port, last, error));

@@ -135,6 +135,21 @@ Failing checks:
 - Mutant M43: with `psel` dropped from the register file work term, apb_wake and 12 other
   top-level tests still pass. eqy finds only that term different, and no test shows register
   file work after an access ends.
+  `apb_work_after_access` now checks the enable in every setup cycle and command results
+  loaded while the bus is idle, and passes on the design. It was not run on the mutant.
+- Test `top/step_two_seconds`: after a time step of +2 s or -2 s, a frame held for its opening
+  is presented about 150 ns after the strobe, at the original opening, instead of at once
+  (limit 6 Tp + 4 Tc + G).
+- Test `top/tx_count_at_reset`: a frame whose last beat transfers just before a port transmit
+  reset reaches the client whole but is not counted in TX_EXPRESS, at 1G and 10G. Core resets
+  around the last beat leave every counter at 0 as specified.
+- Test `top/disabled_ports_sleep`: with every port disabled, the receive bridges keep their
+  spare cells, so the banks holding them stay awake (six banks where the sleep rules leave two)
+  and FREE_CELLS reads 1,016. The test follows the rule that a disabled port returns its cell.
+- Test `top/rx_reset_after_short`: a receive reset of 1 to 4 cycles inside a frame counts the
+  frame once in TRUNCATED, where the Port receive reset section counts its start and its tail,
+  and an 8-cycle reset (`reset_rx`) counts both. A short frame with a reset right behind it is
+  received or counted once, as specified.
 Missed or unmeasured targets:
 
 - 600 MHz is not met after synthesis, after two attempts. The best figure is a worst setup slack

@@ -1,11 +1,5 @@
 #!/usr/bin/env bash
 # Checks of make check, run side by side
-#
-# The top-level bench build and then its tests are the longest chain, so the build
-# starts at once, beside lint, elaboration, the unit benches and the proofs. The
-# mutants build copies of their own and start when the top-level build is done, at
-# a lower priority, so that they fill the cores the top-level tests leave idle and
-# never run beside a second full build. Coverage waits for every test.
 set -uo pipefail
 cd "$(dirname "$0")/../.."
 
@@ -31,7 +25,7 @@ step() {
   return "$status"
 }
 
-# Start the top-level build and everything that does not need it
+# Start the top-level build, the head of the longest chain, and everything that does not need it
 step top-build make -s build/top/obj/Vpgt_tb_top JOBS="$jobs" &
 top_build=$!
 step unit-tests make -s test-units JOBS="$jobs" SEED="$seed" &
@@ -44,7 +38,9 @@ lint_chain=$!
 step formal nice -n "$side_nice" make -s formal JOBS="$jobs" SEED="$seed" &
 formal=$!
 
-# Run the top-level tests, longest first, with the mutants beside them
+# Run the top-level tests, longest first. The mutants build copies of their own, so they start
+# only now, to keep a second full build off the machine, and at a lower priority, to take the
+# cores the tests leave idle.
 wait "$top_build"
 step mutants nice -n "$side_nice" make -s mutants JOBS="$jobs" &
 mutants=$!

@@ -151,7 +151,7 @@ BENCH_BINARY_gate := build/gate/obj/V$(GATE_TOP)
 # Start the longest tests first, so that none runs alone at the end
 GATE_FIRST := annotate random swap_future
 BENCH_TESTS_gate := $(filter $(GATE_FIRST),$(GATE_TESTS)) $(filter-out $(GATE_FIRST),$(GATE_TESTS))
-TOP_FIRST := express_latency_%
+TOP_FIRST := express_latency_% idle step_at_offer lpi_coverage
 BENCH_TESTS_top := $(filter $(TOP_FIRST),$(TOP_TESTS)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 WATCHDOG ?= 4000000
 BENCH_ARGS_top = +verilator+error+limit+100000 +WATCHDOG=$(WATCHDOG)

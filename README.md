@@ -166,10 +166,11 @@ Missed or unmeasured targets:
 
 Checks not run or not in CI:
 
-- The top-level tests have not been run since the start wait was counted in `L_max`, egress
-  selection took a saturated close time as its value, `FRER_TICK` got its lower bound and the
-  bound checkers began to arm from the reset level. The whole top-level bench was elaborated by
-  Verilator with these changes, and every leaf-cell and unit bench test passes with them.
+- Since the start wait was counted in `L_max`, egress selection took a saturated close time as
+  its value, `FRER_TICK` got its lower bound and the bound checkers began to arm from the reset
+  level, 30 of the 51 top-level tests have been run (every egress, guard, FRER and reset test,
+  `regs`, `idle`, `rate` and three of the express latency tests) and pass, with every leaf-cell
+  and unit bench test. The other 21 top-level tests have not been run with these changes.
 
 - `make lint` covers the simulation build. The `PGT_ASAP7` build, which maps RAMs and the
   clock gates onto platform cells, is read only by `make synth`.

@@ -168,9 +168,11 @@ Checks not run or not in CI:
 
 - Since the start wait was counted in `L_max`, egress selection took a saturated close time as
   its value, `FRER_TICK` got its lower bound and the bound checkers began to arm from the reset
-  level, 30 of the 51 top-level tests have been run (every egress, guard, FRER and reset test,
-  `regs`, `idle`, `rate` and three of the express latency tests) and pass, with every leaf-cell
-  and unit bench test. The other 21 top-level tests have not been run with these changes.
+  level, 30 of the 51 top-level tests have been run and pass, with every leaf-cell and unit
+  bench test: `express_latency_1`, `_2` and `_mixed`, `gate_random`, `step_at_offer`,
+  `guard_close`, `guard_hold`, `guard_paused`, `step_edge`, `swap_close`, `lpi_coverage`, the
+  six FRER tests, the five reset tests, `regs`, `smoke`, `rate`, `idle`, `rx_overflow`,
+  `bank_sleep`, `apb_wake` and `ets`. The other 21 have not been run with these changes.
 
 - `make lint` covers the simulation build. The `PGT_ASAP7` build, which maps RAMs and the
   clock gates onto platform cells, is read only by `make synth`.

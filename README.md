@@ -238,6 +238,23 @@ Checks not run or not in CI:
 - The read grant bound behind `L_max` (header and first data word of an express start granted
   within 218 cycles) has a harness but no proof, because `abc pdr` did not close it within seven
   minutes. `make formal` checks it only as SVA under random stimulus.
+- Since the start wait was counted in `L_max`, egress selection took a saturated close time as
+  its value, `FRER_TICK` got its lower bound and the bound checkers began to arm from the reset
+  level, 30 of the 51 top-level tests have been run and pass, with every leaf-cell and unit
+  bench test: `express_latency_1`, `_2` and `_mixed`, `gate_random`, `step_at_offer`,
+  `guard_close`, `guard_hold`, `guard_paused`, `step_edge`, `swap_close`, `lpi_coverage`, the
+  six FRER tests, the five reset tests, `regs`, `smoke`, `rate`, `idle`, `rx_overflow`,
+  `bank_sleep`, `apb_wake` and `ets`. The other 21 have not been run with these changes.
+
+- `make lint` covers the simulation build. The `PGT_ASAP7` build, which maps RAMs and the
+  clock gates onto platform cells, is read only by `make synth`.
+- Mutant M18 is settled by a bounded miter of the time follower (30 steps of both clocks), which
+  assumes the nanoseconds field of `ptp_time` below 10^9, as specified, and starts both copies
+  from one state. `guard_close`, the catching test of M22, runs 234 µs against the 333 µs of the
+  mutant watchdog.
+- The formal proofs cover the FIFO, the round-robin arbiter, the commit order and the
+  reference-count pipeline. The FRER duplicate rule is checked by a bound assertion and the
+  Murphi models, not by a proof of the RTL.
 - The gate scheduler and bridge checkers (`pgt_gate_chk`, `pgt_rx_bridge_chk`,
   `pgt_tx_bridge_chk`) still arm on a falling reset edge, so with a reset low from time 0 they
   may stay off for some seeds, and no test fails when they do (by reading). Every other bound

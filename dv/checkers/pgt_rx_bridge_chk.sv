@@ -32,10 +32,15 @@ module pgt_rx_bridge_chk #(
     input logic         cmt_valid,
     input logic         cmt_ready,
     input logic [161:0] cmt_data,
-    input logic [ 14:0] evt_port
+    input logic [ 14:0] evt_port,
+    input logic         enable_core,
+    input logic         spare_valid
 );
 
   `include "pgt_defs.vh"
+
+  // A bank wake of up to 255 cycles can delay the grant that is returned
+  localparam int SPARE_RETURN_CYCLES = 512;
 
   localparam logic [PGT_CNT_PER_PORT-1:0] EVT_DRIVEN = (1 << PGT_CNT_RX_FRAMES) |
       (1 << PGT_CNT_RX_ERROR) | (1 << PGT_CNT_RX_RUNT) | (1 << PGT_CNT_RX_OVERSIZE) |
@@ -183,6 +188,24 @@ module pgt_rx_bridge_chk #(
   no_start_in_port_reset :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) rx_reset_active |-> !frame_start);
 
+  // Hold no spare cell while the port is disabled, once a frame in progress
+  // and the cell request have had time to end
+  int disabled_cycles;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      disabled_cycles <= 0;
+    end else if (enable_core) begin
+      disabled_cycles <= 0;
+    end else if (disabled_cycles < SPARE_RETURN_CYCLES) begin
+      disabled_cycles <= disabled_cycles + 1;
+    end
+  end
+
+  spare_returned :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      disabled_cycles == SPARE_RETURN_CYCLES |-> !spare_valid && !alc_req);
+
   // Pulse one event per commit
   events_one_hot :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) $onehot0(
@@ -223,5 +246,7 @@ bind pgt_rx_bridge pgt_rx_bridge_chk #(
     .cmt_valid      (cmt_valid),
     .cmt_ready      (cmt_ready),
     .cmt_data       (cmt_data),
-    .evt_port       (evt_port)
+    .evt_port       (evt_port),
+    .enable_core    (enable_core),
+    .spare_valid    (u_core.spare_valid)
 );

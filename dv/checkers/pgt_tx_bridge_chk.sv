@@ -44,7 +44,7 @@ module pgt_tx_bridge_chk #(
     input logic [             1:0] txb_desc_rd_ready,
     // Only the release fields of the descriptors are checked here
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [           147:0] txb_desc_rd_data,
+    input logic [           241:0] txb_desc_rd_data,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [            79:0] txb_port_time,
     input logic                    txb_port_time_valid
@@ -66,13 +66,14 @@ module pgt_tx_bridge_chk #(
   `include "pgt_defs.vh"
 
   localparam int KEEP_WIDTH = DATA_WIDTH / 8;
-  localparam int CREDITS = PGT_TXF_CREDITS;
+  localparam int CREDITS = DATA_WIDTH == PGT_XG_DATA_WIDTH ? PGT_TXF_CREDITS_XG : PGT_TXF_CREDITS_GE;
 
   // Descriptor release fields, the edge tolerance G in whole nanoseconds and
   // the limit past which a release is treated as stale after a time step
-  localparam int TXD_WIDTH = 74;
+  localparam int TXD_WIDTH = 121;
   localparam int TXD_TIMED = 42;
   localparam int TXD_RELEASE_LSB = 43;
+  localparam int TXD_RELEASE_WIDTH = 78;
   localparam longint EDGE_NS = DATA_WIDTH == PGT_XG_DATA_WIDTH ? 12 : 16;
   localparam longint AHEAD_NS = 4096;
   localparam longint SECOND_NS = 1_000_000_000;
@@ -257,23 +258,24 @@ module pgt_tx_bridge_chk #(
     end
   end
 
-  // Gap from the follower time to a release time of bit 0 of the seconds
-  // and 30 bits of nanoseconds
-  function automatic longint release_gap(logic [30:0] release_time);
-    longint gap;
-    gap = longint'(release_time[29:0]) - longint'(txb_port_time[29:0]);
-    if (release_time[30] != txb_port_time[32]) gap += gap < 0 ? SECOND_NS : -SECOND_NS;
-    return gap;
+  // Gap from the follower time to a release time of 48 bits of seconds above
+  // 30 bits of nanoseconds, saturated far beyond any tolerance
+  function automatic longint release_gap(logic [77:0] release_time);
+    longint seconds;
+    seconds = longint'(release_time[77:30]) - longint'(txb_port_time[79:32]);
+    if (seconds > 4) seconds = 4;
+    if (seconds < -4) seconds = -4;
+    return seconds * SECOND_NS + longint'(release_time[29:0]) - longint'(txb_port_time[29:0]);
   endfunction
 
   // Check the first beat of a timed frame against its release
   for (genvar path = 0; path < 2; path++) begin : g_release
-    logic                     timed;
-    logic [             30:0] release_time;
-    longint                   gap;
+    logic          timed;
+    logic   [77:0] release_time;
+    longint        gap;
 
     assign timed = txb_desc_rd_data[path*TXD_WIDTH+TXD_TIMED];
-    assign release_time = txb_desc_rd_data[path*TXD_WIDTH+TXD_RELEASE_LSB+:31];
+    assign release_time = txb_desc_rd_data[path*TXD_WIDTH+TXD_RELEASE_LSB+:TXD_RELEASE_WIDTH];
     assign gap = release_gap(release_time);
 
     a_release_not_early :

@@ -74,7 +74,6 @@ module pgt_buf_read (
   // still in flight, holds fewer words than a frame start preloads there
   localparam integer LOW_MARK_XG = 12;
   localparam integer LOW_MARK_GE = 2;
-  localparam [PGT_TXF_CREDIT_WIDTH-1:0] CREDIT_FULL = PGT_TXF_CREDITS[PGT_TXF_CREDIT_WIDTH-1:0];
   localparam [PGT_CONTEXTS-1:0] EXPRESS = {(PGT_CONTEXTS / 2) {2'b01}};
 
   wire [                     PGT_CONTEXTS-1:0] buf_busy;
@@ -202,7 +201,9 @@ module pgt_buf_read (
     for (c = 0; c < PGT_CONTEXTS; c = c + 1) begin : g_context
       localparam integer PORT = c / PGT_PATHS;
       localparam integer LOW_MARK = (PORT < PGT_XG_PORTS) ? LOW_MARK_XG : LOW_MARK_GE;
-      localparam integer CREDIT_LOW_COUNT = PGT_TXF_CREDITS - LOW_MARK;
+      localparam integer CREDITS = (PORT < PGT_XG_PORTS) ? PGT_TXF_CREDITS_XG : PGT_TXF_CREDITS_GE;
+      localparam [PGT_TXF_CREDIT_WIDTH-1:0] CREDIT_FULL = CREDITS[PGT_TXF_CREDIT_WIDTH-1:0];
+      localparam integer CREDIT_LOW_COUNT = CREDITS - LOW_MARK;
       localparam [PGT_TXF_CREDIT_WIDTH-1:0] CREDIT_LOW = CREDIT_LOW_COUNT[PGT_TXF_CREDIT_WIDTH-1:0];
 
       reg                             buf_active;

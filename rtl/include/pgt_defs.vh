@@ -49,9 +49,18 @@ localparam integer PGT_DESCRIPTORS = 2048;
 localparam integer PGT_DESC_WIDTH = 11;
 localparam integer PGT_REFCOUNT_WIDTH = 3;
 
-// Transmit FIFO credit per path, in 128-bit words
-localparam integer PGT_TXF_CREDITS = 16;
+// Transmit FIFO depth per path, in 128-bit words, which is also the path's
+// credit count in the read engine. PGT_TXF_CREDITS is the largest of them.
+localparam integer PGT_TXF_DEPTH_LOG2_XG = 4;
+localparam integer PGT_TXF_DEPTH_LOG2_GE = 2;
+localparam integer PGT_TXF_CREDITS_XG = 1 << PGT_TXF_DEPTH_LOG2_XG;
+localparam integer PGT_TXF_CREDITS_GE = 1 << PGT_TXF_DEPTH_LOG2_GE;
+localparam integer PGT_TXF_CREDITS = PGT_TXF_CREDITS_XG;
 localparam integer PGT_TXF_CREDIT_WIDTH = 5;
+
+// Transmit descriptor FIFO depth per path, in frames
+localparam integer PGT_TXD_DEPTH_LOG2_XG = 3;
+localparam integer PGT_TXD_DEPTH_LOG2_GE = 2;
 
 // Frame limits in bytes at the client, FCS excluded
 localparam integer PGT_FRAME_MIN = 60;

@@ -54,10 +54,12 @@ module pgt_rx_bridge (
   localparam integer KEEP_WIDTH = DATA_WIDTH / 8;
   localparam XG = DATA_WIDTH > PGT_GE_DATA_WIDTH;
 
-  // At 10G a word arrives every 12.8 ns, so 32 entries let the core side stall
-  // for about 230 core cycles (cell grants, bank wake, write-port contention)
-  // before a frame is cut. At 1G, 16 entries cover about 1.9 us.
-  localparam integer FIFO_DEPTH_LOG2 = XG ? 5 : 4;
+  // Size the FIFO and the commit queue for the port's rate. A 1G port
+  // delivers a word every 128 ns, ten times more slowly than a 10G port, so
+  // four entries cover the same core stall as 32 do at 10G.
+  localparam integer FIFO_DEPTH_LOG2 = XG ? 5 : 2;
+  localparam integer PEND_INDEX_WIDTH = XG ? 2 : 1;
+  localparam integer QUEUE_ENTRIES = XG ? 2 : 1;
 
   localparam integer PERIOD_NS = XG ? 6 : 8;
   localparam integer PERIOD_FRAC_NUM = XG ? 2 : 0;
@@ -188,6 +190,7 @@ module pgt_rx_bridge (
   wire [       PGT_MAC_WIDTH-1:0] end_source;
   wire                            end_has_lookup;
   wire                            end_has_write;
+  wire                            end_spare;
   wire                            write_done;
 
   // Carry a core reset into the port domain
@@ -299,7 +302,7 @@ module pgt_rx_bridge (
   // the frames that were already in them.
   assign half_wr_valid = fifo_wr_valid & low_wr_ready & high_wr_ready;
   assign fifo_wr_ready = low_wr_ready & high_wr_ready;
-  assign fifo_wr_used  = (low_wr_used > high_wr_used) ? low_wr_used : high_wr_used;
+  assign fifo_wr_used = (low_wr_used > high_wr_used) ? low_wr_used : high_wr_used;
   assign half_rd_ready = fifo_rd_ready & slice_en & low_rd_valid & high_rd_valid;
   assign fifo_rd_valid = low_rd_valid & high_rd_valid;
 
@@ -344,11 +347,14 @@ module pgt_rx_bridge (
   assign rx_word_valid = fifo_rd_valid;
 
   // Parse, store and close frames
-  pgt_rx_core u_core (
+  pgt_rx_core #(
+      .QUEUE_ENTRIES(QUEUE_ENTRIES)
+  ) u_core (
       .clk              (slice_clk),
       .rst_n            (rst_n),
       .rx_reset         (rx_reset_active),
       .port_reset       (port_reset_core),
+      .port_disabled    (~enable_core),
       .fifo_rd_valid    (fifo_rd_valid),
       .fifo_rd_ready    (fifo_rd_ready),
       .fifo_rd_header   (fifo_rd_entry[ENTRY_HEADER]),
@@ -389,12 +395,14 @@ module pgt_rx_bridge (
       .end_source       (end_source),
       .end_has_lookup   (end_has_lookup),
       .end_has_write    (end_has_write),
+      .end_spare        (end_spare),
       .write_done       (write_done)
   );
 
   // Issue lookups and commits
   pgt_rx_commit #(
-      .PORT(PORT)
+      .PORT            (PORT),
+      .PEND_INDEX_WIDTH(PEND_INDEX_WIDTH)
   ) u_commit (
       .clk               (slice_clk),
       .rst_n             (rst_n),
@@ -419,6 +427,7 @@ module pgt_rx_bridge (
       .end_source        (end_source),
       .end_has_lookup    (end_has_lookup),
       .end_has_write     (end_has_write),
+      .end_spare         (end_spare),
       .write_done        (write_done),
       .alc_req           (alc_req),
       .alc_first         (alc_first),

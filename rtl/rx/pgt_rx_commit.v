@@ -24,6 +24,7 @@ module pgt_rx_commit (
     end_source,
     end_has_lookup,
     end_has_write,
+    end_spare,
     write_done,
     alc_req,
     alc_first,
@@ -45,13 +46,14 @@ module pgt_rx_commit (
 );
 
   parameter integer PORT = 0;
+  parameter integer PEND_INDEX_WIDTH = 2;
 
   `include "pgt_defs.vh"
 
   localparam [PGT_PORT_WIDTH-1:0] PORT_ID = PORT[PGT_PORT_WIDTH-1:0];
-  localparam integer PEND_DEPTH = 4;
-  localparam integer PEND_INDEX_WIDTH = 2;
+  localparam integer PEND_DEPTH = 1 << PEND_INDEX_WIDTH;
   localparam [PEND_INDEX_WIDTH:0] PEND_FULL = PEND_DEPTH[PEND_INDEX_WIDTH:0];
+  localparam integer RSP_INDEX_WIDTH = 2;
   localparam integer CREDIT_WIDTH = 3;
   localparam [CREDIT_WIDTH-1:0] CREDITS = PGT_LKP_OUTSTANDING[CREDIT_WIDTH-1:0];
   localparam integer RSP_WIDTH = PGT_PORTS + 1 + PGT_STREAM_WIDTH;
@@ -71,7 +73,8 @@ module pgt_rx_commit (
   localparam integer REC_SOURCE_LSB = REC_SEQ_LSB + PGT_SEQ_WIDTH;
   localparam integer REC_HAS_LOOKUP = REC_SOURCE_LSB + PGT_MAC_WIDTH;
   localparam integer REC_HAS_WRITE = REC_HAS_LOOKUP + 1;
-  localparam integer REC_WIDTH = REC_HAS_WRITE + 1;
+  localparam integer REC_SPARE = REC_HAS_WRITE + 1;
+  localparam integer REC_WIDTH = REC_SPARE + 1;
 
   input wire clk;
   input wire rst_n;
@@ -96,6 +99,7 @@ module pgt_rx_commit (
   input wire [PGT_MAC_WIDTH-1:0] end_source;
   input wire end_has_lookup;
   input wire end_has_write;
+  input wire end_spare;
   input wire write_done;
   input wire alc_req;
   input wire alc_first;
@@ -127,8 +131,8 @@ module pgt_rx_commit (
 
   // Responses in request order
   reg  [       RSP_WIDTH-1:0] rsp_fifo         [0:PGT_LKP_OUTSTANDING-1];
-  reg  [PEND_INDEX_WIDTH-1:0] rsp_write_index;
-  reg  [PEND_INDEX_WIDTH-1:0] rsp_read_index;
+  reg  [ RSP_INDEX_WIDTH-1:0] rsp_write_index;
+  reg  [ RSP_INDEX_WIDTH-1:0] rsp_read_index;
   reg  [    CREDIT_WIDTH-1:0] rsp_count;
   wire [       RSP_WIDTH-1:0] rsp_head;
 
@@ -147,6 +151,7 @@ module pgt_rx_commit (
   wire                        link_hazard;
   wire                        commit_go;
   wire [   PGT_CMT_WIDTH-1:0] commit_record;
+  reg                         cmt_spare;
   wire                        cmt_accept;
   wire [PGT_STATUS_WIDTH-1:0] cmt_status;
 
@@ -225,8 +230,8 @@ module pgt_rx_commit (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rsp_write_index <= {PEND_INDEX_WIDTH{1'b0}};
-      rsp_read_index  <= {PEND_INDEX_WIDTH{1'b0}};
+      rsp_write_index <= {RSP_INDEX_WIDTH{1'b0}};
+      rsp_read_index  <= {RSP_INDEX_WIDTH{1'b0}};
       rsp_count       <= {CREDIT_WIDTH{1'b0}};
     end else begin
       if (lkp_rsp_valid) begin
@@ -245,6 +250,7 @@ module pgt_rx_commit (
   // Store frame records
   assign end_free = (pend_count != PEND_FULL);
   assign end_record = {
+    end_spare,
     end_has_write,
     end_has_lookup,
     end_source,
@@ -329,17 +335,19 @@ module pgt_rx_commit (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cmt_valid <= 1'b0;
+      cmt_spare <= 1'b0;
       cmt_data  <= {PGT_CMT_WIDTH{1'b0}};
     end else if (commit_go) begin
       cmt_valid <= 1'b1;
+      cmt_spare <= head[REC_SPARE];
       cmt_data  <= commit_record;
     end else if (cmt_ready) begin
       cmt_valid <= 1'b0;
     end
   end
 
-  // Count each commit as it leaves
-  assign cmt_accept = cmt_valid & cmt_ready;
+  // Count each commit as it leaves, but for a returned spare cell
+  assign cmt_accept = cmt_valid & cmt_ready & ~cmt_spare;
   assign cmt_status = cmt_data[PGT_CMT_STATUS_LSB+:PGT_STATUS_WIDTH];
 
   always @(posedge clk or negedge rst_n) begin

@@ -5,6 +5,7 @@ module pgt_rx_core (
     rst_n,
     rx_reset,
     port_reset,
+    port_disabled,
     fifo_rd_valid,
     fifo_rd_ready,
     fifo_rd_header,
@@ -45,10 +46,18 @@ module pgt_rx_core (
     end_source,
     end_has_lookup,
     end_has_write,
+    end_spare,
     write_done
 );
 
+  // Entries of the input stage and of the write queue. One entry takes a word
+  // every other cycle, which is enough at 1G.
+  parameter integer QUEUE_ENTRIES = 2;
+
   `include "pgt_defs.vh"
+
+  localparam QUEUE_TWO = QUEUE_ENTRIES > 1;
+  localparam [1:0] QUEUE_FULL = QUEUE_ENTRIES[1:0];
 
   localparam integer INDEX_WIDTH = 8;
   localparam [INDEX_WIDTH-1:0] INDEX_MAX = {INDEX_WIDTH{1'b1}};
@@ -63,6 +72,7 @@ module pgt_rx_core (
   input wire rst_n;
   input wire rx_reset;
   input wire port_reset;
+  input wire port_disabled;
   input wire fifo_rd_valid;
   output wire fifo_rd_ready;
   input wire fifo_rd_header;
@@ -103,6 +113,7 @@ module pgt_rx_core (
   output wire [PGT_MAC_WIDTH-1:0] end_source;
   output wire end_has_lookup;
   output wire end_has_write;
+  output wire end_spare;
   output wire write_done;
 
   // Entry stage
@@ -199,6 +210,7 @@ module pgt_rx_core (
   wire                                       start_go;
   wire                                       lost_go;
   wire                                       empty_end;
+  wire                                       spare_return;
   wire                                       take_cell;
   wire                                       parse_first;
   wire                                       parse_second;
@@ -226,7 +238,7 @@ module pgt_rx_core (
   assign stage_in = {
     fifo_rd_header, fifo_rd_last, fifo_rd_error, fifo_rd_truncated, fifo_rd_count, fifo_rd_data
   };
-  assign fifo_rd_ready = (stage_count != 2'd2);
+  assign fifo_rd_ready = (stage_count != QUEUE_FULL);
   assign stage_push = fifo_rd_valid & fifo_rd_ready;
   assign stage_left = stage_count - {1'b0, stage_pop};
 
@@ -244,10 +256,12 @@ module pgt_rx_core (
           stage_head <= stage_in;
         end
         2'd1: begin
-          if (stage_pop) begin
-            stage_head <= stage_tail;
+          if (QUEUE_TWO) begin
+            if (stage_pop) begin
+              stage_head <= stage_tail;
+            end
+            stage_tail <= stage_in;
           end
-          stage_tail <= stage_in;
         end
         default: begin
         end
@@ -323,7 +337,11 @@ module pgt_rx_core (
 
   // Close a frame whose header drains during a port reset as truncated
   assign lost_go = entry_lost & end_free;
-  assign empty_end = start_go | lost_go;
+  assign empty_end = start_go | lost_go | spare_return;
+
+  // Return the spare cell of a disabled port, as a closed frame of that one
+  // cell that is not counted
+  assign spare_return = port_disabled & spare_valid & ~frame_active & ~entry_lost & end_free;
 
   assign take_cell = data_go & need_cell & spare_valid;
   assign parse_first = data_go & need_lookup;
@@ -431,13 +449,13 @@ module pgt_rx_core (
           spare_valid <= 1'b1;
           spare_cell  <= alc_cell;
         end
-      end else if (!alc_req_q && !spare_valid) begin
+      end else if (!alc_req_q && !spare_valid && !port_disabled) begin
         alc_req_q   <= 1'b1;
         alc_first_q <= ~link_ok;
         alc_prev_q  <= current_cell;
       end
 
-      if (take_cell) begin
+      if (take_cell || spare_return) begin
         spare_valid <= 1'b0;
       end
     end
@@ -457,7 +475,7 @@ module pgt_rx_core (
   assign wb_in = {
     ~(data_go & do_write), tail_word | ~(data_go & do_write), write_cell, write_offset, entry_data
   };
-  assign wb_free = (wb_count != 2'd2);
+  assign wb_free = (wb_count != QUEUE_FULL);
   assign wb_head_null = wb_head[WRITE_WIDTH-1];
   assign wb_head_tail = wb_head[WRITE_WIDTH-2];
   assign wb_retire = (wb_count != 2'd0) & (wb_head_null | bwr_ready);
@@ -475,10 +493,12 @@ module pgt_rx_core (
           wb_head <= wb_in;
         end
         2'd1: begin
-          if (wb_retire) begin
-            wb_head <= wb_tail;
+          if (QUEUE_TWO) begin
+            if (wb_retire) begin
+              wb_head <= wb_tail;
+            end
+            wb_tail <= wb_in;
           end
-          wb_tail <= wb_in;
         end
         default: begin
         end
@@ -497,7 +517,7 @@ module pgt_rx_core (
   assign look_vid = parse_vid;
 
   // Close the frame
-  assign end_valid = (data_go & word_end) | cut_go | (start_go & entry_last) | lost_go;
+  assign end_valid = (data_go & word_end) | cut_go | (start_go & entry_last) | lost_go | spare_return;
   assign end_truncated = ~data_go | marker_word;
   assign end_no_cell = frame_no_cell | (data_go & cell_none);
   assign end_counted = data_go & ~marker_word;
@@ -534,10 +554,12 @@ module pgt_rx_core (
   assign frame_rtag_now = parse_first ? parse_rtag_plain :
       ((parse_second && frame_vlan) ? parse_rtag_tagged : frame_rtag);
 
-  assign end_first_cell = (take_cell && first_word) ? spare_cell :
+  assign end_first_cell = ((take_cell && first_word) || spare_return) ? spare_cell :
       ((end_cells == {PGT_CELL_COUNT_WIDTH{1'b0}}) ? {PGT_CELL_WIDTH{1'b0}} : first_cell);
-  assign end_last_cell = write_cell;
-  assign end_cells = (empty_end ? {PGT_CELL_COUNT_WIDTH{1'b0}} : frame_cells) + {{(PGT_CELL_COUNT_WIDTH - 1) {1'b0}}, take_cell};
+  assign end_last_cell = spare_return ? spare_cell : write_cell;
+  assign end_cells = (empty_end ? {PGT_CELL_COUNT_WIDTH{1'b0}} : frame_cells) +
+      {{(PGT_CELL_COUNT_WIDTH - 1) {1'b0}}, take_cell | spare_return};
+  assign end_spare = spare_return;
   assign end_time = empty_end ? entry_data[PGT_TIME_WIDTH-1:0] : frame_time;
   assign end_vid = empty_end ? cfg_pvid : (parse_first ? parse_vid : frame_vid);
   assign end_pcp = empty_end ? cfg_pcp : (parse_first ? parse_pcp : frame_pcp);

@@ -148,7 +148,7 @@ module pgt_rx_port (
         client_unknown <= 1'b0;
       end
 
-      if (start_take && port_rst_n) begin
+      if ((start_take || start_drop) && port_rst_n) begin
         client_taken <= ~rx_last;
       end else begin
         client_taken <= client_taken & client_in_frame_next;
@@ -156,7 +156,8 @@ module pgt_rx_port (
     end
   end
 
-  // Count a frame whose start was missed during a port reset
+  // Count a frame whose start was missed during a port reset. A frame whose
+  // start was seen, taken or dropped, is already counted once.
   always @(posedge rx_clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
       port_alive <= 1'b0;

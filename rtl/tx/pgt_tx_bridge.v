@@ -69,12 +69,21 @@ module pgt_tx_bridge (
   localparam integer PERIOD_FRAC_NUM = (XG != 0) ? 2 : 0;
   localparam integer PERIOD_FRAC_DEN = (XG != 0) ? 5 : 1;
 
-  // Transmit FIFO word and frame descriptor
+  // Transmit FIFO word and frame descriptor, sized for the port's rate
   localparam integer TXF_WIDTH = 133;
-  localparam integer TXF_DEPTH_LOG2 = PGT_TXF_CREDIT_WIDTH - 1;
-  localparam integer TXD_WIDTH = 74;
-  localparam integer TXD_DEPTH_LOG2 = 3;
+  localparam integer TXF_DEPTH_LOG2 = (XG != 0) ? PGT_TXF_DEPTH_LOG2_XG : PGT_TXF_DEPTH_LOG2_GE;
+  localparam integer TXF_USED_WIDTH = TXF_DEPTH_LOG2 + 1;
+  localparam integer TXD_WIDTH = 121;
+  localparam integer TXD_DEPTH_LOG2 = (XG != 0) ? PGT_TXD_DEPTH_LOG2_XG : PGT_TXD_DEPTH_LOG2_GE;
+  localparam integer TXD_USED_WIDTH = TXD_DEPTH_LOG2 + 1;
   localparam integer ETS_DEPTH_LOG2 = 2;
+  localparam integer COUNT_WIDTH = PGT_TXF_CREDIT_WIDTH;
+
+  // Release time as the descriptor carries it, whole seconds above
+  // nanoseconds
+  localparam integer REL_NS_WIDTH = PGT_RELEASE_WIDTH - 1;
+  localparam integer REL_SEC_HALF = PGT_SEC_WIDTH / 2;
+  localparam integer REL_FULL_WIDTH = PGT_SEC_WIDTH + REL_NS_WIDTH;
 
   // Core cycles that a finished read keeps the port busy for low-power idle,
   // so that the level covers the frame until its descriptor has crossed
@@ -128,79 +137,88 @@ module pgt_tx_bridge (
   output wire [PGT_PATHS-1:0] evt_tx_frame;
 
   // Resets
-  reg                          txb_enable_q;
-  wire                         txb_joint_rst_n;
-  wire                         txb_port_rst_n;
-  wire                         txb_core_rst_n;
+  reg                         txb_enable_q;
+  wire                        txb_joint_rst_n;
+  wire                        txb_port_rst_n;
+  wire                        txb_core_rst_n;
+  wire                        txb_count_rst_n;
 
   // Input word
-  reg                          txb_valid_s1;
-  reg                          txb_path_s1;
-  reg                          txb_first_s1;
-  reg                          txb_last_s1;
-  reg  [                127:0] txb_data_s1;
-  reg                          txb_timed_s1;
-  reg  [PGT_RELEASE_WIDTH-1:0] txb_release_s1;
+  reg                         txb_valid_s1;
+  reg                         txb_path_s1;
+  reg                         txb_first_s1;
+  reg                         txb_last_s1;
+  reg  [               127:0] txb_data_s1;
+  reg                         txb_timed_s1;
+  reg  [    REL_NS_WIDTH-1:0] txb_release_ns_s1;
+  reg  [    REL_SEC_HALF-1:0] txb_release_low_s1;
+  reg  [    REL_SEC_HALF-1:0] txb_release_high_s1;
+  reg                         txb_release_carry_s1;
+  reg                         txb_release_borrow_s1;
+  wire                        txb_release_other;
+  wire                        txb_release_later;
+  wire [      REL_SEC_HALF:0] txb_release_low;
+  wire [  REL_FULL_WIDTH-1:0] txb_release_full;
 
   // Write ready and fill levels are only checked. Credits keep every word
   // write within the free space, and the frame count bounds the descriptors.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                  1:0] txb_fifo_wr_ready;
-  wire [                  1:0] txb_desc_wr_ready;
-  wire [                  9:0] txb_fifo_wr_used;
-  wire [                  7:0] txb_desc_wr_used;
-  wire [                  7:0] txb_desc_rd_used;
-  wire [                  2:0] txb_ets_wr_used;
-  wire [                  2:0] txb_ets_rd_used;
+  wire [                 1:0] txb_fifo_wr_ready;
+  wire [                 1:0] txb_desc_wr_ready;
+  wire [2*TXF_USED_WIDTH-1:0] txb_fifo_wr_used;
+  wire [2*TXD_USED_WIDTH-1:0] txb_desc_wr_used;
+  wire [2*TXD_USED_WIDTH-1:0] txb_desc_rd_used;
+  wire [                 2:0] txb_ets_wr_used;
+  wire [                 2:0] txb_ets_rd_used;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Express and preemptable paths, index PGT_PATH_*
-  wire [                  1:0] txb_fifo_wr_valid;
-  wire [      2*TXF_WIDTH-1:0] txb_fifo_wr_data;
-  wire [                  1:0] txb_fifo_rd_valid;
-  wire [                  1:0] txb_fifo_rd_ready;
-  wire [      2*TXF_WIDTH-1:0] txb_fifo_rd_data;
-  wire [                  9:0] txb_fifo_rd_used;
-  wire [                  1:0] txb_desc_wr_valid;
-  wire [      2*TXD_WIDTH-1:0] txb_desc_wr_data;
-  wire [                  1:0] txb_desc_rd_valid;
-  wire [                  1:0] txb_desc_rd_ready;
-  wire [      2*TXD_WIDTH-1:0] txb_desc_rd_data;
-  wire [                  9:0] txb_read_count_gray;
-  wire [                  1:0] txb_client_valid;
-  wire [     2*DATA_WIDTH-1:0] txb_client_data;
-  wire [     2*KEEP_WIDTH-1:0] txb_client_keep;
-  wire [                  1:0] txb_client_last;
-  wire [                  1:0] txb_client_error;
-  wire [                  1:0] txb_client_ready;
-  wire [                  1:0] txb_stamp_valid;
-  wire [                  5:0] txb_stamp_class;
-  wire [                 63:0] txb_stamp_ns;
-  wire [                  1:0] txb_underrun;
-  wire [                  1:0] txb_idle;
+  wire [                 1:0] txb_fifo_wr_valid;
+  wire [     2*TXF_WIDTH-1:0] txb_fifo_wr_data;
+  wire [                 1:0] txb_fifo_rd_valid;
+  wire [                 1:0] txb_fifo_rd_ready;
+  wire [     2*TXF_WIDTH-1:0] txb_fifo_rd_data;
+  wire [2*TXF_USED_WIDTH-1:0] txb_fifo_rd_used;
+  wire [                 1:0] txb_desc_wr_valid;
+  wire [     2*TXD_WIDTH-1:0] txb_desc_wr_data;
+  wire [                 1:0] txb_desc_rd_valid;
+  wire [                 1:0] txb_desc_rd_ready;
+  wire [     2*TXD_WIDTH-1:0] txb_desc_rd_data;
+  wire [   2*COUNT_WIDTH-1:0] txb_read_count_gray;
+  wire [                 1:0] txb_client_valid;
+  wire [    2*DATA_WIDTH-1:0] txb_client_data;
+  wire [    2*KEEP_WIDTH-1:0] txb_client_keep;
+  wire [                 1:0] txb_client_last;
+  wire [                 1:0] txb_client_error;
+  wire [                 1:0] txb_client_ready;
+  wire [                 1:0] txb_stamp_valid;
+  wire [                 5:0] txb_stamp_class;
+  wire [                63:0] txb_stamp_ns;
+  wire [                 1:0] txb_underrun;
+  wire [                 1:0] txb_idle;
 
   // Egress timestamp records
-  wire [   PGT_TIME_WIDTH-1:0] txb_port_time;
-  wire                         txb_port_time_valid;
-  wire [                  1:0] txb_records_valid;
-  wire [  2*PGT_ETS_WIDTH-1:0] txb_records;
-  wire                         txb_record_path;
-  wire                         txb_ets_wr_valid;
-  wire                         txb_ets_wr_ready;
-  wire [    PGT_ETS_WIDTH-1:0] txb_ets_wr_data;
+  wire [  PGT_TIME_WIDTH-1:0] txb_port_time;
+  wire                        txb_port_time_valid;
+  wire [                 1:0] txb_records_valid;
+  wire [ 2*PGT_ETS_WIDTH-1:0] txb_records;
+  wire                        txb_record_path;
+  wire                        txb_ets_wr_valid;
+  wire                        txb_ets_wr_ready;
+  wire [   PGT_ETS_WIDTH-1:0] txb_ets_wr_data;
 
   // Levels
-  wire                         txb_hold_sync;
-  wire                         txb_lpi_sync;
-  wire                         txb_sending;
-  reg  [    SENDING_WIDTH-1:0] txb_sending_count;
-  reg                          txb_sending_level;
-  wire                         txb_sending_sync;
-  reg                          txb_lpi_req;
-  wire                         txb_underrun_busy;
-  reg  [                  1:0] txb_underrun_count;
-  wire                         txb_underrun_send;
-  wire [                  1:0] txb_frame_done;
+  wire                        txb_hold_sync;
+  wire                        txb_lpi_sync;
+  wire                        txb_sending;
+  reg  [   SENDING_WIDTH-1:0] txb_sending_count;
+  reg                         txb_sending_level;
+  wire                        txb_sending_sync;
+  reg                         txb_lpi_req;
+  wire                        txb_underrun_busy;
+  reg  [                 1:0] txb_underrun_count;
+  wire                        txb_underrun_send;
+  wire [                 1:0] txb_frame_done;
 
   // Join the resets. A reset of either domain, or a disabled port, resets the
   // FIFOs and the port-side datapath on both sides, and the core side is
@@ -229,6 +247,27 @@ module pgt_tx_bridge (
 
   assign txb_abort = ~txb_core_rst_n;
 
+  // Reset the event counts by the core reset alone, so that a count already
+  // on its way survives a port reset or a disable that follows at once
+  pgt_reset_sync u_count_reset_sync (
+      .clk      (tx_clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(txb_count_rst_n)
+  );
+
+  // Place the release in a whole second of the core time
+  //
+  // The read bus carries only bit 0 of the release seconds. A release lies
+  // within one second of the time its header is read, so a bit 0 that differs
+  // from the core time's means the next second when the nanoseconds are
+  // smaller, and the previous second otherwise. The port side then compares
+  // whole seconds, so a time step of any size is seen there.
+  assign txb_release_other = txw_release[REL_NS_WIDTH] ^ ptp_time[PGT_NS_WIDTH];
+  assign txb_release_later = (txw_release[REL_NS_WIDTH-1:0] < ptp_time[REL_NS_WIDTH-1:0]);
+  assign txb_release_low = {1'b0, ptp_time[PGT_NS_WIDTH+:REL_SEC_HALF]} +
+      (!txb_release_other ? {(REL_SEC_HALF + 1) {1'b0}} :
+       txb_release_later ? {{REL_SEC_HALF{1'b0}}, 1'b1} : {(REL_SEC_HALF + 1) {1'b1}});
+
   // Register the read bus
   always @(posedge slice_clk or negedge txb_core_rst_n) begin
     if (!txb_core_rst_n) begin
@@ -238,19 +277,40 @@ module pgt_tx_bridge (
       txb_last_s1 <= 1'b0;
       txb_data_s1 <= 128'd0;
       txb_timed_s1 <= 1'b0;
-      txb_release_s1 <= {PGT_RELEASE_WIDTH{1'b0}};
+      txb_release_ns_s1 <= {REL_NS_WIDTH{1'b0}};
+      txb_release_low_s1 <= {REL_SEC_HALF{1'b0}};
+      txb_release_high_s1 <= {REL_SEC_HALF{1'b0}};
+      txb_release_carry_s1 <= 1'b0;
+      txb_release_borrow_s1 <= 1'b0;
     end else begin
       txb_valid_s1 <= txw_valid;
       if (txw_valid) begin
-        txb_path_s1 <= txw_path;
+        txb_path_s1  <= txw_path;
         txb_first_s1 <= txw_first;
-        txb_last_s1 <= txw_last;
-        txb_data_s1 <= txw_data;
+        txb_last_s1  <= txw_last;
+        txb_data_s1  <= txw_data;
         txb_timed_s1 <= txw_timed;
-        txb_release_s1 <= txw_release;
+      end
+      if (txw_valid && txw_first) begin
+        txb_release_ns_s1 <= txw_release[REL_NS_WIDTH-1:0];
+        txb_release_low_s1 <= txb_release_low[REL_SEC_HALF-1:0];
+        txb_release_high_s1 <= ptp_time[PGT_NS_WIDTH+REL_SEC_HALF+:REL_SEC_HALF];
+        txb_release_carry_s1 <= txb_release_other & txb_release_later &
+            txb_release_low[REL_SEC_HALF];
+        txb_release_borrow_s1 <= txb_release_other & ~txb_release_later &
+            txb_release_low[REL_SEC_HALF];
       end
     end
   end
+
+  // Finish the seconds in the next stage, where the editor registers them
+  assign txb_release_full = {
+    txb_release_high_s1 +
+        (txb_release_carry_s1 ? {{(REL_SEC_HALF - 1) {1'b0}}, 1'b1} :
+         txb_release_borrow_s1 ? {REL_SEC_HALF{1'b1}} : {REL_SEC_HALF{1'b0}}),
+    txb_release_low_s1,
+    txb_release_ns_s1
+  };
 
   assign txb_client_ready = {tx_p_ready, tx_e_ready};
 
@@ -267,13 +327,13 @@ module pgt_tx_bridge (
           .word_last      (txb_last_s1),
           .word_data      (txb_data_s1),
           .word_timed     (txb_timed_s1),
-          .word_release   (txb_release_s1),
+          .word_release   (txb_release_full),
           .cfg_backbone   (cfg_backbone),
           .fifo_wr_valid  (txb_fifo_wr_valid[path]),
           .fifo_wr_data   (txb_fifo_wr_data[path*TXF_WIDTH+:TXF_WIDTH]),
           .desc_wr_valid  (txb_desc_wr_valid[path]),
           .desc_wr_data   (txb_desc_wr_data[path*TXD_WIDTH+:TXD_WIDTH]),
-          .read_count_gray(txb_read_count_gray[path*5+:5]),
+          .read_count_gray(txb_read_count_gray[path*COUNT_WIDTH+:COUNT_WIDTH]),
           .credit         (txw_credit[path])
       );
 
@@ -288,13 +348,13 @@ module pgt_tx_bridge (
           .wr_valid(txb_fifo_wr_valid[path] & slice_en),
           .wr_ready(txb_fifo_wr_ready[path]),
           .wr_data (txb_fifo_wr_data[path*TXF_WIDTH+:TXF_WIDTH]),
-          .wr_used (txb_fifo_wr_used[path*5+:5]),
+          .wr_used (txb_fifo_wr_used[path*TXF_USED_WIDTH+:TXF_USED_WIDTH]),
           .rd_clk  (tx_clk),
           .rd_rst_n(txb_port_rst_n),
           .rd_valid(txb_fifo_rd_valid[path]),
           .rd_ready(txb_fifo_rd_ready[path]),
           .rd_data (txb_fifo_rd_data[path*TXF_WIDTH+:TXF_WIDTH]),
-          .rd_used (txb_fifo_rd_used[path*5+:5])
+          .rd_used (txb_fifo_rd_used[path*TXF_USED_WIDTH+:TXF_USED_WIDTH])
       );
 
       // Cross the descriptors
@@ -307,44 +367,45 @@ module pgt_tx_bridge (
           .wr_valid(txb_desc_wr_valid[path] & slice_en),
           .wr_ready(txb_desc_wr_ready[path]),
           .wr_data (txb_desc_wr_data[path*TXD_WIDTH+:TXD_WIDTH]),
-          .wr_used (txb_desc_wr_used[path*4+:4]),
+          .wr_used (txb_desc_wr_used[path*TXD_USED_WIDTH+:TXD_USED_WIDTH]),
           .rd_clk  (tx_clk),
           .rd_rst_n(txb_port_rst_n),
           .rd_valid(txb_desc_rd_valid[path]),
           .rd_ready(txb_desc_rd_ready[path]),
           .rd_data (txb_desc_rd_data[path*TXD_WIDTH+:TXD_WIDTH]),
-          .rd_used (txb_desc_rd_used[path*4+:4])
+          .rd_used (txb_desc_rd_used[path*TXD_USED_WIDTH+:TXD_USED_WIDTH])
       );
 
       // Present the frame to the client
       pgt_tx_port #(
-          .DATA_WIDTH (DATA_WIDTH),
-          .START_WORDS(START_WORDS)
+          .DATA_WIDTH     (DATA_WIDTH),
+          .START_WORDS    (START_WORDS),
+          .FIFO_USED_WIDTH(TXF_USED_WIDTH)
       ) u_port (
-          .clk            (tx_clk),
-          .rst_n          (txb_port_rst_n),
-          .out_rst_n      (tx_rst_n),
-          .fifo_rd_valid  (txb_fifo_rd_valid[path]),
-          .fifo_rd_ready  (txb_fifo_rd_ready[path]),
-          .fifo_rd_data   (txb_fifo_rd_data[path*TXF_WIDTH+:TXF_WIDTH]),
-          .fifo_rd_used   (txb_fifo_rd_used[path*5+:5]),
-          .desc_rd_valid  (txb_desc_rd_valid[path]),
-          .desc_rd_ready  (txb_desc_rd_ready[path]),
-          .desc_rd_data   (txb_desc_rd_data[path*TXD_WIDTH+:TXD_WIDTH]),
-          .read_count_gray(txb_read_count_gray[path*5+:5]),
-          .port_time      ({txb_port_time[PGT_NS_WIDTH], txb_port_time[PGT_RELEASE_WIDTH-2:0]}),
+          .clk(tx_clk),
+          .rst_n(txb_port_rst_n),
+          .out_rst_n(tx_rst_n),
+          .fifo_rd_valid(txb_fifo_rd_valid[path]),
+          .fifo_rd_ready(txb_fifo_rd_ready[path]),
+          .fifo_rd_data(txb_fifo_rd_data[path*TXF_WIDTH+:TXF_WIDTH]),
+          .fifo_rd_used(txb_fifo_rd_used[path*TXF_USED_WIDTH+:TXF_USED_WIDTH]),
+          .desc_rd_valid(txb_desc_rd_valid[path]),
+          .desc_rd_ready(txb_desc_rd_ready[path]),
+          .desc_rd_data(txb_desc_rd_data[path*TXD_WIDTH+:TXD_WIDTH]),
+          .read_count_gray(txb_read_count_gray[path*COUNT_WIDTH+:COUNT_WIDTH]),
+          .port_time({txb_port_time[PGT_NS_WIDTH+:PGT_SEC_WIDTH], txb_port_time[REL_NS_WIDTH-1:0]}),
           .port_time_valid(txb_port_time_valid),
-          .client_valid   (txb_client_valid[path]),
-          .client_data    (txb_client_data[path*DATA_WIDTH+:DATA_WIDTH]),
-          .client_keep    (txb_client_keep[path*KEEP_WIDTH+:KEEP_WIDTH]),
-          .client_last    (txb_client_last[path]),
-          .client_error   (txb_client_error[path]),
-          .client_ready   (txb_client_ready[path]),
-          .stamp_valid    (txb_stamp_valid[path]),
-          .stamp_class    (txb_stamp_class[path*3+:3]),
-          .stamp_ns       (txb_stamp_ns[path*32+:32]),
-          .underrun       (txb_underrun[path]),
-          .idle           (txb_idle[path])
+          .client_valid(txb_client_valid[path]),
+          .client_data(txb_client_data[path*DATA_WIDTH+:DATA_WIDTH]),
+          .client_keep(txb_client_keep[path*KEEP_WIDTH+:KEEP_WIDTH]),
+          .client_last(txb_client_last[path]),
+          .client_error(txb_client_error[path]),
+          .client_ready(txb_client_ready[path]),
+          .stamp_valid(txb_stamp_valid[path]),
+          .stamp_class(txb_stamp_class[path*3+:3]),
+          .stamp_ns(txb_stamp_ns[path*32+:32]),
+          .underrun(txb_underrun[path]),
+          .idle(txb_idle[path])
       );
 
       // Hold the egress record until the record FIFO takes it. A stamp that
@@ -476,8 +537,8 @@ module pgt_tx_bridge (
   );
 
   // Count underruns until the pulse synchronizer can carry them
-  always @(posedge tx_clk or negedge txb_port_rst_n) begin
-    if (!txb_port_rst_n) begin
+  always @(posedge tx_clk or negedge txb_count_rst_n) begin
+    if (!txb_count_rst_n) begin
       txb_underrun_count <= 2'd0;
     end else begin
       txb_underrun_count <= txb_underrun_count + {1'b0, txb_underrun[0]} + {1'b0, txb_underrun[1]} -
@@ -497,8 +558,8 @@ module pgt_tx_bridge (
       wire       txb_frame_busy;
       wire       txb_frame_send;
 
-      always @(posedge tx_clk or negedge txb_port_rst_n) begin
-        if (!txb_port_rst_n) begin
+      always @(posedge tx_clk or negedge txb_count_rst_n) begin
+        if (!txb_count_rst_n) begin
           txb_frame_count <= 2'd0;
         end else begin
           txb_frame_count <= txb_frame_count + {1'b0, txb_frame_done[path]} -
@@ -510,11 +571,11 @@ module pgt_tx_bridge (
 
       pgt_sync_pulse u_frame_sync (
           .src_clk  (tx_clk),
-          .src_rst_n(txb_port_rst_n),
+          .src_rst_n(txb_count_rst_n),
           .src_pulse(txb_frame_send),
           .src_busy (txb_frame_busy),
           .dst_clk  (clk),
-          .dst_rst_n(txb_core_rst_n),
+          .dst_rst_n(rst_n),
           .dst_pulse(evt_tx_frame[path])
       );
     end
@@ -522,11 +583,11 @@ module pgt_tx_bridge (
 
   pgt_sync_pulse u_underrun_sync (
       .src_clk  (tx_clk),
-      .src_rst_n(txb_port_rst_n),
+      .src_rst_n(txb_count_rst_n),
       .src_pulse(txb_underrun_send),
       .src_busy (txb_underrun_busy),
       .dst_clk  (clk),
-      .dst_rst_n(txb_core_rst_n),
+      .dst_rst_n(rst_n),
       .dst_pulse(evt_tx_underrun)
   );
 

@@ -8,12 +8,12 @@ module pgt_tx_core (
     input  wire         word_last,
     input  wire [127:0] word_data,
     input  wire         word_timed,
-    input  wire [ 30:0] word_release,
+    input  wire [ 77:0] word_release,
     input  wire         cfg_backbone,
     output wire         fifo_wr_valid,
     output wire [132:0] fifo_wr_data,
     output wire         desc_wr_valid,
-    output wire [ 73:0] desc_wr_data,
+    output wire [120:0] desc_wr_data,
     input  wire [  4:0] read_count_gray,
     output wire         credit
 );
@@ -31,7 +31,8 @@ module pgt_tx_core (
   localparam integer TXD_CLASS_LSB = 39;
   localparam integer TXD_TIMED = 42;
   localparam integer TXD_RELEASE_LSB = 43;
-  localparam integer TXD_WIDTH = 74;
+  localparam integer TXD_RELEASE_WIDTH = PGT_SEC_WIDTH + PGT_RELEASE_WIDTH - 1;
+  localparam integer TXD_WIDTH = TXD_RELEASE_LSB + TXD_RELEASE_WIDTH;
   localparam integer COUNT_WIDTH = PGT_TXF_CREDIT_WIDTH;
 
   // Edit modes
@@ -78,7 +79,6 @@ module pgt_tx_core (
   // FIFO writes
   reg txc_fifo_valid;
   reg [TXF_WIDTH-1:0] txc_fifo_data;
-  reg txc_desc_valid;
   reg [TXD_WIDTH-1:0] txc_desc_data;
 
   // Credit return
@@ -230,49 +230,41 @@ module pgt_tx_core (
     end
   end
 
-  // Write the FIFO and the descriptor
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      txc_fifo_valid <= 1'b0;
-      txc_fifo_data  <= {TXF_WIDTH{1'b0}};
-    end else if (txc_flush) begin
-      txc_fifo_valid <= 1'b1;
-      txc_fifo_data[TXF_LAST] <= 1'b1;
-      txc_fifo_data[TXF_COUNT_LSB+:4] <= txc_flush_m1;
+  // Write the FIFO and the descriptor straight from this stage. The FIFO
+  // entries are the only register, so an extra stage here would only add a
+  // word of flops and a cycle.
+  always @(*) begin
+    txc_fifo_valid = 1'b0;
+    txc_fifo_data  = {TXF_WIDTH{1'b0}};
+    if (txc_flush) begin
+      txc_fifo_valid = 1'b1;
+      txc_fifo_data[TXF_LAST] = 1'b1;
+      txc_fifo_data[TXF_COUNT_LSB+:4] = txc_flush_m1;
       if (txc_flush_strip) begin
-        txc_fifo_data[TXF_DATA_LSB+:128] <= {48'd0, txc_held[127:48]};
+        txc_fifo_data[TXF_DATA_LSB+:128] = {48'd0, txc_held[127:48]};
       end else begin
-        txc_fifo_data[TXF_DATA_LSB+:128] <= {80'd0, txc_held[127:80]};
+        txc_fifo_data[TXF_DATA_LSB+:128] = {80'd0, txc_held[127:80]};
       end
     end else if (data_seen && edit_write) begin
-      txc_fifo_valid <= 1'b1;
-      txc_fifo_data[TXF_LAST] <= edit_last;
-      txc_fifo_data[TXF_COUNT_LSB+:4] <= edit_count_m1;
-      txc_fifo_data[TXF_DATA_LSB+:128] <= edit_data;
-    end else begin
-      txc_fifo_valid <= 1'b0;
+      txc_fifo_valid = 1'b1;
+      txc_fifo_data[TXF_LAST] = edit_last;
+      txc_fifo_data[TXF_COUNT_LSB+:4] = edit_count_m1;
+      txc_fifo_data[TXF_DATA_LSB+:128] = edit_data;
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      txc_desc_valid <= 1'b0;
-      txc_desc_data  <= {TXD_WIDTH{1'b0}};
-    end else begin
-      txc_desc_valid <= header_seen;
-      if (header_seen) begin
-        txc_desc_data[TXD_WORDS_LSB+:TXD_WORDS_WIDTH] <= hdr_out_words;
-        txc_desc_data[TXD_NS_LSB+:PGT_NS_WIDTH] <= hdr_ns;
-        txc_desc_data[TXD_CLASS_LSB+:PGT_CLASS_WIDTH] <= hdr_class;
-        txc_desc_data[TXD_TIMED] <= word_timed;
-        txc_desc_data[TXD_RELEASE_LSB+:PGT_RELEASE_WIDTH] <= word_release;
-      end
-    end
+  always @(*) begin
+    txc_desc_data = {TXD_WIDTH{1'b0}};
+    txc_desc_data[TXD_WORDS_LSB+:TXD_WORDS_WIDTH] = hdr_out_words;
+    txc_desc_data[TXD_NS_LSB+:PGT_NS_WIDTH] = hdr_ns;
+    txc_desc_data[TXD_CLASS_LSB+:PGT_CLASS_WIDTH] = hdr_class;
+    txc_desc_data[TXD_TIMED] = word_timed;
+    txc_desc_data[TXD_RELEASE_LSB+:TXD_RELEASE_WIDTH] = word_release;
   end
 
   assign fifo_wr_valid = txc_fifo_valid;
   assign fifo_wr_data  = txc_fifo_data;
-  assign desc_wr_valid = txc_desc_valid;
+  assign desc_wr_valid = header_seen;
   assign desc_wr_data  = txc_desc_data;
 
   // Count the words the port side has read

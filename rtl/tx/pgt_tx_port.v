@@ -1,33 +1,34 @@
 // Transmit client output
 
 module pgt_tx_port #(
-    parameter integer DATA_WIDTH  = 8,
-    parameter integer START_WORDS = 2
+    parameter integer DATA_WIDTH = 8,
+    parameter integer START_WORDS = 2,
+    parameter integer FIFO_USED_WIDTH = 5
 ) (
-    input  wire                    clk,
-    input  wire                    rst_n,
-    input  wire                    out_rst_n,
-    input  wire                    fifo_rd_valid,
-    output wire                    fifo_rd_ready,
-    input  wire [           132:0] fifo_rd_data,
-    input  wire [             4:0] fifo_rd_used,
-    input  wire                    desc_rd_valid,
-    output wire                    desc_rd_ready,
-    input  wire [            73:0] desc_rd_data,
-    output wire [             4:0] read_count_gray,
-    input  wire [            30:0] port_time,
-    input  wire                    port_time_valid,
-    output wire                    client_valid,
-    output wire [  DATA_WIDTH-1:0] client_data,
-    output wire [DATA_WIDTH/8-1:0] client_keep,
-    output wire                    client_last,
-    output wire                    client_error,
-    input  wire                    client_ready,
-    output wire                    stamp_valid,
-    output wire [             2:0] stamp_class,
-    output wire [            31:0] stamp_ns,
-    output wire                    underrun,
-    output wire                    idle
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       out_rst_n,
+    input  wire                       fifo_rd_valid,
+    output wire                       fifo_rd_ready,
+    input  wire [              132:0] fifo_rd_data,
+    input  wire [FIFO_USED_WIDTH-1:0] fifo_rd_used,
+    input  wire                       desc_rd_valid,
+    output wire                       desc_rd_ready,
+    input  wire [              120:0] desc_rd_data,
+    output wire [                4:0] read_count_gray,
+    input  wire [               77:0] port_time,
+    input  wire                       port_time_valid,
+    output wire                       client_valid,
+    output wire [     DATA_WIDTH-1:0] client_data,
+    output wire [   DATA_WIDTH/8-1:0] client_keep,
+    output wire                       client_last,
+    output wire                       client_error,
+    input  wire                       client_ready,
+    output wire                       stamp_valid,
+    output wire [                2:0] stamp_class,
+    output wire [               31:0] stamp_ns,
+    output wire                       underrun,
+    output wire                       idle
 );
 
   `include "pgt_defs.vh"
@@ -44,12 +45,15 @@ module pgt_tx_port #(
   localparam integer TXD_RELEASE_LSB = 43;
   localparam integer COUNT_WIDTH = PGT_TXF_CREDIT_WIDTH;
 
+  // Release and port time, whole seconds above nanoseconds [29:0]
+  localparam integer NS_FIELD_WIDTH = PGT_RELEASE_WIDTH - 1;
+  localparam integer SEC_HALF = PGT_SEC_WIDTH / 2;
+
   // Release of a timed frame. The gap to the release is three port cycles
   // old when it is used, and the beat is taken at the end of the cycle, so a
   // frame goes once the gap is at most 3.5 port cycles (22 ns at 10G, 28 ns
   // at 1G). That puts its first beat on the port edge nearest the release.
   localparam integer GAP_WIDTH = 32;
-  localparam integer NS_FIELD_WIDTH = PGT_RELEASE_WIDTH - 1;
   localparam integer DUE_LEAD_NS = (DATA_WIDTH == PGT_XG_DATA_WIDTH) ? 22 : 28;
   localparam [GAP_WIDTH-1:0] DUE_LEAD = DUE_LEAD_NS;
   localparam [GAP_WIDTH-1:0] ONE_SECOND = 32'd1_000_000_000;
@@ -70,82 +74,110 @@ module pgt_tx_port #(
   localparam [TXD_WORDS_WIDTH-1:0] START_THRESHOLD = START_WORDS[TXD_WORDS_WIDTH-1:0];
 
   // Head word and descriptor fields
-  wire                       head_last = fifo_rd_data[TXF_LAST];
-  wire [                3:0] head_count_m1 = fifo_rd_data[TXF_COUNT_LSB+:4];
-  wire [              127:0] head_data = fifo_rd_data[TXF_DATA_LSB+:128];
+  wire head_last = fifo_rd_data[TXF_LAST];
+  wire [3:0] head_count_m1 = fifo_rd_data[TXF_COUNT_LSB+:4];
+  wire [127:0] head_data = fifo_rd_data[TXF_DATA_LSB+:128];
   wire [TXD_WORDS_WIDTH-1:0] desc_words = desc_rd_data[TXD_WORDS_LSB+:TXD_WORDS_WIDTH];
-  wire                       desc_timed = desc_rd_data[TXD_TIMED];
-  wire [ NS_FIELD_WIDTH-1:0] desc_release_ns = desc_rd_data[TXD_RELEASE_LSB+:NS_FIELD_WIDTH];
-  wire                       desc_release_sec = desc_rd_data[TXD_RELEASE_LSB+NS_FIELD_WIDTH];
+  wire desc_timed = desc_rd_data[TXD_TIMED];
+  wire [NS_FIELD_WIDTH-1:0] desc_release_ns = desc_rd_data[TXD_RELEASE_LSB+:NS_FIELD_WIDTH];
+  wire [  PGT_SEC_WIDTH-1:0] desc_release_sec = desc_rd_data[TXD_RELEASE_LSB+NS_FIELD_WIDTH+:PGT_SEC_WIDTH];
+  wire [NS_FIELD_WIDTH-1:0] port_ns = port_time[NS_FIELD_WIDTH-1:0];
+  wire [PGT_SEC_WIDTH-1:0] port_sec = port_time[NS_FIELD_WIDTH+:PGT_SEC_WIDTH];
 
   // Release of the head frame
-  reg  [      GAP_WIDTH-1:0] txp_gap_s1;
-  reg                        txp_wrap_s1;
-  reg  [      GAP_WIDTH-1:0] txp_gap_s2;
-  reg                        txp_due_s3;
-  reg  [                1:0] txp_gap_age;
-  wire                       release_wait;
+  reg [GAP_WIDTH-1:0] txp_gap_s1;
+  reg [SEC_HALF:0] txp_sec_low_s1;
+  reg [SEC_HALF-1:0] txp_sec_high_s1;
+  wire sec_high_zero;
+  wire sec_same;
+  wire sec_next;
+  wire sec_previous;
+  reg [GAP_WIDTH-1:0] txp_gap_s2;
+  reg txp_far_s2;
+  reg txp_due_s3;
+  reg [1:0] txp_gap_age;
+  wire release_wait;
 
   // Read side
-  reg                        txp_active;
-  reg                        txp_drain;
-  reg  [     BEAT_WIDTH-1:0] txp_beat;
-  reg  [    COUNT_WIDTH-1:0] txp_read_count;
-  reg  [    COUNT_WIDTH-1:0] txp_read_gray;
-  reg  [                2:0] txp_class;
-  reg  [               31:0] txp_ns;
+  reg txp_active;
+  reg txp_drain;
+  reg [BEAT_WIDTH-1:0] txp_beat;
+  reg [COUNT_WIDTH-1:0] txp_read_count;
+  reg [COUNT_WIDTH-1:0] txp_read_gray;
+  reg [2:0] txp_class;
+  reg [31:0] txp_ns;
 
   // Client output, with a holding register for a beat not yet taken
-  reg                        txp_open;
-  reg                        txp_hold_valid;
-  reg  [     DATA_WIDTH-1:0] txp_hold_data;
-  reg  [     KEEP_WIDTH-1:0] txp_hold_keep;
-  reg                        txp_hold_last;
-  reg                        txp_hold_error;
-  reg                        txp_hold_first;
-  reg                        txp_underrun;
+  reg txp_open;
+  reg txp_hold_valid;
+  reg [DATA_WIDTH-1:0] txp_hold_data;
+  reg [KEEP_WIDTH-1:0] txp_hold_keep;
+  reg txp_hold_last;
+  reg txp_hold_error;
+  reg txp_hold_first;
+  reg txp_underrun;
 
   wire [TXD_WORDS_WIDTH-1:0] start_need;
-  wire                       start_ok;
-  wire                       offer;
-  wire                       ending;
-  wire                       take;
-  wire                       run_dry;
-  wire                       pop;
-  wire [     BEAT_WIDTH-1:0] beat_final;
-  wire                       beat_is_final;
-  wire                       beat_last;
-  wire [     DATA_WIDTH-1:0] beat_data;
-  wire [     KEEP_WIDTH-1:0] beat_keep;
-  wire [                3:0] last_bytes_m1;
-  wire [     KEEP_WIDTH-1:0] keep_mask;
-  wire                       next_valid;
-  wire [     DATA_WIDTH-1:0] next_data;
-  wire [     KEEP_WIDTH-1:0] next_keep;
-  wire                       next_last;
-  wire                       next_error;
+  wire start_ok;
+  wire offer;
+  wire ending;
+  wire take;
+  wire run_dry;
+  wire pop;
+  wire [BEAT_WIDTH-1:0] beat_final;
+  wire beat_is_final;
+  wire beat_last;
+  wire [DATA_WIDTH-1:0] beat_data;
+  wire [KEEP_WIDTH-1:0] beat_keep;
+  wire [3:0] last_bytes_m1;
+  wire [KEEP_WIDTH-1:0] keep_mask;
+  wire next_valid;
+  wire [DATA_WIDTH-1:0] next_data;
+  wire [KEEP_WIDTH-1:0] next_keep;
+  wire next_last;
+  wire next_error;
 
-  // Measure the gap from the port time to the release of the head frame
+  // Measure the gap from the port time to the release of the head frame, the
+  // seconds in two halves
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      txp_gap_s1  <= {GAP_WIDTH{1'b0}};
-      txp_wrap_s1 <= 1'b0;
+      txp_gap_s1      <= {GAP_WIDTH{1'b0}};
+      txp_sec_low_s1  <= {(SEC_HALF + 1) {1'b0}};
+      txp_sec_high_s1 <= {SEC_HALF{1'b0}};
     end else begin
-      txp_gap_s1  <= {2'b00, desc_release_ns} - {2'b00, port_time[NS_FIELD_WIDTH-1:0]};
-      txp_wrap_s1 <= desc_release_sec ^ port_time[NS_FIELD_WIDTH];
+      txp_gap_s1      <= {2'b00, desc_release_ns} - {2'b00, port_ns};
+      txp_sec_low_s1  <= {1'b0, desc_release_sec[SEC_HALF-1:0]} - {1'b0, port_sec[SEC_HALF-1:0]};
+      txp_sec_high_s1 <= desc_release_sec[SEC_HALF+:SEC_HALF] - port_sec[SEC_HALF+:SEC_HALF];
     end
   end
 
-  // Correct the gap across a second boundary
+  // Tell whether the release lies in the same, the next or the previous
+  // second. The low half holds a signed difference, so a difference of one
+  // can also show as a high half of one with a low half of one less than
+  // minus the low range, or the mirror of that.
+  assign sec_high_zero = (txp_sec_high_s1 == {SEC_HALF{1'b0}});
+  assign sec_same = sec_high_zero & (txp_sec_low_s1 == {(SEC_HALF + 1) {1'b0}});
+  assign sec_next = (sec_high_zero & (txp_sec_low_s1 == {{SEC_HALF{1'b0}}, 1'b1})) |
+      ((txp_sec_high_s1 == {{(SEC_HALF - 1) {1'b0}}, 1'b1}) &
+       (txp_sec_low_s1 == {1'b1, {(SEC_HALF - 1) {1'b0}}, 1'b1}));
+  assign sec_previous = (sec_high_zero & (txp_sec_low_s1 == {(SEC_HALF + 1) {1'b1}})) |
+      ((txp_sec_high_s1 == {SEC_HALF{1'b1}}) & (txp_sec_low_s1 == {1'b0, {SEC_HALF{1'b1}}}));
+
+  // Correct the gap across a second boundary. A release further away has
+  // passed or lies far ahead after a time step, and is due either way.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txp_gap_s2 <= {GAP_WIDTH{1'b0}};
-    end else if (!txp_wrap_s1) begin
-      txp_gap_s2 <= txp_gap_s1;
-    end else if (txp_gap_s1[GAP_WIDTH-1]) begin
-      txp_gap_s2 <= txp_gap_s1 + ONE_SECOND;
+      txp_far_s2 <= 1'b0;
     end else begin
-      txp_gap_s2 <= txp_gap_s1 - ONE_SECOND;
+      txp_far_s2 <= ~(sec_same | sec_next | sec_previous);
+      if (sec_next) begin
+        txp_gap_s2 <= txp_gap_s1 + ONE_SECOND;
+      end else if (sec_previous) begin
+        txp_gap_s2 <= txp_gap_s1 - ONE_SECOND;
+      end else begin
+        txp_gap_s2 <= txp_gap_s1;
+      end
     end
   end
 
@@ -154,7 +186,7 @@ module pgt_tx_port #(
     if (!rst_n) begin
       txp_due_s3 <= 1'b0;
     end else begin
-      txp_due_s3 <= ($signed(txp_gap_s2) <= $signed(DUE_LEAD)) |
+      txp_due_s3 <= txp_far_s2 | ($signed(txp_gap_s2) <= $signed(DUE_LEAD)) |
           ($signed(txp_gap_s2) > $signed(AHEAD_LIMIT));
     end
   end
@@ -177,7 +209,7 @@ module pgt_tx_port #(
   // Start once the whole frame, or its preload, is here
   assign start_need = (desc_words < START_THRESHOLD) ? desc_words : START_THRESHOLD;
   assign start_ok = ~txp_active & ~txp_drain & ~txp_open & desc_rd_valid & fifo_rd_valid &
-      ~release_wait & ({{(TXD_WORDS_WIDTH - 5) {1'b0}}, fifo_rd_used} >= start_need);
+      ~release_wait & ({{(TXD_WORDS_WIDTH - FIFO_USED_WIDTH) {1'b0}}, fifo_rd_used} >= start_need);
 
   // Cut the head word into beats
   assign beat_final = head_last ? head_count_m1[3:KEEP_LOG2] : BEAT_FINAL;

@@ -29,16 +29,39 @@ Receive bridge
 --------------
 
 The port side packs the MAC client into 128-bit words and sends them to the
-core through a gray-coded asynchronous FIFO of 136-bit entries, 32 deep at 10G
-and 16 deep at 1G. The entry is split over two FIFOs of 68 bits that move in
-step, so that each flop array stays within the 4,096 bits that the synthesis
-flow accepts outside the RAM wrappers. A half is offered a push only when both
-halves have room and a pop only when both hold a word. Each frame opens with a header entry that holds its
+core through a gray-coded asynchronous FIFO of 136-bit entries. The entry is
+split over two FIFOs of 68 bits that move in step, so that each flop array
+stays within the 4,096 bits that the synthesis flow accepts outside the RAM
+wrappers. A half is offered a push only when both halves have room and a pop
+only when both hold a word. Each frame opens with a header entry that holds its
 start-of-frame time from the port's time follower. A frame is taken only while
 the FIFO has room for its header and a closing entry, and a word is written
 only if one slot stays free behind it, so a frame cut by a full FIFO always
-ends with an entry marked truncated. The depth lets the core side stall for
-about 230 core cycles at 10G before a frame is cut.
+ends with an entry marked truncated.
+
+The FIFO only has to ride out a stall of the core side, because the core side
+drains it faster than any port fills it. The stalls that the design allows are
+a bank wake of up to 255 core cycles, less the part hidden by requesting the
+next cell early, and waits for the write port, the commit queue and the
+lookups. At 10G, 32 entries leave 31 data entries before a cut, which at one
+word per 12.8 ns is about 400 ns, or 230 core cycles. A 1G port delivers a word
+every 128 ns, so the same stall needs a tenth of the entries. Three data
+entries and the free entry behind them make four, which is also the floor for
+the rules above, and four entries ride out about 380 ns. At 1G a cell holds
+1 µs of words, so a bank wake is hidden entirely behind the early request.
+
+=========  =======  ========  ============  ============  =============
+Port       FIFO     Stage     Write queue   Commit queue  Ride-out
+=========  =======  ========  ============  ============  =============
+10G (0-1)  32       2         2             4             230 cycles
+1G (2-7)   4        1         1             2             230 cycles
+=========  =======  ========  ============  ============  =============
+
+A stage or write queue of one entry takes a word every other core cycle, which
+is 38 times the word rate of a 1G port. At 10G both keep two entries, so that
+the engine takes one entry per cycle there as before. The commit queue holds the frames that have ended but wait for
+their lookup response or the commit arbiter. A minimum frame takes 67 ns at
+10G and 672 ns at 1G, so two frames cover 800 core cycles of commit wait at 1G.
 
 The FIFO is reset by the core reset only. During a port reset the port side
 writes nothing, and the core side cuts its frame in progress, then goes on
@@ -47,12 +70,22 @@ of no cells and drops the data entries, so every frame taken before the reset
 is counted. While the port is disabled, the core side drops the entries
 without a count, as the rules for a disabled port require.
 
+The port side follows the client's framing under the core reset alone, and
+remembers whether it has seen the start of the frame that is running. A frame
+seen at its start, whether it was taken or dropped whole, has its count from
+the core side or from its mark, so its tail after a port reset is dropped
+without another. Only a frame whose start fell inside the reset is counted for
+its tail, by a mark.
+
 In the core, a two-entry stage feeds a frame engine that takes one entry per
 cycle. It parses word 0 and issues the destination lookup at once, takes the
 R-tag sequence number from word 1, and writes data from word 1 of the first
-cell through a two-entry write queue. One spare cell, linked to the frame's
-latest cell, is always held, so a new cell costs no wait. A finished frame
-waits in a four-entry commit queue while the engine goes on with the next one.
+cell through the write queue. One spare cell, linked to the frame's latest
+cell, is held while the port is enabled, so a new cell costs no wait. A
+disabled port returns its spare as a commit of one cell with status TRUNCATED
+that is flagged so that no counter sees it, and it requests no cell until it is
+enabled again. A finished frame waits in the commit queue while the engine
+goes on with the next one.
 It is committed once its last word has been accepted, its lookup response has
 arrived and no cell request still names one of its cells. With the lookup
 answered, the commit record leaves about 10 core cycles after the last client
@@ -60,7 +93,10 @@ beat.
 
 The time follower of each port takes a core time snapshot every 256 core
 cycles through a multi-bit handshake, adds a fixed crossing compensation and
-advances by the nominal port period in between.
+advances by the nominal port period in between. A step posts one extra
+snapshot at once, and so does the end of a reset of either side. The follower
+checker flags two snapshots less than 128 core cycles apart with neither cause
+in the 256 cycles before the second.
 
 Lookup
 ------
@@ -248,30 +284,68 @@ Transmit bridge
 The core side of ``pgt_tx_bridge`` takes the header word of each frame and
 applies the R-tag edit of the port role. It shifts the data words by six
 bytes around byte 12, or byte 16 behind a VLAN tag. Each path has its own
-edit stage, a 16-word FIFO and a small descriptor FIFO, because the words of
-the two paths arrive interleaved. A word that is not written returns its
-credit at once. A slot freed on the port side returns one through a Gray
-count. An insert that adds a word keeps the header's credit for it, so the
-buffer never holds more than 16 credits.
+edit stage, word FIFO and descriptor FIFO, because the words of the two paths
+arrive interleaved. The edit stage writes both FIFOs straight from its input
+register. A word that is not written returns its credit at once. A slot freed
+on the port side returns one through a Gray count. An insert that adds a word
+keeps the header's credit for it, so the buffer never holds more credits than
+the FIFO has words.
+
+The word FIFO of a path holds the path's credit loop at the port's rate. A
+credit leaves the read engine with a word and comes back when the port side
+pops that word. Around the loop are the longest read wait of 132 ns, about 9
+core cycles of read pipeline, crossing and credit return (15 ns), and about 4
+port cycles of synchronizer and Gray count (26 ns at 10G, 32 ns at 1G). While
+the loop runs, the client goes on taking the words already there, so the FIFO
+needs the loop time in words plus the word that is being sent. The Gray-coded
+FIFO takes a power of two.
+
+=========  ==========  ==============  ===============  ===========
+Port       Word time   Credit loop     Words needed     Word FIFO
+=========  ==========  ==============  ===============  ===========
+10G (0-1)  12.8 ns     about 173 ns    13.5 + 1         16
+1G (2-7)   128 ns      about 179 ns    1.4 + 1          4
+=========  ==========  ==============  ===============  ===========
+
+The read engine starts each path with as many credits as its FIFO has words
+(``PGT_TXF_CREDITS_XG`` and ``PGT_TXF_CREDITS_GE``). The descriptor FIFO holds
+one entry per frame that is not yet presented. A frame takes at least four
+words after any R-tag edit, and a header needs a credit to be read, so a path
+has at most one frame per four words of its FIFO that waits whole, plus one
+whose header has arrived before its words. One more entry covers the slot that
+the write side still sees as used while the pop crosses. That makes 6 at 10G
+and 3 at 1G, rounded up to 8 and 4.
 
 The port side presents a frame once 12 words (10G) or 2 words (1G) of it are
 in the FIFO, or the whole frame if it is shorter. This preload covers the
 longest read wait of 132 ns. Beats leave the FIFO head without an output
-register, so the first beat appears 3 core cycles plus 2 to 3 port cycles
+register, so the first beat appears 2 core cycles plus 2 to 3 port cycles
 after the last preload word is read. If the FIFO runs dry, or the core is
 reset or the port disabled in mid-frame, the next beat carries ``last`` and
 ``error``, and the rest of that frame is discarded.
 
 A frame is counted in TX_EXPRESS or TX_PREEMPT when its last beat transfers
 without the error flag. The port side counts these per path and carries each
-one to the core through a pulse synchronizer, as it does for underruns. A frame
-that has been read whole but is cut while it waits in the FIFO, for its
-release or behind a stalled client, is therefore not counted.
+one to the core through a pulse synchronizer, as it does for underruns. The
+counts and their synchronizers are reset by the core reset alone, so a count
+on its way survives a port transmit reset or a disable that follows the last
+beat at once. A frame that has been read whole but is cut while it waits in
+the FIFO, for its release or behind a stalled client, is not counted.
 
-The release time of a timed frame travels in the frame's descriptor. The port
-side compares it with the port's time follower in three registered steps: the
-nanosecond difference, a correction of one second when bit 0 of the seconds
-differs, and the decision. The result is three port cycles old, and the beat
+The release time of a timed frame travels in the frame's descriptor. The read
+bus carries only bit 0 of its seconds, so the core side places it in whole
+seconds when the header arrives. A release lies within a second of the time
+at which its frame is read, so a bit 0 that differs from the core time's
+means the next second when the nanoseconds are smaller, and the previous one
+otherwise. The 48-bit seconds are finished in two 24-bit halves, the second
+in the edit stage. The port side compares the release with the port's time
+follower in three registered steps. The first forms the nanosecond difference
+and the seconds difference in two halves. The second tells from these whether
+the release lies in the same, the next or the previous second of the follower
+and corrects the gap by one second, or marks it far. The third decides. A far
+release has passed or lies more than a second ahead after a time step, so it
+is due at once, and a step of a multiple of two seconds no longer looks like
+no step. The result is three port cycles old, and the beat
 is sampled at the end of the cycle in which it is shown, so the frame is
 presented once the gap is at most 3.5 port cycles (22 ns at 10G, 28 ns at
 1G). Its first beat then falls on the port edge nearest the opening. The
@@ -281,6 +355,11 @@ follower has not loaded its first snapshot, or when the release lies more than
 4,096 ns ahead. A legal release is at most ``L_max`` ahead, so a larger gap
 can only come from a time step, and the path must not wait for it. A frame
 without a release time is presented as soon as its preload is in.
+
+Note that the seconds are placed with the core time of the header's arrival,
+a few core cycles after the release was chosen. A step of a second or more in
+those cycles places the release in the wrong second, and the frame then goes
+at once or waits up to 4,096 ns.
 
 ``tx_hold`` is ``gsc_hold`` through a two-flop synchronizer. ``tx_lpi_req``
 follows ``gsc_lpi`` through the same synchronizer, but it rises only while no
@@ -427,10 +506,11 @@ highest such bank goes to sleep, one per cycle. A grant from the bank resets the
 count. ``bank_sleep[b]`` drives the sleep input of the bank's RAM wrapper, whose
 simulation model refuses and reports any access while it is high.
 
-Note that every receive bridge holds a spare cell, even while its port is
-disabled, and the bank that holds it cannot sleep. After reset these cells are
-all in bank 0, which the reset marks keep awake anyway. After heavy traffic
-they can sit in any bank and keep it awake.
+Note that the receive bridge of every enabled port holds a spare cell, and the
+bank that holds it cannot sleep. A disabled port returns its spare, so only
+ports in use keep banks awake. After the ports are enabled these cells are in
+bank 0, which the reset marks keep awake anyway. After heavy traffic they can
+sit in any bank and keep it awake.
 
 Every unit in the core runs on one of the 21 slice clocks. ``pgt_power_ctrl``
 holds the enables, one ``pgt_clock_gate`` per slice, the FRER scan tick and the

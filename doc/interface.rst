@@ -138,17 +138,19 @@ counted in TRUNCATED when the next frame starts.
 
 A frame whose first beat arrives in the first port cycle after the reset ends,
 or later, is received normally. If ``valid`` is high in that first cycle and was
-also high in the last cycle of the reset, the beat belongs to a frame whose
-start was missed. Such a tail is discarded up to its last beat and counted once
-in TRUNCATED.
+also high in the last cycle of the reset, the beat belongs to a frame that is
+still running. Its tail is discarded up to its last beat.
 
-Note that one frame cut by a short receive reset can therefore be counted twice,
-once for the part the core side had started and once for its tail. The core
-side has started a frame once its first 16 bytes have crossed the FIFO. A frame
-whose first beat came at least 24 port cycles (1G) or 6 port cycles (10G)
-before the reset has been started, and one whose first beat came fewer than 16
-(1G) or 2 (10G) port cycles before has not. In between, either count is
-correct, so a test should place its reset outside that range.
+Every frame that a receive reset cuts is counted exactly once in TRUNCATED,
+however short the reset. A frame whose first beat arrived before the reset is
+counted for the part taken before the reset, and its tail after the reset is
+not counted again. This holds whether the core side had started the frame or
+found only its first entries in the FIFO, and also for a frame dropped whole at
+its first beat for lack of room. A frame whose first beat arrived while the
+reset was asserted and which is still running when the reset ends is counted
+once for its tail. A frame that starts and ends within the reset is not
+counted. Marks of frames dropped whole that still wait for a free entry when
+the reset starts are lost, so those frames are not counted.
 
 Port transmit reset
 ~~~~~~~~~~~~~~~~~~~
@@ -173,7 +175,10 @@ Port enable
 queues (frames removed and their references released, not counted). A frame in
 progress on a transmit client ends with the error flag, as at a core reset,
 before ``port_clk_en[p]`` falls. A frame in progress on the receive side ends
-as TRUNCATED.
+as TRUNCATED. A disabled port holds no buffer cell. Its receive bridge returns
+the cell it keeps in reserve for its next frame within 512 core cycles of the
+write that disables the port, without a count, and takes a new one only when
+the port is enabled again.
 
 When ``PORT_ENABLE[p]`` is set, ``port_clk_en[p]`` rises in the next core cycle.
 A frame whose first beat arrives 16 port cycles or more after the enabling
@@ -245,7 +250,7 @@ Port       Entries  Data entries before  Core stall that fills it at line rate
                     a cut
 =========  =======  ===================  ==========================================
 10G (0-1)  32       31 (496 bytes)       about 400 ns (230 core cycles at 600 MHz)
-1G (2-7)   16       15 (240 bytes)       about 1.9 µs (1,150 core cycles at 600 MHz)
+1G (2-7)   4        3 (48 bytes)         about 380 ns (230 core cycles at 600 MHz)
 =========  =======  ===================  ==========================================
 
 The port side counts the entries still waiting for the core, including the
@@ -274,12 +279,12 @@ next frame after the FIFO has emptied is received whole.
 The core side takes one entry per core cycle and writes at most one word of
 each port every three core cycles. At 600 MHz it empties the FIFO faster than
 any port fills it, so the FIFO fills only while the core side stalls for the
-time given in the table. The core side of a port stalls when four of its
-frames wait for commit, when four of its lookups are unanswered, when its next
+time given in the table. The core side of a port stalls when four (10G) or two
+(1G) of its frames wait for commit, when four of its lookups are unanswered, when its next
 cell waits for a bank wake, or while the buffer write port is busy. The design
 is sized so that none of these lasts that long at 600 MHz. The longest is a bank wake of up to 255 cycles
 (``BANK_TIMING[7:0]``), and the port requests its next cell when it takes the
-current one, which hides about 55 cycles of it at 10G.
+current one, which hides about 55 cycles of it at 10G and all of it at 1G.
 
 The FIFO does fill when the core clock runs below three times the rate at
 which a port delivers words. A 10G port that receives long frames back to back delivers a
@@ -325,11 +330,25 @@ whole frames and gives an express frame the wire at the next frame boundary.
 Frame start and the transmit FIFO
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A frame is presented on its client only after its first ``P`` data words of
-16 bytes have reached the port side, or the whole frame if it is shorter. ``P``
-is 12 at 10G and 2 at 1G. This preload covers the worst read wait in the core,
-so a started frame never runs dry. A frame started for a gate opening is in
-addition held until the opening (see `Gate scheduler`_).
+Each transmit client has its own FIFO of 16-byte words and its own FIFO of
+frame descriptors, sized for the port's rate:
+
+=========  ==========  ===========  ===========
+Port       Words       Descriptors  Preload P
+=========  ==========  ===========  ===========
+10G (0-1)  16          8            12
+1G (2-7)   4           4            2
+=========  ==========  ===========  ===========
+
+The core reads a word for a client only while that client's FIFO has room for
+it, so a FIFO never overflows. A frame is presented on its client only after
+its first ``P`` data words have reached the port side, or the whole frame if it
+is shorter. This preload covers the worst read wait in the core, so a started
+frame never runs dry. A frame started for a gate opening is in addition held
+until the opening (see `Gate scheduler`_). The opening is compared with the
+port's follower in full, seconds included, so a time step of any size, a
+multiple of two seconds among them, lets a held frame go at once when its
+opening has passed or lies more than 4,096 ns ahead.
 
 Should the FIFO of a frame in progress run dry anyway, the port presents a beat
 with ``last`` and ``error`` high in place of the missing one, counts
@@ -357,7 +376,10 @@ Frames cut short
        reset.
 
 Frames cut short are not counted in TX_EXPRESS or TX_PREEMPT, which count only
-frames whose last beat transferred without the error flag.
+frames whose last beat transferred without the error flag. Such a frame is
+counted exactly once, also when a port transmit reset or a disable of the port
+follows its last beat at once. A core reset clears the counters, and a count
+still on its way when it starts is lost with them.
 
 Time
 ----
@@ -625,10 +647,11 @@ The buffer holds 8,192 words of 128 bits (1 Mbit) in eight banks. It is
 allocated in cells of 128 bytes, 1,024 cells in all, and a stored frame takes
 ``ceil((length + 16) / 128)`` cells, at most 13. A frame is queued once per
 destination port, as a replica. Replicas share the stored frame and take one of
-2,048 descriptors each. Each receive bridge keeps one free cell in reserve for
-its next frame, including while its port is disabled, so ``FREE_CELLS`` reads
-1,016 when the switch is idle. Each port has eight queues, one per traffic class
-(queue ``q = port * 8 + class``). Frames leave a queue in the order they were
+2,048 descriptors each. The receive bridge of every enabled port keeps one free
+cell in reserve for its next frame, and a disabled port keeps none (see
+`Port enable`_). ``FREE_CELLS`` therefore reads 1,024 less the number of
+enabled ports when the switch is idle, 1,016 with all ports enabled. Each port
+has eight queues, one per traffic class (queue ``q = port * 8 + class``). Frames leave a queue in the order they were
 committed to it. Frames from one ingress port to one queue keep their arrival
 order.
 
@@ -906,7 +929,7 @@ Selection                                                3 Tc         3 Tc
 Dequeue                                                  2 Tc         2 Tc
 Read grants of the header word and ``P`` data words      (1 + P) Tc   218 Tc
 RAM read                                                 3 Tc         3 Tc
-Edit and FIFO write                                      3 Tc         3 Tc
+Edit and FIFO write                                      2 Tc         2 Tc
 FIFO crossing to the client                              2 Tp         3 Tp
 =======================================================  ===========  ===========
 
@@ -940,11 +963,11 @@ words in that time, so ``P`` = 12 at 10G and 2 at 1G cover it.
 ====  ============================  ============================
 Port  ``L_min``                     ``L_max``
 ====  ============================  ============================
-10G   24 Tc + 2 Tp = 52.8 ns        232 Tc + 3 Tp = 405.9 ns
-1G    14 Tc + 2 Tp = 39.3 ns        232 Tc + 3 Tp = 410.7 ns
+10G   23 Tc + 2 Tp = 51.1 ns        232 Tc + 3 Tp = 405.9 ns
+1G    13 Tc + 2 Tp = 37.7 ns        232 Tc + 3 Tp = 410.7 ns
 ====  ============================  ============================
 
-``L_max`` rounds the sum of the longest column (229 Tc) up to 232 Tc. A frame
+``L_max`` rounds the sum of the longest column (228 Tc) up to 232 Tc. A frame
 shorter than ``P`` data words is presented as soon as it is complete, so its
 shortest latency is correspondingly less. The scheduler evaluates gate
 openings ``L_max`` early, and the guard band assumes ``L_max``.
@@ -1167,7 +1190,9 @@ core reset all banks are awake and usable.
   (``BANK_TIMING[23:16]`` core cycles). Of several such banks, the
   highest-numbered sleeps first. An allocation from the bank restarts its
   hold-off.
-* A bank that holds an allocated cell never sleeps.
+* A bank that holds an allocated cell never sleeps. The cell that a receive
+  bridge keeps in reserve counts, but a disabled port keeps none, so a bank
+  is never kept awake for a port that is not in use.
 
 The high mark must be at least the low mark. With the reset marks (64 and 192),
 an idle buffer keeps two banks awake. After reset these are banks 0 and 1.
@@ -1253,7 +1278,7 @@ Offset  Register          Access  Reset         Fields
 0x02C   FRER_TICK         RW      0x0009_27C0   [23:0] core cycles per tick
 0x030   FRER_LATENT       RW      0x0010_03E8   [15:0] test period in ticks,
                                                 [31:16] difference threshold
-0x034   FREE_CELLS        RO      0x0000_03F8   [10:0] free cells, not counting
+0x034   FREE_CELLS        RO      0x0000_0400   [10:0] free cells, not counting
                                                 the cells the receive bridges
                                                 hold in reserve
 0x038   FREE_DESC         RO      0x0000_0800   [11:0] free descriptors

@@ -157,7 +157,8 @@ module pgt_tx_bridge (
   reg                         txb_release_borrow_s1;
   wire                        txb_release_other;
   wire                        txb_release_later;
-  wire [      REL_SEC_HALF:0] txb_release_low;
+  wire [      REL_SEC_HALF:0] txb_release_up;
+  wire [      REL_SEC_HALF:0] txb_release_down;
   wire [  REL_FULL_WIDTH-1:0] txb_release_full;
 
   // Write ready and fill levels are only checked. Credits keep every word
@@ -264,9 +265,8 @@ module pgt_tx_bridge (
   // whole seconds, so a time step of any size is seen there.
   assign txb_release_other = txw_release[REL_NS_WIDTH] ^ ptp_time[PGT_NS_WIDTH];
   assign txb_release_later = (txw_release[REL_NS_WIDTH-1:0] < ptp_time[REL_NS_WIDTH-1:0]);
-  assign txb_release_low = {1'b0, ptp_time[PGT_NS_WIDTH+:REL_SEC_HALF]} +
-      (!txb_release_other ? {(REL_SEC_HALF + 1) {1'b0}} :
-       txb_release_later ? {{REL_SEC_HALF{1'b0}}, 1'b1} : {(REL_SEC_HALF + 1) {1'b1}});
+  assign txb_release_up = {1'b0, ptp_time[PGT_NS_WIDTH+:REL_SEC_HALF]} + 1'b1;
+  assign txb_release_down = {1'b0, ptp_time[PGT_NS_WIDTH+:REL_SEC_HALF]} - 1'b1;
 
   // Register the read bus
   always @(posedge slice_clk or negedge txb_core_rst_n) begin
@@ -293,17 +293,23 @@ module pgt_tx_bridge (
       end
       if (txw_valid && txw_first) begin
         txb_release_ns_s1 <= txw_release[REL_NS_WIDTH-1:0];
-        txb_release_low_s1 <= txb_release_low[REL_SEC_HALF-1:0];
+        if (!txb_release_other) begin
+          txb_release_low_s1 <= ptp_time[PGT_NS_WIDTH+:REL_SEC_HALF];
+        end else if (txb_release_later) begin
+          txb_release_low_s1 <= txb_release_up[REL_SEC_HALF-1:0];
+        end else begin
+          txb_release_low_s1 <= txb_release_down[REL_SEC_HALF-1:0];
+        end
         txb_release_high_s1 <= ptp_time[PGT_NS_WIDTH+REL_SEC_HALF+:REL_SEC_HALF];
         txb_release_carry_s1 <= txb_release_other & txb_release_later &
-            txb_release_low[REL_SEC_HALF];
+            txb_release_up[REL_SEC_HALF];
         txb_release_borrow_s1 <= txb_release_other & ~txb_release_later &
-            txb_release_low[REL_SEC_HALF];
+            txb_release_down[REL_SEC_HALF];
       end
     end
   end
 
-  // Finish the seconds in the next stage, where the editor registers them
+  // Finish the seconds on the way into the descriptor FIFO
   assign txb_release_full = {
     txb_release_high_s1 +
         (txb_release_carry_s1 ? {{(REL_SEC_HALF - 1) {1'b0}}, 1'b1} :

@@ -148,8 +148,9 @@ Missed or unmeasured targets:
   a zero minimum input delay, which hold repair in place and route is expected to fix.
 - The design is 1,087,563 cells after synthesis (`make synth`), with 193,729 flops and 184 RAM
   macros. The transmit bridges (333,790 cells for eight), the gate scheduler (254,026 cells,
-  41,290 flops) and the receive bridges (224,865 cells for eight) are the largest units, and
-  their flop counts have not been reviewed against their rates.
+  41,290 flops) and the receive bridges (224,865 cells for eight) are the largest units. These
+  figures predate the sizing of the bridge FIFOs for their port rates, and `make synth` has not
+  been run since, so the 120,000-flop target is unmeasured.
 - The CI run is just above half an hour on eight cores: lint, elab and `make test` took 22
   minutes in `.ci/run` from a clean clone (the top-level bench takes about 9 minutes to
   compile), and `make formal`, `make coverage` and `make mutants` 10 more (mutants 8.6 minutes
@@ -190,18 +191,19 @@ Weaknesses:
   queue empties, which the power checker asserts.
 - An offer that waits one or two cycles for `start_ready` starts later than its decision, and
   only the rounding slack of `L_max` covers that wait (by reading).
-- The transmit port side compares only bit 0 of the seconds with a release time, so a time step
-  of exactly 2 s looks like no step.
-- A frame that finishes at its client just as the core side resets can lose its TX count in the
-  pulse synchronizer.
+- The transmit bridge places a release in whole seconds with the core time at which the
+  frame's header arrives, a few core cycles after the release was chosen. A time step of a
+  second or more in those cycles places it in the wrong second, so the frame can wait up to
+  4,096 ns where the specification's Time steps section asks for at once (by reading, not
+  tested). No test steps the time by exactly 2 s.
 - The gate scheduler slice is held 38 cycles after its work, a sum of pipeline stages that is an
   upper bound found by reasoning. The holds of the ingress, egress, lookup, FRER and buffer
   slices (12 to 16 cycles) are not derived from their pipelines. The wake lead of the gate
   slice is 32 ns, and only the power checker's assertion that no event comes due while the
   slice sleeps tests it.
-- Each receive bridge holds one cell in reserve even while its port is disabled, as the
-  specification requires. After heavy traffic these cells can keep one or more extra banks
-  awake.
+- The receive bridge of each enabled port holds one cell in reserve. After heavy traffic these
+  cells can keep one or more extra banks awake. No test reads `FREE_CELLS` with some ports
+  disabled.
 - The per-port counters keep their low bits in flops and their high bits in RAM, updated by a
   sweep that must finish (240 cycles) before a low part can carry twice (1,024 cycles). Only a
   bound assertion checks this.
@@ -211,9 +213,8 @@ Weaknesses:
 - The write arbiter takes at most one word per bridge every 3 cycles, and a word whose bank was
   read in the previous cycle waits one cycle more.
 - Frames still in a receive FIFO when a port receive reset starts are now counted as truncated,
-  but no test places a receive reset right behind a short frame. By reading, the specification
-  counts a frame cut by a short receive reset twice (once more for its tail) where the RTL
-  counts it once.
+  but no test places a receive reset right behind a short frame, and none checks that a frame
+  cut by a short receive reset is counted once.
 - Aging has the lowest priority in the lookup pipeline. Under lookups in every cycle it falls
   behind, and after more than 1,023 missed periods visits are lost.
 - The simulations have no metastability model, so a faulty clock-domain crossing shows up

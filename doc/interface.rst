@@ -395,8 +395,10 @@ Port time followers
 ~~~~~~~~~~~~~~~~~~~
 
 Each port domain keeps its own copy of the time. The core sends a snapshot of
-``ptp_time`` to every follower through a handshake every 256 core cycles, and
-at once after ``ptp_step``. The follower loads the snapshot plus a fixed
+``ptp_time`` to every follower through a handshake every 256 core cycles, at
+once after ``ptp_step``, and once after a reset of either side of the
+follower. It sends no other, so two snapshots less than 128 core cycles apart
+always have a step or a reset in the 256 core cycles before the second. The follower loads the snapshot plus a fixed
 compensation for the crossing, and then adds the nominal port period every port
 cycle (6.4 ns at 10G, carrying the fraction internally, and 8 ns at 1G).
 

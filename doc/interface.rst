@@ -141,16 +141,16 @@ or later, is received normally. If ``valid`` is high in that first cycle and was
 also high in the last cycle of the reset, the beat belongs to a frame that is
 still running. Its tail is discarded up to its last beat.
 
-Every frame that a receive reset cuts is counted exactly once in TRUNCATED,
-however short the reset. A frame whose first beat arrived before the reset is
-counted for the part taken before the reset, and its tail after the reset is
-not counted again. This holds whether the core side had started the frame or
-found only its first entries in the FIFO, and also for a frame dropped whole at
-its first beat for lack of room. A frame whose first beat arrived while the
-reset was asserted and which is still running when the reset ends is counted
-once for its tail. A frame that starts and ends within the reset is not
-counted. Marks of frames dropped whole that still wait for a free entry when
-the reset starts are lost, so those frames are not counted.
+A frame that a receive reset cuts is counted once in TRUNCATED, however short
+the reset, with the one exception given last. A frame whose first beat arrived
+before the reset is counted for the part taken before the reset, and its tail
+after the reset is not counted again. This holds whether the core side had
+started the frame or found only its first entries in the FIFO, and also for a
+frame dropped whole at its first beat for lack of room. A frame whose first beat
+arrived while the reset was asserted and which is still running when the reset
+ends is counted once for its tail. A frame that starts and ends within the reset
+is not counted. Marks of frames dropped whole that still wait for a free entry
+when the reset starts are lost, so those frames are not counted.
 
 Port transmit reset
 ~~~~~~~~~~~~~~~~~~~
@@ -276,15 +276,16 @@ cannot predict which frame is cut. It can check that every frame sent during
 an overflow is either received or counted once in TRUNCATED, and that the
 next frame after the FIFO has emptied is received whole.
 
-The core side takes one entry per core cycle and writes at most one word of
-each port every three core cycles. At 600 MHz it empties the FIFO faster than
-any port fills it, so the FIFO fills only while the core side stalls for the
-time given in the table. The core side of a port stalls when four (10G) or two
-(1G) of its frames wait for commit, when four of its lookups are unanswered, when its next
-cell waits for a bank wake, or while the buffer write port is busy. The design
-is sized so that none of these lasts that long at 600 MHz. The longest is a bank wake of up to 255 cycles
-(``BANK_TIMING[7:0]``), and the port requests its next cell when it takes the
-current one, which hides about 55 cycles of it at 10G and all of it at 1G.
+The core side takes one entry per core cycle and writes at most one word of each
+port every three core cycles. At 600 MHz it empties the FIFO faster than any
+port fills it, so the FIFO fills only while the core side stalls for the time
+given in the table. The core side of a port stalls when four (10G) or two (1G)
+of its frames wait for commit, when four of its lookups are unanswered, when its
+next cell waits for a bank wake, or while the buffer write port is busy. The
+design is sized so that none of these lasts that long at 600 MHz. The longest is
+a bank wake of up to 255 cycles (``BANK_TIMING[7:0]``), and the port requests
+its next cell when it takes the current one, which hides about 55 cycles of it
+at 10G and all of it at 1G.
 
 The FIFO does fill when the core clock runs below three times the rate at
 which a port delivers words. A 10G port that receives long frames back to back delivers a
@@ -396,11 +397,12 @@ Port time followers
 
 Each port domain keeps its own copy of the time. The core sends a snapshot of
 ``ptp_time`` to every follower through a handshake every 256 core cycles, at
-once after ``ptp_step``, and once after a reset of either side of the
-follower. It sends no other, so two snapshots less than 128 core cycles apart
-always have a step or a reset in the 256 core cycles before the second. The follower loads the snapshot plus a fixed
-compensation for the crossing, and then adds the nominal port period every port
-cycle (6.4 ns at 10G, carrying the fraction internally, and 8 ns at 1G).
+once after ``ptp_step``, and once after a reset of either side of the follower.
+It sends no other, so two snapshots less than 128 core cycles apart always have
+a step or a reset in the 256 core cycles before the second. The follower loads
+the snapshot plus a fixed compensation for the crossing, and then adds the
+nominal port period every port cycle (6.4 ns at 10G, carrying the fraction
+internally, and 8 ns at 1G).
 
 The error of a follower has four parts. The handshake is sampled by the port
 clock, so its latency varies by one port cycle, and the compensation is set to
@@ -651,11 +653,11 @@ allocated in cells of 128 bytes, 1,024 cells in all, and a stored frame takes
 destination port, as a replica. Replicas share the stored frame and take one of
 2,048 descriptors each. The receive bridge of every enabled port keeps one free
 cell in reserve for its next frame, and a disabled port keeps none (see
-`Port enable`_). ``FREE_CELLS`` therefore reads 1,024 less the number of
-enabled ports when the switch is idle, 1,016 with all ports enabled. Each port
-has eight queues, one per traffic class (queue ``q = port * 8 + class``). Frames leave a queue in the order they were
-committed to it. Frames from one ingress port to one queue keep their arrival
-order.
+`Port enable`_). ``FREE_CELLS`` therefore reads 1,024 less the number of enabled
+ports when the switch is idle, 1,016 with all ports enabled. Each port has eight
+queues, one per traffic class (queue ``q = port * 8 + class``). Frames leave a
+queue in the order they were committed to it. Frames from one ingress port to
+one queue keep their arrival order.
 
 Commit
 ~~~~~~

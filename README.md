@@ -113,6 +113,13 @@ listed test that passes. `make mutants` does the same for a surviving mutant nam
 
 Failing checks:
 
+- Test `top/reset_core`: its audit right after the core reset, with every port still disabled,
+  expects `FREE_CELLS` 1,016. The specification (Port enable, Buffer and drops) now gives
+  1,024 there, because a disabled port keeps no reserve cell.
+- Test `top/reset_mid_frame`: the same audit after its core reset expects 1,016 with every port
+  disabled, where the specification gives 1,024.
+- Test `top/regs`: runs with no port enabled and expects the old `FREE_CELLS` reset value
+  (0x3F8) and 1,016 after a write, where the register map now gives 0x400.
 - Coverage is below its target for cover points. `make coverage` gives 97.0% of the RTL's lines
   and 97.9% of its branches as Verilator counts them (one point per block and per branch arm),
   above the 90% limit, but one of the 41 cover points of the bound checkers is never hit: an
@@ -122,9 +129,6 @@ Failing checks:
 - The receive FIFO overflows only with the core clock below about 234 MHz, so `rx_overflow`
   exercises the truncation at 100 MHz, where the other timing figures of the specification do
   not hold.
-- Mutant M31: with the time follower's post condition inverted, snapshots are sent back to back.
-  Stamps stay within the specification's 7 ns bound in ets_step, ets, ets_wrap, lpi_arrival
-  and swap_wake, so no test at that bound catches it.
 - Mutant M33: with the gate engine's `event_valid` reset to 1, every gate test still passes. Its
   only expected effect is one early wake after reset. A proof needs the scheduler around the
   engine and was not finished.

@@ -206,8 +206,10 @@ Weaknesses:
   slice is 32 ns, and only the power checker's assertion that no event comes due while the
   slice sleeps tests it.
 - The receive bridge of each enabled port holds one cell in reserve. After heavy traffic these
-  cells can keep one or more extra banks awake. No test reads `FREE_CELLS` with some ports
-  disabled.
+  cells can keep one or more extra banks awake. No top-level test disables a port after enabling
+  it, so the return of the reserve cell by a disabled port was seen only in a scratch probe of
+  the receive bridge alone (one commit of one cell, no count, a new request on enable), and no
+  test reads `FREE_CELLS` with some ports disabled.
 - The per-port counters keep their low bits in flops and their high bits in RAM, updated by a
   sweep that must finish (240 cycles) before a low part can carry twice (1,024 cycles). Only a
   bound assertion checks this.

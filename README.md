@@ -140,6 +140,13 @@ Failing checks:
   guard band's limit (2 ns inside it) waited for the long window.
 - Test `top/withdrawn_offer`: its only run had every timed step go back to time zero, and it was
   not run again after the fix. Whether it reaches `c_withdrawn` is not known.
+- Test `top/reset_core`: its audit right after the core reset, with every port still disabled,
+  expects `FREE_CELLS` 1,016. The specification (Port enable, Buffer and drops) now gives
+  1,024 there, because a disabled port keeps no reserve cell.
+- Test `top/reset_mid_frame`: the same audit after its core reset expects 1,016 with every port
+  disabled, where the specification gives 1,024.
+- Test `top/regs`: runs with no port enabled and expects the old `FREE_CELLS` reset value
+  (0x3F8) and 1,016 after a write, where the register map now gives 0x400.
 - Coverage is below its target for cover points. `make coverage` gives 97.0% of the RTL's lines
   and 97.9% of its branches as Verilator counts them (one point per block and per branch arm),
   above the 90% limit, but one of the 41 cover points of the bound checkers is never hit: an
@@ -149,9 +156,6 @@ Failing checks:
 - The receive FIFO overflows only with the core clock below about 234 MHz, so `rx_overflow`
   exercises the truncation at 100 MHz, where the other timing figures of the specification do
   not hold.
-- Mutant M31: with the time follower's post condition inverted, snapshots are sent back to back.
-  Stamps stay within the specification's 7 ns bound in ets_step, ets, ets_wrap, lpi_arrival
-  and swap_wake, so no test at that bound catches it.
 - Mutant M33: with the gate engine's `event_valid` reset to 1, every gate test still passes. Its
   only expected effect is one early wake after reset. A proof needs the scheduler around the
   engine and was not finished.
@@ -219,6 +223,13 @@ Missed or unmeasured targets:
   tests and coverage then lie on the longest chain, so it is expected to end well under 30
   minutes, but it has not been timed in a full run. Each run reports the start and length of
   every step.
+  41,290 flops) and the receive bridges (224,865 cells for eight) are the largest units. These
+  figures predate the sizing of the bridge FIFOs for their port rates, and `make synth` has not
+  been run since, so the 120,000-flop target is unmeasured.
+- The CI run is just above half an hour on eight cores: lint, elab and `make test` took 22
+  minutes in `.ci/run` from a clean clone (the top-level bench takes about 9 minutes to
+  compile), and `make formal`, `make coverage` and `make mutants` 10 more (mutants 8.6 minutes
+  for 35 rows in three shared bench builds and eight row builds).
 - There is no `make pnr` target, so place and route and the gate-level check from unknown values
   in Icarus have not been run. The register file's clock gate opens on `psel` directly, and the
   hold check of `psel` at that gate is left to place and route.
@@ -287,14 +298,23 @@ Weaknesses:
   of exactly 2 s looks like no step.
 - A frame that finishes at its client just as the core side resets can lose its TX count in the
   pulse synchronizer.
+- An offer that waits one or two cycles for `start_ready` starts later than its decision, and
+  only the rounding slack of `L_max` covers that wait (by reading).
+- The transmit bridge places a release in whole seconds with the core time at which the
+  frame's header arrives, a few core cycles after the release was chosen. A time step of a
+  second or more in those cycles places it in the wrong second, so the frame can wait up to
+  4,096 ns where the specification's Time steps section asks for at once (by reading, not
+  tested). No test steps the time by exactly 2 s.
 - The gate scheduler slice is held 38 cycles after its work, a sum of pipeline stages that is an
   upper bound found by reasoning. The holds of the ingress, egress, lookup, FRER and buffer
   slices (12 to 16 cycles) are not derived from their pipelines. The wake lead of the gate
   slice is 32 ns, and only the power checker's assertion that no event comes due while the
   slice sleeps tests it.
-- Each receive bridge holds one cell in reserve even while its port is disabled, as the
-  specification requires. After heavy traffic these cells can keep one or more extra banks
-  awake.
+- The receive bridge of each enabled port holds one cell in reserve. After heavy traffic these
+  cells can keep one or more extra banks awake. No top-level test disables a port after enabling
+  it, so the return of the reserve cell by a disabled port was seen only in a scratch probe of
+  the receive bridge alone (one commit of one cell, no count, a new request on enable), and no
+  test reads `FREE_CELLS` with some ports disabled.
 - The per-port counters keep their low bits in flops and their high bits in RAM, updated by a
   sweep that must finish (240 cycles) before a low part can carry twice (1,024 cycles). Only a
   bound assertion checks this.
@@ -304,9 +324,8 @@ Weaknesses:
 - The write arbiter takes at most one word per bridge every 3 cycles, and a word whose bank was
   read in the previous cycle waits one cycle more.
 - Frames still in a receive FIFO when a port receive reset starts are now counted as truncated,
-  but no test places a receive reset right behind a short frame. By reading, the specification
-  counts a frame cut by a short receive reset twice (once more for its tail) where the RTL
-  counts it once.
+  but no test places a receive reset right behind a short frame, and none checks that a frame
+  cut by a short receive reset is counted once.
 - Aging has the lowest priority in the lookup pipeline. Under lookups in every cycle it falls
   behind, and after more than 1,023 missed periods visits are lost.
 - The simulations have no metastability model, so a faulty clock-domain crossing shows up

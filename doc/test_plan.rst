@@ -164,8 +164,8 @@ Tests
      - Receive reset of port 3 200 cycles into a 1,000-byte frame, with the
        tail still arriving after the release, then a frame whose first beat
        falls in the first cycle after a second reset
-     - TRUNCATED counted twice for the cut frame, frame after the reset
-       received
+     - TRUNCATED counted once for the cut frame and not for its tail, frame
+       after the reset received
    * - ``reset_tx``
      - Transmit reset of port 4 with frames queued behind a stall
      - Queued frames kept, at most the frames in progress lost, first
@@ -217,7 +217,7 @@ Tests
        frame with its tail arriving after the release and a frame starting
        in the first cycle after a second reset, then a transmit reset of
        port 1 with frames queued behind a stall
-     - TRUNCATED for the cut frame and its tail, the frame after the reset
+     - TRUNCATED once for the cut frame, the frame after the reset
        received, the first transmit beat within ``L_max`` of the release
        with the MAC ready in the first cycle
    * - ``rx_reset_after_short``
@@ -227,8 +227,8 @@ Tests
        40 beats (1G) into a longer frame that keeps arriving through them.
      - The short frame received and delivered, or counted once in TRUNCATED
        and not delivered, with nothing else counted. Received when the reset
-       comes 48 cycles later. A frame cut by a short reset counted twice (its
-       start and its tail). The next frame on every port received whole.
+       comes 48 cycles later. A frame cut by a short reset counted once in
+       TRUNCATED, its tail not again. The next frame on every port received whole.
    * - ``tx_count_at_reset``
      - A core reset asserted from 8 port cycles before to 2 cycles after the
        transfer of the last beat of an express frame, at ports 4 (1G, 300
@@ -399,8 +399,8 @@ Tests
        again, 300 µs of idle each.
      - With every port disabled, the banks awake before it less those the
        sleep rules send to sleep once every cell is free, every slice enable
-       below 5% of cycles disabled and enabled, ``FREE_CELLS`` back at 1,016
-       after enabling
+       below 5% of cycles disabled and enabled, ``FREE_CELLS`` 1,024 while
+       disabled and back at 1,016 after enabling
 
 Every test that carries a recovered stream also checks, in the reference
 model, that no number passed by recovery reaches a port twice between two

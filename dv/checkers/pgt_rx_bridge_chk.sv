@@ -109,15 +109,23 @@ module pgt_rx_bridge_chk #(
 
   // Hold payloads until accepted
   // Flops start random, so no property holds before the first reset
-  bit port_rst_n_seen = 1'b0;
-  bit rst_n_seen = 1'b0;
-  always @(negedge port_rst_n) port_rst_n_seen <= 1'b1;
+  logic port_rst_n_seen;
+  logic rst_n_seen;
+  pgt_chk_arm u_arm_port (
+      .clk       (rx_clk),
+      .rst_n     (port_rst_n),
+      .reset_seen(port_rst_n_seen)
+  );
+  pgt_chk_arm u_arm_core (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(rst_n_seen)
+  );
 
   // A reset that starts low gives no edge, so its flops are cleared only at
   // the first clock. Judge the port side in reset from the second clock on.
   bit rx_edge_seen = 1'b0;
   always @(posedge rx_clk) rx_edge_seen <= 1'b1;
-  always @(negedge rst_n) rst_n_seen <= 1'b1;
 
   lkp_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)

@@ -16,8 +16,12 @@ module pgt_time_follower_chk (
   localparam int POST_SPACING_MIN = POST_INTERVAL / 2;
 
   // Flops start random, so no property holds before the first reset
-  bit rst_n_seen = 1'b0;
-  always @(negedge rst_n) rst_n_seen <= 1'b1;
+  logic rst_n_seen;
+  pgt_chk_arm u_arm (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(rst_n_seen)
+  );
 
   logic post_accept;
   int   since_post;

@@ -51,17 +51,29 @@ module pgt_tx_bridge_chk #(
 );
 
   // Flops start random, so no property holds before the first reset
-  bit rst_n_seen = 1'b0;
-  bit tx_rst_n_seen = 1'b0;
-  bit txb_core_rst_n_seen = 1'b0;
-  always @(negedge rst_n) rst_n_seen <= 1'b1;
-  always @(negedge tx_rst_n) tx_rst_n_seen <= 1'b1;
+  logic rst_n_seen;
+  logic tx_rst_n_seen;
+  logic txb_core_rst_n_seen;
+  pgt_chk_arm u_arm_core (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .reset_seen(rst_n_seen)
+  );
+  pgt_chk_arm u_arm_port (
+      .clk       (tx_clk),
+      .rst_n     (tx_rst_n),
+      .reset_seen(tx_rst_n_seen)
+  );
+  pgt_chk_arm u_arm_bridge (
+      .clk       (clk),
+      .rst_n     (txb_core_rst_n),
+      .reset_seen(txb_core_rst_n_seen)
+  );
 
   // A reset that starts low gives no edge, so its flops are cleared only at
   // the first clock. Judge levels in reset from the second clock on.
   bit tx_edge_seen = 1'b0;
   always @(posedge tx_clk) tx_edge_seen <= 1'b1;
-  always @(negedge txb_core_rst_n) txb_core_rst_n_seen <= 1'b1;
 
   `include "pgt_defs.vh"
 

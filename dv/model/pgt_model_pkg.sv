@@ -204,7 +204,7 @@ package pgt_model_pkg;
       stbl[i] = '{default: 0};
       frer[i] = frer_reset_state();
     end
-    free_cells = PGT_CELLS - PGT_PORTS;
+    free_cells = PGT_CELLS;
     free_desc = PGT_DESCRIPTORS;
   endfunction
 
@@ -219,7 +219,7 @@ package pgt_model_pkg;
       PGT_REG_BANK_STATUS: return 32'h0000_FF00;
       PGT_REG_FRER_TICK: return 32'h0009_27C0;
       PGT_REG_FRER_LATENT: return 32'h0010_03E8;
-      PGT_REG_FREE_CELLS: return 32'h3F8;
+      PGT_REG_FREE_CELLS: return 32'h400;
       PGT_REG_FREE_DESC: return 32'h800;
       PGT_REG_MIN_SLEEP: return 32'h2710;
       default: begin
@@ -238,7 +238,7 @@ package pgt_model_pkg;
   // Register writes that change the model
   function automatic void reg_write(bit [15:0] address, bit [31:0] value);
     if (address == PGT_REG_CTRL) ctrl = value & 32'h3;
-    else if (address == PGT_REG_PORT_ENABLE) port_enable = value[7:0];
+    else if (address == PGT_REG_PORT_ENABLE) port_reserve(value[7:0]);
     else if (address == PGT_REG_PORT_ROLE) port_role = value[7:0];
     else if (address == PGT_REG_IRQ_STATUS) irq_status &= ~(value & 32'h1F00);
     else if (address >= PGT_REG_PORT_CFG && address < PGT_REG_PORT_CFG + 32)
@@ -558,7 +558,7 @@ package pgt_model_pkg;
 
     // Receive status
     if (frame.no_last) begin
-      if (frame.sent_beats >= (port < 2 ? 6 : 24)) begin
+      if (frame.sent_beats >= 1) begin
         count(port, PGT_CNT_RX_TRUNCATED);
         irq_status[12] = 1;
       end
@@ -835,6 +835,17 @@ package pgt_model_pkg;
   function automatic bit [31:0] frer_tick_stored(bit [31:0] value);
     bit [31:0] tick = value & 32'h00FF_FFFF;
     return tick != 0 && tick < 512 ? 32'd512 : tick;
+  endfunction
+
+  // Only an enabled port keeps a cell in reserve
+  function automatic void port_reserve(bit [7:0] enable);
+    free_cells += $countones(port_enable & ~enable) - $countones(enable & ~port_enable);
+    port_enable = enable;
+  endfunction
+
+  // Free cells of an idle switch
+  function automatic int idle_free_cells();
+    return PGT_CELLS - $countones(port_enable);
   endfunction
 
   // Take back a frame that its ingress port may also cut when a receive reset follows it. The

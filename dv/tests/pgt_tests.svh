@@ -171,7 +171,8 @@ endtask
 
 // Free cells and descriptors after the buffer has drained
 task automatic check_audit();
-  reg_check(PGT_REG_FREE_CELLS, 32'd1016, 32'h7FF, "FREE_CELLS after drain");
+  reg_check(PGT_REG_FREE_CELLS, 32'(pgt_model_pkg::idle_free_cells()), 32'h7FF,
+            "FREE_CELLS after drain");
   reg_check(PGT_REG_FREE_DESC, 32'd2048, 32'hFFF, "FREE_DESC after drain");
 endtask
 
@@ -544,11 +545,10 @@ task automatic reset_rx_port(int port);
   rx_rst_n[port] = 0;
   repeat (8) rx_edge(port);
 
-  // Release it while the tail is still arriving, which counts the tail once more
+  // Release it while the tail is still arriving, which is not counted again
   rx_edge(port);
   rx_rst_n[port] <= 1;
   while (rx_pending(port) != 0) rx_edge(port);
-  pgt_model_pkg::expect_count(port, PGT_CNT_RX_TRUNCATED, 1);
   repeat (50) rx_edge(port);
 
   // Start a frame in the first cycle after a second reset
@@ -1154,7 +1154,8 @@ task automatic check_errors();
   u_apb.write(counter_address(3, PGT_CNT_RX_FRAMES), 32'hFFFF_FFFF);
   reg_check(PGT_REG_ID, {PGT_ID_MAGIC, PGT_ID_VERSION, 6'd0, strap}, 32'hFFFF_FFFF,
             "ID after a write");
-  reg_check(PGT_REG_FREE_CELLS, 32'd1016, 32'hFFFF_FFFF, "FREE_CELLS after a write");
+  reg_check(PGT_REG_FREE_CELLS, 32'(pgt_model_pkg::idle_free_cells()), 32'hFFFF_FFFF,
+            "FREE_CELLS after a write");
   reg_check(PGT_REG_LEARN_FAIL, 32'd0, 32'hFFFF_FFFF, "LEARN_FAIL after a write");
   reg_check(counter_address(3, PGT_CNT_RX_FRAMES), 32'd0, 32'hFFFF_FFFF, "counter after a write");
 endtask
@@ -1311,7 +1312,7 @@ task automatic short_frame_reset(int port, int length, int delay, int pulse, bit
                    pgt_model_pkg::matched - matched_before));
 endtask
 
-// A frame cut by a short receive reset counts once for its start and once for its tail
+// A frame cut by a short receive reset counts once, its tail not again
 task automatic short_reset_cut(int port, int length, int beats, int pulse);
   pgt_frame frame;
   frame = power_frame(power_station(port ^ 1), power_station(port), length, 5, 8'(pulse));
@@ -1321,7 +1322,6 @@ task automatic short_reset_cut(int port, int length, int beats, int pulse);
   rx_reset_pulse(port, 0, beats - 1, pulse);
   while (rx_pending(port) != 0) rx_edge(port);
   rx_ignore_reset(port, 0);
-  pgt_model_pkg::expect_count(port, PGT_CNT_RX_TRUNCATED, 1);
   drain(50_000, 1000);
   reg_check(counter_address(port, PGT_CNT_RX_TRUNCATED),
             pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED], 32'hFFFF_FFFF,

@@ -223,7 +223,7 @@ function automatic void power_model_flush();
     pgt_model_pkg::in_progress[port][1] = null;
     for (int c = 0; c < 8; c++) pgt_model_pkg::expected[port][c].delete();
   end
-  pgt_model_pkg::free_cells = PGT_CELLS - PGT_PORTS;
+  pgt_model_pkg::free_cells = pgt_model_pkg::idle_free_cells();
   pgt_model_pkg::free_desc = PGT_DESCRIPTORS;
 endfunction
 
@@ -236,7 +236,8 @@ task automatic power_wait_empty(longint limit_ns = 400_000);
     wait_ns(1000);
     reg_read(PGT_REG_FREE_CELLS, cells);
     reg_read(PGT_REG_FREE_DESC, descriptors);
-  end while ((cells[10:0] != 11'd1016 || descriptors[11:0] != 12'd2048) && $time < deadline);
+  end while ((cells[10:0] != 11'(pgt_model_pkg::idle_free_cells()) ||
+             descriptors[11:0] != 12'd2048) && $time < deadline);
   wait_ns(5000);
 endtask
 
@@ -1566,8 +1567,7 @@ task automatic test_disabled_ports_sleep();
   $display("[%0t] %s: every port disabled with banks %08b awake", $time, test_name, awake);
   reg_write(PGT_REG_PORT_ENABLE, 32'h00);
   wait_ns(3000);
-  reg_read(PGT_REG_FREE_CELLS, value);
-  $display("[%0t] %s: FREE_CELLS %0d with every port disabled", $time, test_name, value[10:0]);
+  power_free_check("every port disabled");
   power_bank_check(power_sleep_awake(awake, 192), "every port disabled");
   power_ets_clear();
   power_duty_check(300_000, "every port disabled");

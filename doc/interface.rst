@@ -841,7 +841,10 @@ A stream with timeout ``T`` ticks is therefore reset between ``T - 1`` and
 ``T`` ticks after the last frame it passed. A stream in TakeAny is not counted
 down, so an idle stream is reset once and not again. A timeout of 0 disables
 the reset. Software can force a reset with ``FRER_CMD`` operation 3, which also
-counts in RESETS. Changing the configuration does not reset the state.
+counts in RESETS. A configuration write that keeps ``H`` leaves the state as
+it is. One that changes ``H`` resets recovery as above (``take_any``,
+``recov_seq`` and ``history``) without counting in RESETS, because a longer
+window would otherwise take back numbers that have already left the old one.
 
 ``take_any`` is a stored bit. A model must not derive it from ``recov_seq``,
 because 0xFFFF is also a valid number of a stream in step. The 16-bit wrap

@@ -297,6 +297,13 @@ package pgt_model_pkg;
   endfunction
 
   function automatic void frer_configure(inout frer_state_t state, input bit [31:0] cfg);
+    if (int'(cfg[12:8]) + 1 != state.history_length) begin
+      state.take_any = 1;
+      state.recov_seq = 16'hFFFF;
+      state.history = 0;
+      state.remaining = 0;
+      state.epoch++;
+    end
     state.generate_seq = cfg[0];
     state.recover = cfg[1];
     state.history_length = int'(cfg[12:8]) + 1;

@@ -151,6 +151,14 @@ module pgt_frer_step (
             frer_cfg[PGT_FRER_CFG_LENGTH_LSB+:PGT_FRER_LENGTH_WIDTH];
         frer_next_word[PGT_FRS_TIMEOUT_LSB+:PGT_FRER_TIMEOUT_WIDTH] =
             frer_cfg[PGT_FRER_CFG_TIMEOUT_LSB+:PGT_FRER_TIMEOUT_WIDTH];
+
+        // Restart recovery on a new history length. A longer window would
+        // otherwise take back numbers that have already left the old one.
+        if (frer_cfg[PGT_FRER_CFG_LENGTH_LSB+:PGT_FRER_LENGTH_WIDTH] != frer_length) begin
+          frer_next_word[PGT_FRS_TAKE_ANY] = 1'b1;
+          frer_next_word[PGT_FRS_RECOV_LSB+:PGT_SEQ_WIDTH] = {PGT_SEQ_WIDTH{1'b1}};
+          frer_next_word[PGT_FRS_HISTORY_LSB+:PGT_FRER_HISTORY_WIDTH] = 0;
+        end
       end
 
       PGT_FRER_KIND_RESET: begin

@@ -273,9 +273,13 @@ task automatic test_timeout_reset();
   drain();
   expect_counter(72, SEL_RESETS, 2, "re-armed by a pass");
 
-  // A new configuration keeps the state
-  configure(72, 0, 1, 8, 3);
+  // A new configuration with the same history length keeps the state
+  configure(72, 0, 1, 4, 5);
   expect_state(72, 16'd21, 16'd0, "after a configuration write");
+
+  // Restart recovery on a new history length
+  configure(72, 0, 1, 8, 5);
+  expect_state(72, 16'hFFFF, 16'd0, "after a new history length");
   note("timeouts sent");
   read_all(72);
   read_all(73);

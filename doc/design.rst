@@ -637,13 +637,10 @@ eight ports against ``ptp_time``. It is split into the units below, all in
 ==================  ============================================================
 Module              Contents
 ==================  ============================================================
-pgt_gate_list       Single-port list RAM, admin write queue and the annotation
-                    pass
+pgt_gate_list       Admin entry RAM, annotated entry RAM and the annotation pass
 pgt_gate_reader     Shared round-robin entry reader that turns an annotated
                     entry into the event set of one port
 pgt_gate_engine     Event engine of one port, eight instances
-pgt_gate_event      Shared reduction of the scanned port's events to the
-                    nearest, for the wake comparator
 pgt_gate_modulo     Shared bit-serial unit for the position in the cycle
 pgt_gate_time_add   PTP time plus a signed offset, four stages
 pgt_gate_time_diff  Difference of two PTP times in ns, saturating, three stages
@@ -653,71 +650,25 @@ pgt_gate_wake       Always-on comparator that raises ``wake``
 Lists and annotation
 ~~~~~~~~~~~~~~~~~~~~
 
-The lists of all ports are held in one single-port RAM of 8 ports by 2 banks
-by 64 entries. Each word holds an entry as written together with its
-annotation, 466 bits in all, so in ASAP7 the RAM is placed as two columns of
-four 256x256 macros (eight macros). Entries written through ``GATE(p)`` ENTRY
-and INTERVAL go into the bank that is not operating. A write puts the gates,
-the operation and the interval into the word and clears the annotation.
-
-A commit takes the list settings and queues the port for the annotation pass,
-which serves one port at a time. The pass reads the admin list forward once
-and computes each entry's start offset, its effective interval (the last entry
+Entries written through ``GATE(p)`` ENTRY and INTERVAL go into a 1R1W RAM of
+8 ports by 2 banks by 64 entries, in the bank that is not operating. A commit
+takes the list settings and queues the port for the annotation pass, which
+serves one port at a time. The pass reads the admin list forward once and
+computes each entry's start offset, its effective interval (the last entry
 reached runs to the cycle end), the silent run before it and the carried
-programmed hold, and writes them back into the word. It then walks back from
-the last entry reached, twice around the list, and writes the rest of the
-annotation. Every recurrence sits in its own pipeline stage with a one-cycle
-loop, and every stage has at most one 32-bit add. Because a read and the write
-of its result both need the one port, a port's pass takes about six list
-lengths plus 30 cycles (at most about 420 cycles), so eight commits at once
-finish within 4,000 cycles even while the engines read.
-
-The port is shared in this order:
-
-#. A pass write. It lands a fixed number of cycles after its read and cannot
-   wait, so the entry reader starts a read (two cycles, the entry and entry 0
-   of the other bank) only where no pass write falls.
-#. Reads of the entry reader and the realignment.
-#. Admin writes, which wait in a four-entry queue. The pass and the entry
-   reader start nothing while the queue holds a write, so it drains within a
-   pass pipeline.
-#. Pass reads. A pass read slot is granted one cycle ahead, and only when no
-   engine or realignment read waits, so an engine read always goes first and
-   the pass index depends only on that flop.
-
-An entry read can therefore wait for up to six pass writes already in
-flight.
-
-.. list-table:: Gate scheduler storage
-   :header-rows: 1
-   :widths: 30 20 50
-
-   * - Array
-     - Size
-     - Implementation
-   * - Lists and annotations
-     - 1,024 x 386
-     - ``pgt_ram_sp``, eight 256 x 256 macros in ASAP7
-   * - Admin write queue
-     - 4 x 52
-     - Flops
-   * - Event sets, current and next
-     - 16 x 684
-     - Flops, two in each engine
-
-The unit holds 37,380 flop bits, counted by a Yosys run on
-``pgt_gate_sched`` alone (``read_slang``, then ``proc; opt -fast; memory
--nomap; opt -fast``, adding the queue). No make target measures this figure.
-The two event sets of each engine, with their close times in 34 bits, are the
-largest share, and the unit is still well above the 15,000 flops it is sized
-for.
+programmed hold. It then walks back from the last entry reached, twice around
+the list, and writes the annotated entry into a second RAM of the same shape.
+Every recurrence sits in its own pipeline stage with a one-cycle loop, so the
+pass takes one entry per cycle and at most one 32-bit add per stage. A port's
+pass takes about three list lengths plus 20 cycles (at most about 215 cycles),
+so eight commits at once finish within 2,000 cycles. The entry reader has
+priority on the read port and the pass simply skips the cycles it loses.
 
 An annotated entry holds, all times from the entry start and saturating:
 
 ===================  ==========================================================
 Field                Meaning
 ===================  ==========================================================
-Interval             Interval as written
 Gates, next gates    Gate states of the entry and of the entry after it
 Effective interval   Interval as run, cut at the cycle end
 Offset               Start offset in the cycle, for realignment
@@ -729,8 +680,7 @@ Carried hold         The last set-and-hold or set-and-release entry was set
                      and hold
 Eligible             The entry lies in a silent run longer than wake lead plus
                      minimum sleep
-Close (per class)    Time from the entry end to the class's close, saturating
-                     at the width of ``gsc_until_close``
+Close (per class)    Time from the entry end to the class's close, 24 bits
 Close flags          Close starts a hold that lasts into an eligible run
 Unheld flags         Close flags and hold rise flag of a leading entry when no
                      hold is carried into it
@@ -840,15 +790,9 @@ list's silent runs.
 Commit, swap and realignment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A commit takes ``CYCLE``, or 2^31 - 1 when bit 31 is set. At the commit write a
-shared adder computes the earliest base time kept, ``tw + Lc``, with the
-operating list's wake lead added while ``gsc_lpi`` is high, and keeps it per
-port. After the pass, the modulo unit computes ``1 s mod C`` for the list and,
-for a base time earlier than that deadline ``T``, ``(T - B) mod C``. The base
-time then moves to ``T + C - position`` (or ``T`` when the position is 0). A
-time step during the commit marks the deadline stale. The adder takes it again
-from the new time, and a base time found from the stale deadline is found
-again. CTRL bit
+After the pass, the modulo unit computes ``1 s mod C`` for the list and, for a
+base time that is not in the future, ``(now - B) mod C``. The base time then
+moves to ``now + C - position`` (or ``now`` when the position is 0). CTRL bit
 1 stays set until the engine holds a set capped by the armed list, which is
 some 20 cycles after the pass. A port without a list runs an open pseudo entry
 up to the base time, so frames started before the first swap already fit the
@@ -857,11 +801,9 @@ bank, pulses ``gsc_swap_done`` and the bank flips.
 
 A time step freezes every port with an operating list or an armed swap (gates
 closed, LPI low, hold kept) and realigns them one after another from port 0.
-The time just after the step plus the commit lead (and the operating wake lead
-while the port requests LPI) is compared with the armed base time in three
-parts over two stages. For each port the modulo unit finds the position from
-the engine's current cycle start, or from the armed base time when that is
-earlier than the lead, in which case the swap happens at the realignment. The position is found among the
+For each port the modulo unit finds the position from the engine's current
+cycle start, or from the armed base time when the step has passed it, in which
+case the swap happens at the realignment. The position is found among the
 entry offsets by bisection (six reads at most), and the engine restarts from
 that entry. The modulo unit runs the nanosecond residue and the seconds in
 parallel, one bit per cycle, so a port takes about 75 cycles. Only a seconds
@@ -871,15 +813,9 @@ cycle per further bit.
 Wake comparator
 ~~~~~~~~~~~~~~~
 
-Each engine shows its candidate event times (opening lead point, view switch,
-hold and LPI points of both sets, entry end and the far opening) with the time
-elapsed in its entry. A scan visits one port every second cycle. The shared
-reduction in ``pgt_gate_event`` keeps the times still ahead and reduces them
-to the nearest in four stages, the scan adds the offset to the entry start and
-keeps the earliest time, which becomes ``gsc_next_event``. Sharing the
-reduction keeps its flops out of the eight engines, and the latency from an
-engine's state to ``gsc_next_event`` is the same as with a reduction in each
-engine. A commit or a
+Each engine reports the nearest event still ahead in its sets. A scan visits
+one port every second cycle, adds the offset to the entry start and keeps the
+earliest time, which becomes ``gsc_next_event`` 64 ns early. A commit or a
 pending pass reports the current time. ``pgt_gate_wake`` adds a lead of 128
 ns to ``ptp_time``, compares it with the event in three parts over two stages,
 and raises ``wake``. It also raises ``wake`` on ``ptp_step`` and for 15 cycles

@@ -192,62 +192,4 @@ such, and it is listed among the known issues of the README.
        before the next silent run long enough for LPI. The commit-time pass
        marks those entries.
      - Top-level test hold_before_silence, and the gate unit test random,
-       which checks the flag after a swap.   * - R20
-     - A commit writes a base time 1 µs ahead. The scheduler learns whether
-       the base time has passed only after the annotation pass, which can
-       take thousands of cycles when all eight ports commit at once, so the
-       swap either starts late or slips by a cycle depending on the load. A
-       port in low-power idle needs its wake lead on top.
-     - high
-     - The commit lead (8 µs, plus the operating list's wake lead while LPI
-       is requested) is added to the time of the commit write, and a base
-       time earlier than that moves to the first cycle start at or after it.
-       The outcome depends only on the write time.
-     - Top-level test base_time_lead, which is written on the verification
-       branch and has not been run against this design.
-   * - R21
-     - A time step lands just before the base time of an armed swap, or
-       during a commit pass. The realignment and the first fetch cannot
-       finish before the base time, or the base time is found on the old
-       timescale, so the swap starts late or waits for a time that a
-       backward step has moved away.
-     - high
-     - After a step the armed base time is compared with the time after the
-       step plus the commit lead, and an earlier one swaps at the
-       realignment. A step during a commit makes its deadline stale, and the
-       base time is found again from the new time.
-     - Gate unit test step. Top-level test step_in_commit is written on the
-       verification branch and has not been run against this design.
-   * - R22
-     - A 3 s cycle that is 70% silent. A silent run ending more than 2^32 ns
-       after its entry starts, or an all-silent list summed twice around,
-       wraps a 32-bit sum, so a long run looks short and LPI is skipped.
-     - medium
-     - The cycle time is taken as at most 2^31 - 1 ns at the commit, the
-       pass sums in 34 bits and saturates, and an all-silent list is one run
-       that never ends.
-     - Gate unit tests annotate and lpi_runs for the sums. Top-level tests
-       long_cycle_lpi and all_silent are written on the verification branch
-       and have not been run against this design.
-   * - R23
-     - The lists of eight ports were held in two 1R1W RAMs, 64 register-file
-       macros in ASAP7 with one address driver for all of them, and synthesis
-       found 1,806 ps on that net at 600 MHz.
-     - medium
-     - One single-port RAM holds the entry as written and its annotation in
-       one word, eight 256x256 macros. Engine reads win the port, pass writes
-       are placed where no read starts, and the pass reads in slots granted
-       one cycle ahead.
-     - Gate unit tests. The top-level gate tests have not been run on this
-       design. The address of an entry read still comes from the reader's
-       arbiter without a register, and the timing of that net has not been
-       measured.
-   * - R24
-     - A list starts with a silent entry of 2 µs, has an open entry, and ends
-       with a silent entry of 3 µs, with a threshold of 6 µs. The second round
-       of the backward pass added the wrapped 3 µs to the run before entry 0
-       again, so entry 0 was judged eligible in a 5 µs run.
-     - medium
-     - The wrapped run is added in the first round only.
-     - Found by reading. The gate unit tests pass with the fix, and no test
-       yet builds this list.
+       which checks the flag after a swap.

@@ -35,7 +35,6 @@ rtl/gate/pgt_gate_modulo.v
 rtl/gate/pgt_gate_list.v
 rtl/gate/pgt_gate_reader.v
 rtl/gate/pgt_gate_engine.v
-rtl/gate/pgt_gate_event.v
 rtl/gate/pgt_gate_align.v
 rtl/gate/pgt_gate_sched.v
 rtl/gate/pgt_gate_wake.v

@@ -14,8 +14,6 @@ module pgt_gate_align (
     admin_k,
     op_cycle,
     op_k,
-    op_wake_lead,
-    lpi,
     cycle_start,
     bank_last,
     modulo_want,
@@ -65,8 +63,6 @@ module pgt_gate_align (
   input wire [PGT_PORTS*32-1:0] admin_k;
   input wire [PGT_PORTS*32-1:0] op_cycle;
   input wire [PGT_PORTS*32-1:0] op_k;
-  input wire [PGT_PORTS*32-1:0] op_wake_lead;
-  input wire [PGT_PORTS-1:0] lpi;
   input wire [PGT_PORTS*80-1:0] cycle_start;
   input wire [PGT_PORTS*2*IW-1:0] bank_last;
 
@@ -112,7 +108,6 @@ module pgt_gate_align (
   localparam [3:0] ALIGN_START = 4'd9;
   localparam [3:0] ALIGN_TIMES = 4'd10;
   localparam [3:0] ALIGN_LOAD = 4'd11;
-  localparam [3:0] ALIGN_LEAD = 4'd12;
 
   integer port_index;
 
@@ -131,15 +126,12 @@ module pgt_gate_align (
   reg  [                31:0] align_offset;
   reg                         align_hold;
   reg  [                 2:0] align_greater;
-  reg  [                 2:1] align_equal;
+  reg  [                 2:0] align_equal;
   reg  [                 2:0] align_results;
   reg                         align_add_valid;
   reg  [                79:0] align_add_time;
   reg  [                33:0] align_add_delta;
   reg                         align_add_tag;
-  reg                         step_capture;
-  reg  [                79:0] step_now;
-  reg  [                79:0] align_lead_time;
   wire                        align_sum_valid;
   wire [                79:0] align_sum;
   wire                        align_sum_tag;
@@ -201,15 +193,12 @@ module pgt_gate_align (
       align_offset <= 32'd0;
       align_hold <= 1'b0;
       align_greater <= 3'd0;
-      align_equal <= 2'd0;
+      align_equal <= 3'd0;
       align_results <= 3'd0;
       align_add_valid <= 1'b0;
       align_add_time <= 80'd0;
       align_add_delta <= 34'd0;
       align_add_tag <= 1'b0;
-      step_capture <= 1'b0;
-      step_now <= 80'd0;
-      align_lead_time <= 80'd0;
       load_pseudo <= 1'b0;
       load_bank <= 1'b0;
       load_index <= {IW{1'b0}};
@@ -222,12 +211,6 @@ module pgt_gate_align (
       align_add_valid <= 1'b0;
       freeze <= freeze & enable;
 
-      // Keep the time just after the step for the swap checks
-      step_capture <= ptp_step;
-      if (step_capture) begin
-        step_now <= now;
-      end
-
       if (ptp_step) begin
         // Start over from port 0 on every step
         align_todo <= enable & (active | armed);
@@ -235,36 +218,24 @@ module pgt_gate_align (
         align_state <= ALIGN_SCAN;
       end else begin
         case (align_state)
-          // Take the commit lead from the time of the step
           ALIGN_SCAN: begin
-            if (align_any && !step_capture) begin
+            if (align_any) begin
               align_port <= align_next_port;
               align_now <= now;
-              align_add_valid <= 1'b1;
-              align_add_time <= step_now;
-              align_add_delta <= GSC_COMMIT_LEAD_NS +
-                  (lpi[align_next_port] ? {2'd0, op_wake_lead[align_next_port*32+:32]} : 34'd0);
-              align_add_tag <= 1'b0;
-              align_state <= ALIGN_LEAD;
-            end else if (!align_any) begin
+              align_state <= ALIGN_COMPARE;
+            end else begin
               align_state <= ALIGN_IDLE;
             end
           end
 
-          ALIGN_LEAD: begin
-            if (align_sum_valid) begin
-              align_lead_time <= align_sum;
-              align_state <= ALIGN_COMPARE;
-            end
-          end
-
-          // Is the base time of an armed swap within the commit lead
+          // Has the step passed the base time of an armed swap
           ALIGN_COMPARE: begin
-            align_greater <= {align_lead_time[79:56] > port_base[79:56],
-                              align_lead_time[55:32] > port_base[55:32],
-                              align_lead_time[31:0] > port_base[31:0]};
-            align_equal <= {align_lead_time[79:56] == port_base[79:56],
-                            align_lead_time[55:32] == port_base[55:32]};
+            align_greater <= {align_now[79:56] > port_base[79:56],
+                              align_now[55:32] > port_base[55:32],
+                              align_now[31:0] > port_base[31:0]};
+            align_equal <= {align_now[79:56] == port_base[79:56],
+                            align_now[55:32] == port_base[55:32],
+                            align_now[31:0] == port_base[31:0]};
             align_state <= ALIGN_CHOOSE;
           end
 
@@ -274,7 +245,8 @@ module pgt_gate_align (
               align_state <= ALIGN_SCAN;
             end else if (armed[align_port] && (align_greater[2] ||
                          (align_equal[2] && align_greater[1]) ||
-                         (align_equal[2] && align_equal[1] && align_greater[0]))) begin
+                         (align_equal[2] && align_equal[1] && (align_greater[0] ||
+                                                               align_equal[0])))) begin
               align_swap <= 1'b1;
               align_bank <= ~op_bank[align_port];
               align_base <= port_base;

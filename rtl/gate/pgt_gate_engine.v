@@ -33,11 +33,9 @@ module pgt_gate_engine (
     swap_done,
     cycle_start,
     current_index,
-    event_active,
-    event_live,
-    event_times,
-    event_elapsed,
+    event_valid,
     event_start,
+    event_offset,
     gate_open,
     gate_open_early,
     gate_open_time,
@@ -91,11 +89,9 @@ module pgt_gate_engine (
   output reg swap_done;
   output reg [79:0] cycle_start;
   output wire [PGT_GCL_INDEX_WIDTH-1:0] current_index;
-  output wire event_active;
-  output wire event_live;
-  output reg [8*GSC_TIME_WIDTH-1:0] event_times;
-  output wire [GSC_TIME_WIDTH-1:0] event_elapsed;
-  output wire [79:0] event_start;
+  output reg event_valid;
+  output reg [79:0] event_start;
+  output reg [33:0] event_offset;
 
   // Gates and deadlines
   output wire [7:0] gate_open;
@@ -149,7 +145,7 @@ module pgt_gate_engine (
   wire [PGT_RELEASE_WIDTH-1:0] cur_open_time = {cur[GSC_SET_END_LSB+32], cur[GSC_SET_END_LSB+:30]};
   wire [PGT_RELEASE_WIDTH-1:0] pend_open_time = {pend[GSC_SET_END_LSB+32],
                                                  pend[GSC_SET_END_LSB+:30]};
-  wire [            TW-1:0] cur_length = cur[GSC_SET_EFFECTIVE_LSB+:TW];
+  wire [            TW-1:0] cur_length = cur[GSC_SET_EFF_LSB+:TW];
   wire [            TW-1:0] cur_open_at = cur[GSC_SET_OPEN_AT_LSB+:TW];
   wire [            TW-1:0] cur_switch_at = cur[GSC_SET_SWITCH_AT_LSB+:TW];
   wire [            TW-1:0] cur_hold_at = cur[GSC_SET_HOLD_AT_LSB+:TW];
@@ -462,8 +458,8 @@ module pgt_gate_engine (
       ($signed(elapsed) >= $signed(cur_hold_at));
   wire                      next_hold = pend_silent || pend_carried ||
       ($signed(elapsed) >= $signed(pend_hold_at));
-  wire                      cur_lpi = cur[GSC_SET_ELIGIBLE] && ($signed(elapsed) < $signed(cur_lpi_at));
-  wire                      next_lpi = pend[GSC_SET_ELIGIBLE] &&
+  wire                      cur_lpi = cur[GSC_SET_ELIG] && ($signed(elapsed) < $signed(cur_lpi_at));
+  wire                      next_lpi = pend[GSC_SET_ELIG] &&
       ($signed(elapsed) < $signed(pend_lpi_at));
 
   always @(posedge clk or negedge rst_n) begin
@@ -513,31 +509,85 @@ module pgt_gate_engine (
       end
       // Flag every close while a swap is armed. A hold chain that crosses the base
       // time would need the new list's runs, and the whole-frame rule is always safe.
-      close_lpi <= hold_carried ? (cur[GSC_SET_CLOSE_QUIET_LSB+:8] | {8{cur[GSC_SET_RISE_QUIET] | armed}}) :
-          (cur[GSC_SET_CLOSE_QUIET_UNHELD_LSB+:8] | {8{cur[GSC_SET_RISE_QUIET_UNHELD] | armed}});
+      close_lpi <= hold_carried ? (cur[GSC_SET_M_LSB+:8] | {8{cur[GSC_SET_QR] | armed}}) :
+          (cur[GSC_SET_M_UNHELD_LSB+:8] | {8{cur[GSC_SET_QR_UNHELD] | armed}});
       until_hold <= (cur_silent || hold_carried) ? {UW{1'b0}} : until_of(cur_rise, elapsed);
       hold <= next_view ? next_hold : cur_hold;
       lpi <= !stall && (next_view ? next_lpi : cur_lpi);
     end
   end
 
-  // Events of the port for the shared wake reduction
-  assign event_active = enable && (cur_valid || armed || realigning);
-  assign event_live = running && !stall && !realigning;
-  assign event_elapsed = elapsed;
-  assign event_start = cur_start;
+  // Next event of the port for the wake comparator, nearest first
+  reg  [7*TW-1:0] ahead_times;
+  reg  [4*TW-1:0] pair_times;
+  reg  [2*TW-1:0] quad_times;
+  reg             event_any;
+  reg  [     2:0] event_any_delay;
+  reg  [    79:0] start_delay;
+  reg  [    79:0] start_delay2;
+  reg  [    79:0] start_delay3;
 
-  always @(*) begin
-    event_times = {8{GSC_NEVER}};
-    event_times[0*TW+:TW] = cur_open_at;
-    event_times[1*TW+:TW] = cur_switch_at;
-    event_times[2*TW+:TW] = cur_hold_at;
-    event_times[3*TW+:TW] = cur_lpi_at;
-    event_times[4*TW+:TW] = cur_length;
-    if (pend_ready) begin
-      event_times[5*TW+:TW] = pend_hold_at;
-      event_times[6*TW+:TW] = pend_lpi_at;
-      event_times[7*TW+:TW] = far_open_at;
+  function automatic [TW-1:0] ahead_of;
+    input [TW-1:0] event_time;
+    input [TW-1:0] now_offset;
+    begin
+      ahead_of = ($signed(event_time) > $signed(now_offset)) ? event_time : GSC_NEVER;
+    end
+  endfunction
+
+  function automatic [TW-1:0] earlier_of;
+    input [TW-1:0] first;
+    input [TW-1:0] second;
+    begin
+      earlier_of = ($signed(first) < $signed(second)) ? first : second;
+    end
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      event_any <= 1'b0;
+      event_any_delay <= 3'd0;
+      event_valid <= 1'b0;
+      ahead_times <= {7 * TW{1'b0}};
+      pair_times <= {4 * TW{1'b0}};
+      quad_times <= {2 * TW{1'b0}};
+      event_offset <= {TW{1'b0}};
+      event_start <= 80'd0;
+      start_delay <= 80'd0;
+      start_delay2 <= 80'd0;
+      start_delay3 <= 80'd0;
+    end else begin
+      event_any <= enable && (cur_valid || armed || realigning);
+      event_any_delay <= {event_any_delay[1:0], event_any};
+      event_valid <= event_any_delay[2];
+      start_delay <= cur_start;
+      start_delay2 <= start_delay;
+      start_delay3 <= start_delay2;
+      event_start <= start_delay3;
+
+      // Keep the events still ahead, or now while the view is settling
+      if (!running || stall || realigning) begin
+        ahead_times <= {7 * TW{1'b0}};
+      end else begin
+        ahead_times[0*TW+:TW] <= ahead_of(cur_open_at, elapsed);
+        ahead_times[1*TW+:TW] <= ahead_of(cur_switch_at, elapsed);
+        ahead_times[2*TW+:TW] <= ahead_of(cur_hold_at, elapsed);
+        ahead_times[3*TW+:TW] <= ahead_of(cur_lpi_at, elapsed);
+        ahead_times[4*TW+:TW] <= ahead_of(cur_length, elapsed);
+        ahead_times[5*TW+:TW] <= pend_ready ? ahead_of(pend_hold_at, elapsed) : GSC_NEVER;
+        ahead_times[6*TW+:TW] <= pend_ready ? earlier_of(ahead_of(pend_lpi_at, elapsed),
+                                                         ahead_of(far_open_at, elapsed)) :
+            GSC_NEVER;
+      end
+
+      // Reduce to the nearest
+      pair_times[0*TW+:TW] <= earlier_of(ahead_times[0*TW+:TW], ahead_times[1*TW+:TW]);
+      pair_times[1*TW+:TW] <= earlier_of(ahead_times[2*TW+:TW], ahead_times[3*TW+:TW]);
+      pair_times[2*TW+:TW] <= earlier_of(ahead_times[4*TW+:TW], ahead_times[5*TW+:TW]);
+      pair_times[3*TW+:TW] <= ahead_times[6*TW+:TW];
+      quad_times[0*TW+:TW] <= earlier_of(pair_times[0*TW+:TW], pair_times[1*TW+:TW]);
+      quad_times[1*TW+:TW] <= earlier_of(pair_times[2*TW+:TW], pair_times[3*TW+:TW]);
+      event_offset <= earlier_of(quad_times[0*TW+:TW], quad_times[1*TW+:TW]);
     end
   end
 

@@ -17,11 +17,9 @@ module pgt_gate_list (
     pass_busy,
     pass_done,
     pass_last,
-    read_waiting,
     read_valid,
     read_address,
-    read_data,
-    read_block
+    read_data
 );
 
   `include "pgt_defs.vh"
@@ -48,12 +46,10 @@ module pgt_gate_list (
   output reg pass_done;
   output reg [PGT_GCL_INDEX_WIDTH-1:0] pass_last;
 
-  // Entry reads of the engines and the realignment, ahead of the pass
-  input wire read_waiting;
+  // Annotated entry reads, ahead of the pass
   input wire read_valid;
   input wire [GSC_RAM_ADDR_WIDTH-1:0] read_address;
   output wire [GSC_AW_WIDTH-1:0] read_data;
-  output wire read_block;
 
   localparam integer TW = GSC_TIME_WIDTH;
   localparam integer UW = PGT_UNTIL_WIDTH;
@@ -64,8 +60,6 @@ module pgt_gate_list (
   localparam [2:0] PASS_DRAIN = 3'd2;
   localparam [2:0] PASS_BACKWARD = 3'd3;
   localparam [2:0] PASS_END = 3'd4;
-  localparam integer QUEUE_DEPTH = 4;
-  localparam integer QUEUE_WIDTH = 2;
 
   // Saturating sum of two times that are not negative
   function automatic [TW-1:0] sat_add;
@@ -88,7 +82,7 @@ module pgt_gate_list (
     input [UW-1:0] b;
     reg [32:0] sum;
     begin
-      sum = {1'b0, a} + {{(33 - UW) {1'b0}}, b};
+      sum = {1'b0, a} + {9'd0, b};
       if ((&b) || (|sum[32:UW])) begin
         sat_until = {UW{1'b1}};
       end else begin
@@ -110,14 +104,10 @@ module pgt_gate_list (
   reg                           issue_done;
   reg  [                   7:0] in_flight;
 
+  wire [      PGT_GCL_WIDTH-1:0] raw_data;
   wire                          raw_read;
-  wire                          queue_empty;
-  wire                          pass_want;
-  reg                           pass_slot;
-  wire                          ram_enable;
-  wire                          ram_write;
-  reg  [GSC_RAM_ADDR_WIDTH-1:0] ram_address;
-  reg  [      GSC_AW_WIDTH-1:0] ram_write_data;
+  wire                          ann_read;
+  wire [GSC_RAM_ADDR_WIDTH-1:0] ann_read_address;
   reg                           ann_write;
   reg  [GSC_RAM_ADDR_WIDTH-1:0] ann_write_address;
   reg  [      GSC_AW_WIDTH-1:0] ann_write_data;
@@ -131,7 +121,6 @@ module pgt_gate_list (
   reg  [                  31:0] offset_f2;
   reg  [                TW-1:0] next_offset_f2;
   reg  [                  31:0] interval_f2;
-  reg  [                  31:0] interval_f3;
   reg  [                   7:0] gates_f2;
   reg  [                   1:0] op_f2;
   reg                           finished;
@@ -218,15 +207,15 @@ module pgt_gate_list (
 
   wire [                   7:0] gates_b1 = read_data[GSC_AW_GATES_LSB+:8];
   wire [                   1:0] op_b1 = read_data[GSC_AW_OP_LSB+:2];
-  wire [                  31:0] eff_b1 = read_data[GSC_AW_EFFECTIVE_LSB+:32];
+  wire [                  31:0] eff_b1 = read_data[GSC_AW_EFF_LSB+:32];
   wire                          silent_b1 = ~|gates_b1;
-  wire [                   7:0] gates_f1 = read_data[GSC_AW_GATES_LSB+:8];
-  wire [                   1:0] op_f1 = read_data[GSC_AW_OP_LSB+:2];
-  wire [                  31:0] interval_f1 = read_data[GSC_AW_INTERVAL_LSB+:32];
+  wire [                   7:0] gates_f1 = raw_data[PGT_GCL_GATES_LSB+:8];
+  wire [                   1:0] op_f1 = raw_data[PGT_GCL_OP_LSB+:2];
+  wire [                  31:0] interval_f1 = raw_data[PGT_GCL_INTERVAL_LSB+:32];
   wire [                TW-1:0] offset_next_f1 = sat_add(offset_sum, {2'd0, interval_f1});
   wire [                   6:0] last_allowed = (length_q == 7'd0) ? 7'd1 : length_q;
   wire                          backward_issue = (pass_state == PASS_BACKWARD) && !issue_done &&
-      pass_slot;
+      !read_valid;
   wire [                TW-1:0] silent_end_b1 = !silent_b1 ? {TW{1'b0}} :
       (all_silent ? GSC_NEVER : sat_add({2'd0, eff_b1}, silent_end_next));
   wire [                TW-1:0] hold_entry_b1 = (op_b1 == PGT_GCL_OP_SET_HOLD) ? {TW{1'b0}} :
@@ -251,92 +240,38 @@ module pgt_gate_list (
 
   assign pass_busy = (pass_state != PASS_IDLE);
 
-  // Queue the admin writes, which take the port only when nothing else does
-  reg  [    GSC_RAM_ADDR_WIDTH-1:0] queue_address[0:QUEUE_DEPTH-1];
-  reg  [         PGT_GCL_WIDTH-1:0] queue_entry  [0:QUEUE_DEPTH-1];
-  reg  [           QUEUE_WIDTH-1:0] queue_head;
-  reg  [           QUEUE_WIDTH-1:0] queue_tail;
-  reg  [             QUEUE_WIDTH:0] queue_count;
-  wire                              queue_pop;
-  wire [         PGT_GCL_WIDTH-1:0] queue_head_entry;
+  // Admin entries as written
+  pgt_ram_1r1w #(
+      .WIDTH     (PGT_GCL_WIDTH),
+      .DEPTH     (GSC_RAM_DEPTH),
+      .ADDR_WIDTH(GSC_RAM_ADDR_WIDTH)
+  ) u_raw_ram (
+      .clk          (clk),
+      .write_enable (write_valid),
+      .write_address(write_address),
+      .write_data   (write_entry),
+      .read_enable  (raw_read),
+      .read_address ({port_q, bank_q, issue_index}),
+      .read_data    (raw_data)
+  );
 
-  assign queue_head_entry = queue_entry[queue_head];
-  assign queue_empty = (queue_count == {(QUEUE_WIDTH + 1) {1'b0}});
-  assign queue_pop = !queue_empty && !read_valid && !ann_write && !pass_slot;
+  // Annotated entries, read by the engines ahead of the pass
+  assign raw_read = (pass_state == PASS_FORWARD) && !issue_done;
+  assign ann_read = read_valid || backward_issue;
+  assign ann_read_address = read_valid ? read_address : {port_q, bank_q, issue_index};
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      queue_head  <= {QUEUE_WIDTH{1'b0}};
-      queue_tail  <= {QUEUE_WIDTH{1'b0}};
-      queue_count <= {(QUEUE_WIDTH + 1) {1'b0}};
-    end else begin
-      if (write_valid) begin
-        queue_tail <= queue_tail + 1'b1;
-      end
-      if (queue_pop) begin
-        queue_head <= queue_head + 1'b1;
-      end
-      queue_count <= queue_count + {{QUEUE_WIDTH{1'b0}}, write_valid} -
-          {{QUEUE_WIDTH{1'b0}}, queue_pop};
-    end
-  end
-
-  always @(posedge clk) begin
-    if (write_valid) begin
-      queue_address[queue_tail] <= write_address;
-      queue_entry[queue_tail] <= write_entry;
-    end
-  end
-
-  // Share the one port. A pass write is fixed in time, so engine reads start only
-  // where none falls. The pass reads in slots granted a cycle ahead, only when no
-  // engine read waits, so that its issue index depends on a flop alone.
-  assign pass_want = ((pass_state == PASS_FORWARD) || (pass_state == PASS_BACKWARD)) &&
-      !issue_done;
-  assign read_block = ann_write || valid_f4 || valid_b5 || !queue_empty || pass_slot;
-  assign raw_read = (pass_state == PASS_FORWARD) && !issue_done && pass_slot;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      pass_slot <= 1'b0;
-    end else begin
-      pass_slot <= pass_want && !read_waiting && !valid_f4 && !valid_b5 && queue_empty &&
-          !write_valid;
-    end
-  end
-  assign ram_enable = read_valid || ann_write || queue_pop || raw_read || backward_issue;
-  assign ram_write = ann_write || (!read_valid && queue_pop);
-
-  always @(*) begin
-    ram_write_data = ann_write_data;
-    if (read_valid) begin
-      ram_address = read_address;
-    end else if (ann_write) begin
-      ram_address = ann_write_address;
-    end else if (queue_pop) begin
-      ram_address = queue_address[queue_head];
-      ram_write_data = {GSC_AW_WIDTH{1'b0}};
-      ram_write_data[GSC_AW_GATES_LSB+:8] = queue_head_entry[PGT_GCL_GATES_LSB+:8];
-      ram_write_data[GSC_AW_OP_LSB+:2] = queue_head_entry[PGT_GCL_OP_LSB+:2];
-      ram_write_data[GSC_AW_INTERVAL_LSB+:32] = queue_head_entry[PGT_GCL_INTERVAL_LSB+:32];
-    end else begin
-      ram_address = {port_q, bank_q, issue_index};
-    end
-  end
-
-  // Entries as written and their annotations, one word per entry
-  pgt_ram_sp #(
+  pgt_ram_1r1w #(
       .WIDTH     (GSC_AW_WIDTH),
       .DEPTH     (GSC_RAM_DEPTH),
       .ADDR_WIDTH(GSC_RAM_ADDR_WIDTH)
-  ) u_ram (
-      .clk       (clk),
-      .enable    (ram_enable),
-      .write     (ram_write),
-      .address   (ram_address),
-      .write_data(ram_write_data),
-      .read_data (read_data),
-      .sleep     (1'b0)
+  ) u_annotated_ram (
+      .clk          (clk),
+      .write_enable (ann_write),
+      .write_address(ann_write_address),
+      .write_data   (ann_write_data),
+      .read_enable  (ann_read),
+      .read_address (ann_read_address),
+      .read_data    (read_data)
   );
 
   // Pass control
@@ -376,7 +311,7 @@ module pgt_gate_list (
 
         // Read every admin entry once, in order
         PASS_FORWARD: begin
-          if (raw_read) begin
+          if (!issue_done) begin
             if ({1'b0, issue_index} == last_allowed - 7'd1) begin
               issue_done <= 1'b1;
             end else begin
@@ -462,7 +397,6 @@ module pgt_gate_list (
     offset_f2 <= offset_sum[31:0];
     next_offset_f2 <= offset_next_f1;
     interval_f2 <= interval_f1;
-    interval_f3 <= interval_f2;
     gates_f2 <= gates_f1;
     op_f2 <= op_f1;
 
@@ -515,9 +449,8 @@ module pgt_gate_list (
     word_f4 <= {GSC_AW_WIDTH{1'b0}};
     word_f4[GSC_AW_GATES_LSB+:8] <= gates_f3;
     word_f4[GSC_AW_OP_LSB+:2] <= op_f3;
-    word_f4[GSC_AW_EFFECTIVE_LSB+:32] <= eff_f3;
+    word_f4[GSC_AW_EFF_LSB+:32] <= eff_f3;
     word_f4[GSC_AW_OFFSET_LSB+:32] <= offset_f3;
-    word_f4[GSC_AW_INTERVAL_LSB+:32] <= interval_f3;
     word_f4[GSC_AW_LEAD_SILENT] <= lead_silent_state & ~|gates_f3;
     word_f4[GSC_AW_LEAD_NOOP] <= lead_noop_state & (op_f3 != PGT_GCL_OP_SET_HOLD) &
         (op_f3 != PGT_GCL_OP_SET_RELEASE);
@@ -568,23 +501,22 @@ module pgt_gate_list (
     end
 
     word_b2 <= read_data;
-    word_b2[GSC_AW_CLOSE_LSB+:8*UW] <= close_b1;
-    word_b2[GSC_AW_SILENT_END_LSB+:TW] <= silent_end_b1;
+    word_b2[GSC_AW_W_LSB+:8*UW] <= close_b1;
+    word_b2[GSC_AW_SE_LSB+:TW] <= silent_end_b1;
     word_b2[GSC_AW_NEXT_GATES_LSB+:8] <= gates_next;
     index_b2 <= index_b1;
     silent_end_b2 <= silent_end_b1;
     hold_entry_b2 <= hold_entry_b1;
     silent_start_b2 <= silent_start_b1;
-    // Add the wrapped run in the first round only, because the second reads it back
-    run_before_b2 <= (read_data[GSC_AW_LEAD_SILENT] && !issue_round) ?
-        sat_add(read_data[GSC_AW_RUN_BEFORE_LSB+:TW], run_wrap) : read_data[GSC_AW_RUN_BEFORE_LSB+:TW];
-    carried_b2 <= read_data[GSC_AW_LEAD_NOOP] ? hold_wrap : read_data[GSC_AW_HOLD_CARRIED];
+    run_before_b2 <= read_data[GSC_AW_LEAD_SILENT] ?
+        sat_add(read_data[GSC_AW_RB_LSB+:TW], run_wrap) : read_data[GSC_AW_RB_LSB+:TW];
+    carried_b2 <= read_data[GSC_AW_LEAD_NOOP] ? hold_wrap : read_data[GSC_AW_HC];
 
     // Backward stage 2: run length, hold rise ahead of its entry
     word_b3 <= word_b2;
-    word_b3[GSC_AW_RUN_BEFORE_LSB+:TW] <= run_before_b2;
-    word_b3[GSC_AW_HOLD_CARRIED] <= carried_b2;
-    word_b3[GSC_AW_LPI_END_LSB+:TW] <= (silent_end_b2 == GSC_NEVER) ? GSC_NEVER :
+    word_b3[GSC_AW_RB_LSB+:TW] <= run_before_b2;
+    word_b3[GSC_AW_HC] <= carried_b2;
+    word_b3[GSC_AW_LE_LSB+:TW] <= (silent_end_b2 == GSC_NEVER) ? GSC_NEVER :
         silent_end_b2 - wake_lead_q;
     index_b3 <= index_b2;
     run_b3 <= sat_add(run_before_b2, silent_end_b2);
@@ -601,19 +533,19 @@ module pgt_gate_list (
 
     // Backward stage 4: hold at the entry start, hold rising in the entry
     word_b5 <= word_b4;
-    word_b5[GSC_AW_HOLD_RISE_LSB+:TW] <= rise_b4;
-    word_b5[GSC_AW_ELIGIBLE] <= eligible_b4;
+    word_b5[GSC_AW_HR_LSB+:TW] <= rise_b4;
+    word_b5[GSC_AW_ELIG] <= eligible_b4;
     index_b5 <= index_b4;
     eligible_b5 <= eligible_b4;
     held_b5 <= ~|word_b4[GSC_AW_GATES_LSB+:8] || carried_b4 || ($signed(rise_b4) <= 0);
     rises_b5 <= ~|word_b4[GSC_AW_GATES_LSB+:8] || carried_b4 ||
-        ($signed(rise_b4) < $signed({2'd0, word_b4[GSC_AW_EFFECTIVE_LSB+:32]}));
+        ($signed(rise_b4) < $signed({2'd0, word_b4[GSC_AW_EFF_LSB+:32]}));
 
     // Leading entries as they run in the first cycle after a swap, with no hold carried in
     lead_noop_b5 <= word_b4[GSC_AW_LEAD_NOOP];
     held_unheld_b5 <= ~|word_b4[GSC_AW_GATES_LSB+:8] || ($signed(rise_b4) <= 0);
     rises_unheld_b5 <= ~|word_b4[GSC_AW_GATES_LSB+:8] ||
-        ($signed(rise_b4) < $signed({2'd0, word_b4[GSC_AW_EFFECTIVE_LSB+:32]}));
+        ($signed(rise_b4) < $signed({2'd0, word_b4[GSC_AW_EFF_LSB+:32]}));
   end
 
   // Backward stage 5: closes flagged for the whole-frame rule
@@ -669,16 +601,16 @@ module pgt_gate_list (
     if (valid_f4) begin
       ann_write_address <= {port_q, bank_q, index_f4};
       ann_write_data <= word_f4;
-      ann_write_data[GSC_AW_RUN_BEFORE_LSB+:TW] <= run_f4;
-      ann_write_data[GSC_AW_HOLD_CARRIED] <= hold_f4;
+      ann_write_data[GSC_AW_RB_LSB+:TW] <= run_f4;
+      ann_write_data[GSC_AW_HC] <= hold_f4;
     end else begin
       ann_write_address <= {port_q, bank_q, index_b5};
       ann_write_data <= word_b5;
-      ann_write_data[GSC_AW_CLOSE_QUIET_LSB+:8] <= close_quiet_b5;
-      ann_write_data[GSC_AW_RISE_QUIET] <= rise_quiet_b5;
+      ann_write_data[GSC_AW_M_LSB+:8] <= close_quiet_b5;
+      ann_write_data[GSC_AW_QR] <= rise_quiet_b5;
       ann_write_data[GSC_AW_QUIET] <= quiet_b5;
-      ann_write_data[GSC_AW_CLOSE_QUIET_UNHELD_LSB+:8] <= close_quiet_unheld_b5;
-      ann_write_data[GSC_AW_RISE_QUIET_UNHELD] <= rise_quiet_unheld_b5;
+      ann_write_data[GSC_AW_M_UNHELD_LSB+:8] <= close_quiet_unheld_b5;
+      ann_write_data[GSC_AW_QR_UNHELD] <= rise_quiet_unheld_b5;
       ann_write_data[GSC_AW_QUIET_UNHELD] <= quiet_unheld_b5;
     end
   end

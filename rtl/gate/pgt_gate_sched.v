@@ -35,9 +35,9 @@ module pgt_gate_sched (
     output wire [  63:0] gsc_open,
     output wire [  63:0] gsc_open_early,
     output wire [ 247:0] gsc_open_time,
-    output wire [ 895:0] gsc_until_close,
+    output wire [1535:0] gsc_until_close,
     output wire [  63:0] gsc_close_lpi,
-    output wire [ 111:0] gsc_until_hold,
+    output wire [ 191:0] gsc_until_hold,
 
     // Hold and low-power idle, evaluated early by their synchronizer latency
     output wire [   7:0] gsc_hold,
@@ -79,8 +79,7 @@ module pgt_gate_sched (
   reg  [                31:0] admin_k      [0:PGT_PORTS-1];
   reg  [                31:0] op_cycle     [0:PGT_PORTS-1];
   reg  [                31:0] op_k         [0:PGT_PORTS-1];
-  reg  [                79:0] commit_deadline[0:PGT_PORTS-1];
-  reg  [                31:0] op_wake_lead [0:PGT_PORTS-1];
+  reg  [                79:0] arm_base     [0:PGT_PORTS-1];
   reg  [        PGT_PORTS-1:0] op_bank;
   reg  [        PGT_PORTS-1:0] active;
   reg  [        PGT_PORTS-1:0] armed;
@@ -126,7 +125,6 @@ module pgt_gate_sched (
   wire                        reader_read;
   wire [GSC_RAM_ADDR_WIDTH-1:0] reader_address;
   wire [      GSC_AW_WIDTH-1:0] list_data;
-  wire                        list_read_block;
   wire                        align_read;
   wire [GSC_RAM_ADDR_WIDTH-1:0] align_address;
   wire                        align_want_read;
@@ -140,16 +138,6 @@ module pgt_gate_sched (
   wire [    PGT_PORTS*32-1:0] admin_k_flat;
   wire [    PGT_PORTS*32-1:0] op_cycle_flat;
   wire [    PGT_PORTS*32-1:0] op_k_flat;
-  wire [    PGT_PORTS*32-1:0] op_wake_lead_flat;
-  reg                         lead_add_valid;
-  reg  [        PGT_PORTS-1:0] lead_stale;
-  reg  [        PGT_PORTS-1:0] lead_wait;
-  reg                         lead_refresh;
-  reg  [                33:0] lead_add_delta;
-  reg  [              PW-1:0] lead_add_port;
-  wire                        lead_sum_valid;
-  wire [                79:0] lead_sum;
-  wire [              PW-1:0] lead_sum_port;
 
   // Engines
   wire [        PGT_PORTS-1:0] engine_request;
@@ -168,11 +156,9 @@ module pgt_gate_sched (
   wire [        PGT_PORTS-1:0] engine_realign_shown;
   wire [    PGT_PORTS*80-1:0] engine_cycle_start;
   wire [    PGT_PORTS*IW-1:0] engine_index;
-  wire [        PGT_PORTS-1:0] engine_event_active;
-  wire [        PGT_PORTS-1:0] engine_event_live;
-  wire [  PGT_PORTS*8*34-1:0] engine_event_times;
-  wire [    PGT_PORTS*34-1:0] engine_event_elapsed;
+  wire [        PGT_PORTS-1:0] engine_event_valid;
   wire [    PGT_PORTS*80-1:0] engine_event_start;
+  wire [    PGT_PORTS*34-1:0] engine_event_offset;
   wire [    PGT_PORTS*80-1:0] swap_base;
   reg  [    PGT_PORTS*34-1:0] swap_threshold;
   reg  [    PGT_PORTS*34-1:0] operating_threshold;
@@ -283,8 +269,7 @@ module pgt_gate_sched (
   always @(*) begin
     for (port_index = 0; port_index < PGT_PORTS; port_index = port_index + 1) begin
       pass_wait[port_index] = (commit_state[port_index] == COMMIT_PASS);
-      position_wait[port_index] = (commit_state[port_index] == COMMIT_POSITION) &&
-          !lead_stale[port_index] && !lead_wait[port_index];
+      position_wait[port_index] = (commit_state[port_index] == COMMIT_POSITION);
     end
   end
 
@@ -305,11 +290,9 @@ module pgt_gate_sched (
       .pass_busy        (pass_busy),
       .pass_done        (pass_done),
       .pass_last        (pass_last),
-      .read_waiting     ((|engine_request) || align_want_read),
       .read_valid       (reader_read || align_read),
       .read_address     (reader_read ? reader_address : align_address),
-      .read_data        (list_data),
-      .read_block       (list_read_block)
+      .read_data        (list_data)
   );
 
   // Cycle position for a past base time and for realignment
@@ -344,73 +327,6 @@ module pgt_gate_sched (
       .out_tag  (base_sum_port)
   );
 
-  // Earliest base time kept at a commit
-  pgt_gate_time_add #(
-      .TAG_WIDTH(PW)
-  ) u_lead_add (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (lead_add_valid),
-      .in_time  (now_q),
-      .in_delta (lead_add_delta),
-      .in_tag   (lead_add_port),
-      .out_valid(lead_sum_valid),
-      .out_time (lead_sum),
-      .out_tag  (lead_sum_port)
-  );
-
-  // Take the lead from the commit write, or again from the time after a step. A commit
-  // write goes first, because it comes once and a stale port can wait.
-  always @(*) begin
-    lead_add_valid = 1'b0;
-    lead_refresh   = 1'b0;
-    lead_add_port  = {PW{1'b0}};
-    for (port_index = PGT_PORTS - 1; port_index >= 0; port_index = port_index - 1) begin
-      if (lead_stale[port_index] && !ptp_step) begin
-        lead_add_valid = 1'b1;
-        lead_refresh   = 1'b1;
-        lead_add_port  = port_index[PW-1:0];
-      end
-    end
-    for (port_index = PGT_PORTS - 1; port_index >= 0; port_index = port_index - 1) begin
-      if (gcl_commit[port_index] && cfg_gate_enable[port_index] &&
-          commit_state[port_index] == COMMIT_IDLE) begin
-        lead_add_valid = 1'b1;
-        lead_refresh   = 1'b0;
-        lead_add_port  = port_index[PW-1:0];
-      end
-    end
-    lead_add_delta = GSC_COMMIT_LEAD_NS +
-        (gsc_lpi[lead_add_port] ? {2'd0, op_wake_lead[lead_add_port]} : 34'd0);
-  end
-
-  // Track the leads in flight and the ports that a step has made stale
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lead_stale <= {PGT_PORTS{1'b0}};
-      lead_wait  <= {PGT_PORTS{1'b0}};
-    end else begin
-      for (port_index = 0; port_index < PGT_PORTS; port_index = port_index + 1) begin
-        if (lead_sum_valid && lead_sum_port == port_index[PW-1:0]) begin
-          lead_wait[port_index] <= 1'b0;
-        end
-        if (lead_add_valid && lead_add_port == port_index[PW-1:0]) begin
-          lead_wait[port_index] <= 1'b1;
-        end
-        if (lead_refresh && lead_add_port == port_index[PW-1:0]) begin
-          lead_stale[port_index] <= 1'b0;
-        end
-        if (ptp_step) begin
-          lead_stale[port_index] <= (commit_state[port_index] != COMMIT_IDLE) &&
-              (commit_state[port_index] != COMMIT_ARMED);
-        end
-        if (!cfg_gate_enable[port_index]) begin
-          lead_stale[port_index] <= 1'b0;
-        end
-      end
-    end
-  end
-
   // Commit, annotation, base time and swap
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -425,8 +341,7 @@ module pgt_gate_sched (
         admin_min_sleep[port_index] <= 24'd0;
         op_cycle[port_index] <= 32'd0;
         op_k[port_index] <= 32'd0;
-        op_wake_lead[port_index] <= 32'd0;
-        commit_deadline[port_index] <= 80'd0;
+        arm_base[port_index] <= 80'd0;
       end
       op_bank <= {PGT_PORTS{1'b0}};
       active <= {PGT_PORTS{1'b0}};
@@ -475,7 +390,7 @@ module pgt_gate_sched (
         end else if (commit_modulo_pick) begin
           modulo_request <= 1'b1;
           modulo_with_k <= 1'b1;
-          modulo_now <= commit_deadline[commit_modulo_port];
+          modulo_now <= now_q;
           modulo_base <= admin_base[commit_modulo_port];
           modulo_cycle <= admin_cycle[commit_modulo_port];
           modulo_k_in <= 32'd0;
@@ -485,18 +400,13 @@ module pgt_gate_sched (
         end
       end
 
-      if (lead_sum_valid) begin
-        commit_deadline[lead_sum_port] <= lead_sum;
-      end
-
       for (port_index = 0; port_index < PGT_PORTS; port_index = port_index + 1) begin
         case (commit_state[port_index])
           COMMIT_IDLE: begin
             if (gcl_commit[port_index] && cfg_gate_enable[port_index]) begin
               commit_state[port_index] <= COMMIT_PASS;
               admin_base[port_index] <= cfg_gate_base[port_index*80+:80];
-              admin_cycle[port_index] <= cfg_gate_cycle[port_index*32+31] ? GSC_CYCLE_LIMIT :
-                  cfg_gate_cycle[port_index*32+:32];
+              admin_cycle[port_index] <= cfg_gate_cycle[port_index*32+:32];
               admin_length[port_index] <= cfg_gate_length[port_index*7+:7];
               admin_hold_advance[port_index] <= cfg_gate_hold_advance[port_index*32+:32];
               admin_wake_lead[port_index] <= cfg_gate_wake_lead[port_index*32+:32];
@@ -518,8 +428,6 @@ module pgt_gate_sched (
               admin_k[port_index] <= modulo_k;
               if (!cfg_gate_enable[port_index]) begin
                 commit_state[port_index] <= COMMIT_IDLE;
-              end else if (lead_stale[port_index]) begin
-                commit_state[port_index] <= COMMIT_POSITION;
               end else if (modulo_past) begin
                 commit_state[port_index] <= COMMIT_BASE;
                 base_add_valid <= 1'b1;
@@ -529,6 +437,7 @@ module pgt_gate_sched (
                 base_add_port <= port_index[PW-1:0];
               end else begin
                 commit_state[port_index] <= COMMIT_ARMED;
+                arm_base[port_index] <= admin_base[port_index];
                 armed[port_index] <= 1'b1;
                 arm_event[port_index] <= 1'b1;
               end
@@ -536,12 +445,9 @@ module pgt_gate_sched (
           end
 
           COMMIT_BASE: begin
-            if (base_sum_valid && base_sum_port == port_index[PW-1:0] &&
-                lead_stale[port_index]) begin
-              commit_state[port_index] <= COMMIT_POSITION;
-            end else if (base_sum_valid && base_sum_port == port_index[PW-1:0]) begin
+            if (base_sum_valid && base_sum_port == port_index[PW-1:0]) begin
               commit_state[port_index] <= COMMIT_ARMED;
-              admin_base[port_index] <= base_sum;
+              arm_base[port_index] <= base_sum;
               armed[port_index] <= 1'b1;
               arm_event[port_index] <= 1'b1;
             end
@@ -556,7 +462,6 @@ module pgt_gate_sched (
               op_bank[port_index] <= ~op_bank[port_index];
               op_cycle[port_index] <= admin_cycle[port_index];
               op_k[port_index] <= admin_k[port_index];
-              op_wake_lead[port_index] <= admin_wake_lead[port_index];
               swap_pulse[port_index] <= align_swap_pulse[port_index];
             end
           end
@@ -594,8 +499,6 @@ module pgt_gate_sched (
       .admin_k         (admin_k_flat),
       .op_cycle        (op_cycle_flat),
       .op_k            (op_k_flat),
-      .op_wake_lead    (op_wake_lead_flat),
-      .lpi             (gsc_lpi),
       .cycle_start     (engine_cycle_start),
       .bank_last       (bank_last),
       .modulo_want     (align_wants_modulo),
@@ -607,12 +510,12 @@ module pgt_gate_sched (
       .align_base      (align_base),
       .align_cycle     (align_cycle),
       .align_k         (align_k),
-      .reader_read     (reader_read || list_read_block),
+      .reader_read     (reader_read),
       .read            (align_read),
       .read_want       (align_want_read),
       .read_address    (align_address),
       .read_offset     (list_data[GSC_AW_OFFSET_LSB+:32]),
-      .read_hold       (list_data[GSC_AW_HOLD_CARRIED]),
+      .read_hold       (list_data[GSC_AW_HC]),
       .freeze          (align_freeze),
       .load            (align_load),
       .load_pseudo     (load_pseudo),
@@ -639,7 +542,6 @@ module pgt_gate_sched (
       .swap_threshold     (swap_threshold),
       .operating_threshold(operating_threshold),
       .grant              (reader_grant),
-      .read_block         (list_read_block),
       .read_valid         (reader_read),
       .read_address       (reader_address),
       .read_data          (list_data),
@@ -651,12 +553,11 @@ module pgt_gate_sched (
   // Port engines
   generate
     for (gp = 0; gp < PGT_PORTS; gp = gp + 1) begin : g_engine
-      assign swap_base[gp*80+:80] = admin_base[gp];
+      assign swap_base[gp*80+:80] = arm_base[gp];
       assign admin_cycle_flat[gp*32+:32] = admin_cycle[gp];
       assign admin_k_flat[gp*32+:32] = admin_k[gp];
       assign op_cycle_flat[gp*32+:32] = op_cycle[gp];
       assign op_k_flat[gp*32+:32] = op_k[gp];
-      assign op_wake_lead_flat[gp*32+:32] = op_wake_lead[gp];
 
       // Low-power idle threshold of the armed list
       always @(posedge clk or negedge rst_n) begin
@@ -709,11 +610,9 @@ module pgt_gate_sched (
           .swap_done       (engine_swap_done[gp]),
           .cycle_start     (engine_cycle_start[gp*80+:80]),
           .current_index   (engine_index[gp*IW+:IW]),
-          .event_active    (engine_event_active[gp]),
-          .event_live      (engine_event_live[gp]),
-          .event_times     (engine_event_times[gp*8*34+:8*34]),
-          .event_elapsed   (engine_event_elapsed[gp*34+:34]),
+          .event_valid     (engine_event_valid[gp]),
           .event_start     (engine_event_start[gp*80+:80]),
+          .event_offset    (engine_event_offset[gp*34+:34]),
           .gate_open       (gsc_open[gp*8+:8]),
           .gate_open_early (gsc_open_early[gp*8+:8]),
           .gate_open_time  (gsc_open_time[gp*PGT_RELEASE_WIDTH+:PGT_RELEASE_WIDTH]),
@@ -740,10 +639,6 @@ module pgt_gate_sched (
   reg  [              PW-1:0] scan_port;
   reg                         scan_phase;
   reg                         scan_feed;
-  wire                        reduce_valid;
-  wire [                33:0] reduce_offset;
-  wire [                79:0] reduce_start;
-  wire [                 2:0] reduce_tag;
   wire                        scan_sum_valid;
   wire [                79:0] scan_sum;
   wire [                 1:0] scan_sum_tag;
@@ -761,34 +656,18 @@ module pgt_gate_sched (
   wire                        scan_take = scan_tag[0] &&
       (!scan_best_valid || scan_high_less || (scan_high_equal && scan_low_less));
 
-  // Reduce the events of the port scanned to the nearest
-  pgt_gate_event #(
-      .TAG_WIDTH(3)
-  ) u_event_reduce (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .in_valid  (scan_feed),
-      .in_live   (engine_event_live[scan_port]),
-      .in_times  (engine_event_times[scan_port*8*34+:8*34]),
-      .in_elapsed(engine_event_elapsed[scan_port*34+:34]),
-      .in_start  (engine_event_start[scan_port*80+:80]),
-      .in_tag    ({scan_port == LAST_PORT, gsc_commit_pending[scan_port],
-                   engine_event_active[scan_port]}),
-      .out_valid (reduce_valid),
-      .out_offset(reduce_offset),
-      .out_start (reduce_start),
-      .out_tag   (reduce_tag)
-  );
-
   pgt_gate_time_add #(
       .TAG_WIDTH(2)
   ) u_event_add (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (reduce_valid),
-      .in_time  (reduce_tag[1] ? now_q : reduce_start),
-      .in_delta ((reduce_tag[1] ? 34'd0 : reduce_offset) - EVENT_MARGIN_NS),
-      .in_tag   ({reduce_tag[2], reduce_tag[1] || (reduce_tag[0] && reduce_offset != GSC_NEVER)}),
+      .in_valid (scan_feed),
+      .in_time  (gsc_commit_pending[scan_port] ? now_q : engine_event_start[scan_port*80+:80]),
+      .in_delta ((gsc_commit_pending[scan_port] ? 34'd0 : engine_event_offset[scan_port*34+:34]) -
+                 EVENT_MARGIN_NS),
+      .in_tag   ({scan_port == LAST_PORT, gsc_commit_pending[scan_port] ||
+                  (engine_event_valid[scan_port] &&
+                   engine_event_offset[scan_port*34+:34] != GSC_NEVER)}),
       .out_valid(scan_sum_valid),
       .out_time (scan_sum),
       .out_tag  (scan_sum_tag)

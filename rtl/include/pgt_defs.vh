@@ -78,7 +78,7 @@ localparam integer PGT_WIRE_OVERHEAD_BYTES = 24;
 localparam integer PGT_TIME_WIDTH = 80;
 localparam integer PGT_SEC_WIDTH = 48;
 localparam integer PGT_NS_WIDTH = 32;
-localparam integer PGT_UNTIL_WIDTH = 14;
+localparam integer PGT_UNTIL_WIDTH = 24;
 
 // Release time of a frame start: seconds bit 0 above nanoseconds [29:0]
 localparam integer PGT_RELEASE_WIDTH = 31;

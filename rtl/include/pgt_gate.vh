@@ -18,31 +18,30 @@ localparam integer GSC_RAM_ADDR_WIDTH = PGT_PORT_WIDTH + 1 + PGT_GCL_INDEX_WIDTH
 // Annotated entry
 localparam integer GSC_AW_GATES_LSB = 0;
 localparam integer GSC_AW_OP_LSB = 8;
-localparam integer GSC_AW_EFFECTIVE_LSB = 10;
+localparam integer GSC_AW_EFF_LSB = 10;
 localparam integer GSC_AW_OFFSET_LSB = 42;
-localparam integer GSC_AW_RUN_BEFORE_LSB = 74;
+localparam integer GSC_AW_RB_LSB = 74;
 localparam integer GSC_AW_LEAD_SILENT = 108;
 localparam integer GSC_AW_LEAD_NOOP = 109;
-localparam integer GSC_AW_HOLD_CARRIED = 110;
-localparam integer GSC_AW_SILENT_END_LSB = 111;
-localparam integer GSC_AW_LPI_END_LSB = 145;
-localparam integer GSC_AW_HOLD_RISE_LSB = 179;
-localparam integer GSC_AW_ELIGIBLE = 213;
-localparam integer GSC_AW_RISE_QUIET = 214;
-localparam integer GSC_AW_CLOSE_QUIET_LSB = 215;
-localparam integer GSC_AW_CLOSE_LSB = 223;
-localparam integer GSC_AW_QUIET = GSC_AW_CLOSE_LSB + PGT_CLASSES * PGT_UNTIL_WIDTH;
+localparam integer GSC_AW_HC = 110;
+localparam integer GSC_AW_SE_LSB = 111;
+localparam integer GSC_AW_LE_LSB = 145;
+localparam integer GSC_AW_HR_LSB = 179;
+localparam integer GSC_AW_ELIG = 213;
+localparam integer GSC_AW_QR = 214;
+localparam integer GSC_AW_M_LSB = 215;
+localparam integer GSC_AW_W_LSB = 223;
+localparam integer GSC_AW_QUIET = GSC_AW_W_LSB + PGT_CLASSES * PGT_UNTIL_WIDTH;
 localparam integer GSC_AW_NEXT_GATES_LSB = GSC_AW_QUIET + 1;
-localparam integer GSC_AW_CLOSE_QUIET_UNHELD_LSB = GSC_AW_NEXT_GATES_LSB + 8;
-localparam integer GSC_AW_RISE_QUIET_UNHELD = GSC_AW_CLOSE_QUIET_UNHELD_LSB + 8;
-localparam integer GSC_AW_QUIET_UNHELD = GSC_AW_RISE_QUIET_UNHELD + 1;
-localparam integer GSC_AW_INTERVAL_LSB = GSC_AW_QUIET_UNHELD + 1;
-localparam integer GSC_AW_WIDTH = GSC_AW_INTERVAL_LSB + 32;
+localparam integer GSC_AW_M_UNHELD_LSB = GSC_AW_NEXT_GATES_LSB + 8;
+localparam integer GSC_AW_QR_UNHELD = GSC_AW_M_UNHELD_LSB + 8;
+localparam integer GSC_AW_QUIET_UNHELD = GSC_AW_QR_UNHELD + 1;
+localparam integer GSC_AW_WIDTH = GSC_AW_QUIET_UNHELD + 1;
 
 // Event set of one entry, as the entry reader hands it to a port engine
 localparam integer GSC_SET_START_LSB = 0;
 localparam integer GSC_SET_END_LSB = 80;
-localparam integer GSC_SET_EFFECTIVE_LSB = 160;
+localparam integer GSC_SET_EFF_LSB = 160;
 localparam integer GSC_SET_OPEN_AT_LSB = 194;
 localparam integer GSC_SET_SWITCH_AT_LSB = 228;
 localparam integer GSC_SET_HOLD_AT_LSB = 262;
@@ -51,18 +50,18 @@ localparam integer GSC_SET_RISE_LSB = 330;
 localparam integer GSC_SET_CLOSE_LSB = 364;
 localparam integer GSC_SET_GATES_LSB = 364 + PGT_CLASSES * GSC_TIME_WIDTH;
 localparam integer GSC_SET_OP_LSB = GSC_SET_GATES_LSB + 8;
-localparam integer GSC_SET_CLOSE_QUIET_LSB = GSC_SET_OP_LSB + 2;
-localparam integer GSC_SET_ELIGIBLE = GSC_SET_CLOSE_QUIET_LSB + 8;
-localparam integer GSC_SET_RISE_QUIET = GSC_SET_ELIGIBLE + 1;
-localparam integer GSC_SET_HOLD_CARRIED = GSC_SET_RISE_QUIET + 1;
-localparam integer GSC_SET_SWAP = GSC_SET_HOLD_CARRIED + 1;
+localparam integer GSC_SET_M_LSB = GSC_SET_OP_LSB + 2;
+localparam integer GSC_SET_ELIG = GSC_SET_M_LSB + 8;
+localparam integer GSC_SET_QR = GSC_SET_ELIG + 1;
+localparam integer GSC_SET_HC = GSC_SET_QR + 1;
+localparam integer GSC_SET_SWAP = GSC_SET_HC + 1;
 localparam integer GSC_SET_PSEUDO = GSC_SET_SWAP + 1;
 localparam integer GSC_SET_BANK = GSC_SET_PSEUDO + 1;
 localparam integer GSC_SET_INDEX_LSB = GSC_SET_BANK + 1;
 localparam integer GSC_SET_NEXT_GATES_LSB = GSC_SET_INDEX_LSB + PGT_GCL_INDEX_WIDTH;
-localparam integer GSC_SET_CLOSE_QUIET_UNHELD_LSB = GSC_SET_NEXT_GATES_LSB + 8;
-localparam integer GSC_SET_RISE_QUIET_UNHELD = GSC_SET_CLOSE_QUIET_UNHELD_LSB + 8;
-localparam integer GSC_SET_CARRY = GSC_SET_RISE_QUIET_UNHELD + 1;
+localparam integer GSC_SET_M_UNHELD_LSB = GSC_SET_NEXT_GATES_LSB + 8;
+localparam integer GSC_SET_QR_UNHELD = GSC_SET_M_UNHELD_LSB + 8;
+localparam integer GSC_SET_CARRY = GSC_SET_QR_UNHELD + 1;
 localparam integer GSC_SET_WIDTH = GSC_SET_CARRY + 1;
 
 // Leads in ns. The engine output lags ptp_time by 7 core cycles (11.7 ns).
@@ -71,11 +70,5 @@ localparam [GSC_TIME_WIDTH-1:0] GSC_LMAX_XG_NS = 34'd406;
 localparam [GSC_TIME_WIDTH-1:0] GSC_LMAX_GE_NS = 34'd411;
 localparam [GSC_TIME_WIDTH-1:0] GSC_SYNC_XG_NS = 34'd13;
 localparam [GSC_TIME_WIDTH-1:0] GSC_SYNC_GE_NS = 34'd16;
-
-// Commit lead, which covers eight passes, the base time search and the first fetch
-localparam [GSC_TIME_WIDTH-1:0] GSC_COMMIT_LEAD_NS = 34'd8000;
-
-// Longest cycle time taken at a commit
-localparam [31:0] GSC_CYCLE_LIMIT = 32'h7FFF_FFFF;
 
 /* verilator lint_on UNUSEDPARAM */

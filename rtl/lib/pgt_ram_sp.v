@@ -20,9 +20,6 @@ module pgt_ram_sp #(
   localparam WIDE_WIDTH = 256;
   localparam WIDE_DEPTH = 64;
   localparam WIDE_ADDR_WIDTH = 6;
-  localparam TILE_WIDTH = 256;
-  localparam TILE_DEPTH = 256;
-  localparam TILE_ADDR_WIDTH = 8;
   localparam FLOP_LIMIT_BITS = 4096;
 `ifdef PGT_ASAP7
   localparam MACRO_LIBRARY = 1;
@@ -33,9 +30,6 @@ module pgt_ram_sp #(
       (DEPTH % MACRO_DEPTH == 0) && (ADDR_WIDTH > MACRO_ADDR_WIDTH);
   localparam USE_WIDE = MACRO_LIBRARY && !USE_MACRO && (DEPTH == WIDE_DEPTH) &&
       (ADDR_WIDTH == WIDE_ADDR_WIDTH) && (WIDTH * DEPTH > FLOP_LIMIT_BITS);
-  localparam USE_TILE = MACRO_LIBRARY && !USE_MACRO && !USE_WIDE &&
-      (DEPTH % TILE_DEPTH == 0) && (ADDR_WIDTH >= TILE_ADDR_WIDTH) &&
-      (WIDTH * DEPTH > FLOP_LIMIT_BITS);
 
   wire access;
   wire read;
@@ -135,63 +129,6 @@ module pgt_ram_sp #(
       end
 
       assign read_data = read_q ? wide_read_data[WIDTH-1:0] : hold_q;
-    end else if (USE_TILE) begin : g_tile
-      localparam ROWS = DEPTH / TILE_DEPTH;
-      localparam COLUMNS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-      localparam ROW_BITS = (ROWS > 1) ? ADDR_WIDTH - TILE_ADDR_WIDTH : 1;
-      localparam ROW_WIDTH = COLUMNS * TILE_WIDTH;
-
-      reg  [     ROW_WIDTH-1:0] tile_write_data;
-      wire [      ROW_BITS-1:0] row_select;
-      // Waived: the pad bits above the word are written as zero and never read
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [ROWS*ROW_WIDTH-1:0] row_data;
-      /* verilator lint_on UNUSEDSIGNAL */
-      reg                       read_q;
-      reg  [      ROW_BITS-1:0] row_q;
-      reg  [         WIDTH-1:0] hold_q;
-      genvar row;
-      genvar column;
-
-      // Tile the array as rows of 256x256 macros, padding the last column
-      always @(*) begin
-        tile_write_data = {ROW_WIDTH{1'b0}};
-        tile_write_data[WIDTH-1:0] = write_data;
-      end
-
-      if (ROWS > 1) begin : g_rows
-        assign row_select = address[ADDR_WIDTH-1:TILE_ADDR_WIDTH];
-      end else begin : g_one_row
-        assign row_select = 1'b0;
-      end
-
-      for (row = 0; row < ROWS; row = row + 1) begin : g_row
-        localparam [ROW_BITS-1:0] ROW_INDEX = row;
-
-        for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
-          fakeram7_256x256 u_macro (
-              .rd_out (row_data[row*ROW_WIDTH+column*TILE_WIDTH+:TILE_WIDTH]),
-              .addr_in(address[TILE_ADDR_WIDTH-1:0]),
-              .we_in  (write),
-              .wd_in  (tile_write_data[column*TILE_WIDTH+:TILE_WIDTH]),
-              .clk    (clk),
-              .ce_in  (access & (row_select == ROW_INDEX))
-          );
-        end
-      end
-
-      // Keep the last word read, as for the deep macros
-      always @(posedge clk) begin
-        read_q <= read;
-        if (read) begin
-          row_q <= row_select;
-        end
-        if (read_q) begin
-          hold_q <= row_data[row_q*ROW_WIDTH+:WIDTH];
-        end
-      end
-
-      assign read_data = read_q ? row_data[row_q*ROW_WIDTH+:WIDTH] : hold_q;
     end else begin : g_array
       reg [WIDTH-1:0] memory      [0:DEPTH-1];
       reg [WIDTH-1:0] read_data_q;

@@ -182,22 +182,6 @@ Failing checks:
   received or counted once, as specified.
 Missed or unmeasured targets:
 
-- Tests `gate/annotate`, `gate/silent_hold`, `gate/lpi_runs`, `gate/swap_future`,
-  `gate/swap_past`, `gate/step`, `gate/random`, `gate/disable` and `gate/swap_long`, and the
-  top-level tests through `pgt_gate_chk` and `pgt_egress_chk`: `PGT_UNTIL_WIDTH` is now 14, but
-  the gate bench, the gate schedule model and both checkers still read `gsc_until_close` and
-  `gsc_until_hold` in 24-bit fields. With local copies changed to 14 bits (limit 16,383 ns) the
-  nine gate tests pass. Not run with the files as committed.
-- With 14-bit close times, `pgt_egress_select` still takes all ones as unlimited, so a frame
-  queued behind another could be started against a close between 16,383 ns and about 25 µs
-  ahead (found by reading). The selector must take a saturated value as 16,383 ns.
-- The gate scheduler holds 37,380 flop bits by a Yosys count of `pgt_gate_sched` alone, against
-  a budget of 15,000. Each engine still holds two 684-bit event sets with 80-bit entry times and
-  34-bit close times. The list word is 386 bits, so the lists take eight 256x256 macros rather
-  than four, and the read address of the list RAM still comes from the reader's arbiter without
-  a register. The engine does not hold new entry 0 while a swap is armed, and the top-level
-  tests swap_in_silence, swap_hold_entry, swap_near_entry_xg, base_time_lead, step_in_commit,
-  long_cycle_lpi and all_silent of the verification branch have not been run on this design.
 - 600 MHz is not met after synthesis, after two attempts. The best figure is a worst setup slack
   of −166 ps at the slow corner on `clk`, from the first run, on the design without the gate
   scheduler, FRER and power control. The full design (`make synth`, second run) gives −1,625.8

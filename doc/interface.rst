@@ -1091,7 +1091,10 @@ An entry holds eight gate states (bit ``c`` = 1 opens class ``c``), an
 operation and an interval of 32 bits in nanoseconds. The operations are set
 gates (0), set and hold (1), and set and release (2). A list runs with a base
 time ``B`` (80-bit PTP format), a cycle time ``C``, ``n`` entries, a hold
-advance and a wake lead, all in nanoseconds. Cycles start at ``B + m * C``.
+advance and a wake lead, all in nanoseconds. The cycle time must be less than
+2^31 ns (about 2.147 s). The commit takes a larger ``CYCLE`` value as
+2^31 - 1 ns, and the register still reads back the value written. Cycles start
+at ``B + m * C``.
 Entry ``k`` starts at the cycle start plus the sum of the intervals before it,
 if that offset is less than ``C``. Entries that would start at or after ``C``
 are skipped, and the last entry reached lasts until the cycle ends. Every
@@ -1111,7 +1114,8 @@ The schedule defines these outputs for a model:
      - Open while the entry in force has bit ``c`` set
    * - Silent run
      - A maximal run of consecutive entries with all gates closed, across
-       cycle boundaries if the list wraps
+       cycle boundaries if the list wraps. When every entry reached is
+       silent, the list is one silent run that never ends.
    * - Programmed hold
      - Rises ``HOLD_ADVANCE`` before the start of every set-and-hold entry,
        falls at the start of the next set-and-release entry
@@ -1162,12 +1166,19 @@ taken from their registers, and ``MIN_SLEEP`` from its register, at the commit.
 Writing CTRL bit 1 commits the admin list:
 
 #. CTRL bit 1 reads 1 while the scheduler annotates the list. It stores with
-   each entry the time to the end of its silent run, to the next hold rise
-   and, per class, to the next close, so that nothing has to look ahead at
-   run time. This takes at most 2,000 core cycles.
-#. A base time that is not in the future is moved forward to the first cycle
-   start at or after the current time. A base time less than 2 µs after the
-   commit write may be treated either way.
+   each entry the time to the end of its silent
+   run, to the next hold rise and, per class, to the next close, so that
+   nothing has to look ahead at run time. Sums saturate, so a run or a hold
+   distance that ends 2^32 ns or more after its entry starts reads as never.
+   CTRL bit 1 falls within 4,000 core cycles (6.7 µs) of the commit write, even
+   when all eight ports commit at once while every port runs entries of the
+   minimum interval.
+#. The commit lead ``Lc`` is 8,000 ns. When the port's ``lpi_req`` is high at
+   the commit write, the operating list's ``WAKE_LEAD`` is added to it. With
+   ``tw`` the PTP time of the commit write, a base time earlier than
+   ``tw + Lc`` is treated as past. It is moved forward by whole cycles to the
+   first cycle start at or after ``tw + Lc``. A base time at or after
+   ``tw + Lc`` is kept.
 #. CTRL bit 2 (swap armed) reads 1 until the swap. At the base time, entry 0
    of the new list starts and the operating bank flips (``GATE(p)`` STATUS
    bit 8). No gate closes because of the swap itself. ``IRQ_STATUS[10]`` is
@@ -1181,7 +1192,18 @@ raised by the old list falls at the new list's first set-and-release entry or
 silent-run end. A silent run of the old list that continues across the base time
 into a silent entry 0 of the new list has its wake after the base time, so its
 wake lead and its LPI threshold (wake lead plus ``MIN_SLEEP``) are the new
-list's. A silent run that ends at the base time keeps the old list's values. After the swap, the admin bank holds the previous operating
+list's. A silent run that ends at the base time keeps the old list's values.
+
+A silent run that has already started when the swap is armed is judged again
+on its new length. If new entry 0 opens a gate, the run ends at the base time.
+Otherwise it continues by the silent run of new entry 0. A run so shortened
+that it is no longer longer than ``WAKE_LEAD + MIN_SLEEP`` drops ``lpi_req`` at
+once, and a longer one drops it ``WAKE_LEAD`` before the base time. When new
+entry 0 is a set-and-hold entry, ``hold`` rises ``HOLD_ADVANCE`` before the
+base time, or when the swap is armed if that is later, even while the old
+list's entry is still in force.
+
+After the swap, the admin bank holds the previous operating
 list, so you must write every entry again before the next commit. While CTRL
 bit 1 or bit 2 reads 1, a write to INTERVAL stores nothing in the list, and a
 further commit is ignored. Clearing CTRL bit 0 stops the list and cancels an armed
@@ -1196,18 +1218,25 @@ port after another from port 0. While a port is realigning (CTRL bit 3 reads
 1), all its gates are closed and its ``lpi_req`` is low, ``hold`` keeps its
 value, and frames already started finish. Port ``p`` completes its realignment
 within ``100 * (p + 1)`` core cycles of the strobe, so all ports are realigned
-within 1.33 µs. Then gates, hold and LPI take the values the schedule has at
-the new time.
+within 1.33 µs, whatever the list length. Then gates, hold and LPI take the
+values the schedule has at the new time.
 
 Edges that a step jumps over are not replayed, and edges that time passes
 again after a backward step happen again. A frame already held for an opening
 is presented when the port's follower reaches the opening time, or at once if
 that time has passed or lies more than 4,096 ns ahead. The guard band is
-checked only for frames started after realignment ends. If a step moves the
-time past the base time of an armed swap, the swap happens at the
-realignment, and the position is taken from the new base time. A step during a
-commit is applied after the commit, and the port is then realigned like the
-others.
+checked only for frames started after realignment ends.
+
+An armed swap is checked again after a step, with ``tw`` replaced by the PTP
+time just after the step and ``Lc`` as at the commit (including the wake lead
+when ``lpi_req`` is high at the step). If its base time is earlier than that
+time plus ``Lc``, whether it has passed or not, the swap happens at the
+realignment, and the position in the new list is ``(now - B) mod C``, taken as
+a residue from 0 to ``C - 1``. Otherwise the swap stays armed for its base
+time. A swap therefore never waits for a time that a backward step has moved
+away, and never starts late. A step during a commit is applied after the
+commit, and the port is then realigned like the others, with the same check
+of its base time.
 
 Power
 -----
@@ -1414,7 +1443,8 @@ Offset  Name           Access  Fields
 +0x04   BASE_NS        RW      [31:0] base time, nanoseconds
 +0x08   BASE_SEC_LO    RW      [31:0] base time, seconds [31:0]
 +0x0C   BASE_SEC_HI    RW      [15:0] base time, seconds [47:32]
-+0x10   CYCLE          RW      [31:0] cycle time in ns
++0x10   CYCLE          RW      [31:0] cycle time in ns, used as at most
+                               2^31 - 1
 +0x14   LENGTH         RW      [6:0] number of entries, 1 to 64
 +0x18   HOLD_ADVANCE   RW      [31:0] hold advance in ns
 +0x1C   WAKE_LEAD      RW      [31:0] LPI wake lead in ns

@@ -192,4 +192,51 @@ such, and it is listed among the known issues of the README.
        before the next silent run long enough for LPI. The commit-time pass
        marks those entries.
      - Top-level test hold_before_silence, and the gate unit test random,
-       which checks the flag after a swap.
+       which checks the flag after a swap.   * - R20
+     - A 1G port enters an 800 µs silent run of the old list, and a swap is
+       armed 15 µs later whose entry 0 opens a queued class. The old run is
+       judged long enough for LPI, the PHY sleeps, and the frame due at the
+       base time waits. A set-and-hold new entry 0 likewise needs hold one
+       advance before the base time.
+     - high
+     - While a swap is armed the silent run and the hold distance end at the
+       base time like the close times, and LPI is judged on the shortened
+       run (Commit and swap in the interface specification). Not yet built.
+     - Top-level tests swap_in_silence and swap_hold_entry, which fail and
+       are listed in the README.
+   * - R21
+     - A base time a few hundred nanoseconds after the commit, or moved there
+       by a step, passes while the annotation pass still runs with all
+       engines reading, so the swap starts late or waits for a time that has
+       gone.
+     - high
+     - A commit lead of 8 µs, plus the wake lead while LPI is requested, is
+       taken from the commit write, a closer base time is treated as past,
+       and an armed swap is checked again after a step. Specified, not yet
+       built.
+     - Top-level test base_time_lead, which fails and is listed.
+   * - R22
+     - At 10G a base time 30 ns after an old entry starts needs new entry 0's
+       opening, evaluated early, before that old entry is current. Fetched
+       on demand, it reaches the client about 20 ns late.
+     - medium
+     - The engine holds the armed new entry 0. Not yet built.
+     - Top-level test swap_near_entry_xg, which fails and is listed.
+   * - R23
+     - A time step lands in entry 63 while a commit pass runs. A walk from
+       entry 0 summing intervals takes up to 64 reads per port and breaks the
+       realignment bound.
+     - medium
+     - Each entry stores its start offset and realignment finds the entry by
+       a binary search of six reads. Not yet built.
+     - Top-level test step_in_commit, which fails and is listed.
+   * - R24
+     - A 3 s cycle that is 70% silent. A run ending past 2^32 ns wraps as a
+       32-bit offset and LPI is dropped at once, and an all-silent list summed
+       twice around wakes the PHY mid-cycle.
+     - medium
+     - The cycle time is used as at most 2^31 - 1 ns, the annotation sums
+       saturate, and an all-silent list is one run that never ends.
+       Specified, the cycle limit not yet built.
+     - Top-level tests long_cycle_lpi, which fails and is listed, and
+       all_silent.

@@ -59,8 +59,8 @@ queue. Frames that the model cannot time exactly (cut by a reset, or dropped
 at a threshold under random backpressure) are marked optional, so they may be
 missing, but they must not appear out of order. At the end of a test every
 port counter is read over APB and compared with the model, and
-``FREE_CELLS`` and ``FREE_DESC`` must read 1,016 and 2,048 (each receive
-bridge keeps one cell in reserve).
+``FREE_CELLS`` must read 1,024 less one cell for each enabled port (its
+receive bridge keeps one in reserve) and ``FREE_DESC`` 2,048.
 
 Each test writes one pcap file per egress client (``portN_express.pcap`` and
 ``portN_preempt.pcap``) and the model's expected list ``expected.txt`` into
@@ -873,8 +873,8 @@ The last run of every row gave these outcomes (seed 1).
      - proved equivalent by k-induction (below)
    * - ``common``
      - M31
-     - survived ``top/ets_step``, ``ets``, ``ets_wrap``, ``lpi_arrival`` and
-       ``swap_wake``
+     - killed by ``top/ets_step``, through the snapshot spacing assertion of
+       the time follower checker
    * - ``egress``
      - M19, M20, M21
      - killed, M20 by ``top/gate_quick``

@@ -114,7 +114,7 @@ module pgt_frer_pipe_formal (
     end else if (watched_op && (kind_s4 == PGT_FRER_KIND_CONFIG)) begin
       model_length <= length_s4_cfg;
     end
-    if (resets) begin
+    if (resets || relength) begin
       model_take_any <= 1'b1;
       model_recov <= {PGT_SEQ_WIDTH{1'b1}};
     end else if (moves) begin

@@ -92,23 +92,27 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 
 ## Measured results
 
-Figures from the tests on seed 1 and from the synthesis run of the design with this stream
-table and buffer (the gate, egress and power changes of the same landing came after it). Each
-row names the make target that measured it.
+Figures from the tests on seed 1 in the `.ci/run` of this design, and from the last synthesis
+run, which predates the gate scheduler, FRER and power control changes of earlier landings and
+the bridge sizing of this one. Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
 |---|---|---|---|
 | Lookup pipeline, requests from every port | 52.2 M lookups/s, with or without a learn per frame | 38.7 Mpps | `make test`, lookup/throughput |
 | Lookup at line rate with 263 stream-table writes during traffic | 39.6 Mpps, longest request wait 1 cycle | 38.7 Mpps | `make test`, lookup/throughput |
 | Minimum-size frames on all eight ports at line rate (500 ppm fast clocks) | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/rate |
-| Express frame at an opening gate, with 1,518-byte preemptable frames saturating a 10G port | worst 4.3 ns after the opening over 1,000 openings at random phases (four tests of 250) | 40 core cycles plus 3 port cycles (85.9 ns) | `make test`, top/express_latency_1 to _4 |
-| Gate edges at the clients, worst over the 22 tests that measure them | openings 9.7 ns, hold 5.6 ns, LPI 13.3 ns, and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/gate_all_open, edge_spread, step_edge, lpi_coverage, express_latency_1 and the other gate tests |
+| Express frame at an opening gate, with 1,518-byte preemptable frames saturating a 10G port | worst 4.3 ns after the opening over 1,250 openings at random phases | 40 core cycles plus 3 port cycles (85.9 ns) | `make test`, top/express_latency_1 to _4 and _mixed |
+| Gate edges at the clients, worst over the 23 passing tests that check them | openings 9.7 ns, hold 3.5 ns, LPI 10.8 ns, and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed | at least 90% | `make test`, top/lpi_coverage |
 | Slice clock enables with all ports idle and lists running, 1.2 ms | gate scheduler 3.467%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
-| Core clock after synthesis, slow corner | worst setup slack −1,625.8 ps at 1.667 ns, of which 1,806 ps is one unbuffered gate driving the read address of the 64 gate list macros. The next worst path is −37.5 ps (37 levels) | 600 MHz | `make synth` |
-| Cells after synthesis | 1,087,563 cells, 193,729 flops, 184 RAM macros | | `make synth` |
-| Line and branch coverage of the RTL | 97.0% of lines, 97.9% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
-| Formal proofs | 7 unbounded proofs (pdr or k-induction), the egress guard band bounded at 21 steps and 7 covers pass, and the same properties and the read grant bound hold as SVA under random stimulus | | `make formal` |
+| Core clock after synthesis, slow corner | worst setup slack −1,625.8 ps at 1.667 ns (earlier design, see the known issues) | 600 MHz | `make synth` |
+| Cells after synthesis | 1,087,563 cells, 193,729 flops, 184 RAM macros (before the bridge sizing) | under 120,000 flops | `make synth` |
+| Line and branch coverage of the RTL | 97.1% of lines, 98.2% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
+| Formal proofs | 7 unbounded proofs (pdr or k-induction), the egress guard band bounded at 21 steps and 7 covers, and the same properties and the read grant bound as SVA under random stimulus | | `make formal` |
+| CI run from a clean clone, eight cores | 37 minutes 46 seconds, of which the top-level build took 851 s and the mutants 1,415 s beside the top-level tests | under 30 minutes | `.ci/run` |
+
+`gate_random` prints a worst opening of 1,501.6 ns, from openings at which a frame of another
+class was still on the wire. It checks no opening edge, and it is not counted above.
 
 ## Known issues
 
@@ -135,21 +139,31 @@ Failing checks:
 - Test `top/guard_wait_limit`: an express frame whose wire time fits its window with the
   2-cycle `start_ready` wait counted in `L_max` waits for the next window. Whether the test
   places the decision cycle as the specification defines it is not settled.
-- Test `top/withdrawn_offer`: steps the time in the cycle in which an offer waits for
-  `start_ready`. It has not passed on the committed scheduler.
+- Test `top/disabled_ports_sleep`: with every port disabled after traffic, banks 4 and 5 stay
+  awake (`BANK_STATUS` 0x30CF) where the model's sleep rules leave banks 0 and 1 (0x03FC). It
+  passed in an earlier run of the same tests on a different gate scheduler, so the bank that
+  empties last depends on timing that the model does not follow exactly.
 - Test `top/reset_rx`: an 8-cycle receive reset in mid-frame counts the frame twice in
   TRUNCATED, where the Port receive reset section now counts a cut frame once.
 - Test `top/reset_xg`: the same count at a 10G port.
 - Test `top/tx_count_at_reset`: a frame whose last beat transfers just before a port transmit
   reset reaches the client whole but is not counted in TX_EXPRESS.
 - Coverage is below its target for cover points while `c_withdrawn` (an offer withdrawn by egress
-  selection) is not hit. No exclusion is used.
+  selection) is not hit. `withdrawn_offer` steps the time on each core cycle around an offer and
+  passes, but does not reach it. No exclusion is used.
 - The receive FIFO of a 10G port overflows only with the core clock below about 234 MHz, so
   `rx_overflow` exercises the truncation at 100 MHz, where the other timing figures of the
   specification do not hold. No 1G port truncates at 600 MHz.
 - Mutant M33: with the gate engine's `event_valid` reset to 1, every gate test still passes. Its
   only expected effect is one early wake after reset. A proof needs the scheduler around the
   engine and was not finished.
+- Mutant M43: with `psel` dropped from the register file work term, `apb_work_after_access`
+  and every other top-level test still pass.
+- Mutant M28: survived `top/ets`, which killed it before the register file moved. Its old text
+  occurs twice in `pgt_regfile.v`, and the row was pointed at the nearer copy, which may be the
+  wrong one. Not settled.
+- Mutant M51: with the transmit editor's frame flag left set at a frame's last word, `top/mixed`
+  still passes. No other test was run on it.
 - Mutant M36: the top bit of the switch slot of `ahead_times` is never written. eqy proves 477
   of the 478 partitions of `pgt_gate_engine`, and a bounded miter reached only step 8, which is
   too short to count.
@@ -171,6 +185,9 @@ Missed or unmeasured targets:
   scheduler's realignment state to the list's issue index, is −37.5 ps over 37 levels. The
   constraints now give every port the minimum and maximum delays of the port timing table in the
   interface specification, and leave hold to place and route.
+- The CI run took 37 minutes 46 seconds from a clean clone on eight cores, against 30. `make
+  check` starts the top-level build at once and runs the unit benches, formal and the mutants
+  beside it, but the top-level build alone took 851 s and the mutants, which end last, 1,415 s.
 - The flop budget of 120,000 is unmeasured. The last synthesis gave 193,729 flops and 184 RAM
   macros before the bridges were sized for their port rates. A Yosys count of the bridges alone
   (`read_slang`, `proc`, `opt`, `memory -nomap`, `stat`, no make target) gives 42,028 flop bits
@@ -185,6 +202,11 @@ Missed or unmeasured targets:
 
 Checks not run or not in CI:
 
+- In the `.ci/run` of this design three steps failed. `make formal` stopped at the FRER
+  pipeline proof, whose reference recovery did not yet restart on a new history length. The
+  harness was then fixed and `make formal` was run again on its own, 16 passed and 0 failed. The
+  test summary failed on `disabled_ports_sleep` and the mutants on M28, M43 and M51, which were
+  listed above after the run. `.ci/run` was not repeated.
 - `make formal` proves the FIFO, the round-robin arbiter, the commit order, the
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
   and the cell allocator (64 cells) without a bound. The egress guard band is checked only up to

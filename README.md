@@ -83,7 +83,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 | `make synth` | synthesis with the OpenROAD flow in `$FLOW_HOME` and timing at both ASAP7 corners (outside CI) |
 | `make pnr` | place and route of each unit with the OpenROAD flow, checked for routing, DRC and slack at both corners (outside CI, `PNR_UNITS` picks units) |
 | `make netlist-check` | the synthesized and routed unit netlists that `make pnr` left, run in Icarus from unknown state through reset (outside CI) |
-| `make netlist-test` | one top-level test with a unit's routed netlist in place of its RTL, FRER and `frer_end_to_end` by default (outside CI) |
+| `make netlist-test` | one top-level test with a unit's synthesized netlist in place of its RTL, FRER and `frer_end_to_end` by default (outside CI, not yet run to the end) |
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with scapy,
 tshark, rumur for `make model`, the OpenROAD flow for `make synth` and `make pnr`, and Icarus

@@ -71,7 +71,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 
 | Command | What it runs |
 |---|---|
-| `make check` | lint, elab, test, formal, coverage and the landed mutants, side by side with the top-level build started first, ending with the start, length and verdict of every step: the CI command (`.ci/run` calls it) |
+| `make check` | lint, elab, test, formal, coverage and the mutants, side by side with the top-level build started first, ending with the start, length and verdict of every step: the CI command (`.ci/run` calls it) |
 | `make lint` | Verilator `-Wall` and slang on the simulation build and on the `PGT_ASAP7` build with the cell models of `dv/models` |
 | `make elab` | Yosys reads the whole design and checks for latches other than the 21 clock gates, loops, undriven and multiply driven nets |
 | `make test` | unit benches (leaf cells, lookup, buffer, FRER, gate scheduler) and the top-level tests on fixed seeds, ending with a pass and fail count |
@@ -93,7 +93,7 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 ## Measured results
 
 Figures from the tests on seed 1 in the `.ci/run` of this design, and from the last synthesis
-run, which predates the gate scheduler, FRER and power control changes of earlier landings and
+run, which predates the gate scheduler, FRER and power control changes that followed it and
 the bridge sizing of this one. Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
@@ -176,7 +176,7 @@ Missed or unmeasured targets:
   the lists and their annotations in one single-port RAM of eight macros, with 14-bit close
   distances, passed the gate unit bench but broke `gate_random` (a preemptable frame ended
   2,866 ns after its deadline) and `step_at_offer` (frames left in their queue) at the top
-  level, and it was not landed.
+  level, and it was reverted.
 - 600 MHz is not met after synthesis, after two attempts, and `make synth` has not been run on
   this design. The best figure is a worst setup slack of −166 ps at the slow corner on `clk`,
   from the first run, on the design without the gate scheduler, FRER and power control. The

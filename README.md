@@ -93,8 +93,8 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 ## Measured results
 
 Figures from the tests on seed 1 in the `.ci/run` of this design, and from the last synthesis
-run, which predates the gate scheduler, FRER and power control changes that followed it and
-the bridge sizing of this one. Each row names the make target that measured it.
+run, which predates the later gate scheduler, FRER and power control changes and the sizing of
+the bridges. Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
 |---|---|---|---|

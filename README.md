@@ -162,8 +162,6 @@ Failing checks:
 - Mutant M28: survived `top/ets`, which killed it before the register file moved. Its old text
   occurs twice in `pgt_regfile.v`, and the row was pointed at the nearer copy, which may be the
   wrong one. Not settled.
-- Mutant M51: with the transmit editor's frame flag left set at a frame's last word, `top/mixed`
-  still passes. No other test was run on it.
 - Mutant M36: the top bit of the switch slot of `ahead_times` is never written. eqy proves 477
   of the 478 partitions of `pgt_gate_engine`, and a bounded miter reached only step 8, which is
   too short to count.
@@ -205,8 +203,8 @@ Checks not run or not in CI:
 - In the `.ci/run` of this design three steps failed. `make formal` stopped at the FRER
   pipeline proof, whose reference recovery did not yet restart on a new history length. The
   harness was then fixed and `make formal` was run again on its own, 16 passed and 0 failed. The
-  test summary failed on `disabled_ports_sleep` and the mutants on M28, M43 and M51, which were
-  listed above after the run. `.ci/run` was not repeated.
+  test summary failed on `disabled_ports_sleep` and the mutants on M28, M43 and M51. M28 and M43
+  were listed above after the run, and M51 has since been proved equivalent. `.ci/run` was not repeated.
 - `make formal` proves the FIFO, the round-robin arbiter, the commit order, the
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
   and the cell allocator (64 cells) without a bound. The egress guard band is checked only up to
@@ -216,7 +214,10 @@ Checks not run or not in CI:
   SVA under random stimulus. The free walker has no proof.
 - Mutant M18 is proved equivalent by k-induction on a lockstep miter of the time follower, which
   assumes the nanoseconds field of `ptp_time` below 10^9, as specified. It is run by
-  `dv/mutants/eqy/prove.sh M18`, not by `make formal`. `guard_close`, the catching test of M22,
+  `dv/mutants/eqy/prove.sh M18`, not by `make formal`. M49 is proved equivalent by eqy, M50 by
+  k-induction on a lockstep miter of the transmit bridge, and M51 by k-induction on a lockstep
+  miter of the frame editor, which assumes that the read engine sends no word of a path between
+  the last word of a frame and the next header. They are run by `dv/mutants/eqy/prove.sh`. `guard_close`, the catching test of M22,
   runs 234 µs against the 333 µs of the mutant watchdog.
 
 Weaknesses:

@@ -143,11 +143,22 @@ Failing checks:
   awake (`BANK_STATUS` 0x30CF) where the model's sleep rules leave banks 0 and 1 (0x03FC). It
   passed in an earlier run of the same tests on a different gate scheduler, so the bank that
   empties last depends on timing that the model does not follow exactly.
-- Test `top/reset_rx`: an 8-cycle receive reset in mid-frame counts the frame twice in
-  TRUNCATED, where the Port receive reset section now counts a cut frame once.
-- Test `top/reset_xg`: the same count at a 10G port.
-- Test `top/tx_count_at_reset`: a frame whose last beat transfers just before a port transmit
-  reset reaches the client whole but is not counted in TX_EXPRESS.
+- Test `top/reset_rx`: TRUNCATED of port 3 reads 2 against the model's 1. The cut 1,000-byte
+  frame is counted once. The frame meant to start in the first cycle after the second reset is
+  queued right after the eighth edge of the reset returns, and the client model, which wakes on
+  that same edge, drives its first beat at once, so it arrives in the last cycle of the reset. The bridge drops it and counts it
+  once, as the Port receive reset section requires for a frame that starts in a reset and is
+  still running when it ends, but the model counts no frame whose first beat falls in a reset.
+  Branch coverage of the run shows one mark at the port side, and a simulation of the receive
+  bridge alone gives one count with the first beat after the reset and two with it in the last
+  reset cycle. The RTL was not changed.
+- Test `top/reset_xg`: the same at port 0 (10G).
+- Test `top/tx_count_at_reset`: TX_EXPRESS matches the model after every reset and disable. The
+  test fails because the model still expects frames 72 to 75, the frames cut in the last round
+  (transmit reset 1 cycle and disable 3 cycles before the last beat, ports 1 and 4).
+  `mark_port_optional` marks only the head frame of each class queue, and the head is still the
+  frame cut by the disable of the round before, so the newly cut frames stay required. The RTL
+  was not changed.
 - Coverage is below its target for cover points while `c_withdrawn` (an offer withdrawn by egress
   selection) is not hit. `withdrawn_offer` steps the time on each core cycle around an offer and
   passes, but does not reach it. No exclusion is used.

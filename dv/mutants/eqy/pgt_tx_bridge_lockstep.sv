@@ -6,34 +6,32 @@
 module pgt_tx_bridge_lockstep #(
     parameter integer DATA_WIDTH = 8
 ) (
-    input                    clk,
-    input                    rst_n,
-    input                    slice_clk,
-    input                    slice_en,
-    input                    tx_clk,
-    input                    tx_rst_n,
-    input                    txw_valid,
-    input                    txw_path,
-    input                    txw_first,
-    input                    txw_last,
-    input  [          127:0] txw_data,
-    input                    txw_timed,
-    input  [           30:0] txw_release,
-    input  [            1:0] ctx_busy,
-    input  [            1:0] ctx_timed,
-    input                    cfg_port_enable,
-    input                    cfg_backbone,
-    input                    gsc_hold,
-    input                    gsc_lpi,
-    input  [           79:0] ptp_time,
-    input                    ptp_step,
-    input                    tx_e_ready,
-    input                    tx_p_ready,
-    input                    tx_preempt_active,
-    input                    ets_ready
+    input         clk,
+    input         rst_n,
+    input         slice_clk,
+    input         slice_en,
+    input         tx_clk,
+    input         tx_rst_n,
+    input         txw_valid,
+    input         txw_path,
+    input         txw_first,
+    input         txw_last,
+    input [127:0] txw_data,
+    input         txw_timed,
+    input [ 30:0] txw_release,
+    input [  1:0] ctx_busy,
+    input [  1:0] ctx_timed,
+    input         cfg_port_enable,
+    input         cfg_backbone,
+    input         gsc_hold,
+    input         gsc_lpi,
+    input [ 79:0] ptp_time,
+    input         ptp_step,
+    input         tx_e_ready,
+    input         tx_p_ready,
+    input         tx_preempt_active,
+    input         ets_ready
 );
-
-  localparam integer KEEP_WIDTH = DATA_WIDTH / 8;
 
   wire [1:0] gold_credit;
   wire [1:0] gate_credit;
@@ -206,7 +204,8 @@ module pgt_tx_bridge_lockstep #(
   end
 
   // Show the last word of a frame reaching the editor after a reset
-  always @* cover (started && gold.txb_core_rst_n && gold.txb_valid_s1 && gold.txb_last_s1 &&
+  always @*
+    cover (started && gold.txb_core_rst_n && gold.txb_valid_s1 && gold.txb_last_s1 &&
                    gold.txb_fifo_wr_valid[0]);
 
 endmodule

@@ -146,12 +146,12 @@ Failing checks:
 - Test `top/reset_rx`: TRUNCATED of port 3 reads 2 against the model's 1. The cut 1,000-byte
   frame is counted once. The frame meant to start in the first cycle after the second reset is
   queued right after the eighth edge of the reset returns, and the client model, which wakes on
-  that same edge, drives its first beat at once, so it arrives in the last cycle of the reset. The bridge drops it and counts it
-  once, as the Port receive reset section requires for a frame that starts in a reset and is
-  still running when it ends, but the model counts no frame whose first beat falls in a reset.
-  Branch coverage of the run shows one mark at the port side, and a simulation of the receive
-  bridge alone gives one count with the first beat after the reset and two with it in the last
-  reset cycle. The RTL was not changed.
+  that same edge, drives its first beat at once, so it arrives in the last cycle of the reset.
+  The bridge drops it and counts it once, as the Port receive reset section requires for a frame
+  that starts in a reset and is still running when it ends, but the model counts no frame whose
+  first beat falls in a reset. Branch coverage of the run shows one mark at the port side, and a
+  simulation of the receive bridge alone, not kept in the repository, gives one count with the
+  first beat after the reset and two with it in the last reset cycle. The RTL was not changed.
 - Test `top/reset_xg`: the same at port 0 (10G).
 - Test `top/tx_count_at_reset`: TX_EXPRESS matches the model after every reset and disable. The
   test fails because the model still expects frames 72 to 75, the frames cut in the last round
@@ -211,11 +211,12 @@ Missed or unmeasured targets:
 
 Checks not run or not in CI:
 
-- In the `.ci/run` of this design three steps failed. `make formal` stopped at the FRER
-  pipeline proof, whose reference recovery did not yet restart on a new history length. The
-  harness was then fixed and `make formal` was run again on its own, 16 passed and 0 failed. The
-  test summary failed on `disabled_ports_sleep` and the mutants on M28, M43 and M51. M28 and M43
-  were listed above after the run, and M51 has since been proved equivalent. `.ci/run` was not repeated.
+- In the `.ci/run` of this design three steps failed. `make formal` stopped at the FRER pipeline
+  proof, whose reference recovery did not yet restart on a new history length. The harness was
+  then fixed and `make formal` was run again on its own, 16 passed and 0 failed. The test
+  summary failed on `disabled_ports_sleep` and the mutants on M28, M43 and M51. M28 and M43 were
+  listed above after the run, and M51 has since been proved equivalent. `.ci/run` was not
+  repeated.
 - `make formal` proves the FIFO, the round-robin arbiter, the commit order, the
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
   and the cell allocator (64 cells) without a bound. The egress guard band is checked only up to
@@ -228,8 +229,9 @@ Checks not run or not in CI:
   `dv/mutants/eqy/prove.sh M18`, not by `make formal`. M49 is proved equivalent by eqy, M50 by
   k-induction on a lockstep miter of the transmit bridge, and M51 by k-induction on a lockstep
   miter of the frame editor, which assumes that the read engine sends no word of a path between
-  the last word of a frame and the next header. They are run by `dv/mutants/eqy/prove.sh`. `guard_close`, the catching test of M22,
-  runs 234 µs against the 333 µs of the mutant watchdog.
+  the last word of a frame and the next header. They are run by `dv/mutants/eqy/prove.sh`.
+  `guard_close`, the catching test of M22, runs 234 µs against the 333 µs of the mutant
+  watchdog.
 
 Weaknesses:
 

@@ -276,5 +276,11 @@ Weaknesses:
   read in the previous cycle waits one cycle more.
 - Aging has the lowest priority in the lookup pipeline. Under lookups in every cycle it falls
   behind, and after more than 1,023 missed periods visits are lost.
+- `dv/mutants/run.sh` with `--jobs 2` runs two rows of a shared top-level build at once, and
+  both tests write their pcap files into the same `build/top/<test>` folder of the shared copy.
+  In a run of M49, M50 and M51 on `top/mixed`, M50 was reported killed because its pcap check
+  found no records on ports 6 and 7 after the next row had reopened the files. Run alone on the
+  same build, M50 passes `top/mixed`. A kill that rests on a pcap check alone is therefore not
+  reliable when rows of one test run side by side.
 - The simulations have no metastability model, so a faulty clock-domain crossing shows up
   only by review and by the synchronizer constraints in `syn/constraint.sdc`.

@@ -56,6 +56,9 @@ TOP_TOP := pgt_tb_top
 # Optimize the per-cycle code only. The one-time set-up code holds every coverage point in one
 # function, which takes gcc many minutes at -O2 and runs once.
 TOP_OPT ?= -O2
+# Generated C++ files are compiled in Verilator's default groups, one per build job, which takes
+# the least compile time. TOP_GROUPS=0 compiles each file on its own, which takes less memory.
+TOP_GROUPS ?=
 TOP_SOURCES := -f $(RTL_LIST) $(wildcard dv/checkers/*.sv) -f dv/tb/top/pgt_tb.f
 TOP_TESTS_BASE := smoke flood xg vlan_pcp errors limits descriptors replicate order reset_core \
   reset_rx reset_tx reset_mid_frame audit rtag rate regs reset_xg rx_reset_after_short \
@@ -143,7 +146,8 @@ build/gate/obj/V$(GATE_TOP): $(filter-out -f rtl/lib.f,$(GATE_SOURCES)) $(wildca
 build/top/obj/V$(TOP_TOP): $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* dv/model/* dv/tests/*.sv*)
 	@echo "build: top bench"
 	@mkdir -p build/top
-	verilator $(SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TOP_OPT) --output-split-cfuncs 5000 $(TOP_SOURCES) \
+	verilator $(SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TOP_OPT) --output-split-cfuncs 5000 \
+	  $(if $(TOP_GROUPS),--output-groups $(TOP_GROUPS)) $(TOP_SOURCES) \
 	  --top-module $(TOP_TOP) -Mdir build/top/obj -o V$(TOP_TOP) >build/top/build.log 2>&1 || (tail -20 build/top/build.log; false)
 
 # Tests
@@ -159,8 +163,10 @@ BENCH_BINARY_gate := build/gate/obj/V$(GATE_TOP)
 # Start the longest tests first, so that none runs alone at the end
 GATE_FIRST := annotate random swap_future
 BENCH_TESTS_gate := $(filter $(GATE_FIRST),$(GATE_TESTS)) $(filter-out $(GATE_FIRST),$(GATE_TESTS))
-TOP_FIRST := express_latency_% idle step_at_offer lpi_coverage
-BENCH_TESTS_top := $(filter $(TOP_FIRST),$(TOP_TESTS)) $(filter-out $(TOP_FIRST),$(TOP_TESTS))
+TOP_FIRST := tx_count_at_reset hold_before_silence express_latency_% idle step_at_offer descriptors \
+  guard_silence lpi_coverage disabled_ports_sleep
+BENCH_TESTS_top := $(foreach first,$(TOP_FIRST),$(filter $(first),$(TOP_TESTS))) \
+  $(filter-out $(TOP_FIRST),$(TOP_TESTS))
 WATCHDOG ?= 4000000
 BENCH_ARGS_top = +verilator+error+limit+100000 +WATCHDOG=$(WATCHDOG)
 

@@ -97,6 +97,18 @@ name_of() {
   echo "${name#/}"
 }
 
+# Build top-level copies one at a time and compile each generated file on its own. Each such
+# build takes 2 to 3 GiB, and make check runs them beside its own top-level build.
+build_lock() {
+  local bench=$1
+  shift
+  if [ "$bench" = top ]; then
+    flock "$out/top-build.lock" "$@"
+  else
+    "$@"
+  fi
+}
+
 # Run one row in a copy of its own
 single() {
   local id=$1 unit file line operator old new test bench name copy log current result failed outcome
@@ -136,8 +148,8 @@ single() {
   fi
 
   # A top-level test gets the short watchdog and the unoptimized build
-  timeout -k 60 "$limit" make -C "$copy" test-one BENCH="$bench" TEST="$name" COVERAGE= JOBS="$jobs" \
-    WATCHDOG="$watchdog" TOP_OPT="$optimize" </dev/null >"$log" 2>&1
+  build_lock "$bench" timeout -k 60 "$limit" make -C "$copy" test-one BENCH="$bench" TEST="$name" \
+    COVERAGE= JOBS="$jobs" WATCHDOG="$watchdog" TOP_OPT="$optimize" TOP_GROUPS=0 </dev/null >"$log" 2>&1
   result=$?
   failed=$(grep -E 'FAIL \(exit [0-9]+' "$log" | grep -cv 'FAIL (exit 124')
   if [ $result -eq 0 ]; then
@@ -154,28 +166,68 @@ single() {
   finish "$id" "$outcome"
 }
 
+# Give the run arguments of a shared bench and run folder. A top-level run stops at its first
+# assertion failure, because any failure fails the test in the end. It also writes its pcap files
+# and expected list into its own folder, because rows of one test run side by side and would
+# otherwise overwrite each other's files before the pcap check reads them.
+bench_arguments() {
+  [ "$1" = top ] && echo "+verilator+error+limit+1 +WATCHDOG=$watchdog +OUT=build/$2"
+  return 0
+}
+
+# Run one catching test in the shared build of its bench with every switch low
+control_run() {
+  local bench=$1 binary=$2 name=$3 verdict
+  verdict=$(cd "$out/shared-$bench" &&
+    RUN_ARGS=$(bench_arguments "$bench" "$bench") JOBS=1 \
+      dv/scripts/run_tests.sh run "$bench" "$binary" "$seed" "$name")
+  echo "run: control ${verdict:-test $bench $name gave no verdict}"
+  echo "$verdict" >"$out/shared-$bench/control/$name.new"
+  mv "$out/shared-$bench/control/$name.new" "$out/shared-$bench/control/$name"
+}
+
 # Run one row in the shared build of its bench, with its switch set by a plusarg
 switched_run() {
-  local id=$1 bench=$2 binary=$3 test name arguments verdict outcome
+  local bench=$1 binary=$2 id=$3 test name verdict outcome control waited=0
   test=$(field "$id" test)
   name=$(name_of "$test")
-  arguments="+PGT_MUTANT_${id}_ON"
-  [ "$bench" = top ] && arguments="+verilator+error+limit+100000 +WATCHDOG=$watchdog $arguments"
   verdict=$(cd "$out/shared-$bench" &&
-    RUN_ARGS=$arguments JOBS=1 dv/scripts/run_tests.sh run "$id" "$binary" "$seed" "$name")
+    RUN_ARGS="$(bench_arguments "$bench" "$id") +PGT_MUTANT_${id}_ON" JOBS=1 \
+      dv/scripts/run_tests.sh run "$id" "$binary" "$seed" "$name")
   case $verdict in
     *PASS) outcome=survived ;;
     *"FAIL (exit 124"*) outcome=timeout ;;
     *"FAIL (exit"*) outcome=killed ;;
     *) outcome="build error" ;;
   esac
+
+  # Judge the row only once its control has passed. The control was queued ahead of every
+  # row and ends within the test limit of run_tests.sh.
+  control=$out/shared-$bench/control/$name
+  while [ ! -f "$control" ] && [ "$waited" -lt "$limit" ]; do
+    sleep 2
+    waited=$((waited + 2))
+  done
+  if ! grep -q ' PASS$' "$control" 2>/dev/null; then
+    outcome="control failed"
+  fi
   finish "$id" "$outcome"
 }
 
-# Build one copy of a bench that carries every switched row of it, run the catching tests with
-# every switch low as the control, then run each row with its own switch high
+# Run one queued job of a shared build, a control or a row
+shared_job() {
+  local kind=$1 subject=$2 bench=$3 binary=$4
+  if [ "$kind" = control ]; then
+    control_run "$bench" "$binary" "$subject"
+  else
+    switched_run "$bench" "$binary" "$subject"
+  fi
+}
+
+# Build one copy of a bench that carries every switched row of it, then run the catching tests
+# with every switch low as the control and each row with its own switch high, side by side
 shared() {
-  local bench=$1 ids id file line old text current copy log tests binary declared
+  local bench=$1 ids id file line old text current copy log tests binary target declared name
   shift
   ids=()
   copy=$out/shared-$bench
@@ -216,34 +268,29 @@ shared() {
       }' "$copy/$file" >"$copy/$file.new" && mv "$copy/$file.new" "$copy/$file"
   done < <(awk '{ list[$1] = list[$1] (list[$1] == "" ? "" : ",") $2 } END { for (f in list) print f, list[f] }' "$copy/switches")
 
-  # Build, and run the control with every switch low
-  tests=$(for id in "${ids[@]}"; do name_of "$(field "$id" test)"; done | sort -u | tr '\n' ' ')
-  echo "run: shared $bench control run of $tests"
-  timeout -k 60 "$limit" make -C "$copy" test-one BENCH="$bench" TEST="$tests" COVERAGE= JOBS="$jobs" \
-    WATCHDOG="$watchdog" TOP_OPT="$optimize" </dev/null >"$log" 2>&1
-  grep -E '^test ' "$log" | sed 's/^/run: control /'
-  binary=$(find "$copy/build/$bench/obj" -maxdepth 1 -type f -perm -u+x -name 'V*' 2>/dev/null | head -n 1)
-  if [ -z "$binary" ]; then
+  # Build the bench once
+  target=$(make -s --no-print-directory -C "$copy" BENCH="$bench" --eval 'binary-path: ; @echo $(BENCH_BINARY_$(BENCH))' binary-path)
+  build_lock "$bench" timeout -k 60 "$limit" make -s -C "$copy" "$target" COVERAGE= JOBS="$jobs" \
+    TOP_OPT="$optimize" TOP_GROUPS=0 </dev/null >"$log" 2>&1
+  binary=$copy/$target
+  if [ -z "$target" ] || [ ! -x "$binary" ]; then
     echo "run: shared $bench build failed, see $log"
     for id in "${ids[@]}"; do finish "$id" "build error"; done
     return
   fi
 
-  # A row whose test fails with every switch low cannot be judged
-  local runnable=()
-  for id in "${ids[@]}"; do
-    if grep -qxF "PASS $bench/$(name_of "$(field "$id" test)")" "$copy/build/results.txt" 2>/dev/null; then
-      runnable+=("$id")
-    else
-      finish "$id" "control failed"
-    fi
-  done
-  [ ${#runnable[@]} -gt 0 ] || return 0
-  printf '%s\n' "${runnable[@]}" |
-    xargs -P "$jobs" -I{} bash -c 'switched_run "$1" "$2" "$3"' _ {} "$bench" "$binary"
+  # Queue the controls ahead of the rows, so that no row waits long for its verdict
+  tests=$(for id in "${ids[@]}"; do name_of "$(field "$id" test)"; done | sort -u | tr '\n' ' ')
+  echo "run: shared $bench built, control run of $tests"
+  mkdir -p "$copy/control"
+  {
+    for name in $tests; do echo "control $name"; done
+    for id in "${ids[@]}"; do echo "row $id"; done
+  } | xargs -P "$jobs" -I{} bash -c 'shared_job $1 "$2" "$3"' _ {} "$bench" "$binary"
 }
 
-export -f finish field locate copy_tree replace_line bench_of name_of single switched_run shared
+export -f finish field locate copy_tree replace_line bench_of name_of build_lock single bench_arguments \
+  control_run switched_run shared_job shared
 export lint_only
 
 # Pick the rows by id or unit. Rows settled by a proof or waiver run only when named by id.

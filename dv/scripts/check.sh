@@ -6,7 +6,7 @@ cd "$(dirname "$0")/../.."
 jobs=${JOBS:-4}
 seed=${SEED:-1}
 logs=build/check
-side_nice=${CHECK_NICE:-5}
+side_nice=${CHECK_NICE:-10}
 begin=$SECONDS
 
 rm -rf "$logs"
@@ -25,25 +25,27 @@ step() {
   return "$status"
 }
 
-# Start the top-level build, the head of the longest chain, and everything that does not need it
+# Start the top-level build and everything that does not need it. The mutants build copies of
+# their own and take longest, so they start at once too. The unit benches and the mutants run at
+# a lower priority, so that the top-level build keeps the cores and they take the idle ones. Lint,
+# elab and formal run one process each at the normal priority, because a single slow process
+# starved of cores would end last.
 step top-build make -s build/top/obj/Vpgt_tb_top JOBS="$jobs" &
 top_build=$!
-step unit-tests make -s test-units JOBS="$jobs" SEED="$seed" &
+step mutants nice -n "$side_nice" make -s mutants JOBS="$jobs" &
+mutants=$!
+step unit-tests nice -n "$side_nice" make -s test-units JOBS="$jobs" SEED="$seed" &
 unit_tests=$!
 (
   step lint make -s lint JOBS="$jobs"
   step elab make -s elab
 ) &
 lint_chain=$!
-step formal nice -n "$side_nice" make -s formal JOBS="$jobs" SEED="$seed" &
+step formal make -s formal JOBS="$jobs" SEED="$seed" &
 formal=$!
 
-# Run the top-level tests, longest first. The mutants build copies of their own, so they start
-# only now, to keep a second full build off the machine, and at a lower priority, to take the
-# cores the tests leave idle.
+# Run the top-level tests, longest first
 wait "$top_build"
-step mutants nice -n "$side_nice" make -s mutants JOBS="$jobs" &
-mutants=$!
 step top-tests make -s test-bench BENCH=top JOBS="$jobs" SEED="$seed"
 
 # Tally the tests, then take coverage from their data

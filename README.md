@@ -71,7 +71,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 
 | Command | What it runs |
 |---|---|
-| `make check` | lint, elab, test, formal, coverage and the mutants, side by side with the top-level build started first, ending with the start, length and verdict of every step: the CI command (`.ci/run` calls it) |
+| `make check` | lint, elab, test, formal, coverage and the mutants, all started beside the top-level build except the top-level tests, which follow it, ending with the start, length and verdict of every step: the CI command (`.ci/run` calls it) |
 | `make lint` | Verilator `-Wall` and slang on the simulation build and on the `PGT_ASAP7` build with the cell models of `dv/models` |
 | `make elab` | Yosys reads the whole design and checks for latches other than the 21 clock gates, loops, undriven and multiply driven nets |
 | `make test` | unit benches (leaf cells, lookup, buffer, FRER, gate scheduler) and the top-level tests on fixed seeds, ending with a pass and fail count |
@@ -109,7 +109,7 @@ the bridges. Each row names the make target that measured it.
 | Cells after synthesis | 1,087,563 cells, 193,729 flops, 184 RAM macros (before the bridge sizing) | under 120,000 flops | `make synth` |
 | Line and branch coverage of the RTL | 97.1% of lines, 98.2% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
 | Formal proofs | 7 unbounded proofs (pdr or k-induction), the egress guard band bounded at 21 steps and 7 covers, and the same properties and the read grant bound as SVA under random stimulus | | `make formal` |
-| CI run from a clean clone, eight cores | 37 minutes 46 seconds, of which the top-level build took 851 s and the mutants 1,415 s beside the top-level tests | under 30 minutes | `.ci/run` |
+| CI run from a clean clone, eight cores | not yet measured | under 30 minutes | `.ci/run` |
 
 `gate_random` prints a worst opening of 1,501.6 ns, from openings at which a frame of another
 class was still on the wire. It checks no opening edge, and it is not counted above.
@@ -185,9 +185,9 @@ Missed or unmeasured targets:
   scheduler's realignment state to the list's issue index, is −37.5 ps over 37 levels. The
   constraints now give every port the minimum and maximum delays of the port timing table in the
   interface specification, and leave hold to place and route.
-- The CI run took 37 minutes 46 seconds from a clean clone on eight cores, against 30. `make
-  check` starts the top-level build at once and runs the unit benches, formal and the mutants
-  beside it, but the top-level build alone took 851 s and the mutants, which end last, 1,415 s.
+- The last CI run took 37 minutes 46 seconds from a clean clone on eight cores, against 30,
+  with the top-level build taking 851 s and the mutants, started after it, 1,415 s. `make check`
+  now starts the mutants with the top-level build, and this schedule has not been measured.
 - The flop budget of 120,000 is unmeasured. The last synthesis gave 193,729 flops and 184 RAM
   macros before the bridges were sized for their port rates. A Yosys count of the bridges alone
   (`read_slang`, `proc`, `opt`, `memory -nomap`, `stat`, no make target) gives 42,028 flop bits

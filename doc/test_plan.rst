@@ -894,7 +894,7 @@ The last run of every row gave these outcomes (seed 1).
        the command handshake. The APB answers match the specification.
    * - ``gate``
      - M32, M34, M35, M37
-     - killed, M37 by ``gate/swap_long``
+     - killed, M32, M34 and M37 by ``gate/swap_long``
    * - ``gate``
      - M33, M36
      - survived every gate test that passes. ``dv/mutants/eqy/M36.eqy``

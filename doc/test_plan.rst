@@ -880,8 +880,8 @@ The last run of every row gave these outcomes (seed 1).
      - killed, M20 by ``top/gate_quick``
    * - ``egress``
      - M22
-     - killed by ``top/guard_close``, where 30 frames are never sent and the
-       watchdog stops the run
+     - killed by ``top/gate_quick``, where a class 7 frame is not sent in its
+       open window
    * - ``tx``
      - M23 to M26
      - killed

@@ -164,6 +164,13 @@ Failing checks:
   wrong one. Not settled.
 - Mutant M51: with the transmit editor's frame flag left set at a frame's last word, `top/mixed`
   still passes. No other test was run on it.
+- Mutant M49: with the zero extension of a shifted receive beat widened, `top/mixed` passes once
+  each row writes its pcap files to a folder of its own. The CI run counted it killed only because
+  the rows of `mixed` ran side by side and overwrote each other's pcap files and expected list in
+  `build/top/mixed`. It has not been checked for equivalence.
+- Mutant M50: with the transmit bridge's `txb_last_s1` reset to 1, `top/mixed` passes in a folder
+  of its own, and was counted killed in the CI run for the same reason as M49. It has not been
+  checked for equivalence.
 - Mutant M36: the top bit of the switch slot of `ahead_times` is never written. eqy proves 477
   of the 478 partitions of `pgt_gate_engine`, and a bounded miter reached only step 8, which is
   too short to count.
@@ -216,8 +223,7 @@ Checks not run or not in CI:
   SVA under random stimulus. The free walker has no proof.
 - Mutant M18 is proved equivalent by k-induction on a lockstep miter of the time follower, which
   assumes the nanoseconds field of `ptp_time` below 10^9, as specified. It is run by
-  `dv/mutants/eqy/prove.sh M18`, not by `make formal`. `guard_close`, the catching test of M22,
-  runs 234 µs against the 333 µs of the mutant watchdog.
+  `dv/mutants/eqy/prove.sh M18`, not by `make formal`.
 
 Weaknesses:
 

@@ -9,20 +9,32 @@ import sys
 FIELDS = ["eth.dst", "vlan.id", "vlan.priority", "rtag.seqno"]
 
 
-def decode(tshark, path):
+def decode(tshark, mergecap, folder, names):
+    # Merge the client files with one interface each, so that one tshark run decodes them all.
     # Every record ends in the FCS that the testbench appended.
-    command = [tshark, "-r", path, "-o", "eth.fcs:Always", "-o", "eth.check_fcs:TRUE",
-               "-T", "fields", "-E", "separator=|", "-E", "occurrence=f"]
+    merged = os.path.join(folder, "merged.pcapng")
+    paths = [os.path.join(folder, name) for name in names]
+    result = subprocess.run([mergecap, "-a", "-I", "none", "-F", "pcapng", "-w", merged] + paths,
+                            capture_output=True, text=True)
+    if result.returncode != 0:
+        raise RuntimeError("mergecap: " + result.stderr.strip())
+    command = [tshark, "-r", merged, "-o", "eth.fcs:Always", "-o", "eth.check_fcs:TRUE",
+               "-T", "fields", "-E", "separator=|", "-E", "occurrence=f", "-e", "frame.interface_id"]
     for field in FIELDS:
         command += ["-e", field]
     result = subprocess.run(command, capture_output=True, text=True)
+    os.remove(merged)
     if result.returncode != 0:
         raise RuntimeError(result.stderr.strip())
-    rows = []
+    rows = {name: [] for name in names}
     for line in result.stdout.splitlines():
-        values = [value.strip().lower() or "-" for value in line.split("|")]
+        values = line.split("|")
+        index = int(values[0])
+        if index >= len(names):
+            raise RuntimeError(f"record on interface {index} of {len(names)} files")
+        values = [value.strip().lower() or "-" for value in values[1:]]
         values += ["-"] * (len(FIELDS) - len(values))
-        rows.append(values[:len(FIELDS)])
+        rows[names[index]].append(values[:len(FIELDS)])
     return rows
 
 
@@ -41,8 +53,9 @@ def main():
         return 1
     folder = sys.argv[1]
     tshark = shutil.which("tshark")
-    if tshark is None:
-        print("FAIL check_pcap: tshark not found")
+    mergecap = shutil.which("mergecap")
+    if tshark is None or mergecap is None:
+        print("FAIL check_pcap: tshark or mergecap not found")
         return 1
 
     # Read the expected list: client file, then destination, VID, PCP, sequence
@@ -64,18 +77,17 @@ def main():
     if not names:
         print(f"FAIL check_pcap: no pcap files in {folder}")
         return 1
+    try:
+        decoded = decode(tshark, mergecap, folder, names)
+    except (RuntimeError, ValueError) as error:
+        print(f"FAIL check_pcap: decoding failed: {error}")
+        return 1
     for name in sorted(set(names) | set(expected)):
-        path = os.path.join(folder, name)
-        if not os.path.isfile(path):
+        if name not in decoded:
             print(f"  {name}: file absent")
             failures += 1
             continue
-        try:
-            rows = [[normalize(value) for value in row] for row in decode(tshark, path)]
-        except RuntimeError as error:
-            print(f"  {name}: tshark failed: {error}")
-            failures += 1
-            continue
+        rows = [[normalize(value) for value in row] for row in decoded[name]]
         wanted = expected.get(name, [])
         bad = 0
         for index in range(max(len(rows), len(wanted))):

@@ -65,8 +65,9 @@ receive bridge keeps one in reserve) and ``FREE_DESC`` 2,048.
 Each test writes one pcap file per egress client (``portN_express.pcap`` and
 ``portN_preempt.pcap``) and the model's expected list ``expected.txt`` into
 ``build/top/<test>/``. A record holds the frame as seen at the client followed
-by an FCS that the testbench computes. ``dv/scripts/check_pcap.py`` decodes the
-files with tshark and compares the destination, VLAN ID, PCP and R-tag
+by an FCS that the testbench computes. ``dv/scripts/check_pcap.py`` merges the
+files into one capture with an interface per file (mergecap), decodes it in one
+tshark run and compares the destination, VLAN ID, PCP and R-tag
 sequence number of every record with the list. The test calls it at the end,
 and you can also run it alone on a test folder.
 

@@ -87,7 +87,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 
 The tools are Verilator 5.052, slang, Yosys with `read_slang`, SymbiYosys, Python 3 with scapy,
 tshark, rumur for `make model`, the OpenROAD flow for `make synth` and `make pnr`, and Icarus
-Verilog for `make netlist-check`. `.ci/run` installs tshark
+Verilog for `make netlist-check`. `.ci/run` installs tshark (with mergecap)
 and scapy when they are missing. scapy comes from PyPI and tshark from Debian, as named.
 
 ## Measured results

@@ -4,11 +4,12 @@ cover
 
 [options]
 prove: mode prove
+prove: depth 1
 cover: mode cover
 cover: depth 16
 
 [engines]
-prove: abc pdr
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
@@ -17,7 +18,7 @@ prep -top pgt_read_grant_formal
 flatten
 techmap t:$shiftx
 async2sync
-opt -full
+opt
 setundef -undriven -anyseq
 setundef -zero
 

@@ -168,9 +168,117 @@ module pgt_read_grant_formal (
   // Grant the header and first data word within the read grant step
   wire in_time = !(watching && opening && elapsed >= GRANT_BOUND);
 
+  // Count the grants of the watch by kind, for the induction. Every cycle of
+  // the watch is a loss or a grant at the opening level, a grant below that
+  // level takes a loss, and each frame loaded during the watch needs three
+  // grants below the opening level before its context is free again.
+  localparam [PGT_CONTEXTS-1:0] EXPRESS = {(PGT_CONTEXTS / 2) {2'b01}};
+  localparam [PGT_CONTEXTS-1:0] OTHERS = EXPRESS & ~(16'd1 << WATCH);
+
+  reg  [PGT_CONTEXTS-1:0] loaded_in_watch = {PGT_CONTEXTS{1'b0}};
+  reg  [             1:0] own = 2'd0;
+  reg  [             7:0] opened = 8'd0;
+  reg  [             7:0] plain = 8'd0;
+  reg  [             3:0] ended_first = 4'd0;
+  reg  [             5:0] ended_loaded = 6'd0;
+  wire [PGT_CONTEXTS-1:0] context_active;
+  wire [PGT_CONTEXTS-1:0] context_last;
+  wire [PGT_CONTEXTS-1:0] context_sane;
+  wire [PGT_CONTEXTS*2-1:0] context_open;
+  wire [PGT_CONTEXTS*2-1:0] context_debt;
+  genvar context_index;
+
+  for (context_index = 0; context_index < PGT_CONTEXTS; context_index = context_index + 1)
+  begin : g_ghost
+    wire active = u_read.g_context[context_index].buf_active;
+    wire [1:0] lead = u_read.g_context[context_index].buf_lead;
+    wire [6:0] left = u_read.g_context[context_index].buf_left;
+    wire [6:0] spare = left - {5'd0, lead};
+
+    assign context_active[context_index] = active;
+    assign context_last[context_index] = (left == 7'd1);
+
+    // Opening grants a context can still take without ending a frame
+    assign context_open[context_index*2+:2] = active ? lead : 2'd2;
+
+    // Grants below the opening level that a frame loaded in the watch has had
+    // beyond the three it must have, counted down from three
+    assign context_debt[context_index*2+:2] =
+        (active && loaded_in_watch[context_index] && (spare < 7'd3)) ? 2'd3 - spare[1:0] : 2'd0;
+
+    // Keep the lead at most 2 and three words behind it while it runs
+    assign context_sane[context_index] = (lead <= 2'd2) &&
+        (!active || ((left != 7'd0) && ((lead == 2'd0) || (left >= {5'd0, lead} + 7'd3))));
+  end
+
+  function automatic [9:0] sum_over(input [PGT_CONTEXTS*2-1:0] values,
+                                    input [PGT_CONTEXTS-1:0] keep);
+    integer k;
+    begin
+      sum_over = 10'd0;
+      for (k = 0; k < PGT_CONTEXTS; k = k + 1)
+        if (keep[k]) sum_over = sum_over + {8'd0, values[k*2+:2]};
+    end
+  endfunction
+
+  function automatic [4:0] count_of(input [PGT_CONTEXTS-1:0] value);
+    integer k;
+    begin
+      count_of = 5'd0;
+      for (k = 0; k < PGT_CONTEXTS; k = k + 1) count_of = count_of + {4'd0, value[k]};
+    end
+  endfunction
+
+  wire granted_other = grant_valid && (u_read.buf_grant_index != WATCH[3:0]);
+  wire granted_open = granted_other && u_read.buf_level_opening[u_read.buf_grant_index];
+  wire granted_end = granted_other && OTHERS[u_read.buf_grant_index] &&
+      context_last[u_read.buf_grant_index];
+  wire granted_first = !loaded_in_watch[u_read.buf_grant_index];
+
+  always @(posedge clk) begin
+    if (watch_start) begin
+      loaded_in_watch <= {PGT_CONTEXTS{1'b0}};
+      own <= 2'd0;
+      opened <= 8'd0;
+      plain <= 8'd0;
+      ended_first <= 4'd0;
+      ended_loaded <= 6'd0;
+    end else if (watching) begin
+      loaded_in_watch <= loaded_in_watch | u_read.buf_loaded;
+      if (grant_valid && !granted_other) own <= own + 2'd1;
+      if (granted_open) opened <= opened + 8'd1;
+      if (granted_other && !granted_open) plain <= plain + 8'd1;
+      if (granted_end && granted_first) ended_first <= ended_first + 4'd1;
+      if (granted_end && !granted_first) ended_loaded <= ended_loaded + 6'd1;
+    end
+  end
+
+  wire [9:0] open_left = sum_over(context_open, OTHERS);
+  wire [9:0] debt = sum_over(context_debt, OTHERS);
+  wire [4:0] running_first = count_of(context_active & ~loaded_in_watch & OTHERS);
+  wire watched_sane = !watching || (u_read.g_context[WATCH].buf_active &&
+      (u_read.g_context[WATCH].buf_lead + own == 2'd2) &&
+      (u_read.g_context[WATCH].buf_left >= 7'd3) &&
+      (u_read.g_context[WATCH].buf_credit + {3'd0, own} >= 5'd2));
+  wire credit_kept = u_read.g_context[WATCH].buf_credit <= PGT_TXF_CREDITS[4:0];
+  wire cycles_counted = !watching ||
+      ({2'd0, elapsed} <= {3'd0, losses} + {2'd0, opened} + {8'd0, own});
+  wire plain_counted = !watching || (plain <= {1'b0, losses});
+  wire opened_counted = !watching ||
+      ({2'd0, opened} + open_left <= 10'd14 + {5'd0, ended_first, 1'b0} + {3'd0, ended_loaded, 1'b0});
+  wire ends_counted = !watching || (({1'b0, ended_first} + running_first <= 5'd7) &&
+      ({2'd0, ended_loaded} * 10'd3 + debt <= {2'd0, plain}));
+  wire budget_kept = losses <= LOSS_BUDGET;
+  wire ghost_sane = (&context_sane) && watched_sane && credit_kept && budget_kept;
+
 `ifdef FORMAL
   always @(*) begin
     if (rst_n) assert (in_time);
+    assert (ghost_sane);
+    assert (cycles_counted);
+    assert (plain_counted);
+    assert (opened_counted);
+    assert (ends_counted);
   end
 
   always @(posedge clk) begin
@@ -178,6 +286,11 @@ module pgt_read_grant_formal (
   end
 `else
   assert property (@(posedge clk) disable iff (!rst_n) in_time);
+  assert property (@(posedge clk) disable iff (!rst_n) ghost_sane);
+  assert property (@(posedge clk) disable iff (!rst_n) cycles_counted);
+  assert property (@(posedge clk) disable iff (!rst_n) plain_counted);
+  assert property (@(posedge clk) disable iff (!rst_n) opened_counted);
+  assert property (@(posedge clk) disable iff (!rst_n) ends_counted);
 `endif
 
 endmodule

@@ -3,8 +3,9 @@ prove
 cover
 
 [options]
-# Bounded at 21 steps, which reach a second start after reset. Induction
-# does not close on the projections, and step 22 takes over a minute more.
+# Bounded at 21 steps, which reach a second start after reset. Induction at
+# depth 12 fails only on the tie of the preemptable projection, which the
+# selector counts down one cycle more than the rule in some cycles.
 prove: mode bmc
 prove: depth 21
 cover: mode cover

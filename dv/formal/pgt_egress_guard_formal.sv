@@ -243,9 +243,52 @@ module pgt_egress_guard_formal (
     end
   end
 
+  // Tie the projections to the selector's once no start is in flight, and
+  // bound them. These hold the induction, and are proved with the guard.
+  localparam [W-1:0] EXPRESS_FAR = 20'h08000;
+  localparam [W-1:0] PREEMPT_FAR = 20'h0d000;
+
+  wire quiet = !u_select.egr_upd_valid_s1 && !u_select.egr_upd_valid_s2 &&
+      !u_select.egr_upd_valid_s3;
+  wire express_tied = !quiet || (u_select.egr_express_left >= express_left);
+  wire preempt_tied = !quiet || (u_select.egr_preempt_left >= preempt_left);
+  wire one_update = (u_select.egr_upd_valid_s1 ? (u_select.egr_settle == 3'd0) &&
+                                                 !u_select.egr_upd_valid_s2 &&
+                                                 !u_select.egr_upd_valid_s3 : 1'b1) &&
+      (u_select.egr_upd_valid_s2 ? (u_select.egr_settle == 3'd1) &&
+                                   !u_select.egr_upd_valid_s3 : 1'b1) &&
+      (u_select.egr_upd_valid_s3 ? (u_select.egr_settle == 3'd2) : 1'b1) &&
+      (!start_valid || (u_select.egr_settle >= 3'd7)) && (offer_age != 2'd3);
+  // Check a new offer against the selector's own projections. The decision
+  // saw them four cycles before the offer with a margin of 282 units, and
+  // the close has moved three cycles since the report behind it was sampled.
+  localparam [W-1:0] REPORT_LIMIT = 20'd30705;
+  localparam [W-1:0] DECISION_MARGIN = 20'd282;
+  localparam [W-1:0] OFFER_MARGIN = 20'd207;
+
+  wire [W-1:0] own_express = u_select.egr_express_left;
+  wire [W-1:0] own_preempt = u_select.egr_preempt_left;
+  wire [W-1:0] own_from = (express && preempt) ?
+      later(LMAX, own_express) + earlier(own_preempt, NP) :
+      later(later(LMAX, own_express), own_preempt);
+  wire [W-1:0] own_end = own_from + (express ? wire_time : preempt_need);
+  wire decided = !offer_new || ((own_end + DECISION_MARGIN <= REPORT_LIMIT) &&
+      (own_end + OFFER_MARGIN <= (express ? close_time : earlier(close_time, hold_time))));
+
+  wire bounded = (express_left < EXPRESS_FAR) && (u_select.egr_express_left < EXPRESS_FAR) &&
+      (preempt_left < PREEMPT_FAR) && (u_select.egr_preempt_left < PREEMPT_FAR) &&
+      (end_pending < PREEMPT_FAR);
+
 `ifdef FORMAL
   always @(*) begin
-    if (rst_n) assert (guard_kept);
+    if (rst_n) begin
+      assert (guard_kept);
+      assert (express_tied);
+      assert (preempt_tied);
+      assert (bounded);
+      assert (one_update);
+      assert (decided);
+    end
   end
 
   always @(posedge clk) begin
@@ -254,6 +297,11 @@ module pgt_egress_guard_formal (
   end
 `else
   assert property (@(posedge clk) disable iff (!rst_n) guard_kept);
+  assert property (@(posedge clk) disable iff (!rst_n) express_tied);
+  assert property (@(posedge clk) disable iff (!rst_n) preempt_tied);
+  assert property (@(posedge clk) disable iff (!rst_n) bounded);
+  assert property (@(posedge clk) disable iff (!rst_n) one_update);
+  assert property (@(posedge clk) disable iff (!rst_n) decided);
 `endif
 
 endmodule

@@ -216,44 +216,68 @@ coverage:
 	@python3 dv/scripts/coverage.py
 
 # Proofs at small sizes, and the same properties as concurrent SVA in Verilator
-FORMAL_PROOFS := fifo arbiter commit_order refcount frer_step frer_pipe alloc read_grant egress_guard
+FORMAL_PROOFS := fifo arbiter commit_order refcount frer_step frer_pipe alloc free_walk read_grant egress_guard
 FORMAL_SIZES := PGT_CELLS:1024/PGT_CELLS:64 PGT_CELL_WIDTH:10/PGT_CELL_WIDTH:6 \
   PGT_CELLS_PER_BANK:128/PGT_CELLS_PER_BANK:8 PGT_BANK_CELL_WIDTH:7/PGT_BANK_CELL_WIDTH:3 \
   PGT_STREAMS:256/PGT_STREAMS:2 PGT_STREAM_WIDTH:8/PGT_STREAM_WIDTH:1 \
   PGT_SEQ_WIDTH:16/PGT_SEQ_WIDTH:6 PGT_FRER_LENGTH_WIDTH:5/PGT_FRER_LENGTH_WIDTH:3 \
   PGT_FRER_HISTORY_WIDTH:32/PGT_FRER_HISTORY_WIDTH:8 PGT_FRER_TIMEOUT_WIDTH:16/PGT_FRER_TIMEOUT_WIDTH:3
+# The free walker's ports are 10 bits wide whatever the cell width, so its
+# harness runs at the product sizes
+FORMAL_FULL_HARNESSES := dv/formal/pgt_free_walk_formal.sv
 FORMAL_SIM_SOURCES := rtl/lib/pgt_async_fifo.v rtl/lib/pgt_sync_bit.v rtl/lib/pgt_ram_1r1w.v \
   rtl/common/pgt_rr_arbiter.v rtl/common/pgt_commit_arb.v rtl/buffer/pgt_buf_refcount.v \
   rtl/frer/pgt_frer_step.v rtl/frer/pgt_frer_forward_ram.v rtl/frer/pgt_frer_state.v \
   rtl/buffer/pgt_buf_alloc.v rtl/buffer/pgt_buf_read.v rtl/egress/pgt_egress_select.v \
-  $(wildcard dv/formal/pgt_*_formal.sv) dv/formal/pgt_formal_tb.sv
+  $(filter-out $(FORMAL_FULL_HARNESSES),$(wildcard dv/formal/pgt_*_formal.sv)) dv/formal/pgt_formal_tb.sv
+FORMAL_FULL_SOURCES := rtl/buffer/pgt_buf_free.v $(FORMAL_FULL_HARNESSES) dv/formal/pgt_formal_full_tb.sv
 formal:
-	@mkdir -p build/formal/small build/formal/sim
+	@mkdir -p build/formal/small build/formal/sim build/formal/sim_full
+	@rm -f build/formal/sim/status build/formal/sim_full/status
 	@sed $(foreach size,$(FORMAL_SIZES),-e 's/$(subst /,;/,$(subst :, = ,$(size)));/') \
 	  rtl/include/pgt_defs.vh >build/formal/small/pgt_defs.vh
 	@for size in $(FORMAL_SIZES); do \
 	  grep -q "$$(echo $$size | cut -d/ -f2 | sed 's/:/ = /');" build/formal/small/pgt_defs.vh || \
 	    { echo "formal: $$size not applied to pgt_defs.vh"; exit 1; }; \
 	done
-	@passed=0; failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  echo "formal: $$proof"; rm -rf build/formal/$${proof}_*; \
-	  sby -f --prefix build/formal/$$proof dv/formal/pgt_$$proof.sby >build/formal/$$proof.log 2>&1; \
-	  for status in build/formal/$${proof}_*/status; do \
+	@rm -rf $(foreach proof,$(FORMAL_PROOFS),build/formal/$(proof)_*)
+	@echo "formal: $(words $(FORMAL_PROOFS)) proofs, $(JOBS) at a time, beside the simulations"
+	@( verilator -Ibuild/formal/small $(SIM_FLAGS) $(FORMAL_SIM_SOURCES) --top-module pgt_formal_tb \
+	     -Mdir build/formal/sim -o Vformal >build/formal/sim/build.log 2>&1 && \
+	   build/formal/sim/Vformal +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	     +verilator+coverage+file+build/formal/sim/coverage.dat >build/formal/sim/run.log 2>&1; \
+	   echo $$? >build/formal/sim/status ) & \
+	( verilator $(SIM_FLAGS) $(FORMAL_FULL_SOURCES) --top-module pgt_formal_full_tb \
+	     -Mdir build/formal/sim_full -o Vformal_full >build/formal/sim_full/build.log 2>&1 && \
+	   build/formal/sim_full/Vformal_full +verilator+seed+$(SEED) +verilator+rand+reset+2 \
+	     +verilator+coverage+file+build/formal/sim_full/coverage.dat >build/formal/sim_full/run.log 2>&1; \
+	   echo $$? >build/formal/sim_full/status ) & \
+	printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(JOBS) -I{} sh -c ' \
+	  sby -f --prefix build/formal/{} dv/formal/pgt_{}.sby >build/formal/{}.log 2>&1; \
+	  for status in build/formal/{}_*/status; do \
 	    task=$$(basename $$(dirname $$status)); \
-	    took=$$(grep -o 'Elapsed clock time.*(\([0-9]*\))' build/formal/$$task/logfile.txt | grep -o '[0-9]*)$$' | tr -d ')'); \
-	    if grep -q '^PASS' $$status; then passed=$$((passed + 1)); echo "formal: $$task passed in $${took:-?} s"; \
-	    else failed=$$((failed + 1)); echo "formal: $$task FAILED ($$(head -c 60 $$status))"; fi; \
+	    took=$$(grep -o "Elapsed clock time.*([0-9]*)" build/formal/$$task/logfile.txt | grep -o "[0-9]*)$$" | tr -d ")"); \
+	    if grep -q "^PASS" $$status; then echo "formal: $$task passed in $${took:-?} s"; \
+	    else echo "formal: $$task FAILED ($$(head -c 60 $$status))"; fi; \
+	  done'; \
+	wait; \
+	passed=0; failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  ls build/formal/$${proof}_*/status >/dev/null 2>&1 || \
+	    { failed=$$((failed + 1)); echo "formal: $$proof FAILED (no result, see build/formal/$$proof.log)"; }; \
+	  for status in build/formal/$${proof}_*/status; do \
+	    [ -f $$status ] || continue; \
+	    if grep -q '^PASS' $$status; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	  done; \
 	done; \
 	echo "formal: concurrent SVA of the same properties in Verilator"; \
-	if verilator -Ibuild/formal/small $(SIM_FLAGS) $(FORMAL_SIM_SOURCES) --top-module pgt_formal_tb \
-	     -Mdir build/formal/sim -o Vformal >build/formal/sim/build.log 2>&1 && \
-	   build/formal/sim/Vformal +verilator+seed+$(SEED) +verilator+rand+reset+2 \
-	     +verilator+coverage+file+build/formal/sim/coverage.dat >build/formal/sim/run.log 2>&1 && \
-	   grep -q '^PASS formal_sim' build/formal/sim/run.log && ! grep -q 'Error' build/formal/sim/run.log; then \
-	  passed=$$((passed + 1)); echo "formal: formal_sim passed"; \
-	else failed=$$((failed + 1)); echo "formal: formal_sim FAILED (see build/formal/sim)"; fi; \
+	for sim in sim:formal_sim sim_full:formal_sim_full; do \
+	  dir=build/formal/$${sim%%:*}; name=$${sim##*:}; \
+	  if [ "$$(cat $$dir/status 2>/dev/null)" = 0 ] && grep -q "^PASS $$name\$$" $$dir/run.log && \
+	     ! grep -q 'Error' $$dir/run.log; then \
+	    passed=$$((passed + 1)); echo "formal: $$name passed"; \
+	  else failed=$$((failed + 1)); echo "formal: $$name FAILED (see $$dir)"; fi; \
+	done; \
 	echo "formal: $$passed passed, $$failed failed"; [ $$failed -eq 0 ] && [ $$passed -gt 0 ]
 
 # Murphi models of 802.1CB recovery, outside CI

@@ -710,15 +710,19 @@ assertions for the proof and as concurrent SVA. The second form runs in
 Verilator under random stimulus (``formal_sim``) with the same harnesses and
 the same reduced sizes. Every proof but the guard band's is unbounded, by
 ``abc pdr`` or by k-induction (``smtbmc``), and every harness but the
-arbiter's also has a cover run that shows the property is reached. A k-induction proof adds assertions that tie the
-harness's model to the unit's registers, so that the property becomes
-inductive. They are proved along with it.
+arbiter's also has a cover run that shows the property is reached. A
+k-induction proof adds assertions that tie the harness's model to the unit's
+registers, so that the property becomes inductive. They are proved along with
+it, and they run as SVA in the simulation too.
 
 The sizes are reduced by rewriting ``pgt_defs.vh`` into
 ``build/formal/small`` (``FORMAL_SIZES`` in the Makefile): 64 cells in eight
 banks of 8, 2 stream handles, 6-bit sequence numbers, a history of up to 8
 and a 3-bit reset timeout. The step harness is proved at full size, and its
-cover run and its simulation use the reduced sizes.
+cover run and its simulation use the reduced sizes. The free walker harness
+reads the product ``pgt_defs.vh`` and runs in a second simulation
+(``formal_sim_full``), because the walker's ports are 10 bits wide whatever
+the cell width, so at 6 bits its queue entries lose their cell count.
 
 .. list-table::
    :header-rows: 1
@@ -764,6 +768,19 @@ cover run and its simulation use the reduced sizes.
        two ports. Cells return only while owned, so a returned cell is
        handed out again at most once before it returns.
      - 64 cells in 8 banks, bank sleep and wake active (k-induction, depth 4)
+   * - ``pgt_free_walk_formal``
+     - Every cell of a frame released to the free walker returns to the
+       allocator exactly once, and no cell returns unless it belongs to a
+       released frame that has not yet returned it. While any cell is
+       released, one returns at least every third cycle, and none is left
+       once the walker is idle.
+     - Product cell width, frames of 1 to 4 cells built from cells 0 to 3,
+       16-entry queue (k-induction, depth 1)
+   * - ``pgt_read_grant_formal``
+     - The header and first data word of an express start on port 3, whose
+       transmit FIFO has room for two words, are granted within 218 cycles,
+       the read grant step of ``L_max``
+     - All 16 contexts and 64 queues, 64 cells (k-induction, depth 1)
    * - ``pgt_egress_guard_formal``
      - At the cycle an offer is first made, an express frame's end,
        ``max(t + L_max, Ex)`` plus ``min(Rp, Np)`` with preemption active or
@@ -776,9 +793,41 @@ cover run and its simulation use the reduced sizes.
      - One 10G port, classes 0 to 2, lengths 60, 90, 200 and 1,500 bytes,
        11-bit close and hold times (bounded, 21 steps)
 
-The free walker (``pgt_buf_free``) has no proof. A harness that checked each
-returned chain against a reference queue reached no result within ten
-minutes, so it is not part of ``make formal``.
+The free walker harness builds each frame a cell at a time from cells that
+are neither released nor in the frame being built, linking each new cell
+behind the last in a table of links, as the receive path does, and releases
+the frame to the walker once it holds at least one cell, only while
+``buf_room`` is high (the reference-count pipeline may release up to six more
+frames after it falls, which the harness does not do). Links of the other
+cells are written freely. The walker reads the table with one cycle of
+latency, and a read it does not enable returns free data. The harness gives
+every released cell the queue slot of its frame and its rank in the chain,
+and the induction checks that the chain of each queued frame and of the walk
+runs through its own cells by rank, with no two cells of a frame at one rank.
+The property is the one the allocator harness assumes of returned cells, so
+the two proofs together give exclusive ownership from grant to return. The
+proof uses four cells, because with 16 the induction step had not ended
+after ten minutes. The simulation runs the same harness with 16 cells and
+frames of up to 13. Because the harness adds one cell per cycle and the
+walker frees one per cycle, the queue holds only a few frames (at most three
+in the simulation), so a full queue and ``buf_room`` falling are not
+reached.
+
+The read grant harness watches a start on the express path of port 3 whose
+transmit FIFO has room for two words and checks that the header and first
+data word are granted within 218 cycles. The other contexts' starts, frame
+lengths (60 to 1,083 bytes), credits and the write port's bank picks are
+free. The write port may win the watched context's bank in at most 100 of
+those cycles, the specification's losses in the 218-cycle window. No port is
+aborted, because a port reset that cuts a frame lets its path start again
+without reading the frame out, which the derivation leaves out. The proof
+counts the grants of the watch by kind. Every cycle is a loss or a grant at
+the opening level, a grant below that level needs a loss, and each frame
+started on another express path during the watch must take three grants
+below the opening level before its path can start again. That bounds the
+wait at 196 cycles (100 losses, 14 opening grants of frames already running,
+2 for each of 7 first ends and 33 later ends, and the 2 watched grants),
+without any reference to the round-robin order.
 
 The guard band harness drives true close and hold times that count down
 by one core cycle (25 units of 1/15 ns) and move only once they are
@@ -786,26 +835,20 @@ reached. The reported times, in whole nanoseconds, may lie below the true
 ones but never above them. The configuration (R-tag rule, path map,
 preemption, whole-frame flags) is free but held from reset, and the buffer
 takes every offer within 2 cycles. The proof is bounded at 21 steps, which
-reach a second start after reset (a preemptable start at step 11 and an
-express offer behind it at step 20 in the cover run). k-induction at depth
-12 fails, because the harness's projections are not tied to the selector's
-registers, ``abc pdr`` was still at frame 8 after four minutes, and step 22
-alone takes over a minute. The bounded run takes 80 to 115 s.
-
-The read grant bound has a harness (``pgt_read_grant_formal``) but no
-proof, and ``make formal`` runs it only in the simulation. It watches a start
-on the express path of port 3 whose transmit FIFO has room for two words
-and checks that the header and first data word are granted within 218
-cycles, the read grant step of ``L_max``. The other contexts' starts, frame
-lengths (60 to 1,083 bytes), credits and the write port's bank picks are free.
-The write port may win the watched context's bank in at most 100 of those
-cycles, the specification's losses in the 218-cycle window. No port is
-aborted, because a port reset that cuts a frame lets its path start again
-without reading the frame out, which the derivation leaves out. ``abc pdr``
-had reached frame 107 after seven minutes without a result, so the harness
-is left out of ``FORMAL_PROOFS``. In the simulation the longest wait seen
-is 11 cycles, far from the bound, because the random starts rarely meet at
-one edge.
+reach a second start after reset. The harness also ties its projections to
+the selector's (``egr_express_left`` and ``egr_preempt_left`` at least the
+harness's own once no start is in flight), checks each new offer against the
+selector's own projections with the decision margin, and bounds the
+projections. With these, k-induction at depth 12 closes every step except the
+tie of ``Pp``. Its trace shows the selector's ``Pp`` falling one core cycle
+(25 units) below the rule when the side add of an express start, made
+without preemption, lands on a cycle in which hold is high, because stage 3
+adds the wire time less one cycle in place of the hold. By reading, an
+express start taken with preemption active while no express frame is
+projected also lets ``Pp`` count down in its accept cycle. The decision
+margin leaves 15 units above ``G``, so a few such cycles ahead of a tight
+preemptable decision could break the guard. Whether that is reachable was
+not shown, and the proof stays bounded until the selector follows the rule.
 
 Mutants
 -------

@@ -76,7 +76,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 | `make elab` | Yosys reads the whole design and checks for latches other than the 21 clock gates, loops, undriven and multiply driven nets |
 | `make test` | unit benches (leaf cells, lookup, buffer, FRER, gate scheduler) and the top-level tests on fixed seeds, ending with a pass and fail count |
 | `make test-units` | the leaf cell and unit benches alone, built side by side |
-| `make formal` | SymbiYosys proofs of the FIFO, arbiter, commit order, reference counts, FRER recovery step and pipeline, and cell allocator, a bounded check of the egress guard band, and the same properties as concurrent SVA in Verilator, with the read grant bound |
+| `make formal` | SymbiYosys proofs of the FIFO, arbiter, commit order, reference counts, FRER recovery step and pipeline, cell allocator, free walker and read grant bound, a bounded check of the egress guard band, and the same properties as concurrent SVA in Verilator |
 | `make coverage` | line, branch and cover-point totals of the RTL from the data `make test` leaves |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, for every unit |
 | `make model` | the Murphi models of 802.1CB recovery and the FRER pipeline (outside CI) |
@@ -108,7 +108,7 @@ the bridges. Each row names the make target that measured it.
 | Core clock after synthesis, slow corner | worst setup slack −1,625.8 ps at 1.667 ns (earlier design, see the known issues) | 600 MHz | `make synth` |
 | Cells after synthesis | 1,087,563 cells, 193,729 flops, 184 RAM macros (before the bridge sizing) | under 120,000 flops | `make synth` |
 | Line and branch coverage of the RTL | 97.1% of lines, 98.2% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
-| Formal proofs | 7 unbounded proofs (pdr or k-induction), the egress guard band bounded at 21 steps and 7 covers, and the same properties and the read grant bound as SVA under random stimulus | | `make formal` |
+| Formal proofs | 9 unbounded proofs (pdr or k-induction), the egress guard band bounded at 21 steps and 9 covers, and the same properties as SVA under random stimulus | | `make formal` |
 | CI run from a clean clone, eight cores | 37 minutes 46 seconds, of which the top-level build took 851 s and the mutants 1,415 s beside the top-level tests | under 30 minutes | `.ci/run` |
 
 `gate_random` prints a worst opening of 1,501.6 ns, from openings at which a frame of another
@@ -209,11 +209,11 @@ Checks not run or not in CI:
   listed above after the run. `.ci/run` was not repeated.
 - `make formal` proves the FIFO, the round-robin arbiter, the commit order, the
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
-  and the cell allocator (64 cells) without a bound. The egress guard band is checked only up to
-  21 steps after reset, which reach two starts (one 10G port, three classes, four frame
-  lengths), because k-induction does not close on it. The read grant bound behind `L_max` has a
-  harness but no proof (`abc pdr` did not close it in seven minutes), so it is checked only as
-  SVA under random stimulus. The free walker has no proof.
+  the cell allocator (64 cells), the free walker (frames of up to 4 cells from 4) and the read
+  grant bound behind `L_max` (all 16 contexts) without a bound. The egress guard band is
+  checked only up to 21 steps after reset, which reach two starts (one 10G port, three classes,
+  four frame lengths). k-induction at depth 12 closes on it except where the selector's
+  preemptable projection falls below the specification's rule (see Weaknesses).
 - Mutant M18 is proved equivalent by k-induction on a lockstep miter of the time follower, which
   assumes the nanoseconds field of `ptp_time` below 10^9, as specified. It is run by
   `dv/mutants/eqy/prove.sh M18`, not by `make formal`. `guard_close`, the catching test of M22,
@@ -221,6 +221,18 @@ Checks not run or not in CI:
 
 Weaknesses:
 
+- The egress selector's preemptable projection `egr_preempt_left` counts one core cycle (25 units
+  of 1/15 ns) further than the Guard bands section of the specification allows in two cases: the
+  side add of an express start made without preemption adds the wire time less one cycle even when
+  hold is high in that cycle (found by the guard band induction), and with preemption active an
+  express start taken while no express frame is projected lets it count down in the accept cycle
+  (by reading). The decision margin leaves 15 units above `G`, so a few such cycles ahead of a
+  tight preemptable decision could break the guard. No trace of that was found.
+- The free walker's ports are 10 bits wide while its queue entries are sized from
+  `PGT_CELL_WIDTH`, so a build with fewer cells drops the cell count of each entry. Its proof
+  therefore runs at the product cell width. Its harness builds frames one cell per cycle, so the
+  walker's queue holds only a few frames there (at most three in the simulation), and a full
+  queue is not reached.
 - The FRER state RAM is 1R1W and the unit clears it for 256 cycles after a core reset, during
   which commits wait. A command waits behind the scans of ticks that arrived before it, so
   continuous commits can delay it. A tick beyond 15 waiting is dropped. `FRER_TICK` is at

@@ -825,8 +825,9 @@ counts the grants of the watch by kind. Every cycle is a loss or a grant at
 the opening level, a grant below that level needs a loss, and each frame
 started on another express path during the watch must take three grants
 below the opening level before its path can start again. That bounds the
-wait at 196 cycles (100 losses, 14 opening grants of frames already running,
-2 for each of 7 first ends and 33 later ends, and the 2 watched grants),
+wait at 196 cycles (100 losses, 14 opening grants left to the other seven
+express paths at the start, 2 for each of 7 first ends and 33 later ends,
+and the 2 watched grants),
 without any reference to the round-robin order.
 
 The guard band harness drives true close and hold times that count down
@@ -839,8 +840,8 @@ reach a second start after reset. The harness also ties its projections to
 the selector's (``egr_express_left`` and ``egr_preempt_left`` at least the
 harness's own once no start is in flight), checks each new offer against the
 selector's own projections with the decision margin, and bounds the
-projections. With these, k-induction at depth 12 closes every step except the
-tie of ``Pp``. Its trace shows the selector's ``Pp`` falling one core cycle
+projections. With these, k-induction at depth 12 fails on the tie of ``Pp``.
+Its trace shows the selector's ``Pp`` falling one core cycle
 (25 units) below the rule when the side add of an express start, made
 without preemption, lands on a cycle in which hold is high, because stage 3
 adds the wire time less one cycle in place of the hold. By reading, an

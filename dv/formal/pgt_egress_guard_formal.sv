@@ -244,7 +244,7 @@ module pgt_egress_guard_formal (
   end
 
   // Tie the projections to the selector's once no start is in flight, and
-  // bound them. These hold the induction, and are proved with the guard.
+  // bound them. An induction needs these, and they are checked with the guard.
   localparam [W-1:0] EXPRESS_FAR = 20'h08000;
   localparam [W-1:0] PREEMPT_FAR = 20'h0d000;
 
@@ -252,6 +252,8 @@ module pgt_egress_guard_formal (
       !u_select.egr_upd_valid_s3;
   wire express_tied = !quiet || (u_select.egr_express_left >= express_left);
   wire preempt_tied = !quiet || (u_select.egr_preempt_left >= preempt_left);
+
+  // Keep one start in flight at a time, and offer only once settled
   wire one_update = (u_select.egr_upd_valid_s1 ? (u_select.egr_settle == 3'd0) &&
                                                  !u_select.egr_upd_valid_s2 &&
                                                  !u_select.egr_upd_valid_s3 : 1'b1) &&
@@ -259,6 +261,7 @@ module pgt_egress_guard_formal (
                                    !u_select.egr_upd_valid_s3 : 1'b1) &&
       (u_select.egr_upd_valid_s3 ? (u_select.egr_settle == 3'd2) : 1'b1) &&
       (!start_valid || (u_select.egr_settle >= 3'd7)) && (offer_age != 2'd3);
+
   // Check a new offer against the selector's own projections. The decision
   // saw them four cycles before the offer with a margin of 282 units, and
   // the close has moved three cycles since the report behind it was sampled.

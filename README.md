@@ -108,7 +108,7 @@ the bridges. Each row names the make target that measured it.
 | Core clock after synthesis, slow corner | worst setup slack −1,625.8 ps at 1.667 ns (earlier design, see the known issues) | 600 MHz | `make synth` |
 | Cells after synthesis | 1,087,563 cells, 193,729 flops, 184 RAM macros (before the bridge sizing) | under 120,000 flops | `make synth` |
 | Line and branch coverage of the RTL | 97.1% of lines, 98.2% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
-| Formal proofs | 9 unbounded proofs (pdr or k-induction), the egress guard band bounded at 21 steps and 9 covers, and the same properties as SVA under random stimulus | | `make formal` |
+| Formal proofs | 9 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for five, the free walker and read grant at depth 1), the egress guard band bounded at 21 steps, 9 covers and the same properties as SVA in two simulations. `make formal JOBS=2` on its own on a shared machine (load about 30 on 8 cores): 21 passed, 0 failed in 317 s | | `make formal` |
 | CI run from a clean clone, eight cores | 37 minutes 46 seconds, of which the top-level build took 851 s and the mutants 1,415 s beside the top-level tests | under 30 minutes | `.ci/run` |
 
 `gate_random` prints a worst opening of 1,501.6 ns, from openings at which a frame of another

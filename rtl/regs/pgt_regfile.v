@@ -564,7 +564,9 @@ module pgt_regfile (
           ets_hold_q[port_field_ets][PGT_ETS_CLASS_LSB+:PGT_CLASS_WIDTH],
           ets_hold_q[port_field_ets][79:64]
         };
-        default: read_mux = ets_hold_q[port_field_ets][PGT_ETS_INGRESS_NS_LSB+:PGT_NS_WIDTH];
+        default:
+        read_mux = ets_full_q[port_field_ets] ?
+            ets_hold_q[port_field_ets][PGT_ETS_INGRESS_NS_LSB+:PGT_NS_WIDTH] : 32'd0;
       endcase
     end else if (in_gate) begin
       read_mux = gate_read[port_field_block];

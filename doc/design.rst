@@ -496,7 +496,8 @@ writes in that cycle takes the word before the write, which matches the flag
 sampled with it. A pair that was never written reads as high 0, so the RAM
 needs no clear after reset.
 Egress timestamp records are taken one at a time from each transmit bridge
-into a holding register, which reading DATA3 frees.
+into a holding register, which reading DATA3 frees. DATA3 reads 0 while the
+register is empty.
 
 Power control
 -------------
@@ -515,7 +516,10 @@ simulation model refuses and reports any access while it is high.
 
 Note that the receive bridge of every enabled port holds a spare cell, and the
 bank that holds it cannot sleep. A disabled port returns its spare, so only
-ports in use keep banks awake. After the ports are enabled these cells are in
+ports in use keep banks awake. When several ports are disabled together, the
+spares come back through the commit path one at a time, and a bank that
+empties earlier starts its hold-off earlier and sleeps first, whatever its
+number. After the ports are enabled these cells are in
 bank 0, which the reset marks keep awake anyway. After heavy traffic they can
 sit in any bank and keep it awake.
 

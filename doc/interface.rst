@@ -1270,6 +1270,13 @@ an idle buffer keeps two banks awake. After reset these are banks 0 and 1.
 After traffic they are the banks that emptied last, because an emptied bank
 sleeps as soon as the marks allow.
 
+Disabling ports returns their reserve cells one at a time, in an order that is
+not specified, within the bound of `Port enable`_. Which banks stay awake once
+every cell is free therefore depends on that order, and only their number is
+defined. They are among the banks awake before the write, and there are
+``ceil(high / 128)`` of them (two at the reset marks), or every bank that was
+awake if fewer were.
+
 Slice clock enables
 ~~~~~~~~~~~~~~~~~~~
 

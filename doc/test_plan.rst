@@ -401,6 +401,20 @@ Tests
        sleep rules send to sleep once every cell is free, every slice enable
        below 5% of cycles disabled and enabled, ``FREE_CELLS`` 1,024 while
        disabled and back at 1,016 after enabling
+   * - ``ets_after_reset``
+     - No traffic after the reset, every record interrupt enabled, then one
+       flooded class 3 frame from port 0, whose record is read at each of
+       the other seven ports
+     - STATUS, DATA3 and ``IRQ_STATUS[7:0]`` read 0 and ``irq`` is low after
+       the reset, the first record of each port is that frame's (stamps
+       within 7 ns of ``ptp_time`` at the first beats, class and path), and
+       DATA3 reads 0 once the record is removed
+   * - ``ets_without_access``
+     - Aging and the FRER tick stopped, then three class 5 frames from port
+       4 to port 5. Each record is read after 1 µs with no APB access.
+     - ``irq`` high in each idle gap while a record is held, each record
+       read in order with stamps within 7 ns of ``ptp_time`` at the first
+       beats, ``irq`` low once all are read
 
 Every test that carries a recovered stream also checks, in the reference
 model, that no number passed by recovery reaches a port twice between two

@@ -1591,3 +1591,124 @@ initial begin
     test_finished = 1;
   end
 end
+
+// Timestamp register address of a port
+function automatic logic [15:0] ets_address(int port, logic [15:0] offset);
+  return PGT_REG_ETS + 16'(port) * PGT_REG_ETS_STRIDE + offset;
+endfunction
+
+// Read the oldest record of a port and compare it with the first beats seen at the clients
+task automatic power_ets_expect(int port, int source, int klass, int index, string what);
+  logic [31:0] data[4];
+  longint stamp;
+  longint egress;
+  longint ingress;
+  int path = pgt_model_pkg::path_of(port, klass);
+  if (power_tx_first[port][path].size() <= index || power_rx_first[source].size() <= index) begin
+    fail($sformatf("%s: port %0d record %0d has no first beat at the clients", what, port, index));
+    return;
+  end
+  egress = power_tx_first[port][path][index];
+  ingress = power_rx_first[source][index] % 1_000_000_000;
+  reg_check(ets_address(port, PGT_REG_ETS_STATUS), 1, 1, $sformatf("%s: record waiting", what));
+  for (int i = 0; i < 4; i++)
+    reg_read(ets_address(port, PGT_REG_ETS_DATA0 + 16'(4 * i)), data[i]);
+  stamp = longint'({data[2][15:0], data[1]}) * 64'd1_000_000_000 + longint'(data[0]);
+  $display("[%0t] %s: %s, port %0d record %0d: egress %0d ns from the time, ingress %0d ns",
+           $time, test_name, what, port, index, stamp - egress, longint'(data[3]) - ingress);
+  if (stamp - egress > 7 || egress - stamp > 7)
+    fail($sformatf("%s: port %0d egress stamp %0d, time at the first beat %0d", what, port,
+                   stamp, egress));
+  if (longint'(data[3]) - ingress > 7 || ingress - longint'(data[3]) > 7)
+    fail($sformatf("%s: port %0d ingress stamp %0d ns, time at the first beat %0d", what, port,
+                   data[3], ingress));
+  if (data[2][18:16] !== 3'(klass) || data[2][19] !== 1'(path))
+    fail($sformatf("%s: port %0d record class %0d path %0d, expected %0d and %0d", what, port,
+                   data[2][18:16], data[2][19], klass, path));
+endtask
+
+// Record state after reset, then the first record of each port
+task automatic test_ets_after_reset();
+  int klass = 3;
+
+  // Check that no record waits after the reset
+  $display("[%0t] %s: record state after the reset", $time, test_name);
+  for (int port = 0; port < 8; port++) begin
+    reg_check(ets_address(port, PGT_REG_ETS_STATUS), 0, 1, "no record after reset");
+    reg_check(ets_address(port, PGT_REG_ETS_DATA3), 0, 32'hFFFF_FFFF, "DATA3 with no record");
+  end
+  reg_check(PGT_REG_IRQ_STATUS, 0, 32'hFF, "no record waiting after reset");
+  reg_write(PGT_REG_IRQ_ENABLE, 32'hFF);
+  core_cycles(4);
+  if (irq !== 1'b0) fail("irq high after reset with every record interrupt enabled");
+
+  // Flood one frame from port 0, which leaves one record at every other port
+  power_rx_first[0].delete();
+  for (int port = 0; port < 8; port++) for (int p = 0; p < 2; p++) power_tx_first[port][p].delete();
+  rx_send(0, power_frame(48'hFFFF_FFFF_FFFF, power_station(0), 100, klass, 1));
+  drain(200_000, 3000);
+  if (irq !== 1'b1) fail("irq low with a record waiting at seven ports");
+
+  // Read each record, then find the port empty
+  for (int port = 1; port < 8; port++) begin
+    power_ets_expect(port, 0, klass, 0, "first record after reset");
+    reg_check(ets_address(port, PGT_REG_ETS_STATUS), 0, 1, "no record left");
+    reg_check(ets_address(port, PGT_REG_ETS_DATA3), 0, 32'hFFFF_FFFF, "DATA3 with no record left");
+  end
+  reg_check(PGT_REG_IRQ_STATUS, 0, 32'hFF, "every record read");
+  core_cycles(4);
+  if (irq !== 1'b0) fail("irq high with every record read");
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "ets_after_reset") begin
+    test_found = 1;
+    test_ets_after_reset();
+    test_finished = 1;
+  end
+end
+
+// Records that must reach the register file between accesses
+task automatic test_ets_without_access();
+  int source = 4;
+  int port = 5;
+  int klass = 5;
+  int frames = 3;
+  power_learn();
+  power_ets_clear();
+
+  // Stop the aging scan and the FRER tick, whose slices would also clock the register file
+  reg_write(PGT_REG_AGE_PERIOD, 32'd0);
+  reg_write(PGT_REG_FRER_TICK, 32'd0);
+  reg_write(PGT_REG_IRQ_ENABLE, 32'h1 << port);
+
+  // Queue three records at one port with the bus idle
+  power_rx_first[source].delete();
+  for (int p = 0; p < 2; p++) power_tx_first[port][p].delete();
+  for (int i = 0; i < frames; i++)
+    rx_send(source, power_frame(power_station(port), power_station(source), 64 + 100 * i, klass, i));
+  drain(200_000, 3000);
+
+  // After each read, leave the bus idle and expect the next record in the register file
+  for (int i = 0; i < frames; i++) begin
+    wait_ns(1000);
+    $display("[%0t] %s: %0d records left, irq %b, register file enable %b after 1 us idle",
+             $time, test_name, frames - i, irq, slice_clk_en[PGT_SLICE_REGFILE]);
+    if (irq !== 1'b1)
+      fail($sformatf("irq low after 1 us without an access, %0d records left", frames - i));
+    power_ets_expect(port, source, klass, i, "record reached without an access");
+  end
+  wait_ns(1000);
+  if (irq !== 1'b0) fail("irq high with every record read");
+  reg_check(ets_address(port, PGT_REG_ETS_STATUS), 0, 1, "no record left");
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "ets_without_access") begin
+    test_found = 1;
+    test_ets_without_access();
+    test_finished = 1;
+  end
+end

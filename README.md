@@ -136,13 +136,16 @@ Failing checks:
   within the specification's bound of `100 * (p + 1)` core cycles.
 - Test `top/long_cycle_lpi`: the scheduler takes a `CYCLE` of 3 s as written instead of as
   2^31 - 1 ns, so LPI covers about half of the simulated silent run.
-- Test `top/guard_wait_limit`: an express frame whose wire time fits its window with the
-  2-cycle `start_ready` wait counted in `L_max` waits for the next window. Whether the test
-  places the decision cycle as the specification defines it is not settled.
+- Test `top/guard_wait_limit`: the test takes `t + L_max` as the opening itself, but the
+  Guard bands section takes `t` as the cycle of the offer, 3 core cycles (the selection step of
+  the Start latency table) after the cycle in which the opening is evaluated. By the
+  specification its frames, whose windows are only 2 ns longer than `D + G`, wait for the next
+  window, as they do. The windows need at least 4 core cycles more.
 - Test `top/disabled_ports_sleep`: with every port disabled after traffic, banks 4 and 5 stay
-  awake (`BANK_STATUS` 0x30CF) where the model's sleep rules leave banks 0 and 1 (0x03FC). It
-  passed in an earlier run of the same tests on a different gate scheduler, so the bank that
-  empties last depends on timing that the model does not follow exactly.
+  awake (`BANK_STATUS` 0x30CF) where the test expects banks 0 and 1 (0x03FC). The reserve
+  cells return one at a time and the banks that empty first sleep first, so the Buffer bank
+  sleep section defines only the number of banks left awake (two at the reset marks) and that
+  they were awake before. The test still sends the highest-numbered banks to sleep first.
 - Test `top/reset_rx`: an 8-cycle receive reset in mid-frame counts the frame twice in
   TRUNCATED, where the Port receive reset section now counts a cut frame once.
 - Test `top/reset_xg`: the same count at a 10G port.

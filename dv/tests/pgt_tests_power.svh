@@ -1690,7 +1690,7 @@ task automatic test_ets_without_access();
     rx_send(source, power_frame(power_station(port), power_station(source), 64 + 100 * i, klass, i));
   drain(200_000, 3000);
 
-  // After each read, leave the bus idle and expect the next record in the register file
+  // Leave the bus idle after each read and expect the next record in the register file
   for (int i = 0; i < frames; i++) begin
     wait_ns(1000);
     $display("[%0t] %s: %0d records left, irq %b, register file enable %b after 1 us idle",

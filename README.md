@@ -160,11 +160,14 @@ Failing checks:
 - Mutant M33: with the gate engine's `event_valid` reset to 1, every gate test still passes. Its
   only expected effect is one early wake after reset. A proof needs the scheduler around the
   engine and was not finished.
-- Mutant M43: with `psel` dropped from the register file work term, `apb_work_after_access`
-  and every other top-level test still pass.
-- Mutant M28: survived `top/ets`, which killed it before the register file moved. Its old text
-  occurs twice in `pgt_regfile.v`, and the row was pointed at the nearer copy, which may be the
-  wrong one. Not settled.
+- Mutant M43: with `psel` and `ets_waiting` dropped from the register file work term while
+  `psel` is low, `ets_without_access` and every other top-level test still pass. The register
+  file enable also follows the buffer slice, which takes `psel` as work and holds it 16 cycles,
+  so every record behind a removed one is taken in the next cycle. By reading, a record reaches
+  the core about 20 ns after its first beat, while the words of the frame keep its port's
+  egress slice clocked. No stimulus that leaves `ets_waiting` as the only work was found. The term is
+  not redundant in `pgt_power_ctrl` alone, so a proof would need the transmit bridge and the
+  other slice enables, and none was made.
 - Mutant M51: with the transmit editor's frame flag left set at a frame's last word, `top/mixed`
   still passes. No other test was run on it.
 - Mutant M36: the top bit of the switch slot of `ahead_times` is never written. eqy proves 477

@@ -136,13 +136,16 @@ Failing checks:
   within the specification's bound of `100 * (p + 1)` core cycles.
 - Test `top/long_cycle_lpi`: the scheduler takes a `CYCLE` of 3 s as written instead of as
   2^31 - 1 ns, so LPI covers about half of the simulated silent run.
-- Test `top/guard_wait_limit`: an express frame whose wire time fits its window with the
-  2-cycle `start_ready` wait counted in `L_max` waits for the next window. Whether the test
-  places the decision cycle as the specification defines it is not settled.
+- Test `top/guard_wait_limit`: the test takes `t + L_max` as the opening itself, but the
+  Guard bands section takes `t` as the cycle of the offer, 3 core cycles (the selection step of
+  the Start latency table) after the cycle in which the opening is evaluated. By the
+  specification its frames, whose windows are only 2 ns longer than `D + G`, wait for the next
+  window, as they do. The windows need at least 4 core cycles more.
 - Test `top/disabled_ports_sleep`: with every port disabled after traffic, banks 4 and 5 stay
-  awake (`BANK_STATUS` 0x30CF) where the model's sleep rules leave banks 0 and 1 (0x03FC). It
-  passed in an earlier run of the same tests on a different gate scheduler, so the bank that
-  empties last depends on timing that the model does not follow exactly.
+  awake (`BANK_STATUS` 0x30CF) where the test expects banks 0 and 1 (0x03FC). The reserve
+  cells return one at a time and the banks that empty first sleep first, so the Buffer bank
+  sleep section defines only the number of banks left awake (two at the reset marks) and that
+  they were awake before. The test still sends the highest-numbered banks to sleep first.
 - Test `top/reset_rx`: TRUNCATED of port 3 reads 2 against the model's 1. The cut 1,000-byte
   frame is counted once. The frame meant to start in the first cycle after the second reset is
   queued right after the eighth edge of the reset returns, and the client model, which wakes on
@@ -168,11 +171,14 @@ Failing checks:
 - Mutant M33: with the gate engine's `event_valid` reset to 1, every gate test still passes. Its
   only expected effect is one early wake after reset. A proof needs the scheduler around the
   engine and was not finished.
-- Mutant M43: with `psel` dropped from the register file work term, `apb_work_after_access`
-  and every other top-level test still pass.
-- Mutant M28: survived `top/ets`, which killed it before the register file moved. Its old text
-  occurs twice in `pgt_regfile.v`, and the row was pointed at the nearer copy, which may be the
-  wrong one. Not settled.
+- Mutant M43: with `psel` and `ets_waiting` dropped from the register file work term while
+  `psel` is low, `ets_without_access` and every other top-level test still pass. The register
+  file enable also follows the buffer slice, which takes `psel` as work and holds it 16 cycles,
+  so every record behind a removed one is taken in the next cycle. By reading, a record reaches
+  the core about 20 ns after its first beat, while the words of the frame keep its port's
+  egress slice clocked. No stimulus that leaves `ets_waiting` as the only work was found. The term is
+  not redundant in `pgt_power_ctrl` alone, so a proof would need the transmit bridge and the
+  other slice enables, and none was made.
 - Mutant M36: the top bit of the switch slot of `ahead_times` is never written. eqy proves 477
   of the 478 partitions of `pgt_gate_engine`, and a bounded miter reached only step 8, which is
   too short to count.

@@ -7,5 +7,6 @@ dv/tb/top/pgt_apb_bfm.sv
 dv/tb/top/pgt_tsu_bfm.sv
 dv/tb/top/pgt_rx_bfm.sv
 dv/tb/top/pgt_tx_merge_bfm.sv
+dv/tb/top/pgt_offer_mon.sv
 dv/tb/top/pgt_tb_top.sv
 dv/tb/top/pgt_tb_dpi.cpp

@@ -2,6 +2,18 @@
 
 package pgt_tb_pkg;
 
+  // Core cycle of the time-sync model, and start offers seen at the egress selectors
+  typedef struct {
+    longint unsigned cycle;
+    int xg;
+    int klass;
+    string where;
+  } offer_event_t;
+
+  longint unsigned core_cycle = 0;
+  offer_event_t offer_waits[$];
+  offer_event_t offers_withdrawn[$];
+
   class pgt_frame;
     byte unsigned data[$];
     int port;

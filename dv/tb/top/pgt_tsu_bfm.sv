@@ -65,6 +65,7 @@ module pgt_tsu_bfm (
   // The value computed at the edge that ends cycle N appears in cycle N + 1
   always @(posedge clk) begin
     cycle <= cycle + 1;
+    pgt_tb_pkg::core_cycle <= cycle + 1;
     if (step_timed && cycle + 1 == step_cycle) begin
       step_total = longint'(seconds * BILLION + (femto + period_fs) / 1_000_000) + step_offset;
       step_seconds = step_total / BILLION;

@@ -1,0 +1,46 @@
+// Start offer monitor
+
+module pgt_offer_mon #(
+    parameter integer XG = 0
+) (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       start_valid,
+    input logic       start_ready,
+    input logic [2:0] start_class,
+    input logic       abort,
+    input logic       cfg_port_enable
+);
+
+  logic offer_waiting;
+  logic [2:0] waiting_class;
+
+  string where;
+  initial where = $sformatf("%m");
+
+  // Log every cycle in which an offer waits, and every offer dropped before it was taken.
+  // The dropped case is the c_withdrawn cover point of the egress checker, so a test can count
+  // it without a coverage build.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      offer_waiting <= 1'b0;
+      waiting_class <= '0;
+    end else begin
+      pgt_tb_pkg::offer_event_t event_seen;
+      event_seen.cycle = pgt_tb_pkg::core_cycle;
+      event_seen.xg = XG;
+      event_seen.klass = int'(start_class);
+      event_seen.where = where;
+      if (start_valid === 1'b1 && start_ready === 1'b0) pgt_tb_pkg::offer_waits.push_back(event_seen);
+      if (offer_waiting && start_valid === 1'b0 && abort === 1'b0 && cfg_port_enable === 1'b1) begin
+        event_seen.klass = int'(waiting_class);
+        pgt_tb_pkg::offers_withdrawn.push_back(event_seen);
+      end
+      offer_waiting <= start_valid === 1'b1 && start_ready === 1'b0;
+      waiting_class <= start_class;
+    end
+  end
+
+endmodule
+
+bind pgt_egress_select pgt_offer_mon #(.XG(XG)) u_offer_mon (.*);

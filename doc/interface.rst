@@ -1048,10 +1048,25 @@ An express frame of class ``c`` passes when::
     Wx = max(t + L_max, Ex, Pp)                 otherwise
     Wx + D + G <= t + Uc
 
-It then sets ``Ex = Wx + D``. A preemptable frame of class ``c`` can pass only
-while hold is low. It uses the relaxed rule when preemption is active and the
-scheduler does not flag the class's next close for the whole-frame rule, and
-the whole-frame rule otherwise::
+It then sets ``Ex = Wx + D``.
+
+For a frame that waits for an opening, ``t`` is fixed as follows. A gate that
+opens at ``O`` counts as open for selection from the first core cycle in which
+``ptp_time`` is at or after ``O - L_max``. A frame already at the head of its
+queue is offered three core cycles later, after the selection step of the
+start latency, and that cycle is its ``t``. Because ``ptp_time`` advances in
+whole nanoseconds, ``t + L_max`` then lies between ``O + 4`` ns and ``O + 8``
+ns. ``Uc`` and ``Uh`` may fall short of the exact time to the close or the
+hold by up to 1 ns, because they are whole nanoseconds taken from the
+scheduler's own evaluation. With no other frame projected on the wire, an
+express frame therefore passes when its class stays open until
+``O + D + G + 9`` ns or later, and never when it closes before
+``O + D + G + 4`` ns.
+
+A preemptable frame of class ``c`` can pass only while hold is low. It uses
+the relaxed rule when preemption is active and the scheduler does not flag the
+class's next close for the whole-frame rule, and the whole-frame rule
+otherwise::
 
     Wp   = max(t + L_max, Ex, Pp)
     relaxed:     Wp + min(D, Np) + G <= t + min(Uc, Uh)

@@ -1521,16 +1521,19 @@ task automatic power_duty_check(longint window_ns, string what);
   end
 endtask
 
-// Awake banks left once every bank in a set is wholly free, from the sleep rules
-function automatic logic [7:0] power_sleep_awake(logic [7:0] awake, int high);
-  logic [7:0] result = awake;
-  for (int b = 7; b >= 0; b--) begin
-    int free = 0;
-    for (int k = 0; k < 8; k++) if (result[k]) free += PGT_CELLS_PER_BANK;
-    if (result[b] && free - PGT_CELLS_PER_BANK >= high) result[b] = 0;
-  end
-  return result;
-endfunction
+// Number of banks awake, all from an earlier awake set, with the status bits against the pin
+task automatic power_bank_count(int expected, logic [7:0] allowed, string what);
+  logic [31:0] value;
+  reg_read(PGT_REG_BANK_STATUS, value);
+  $display("[%0t] %s: %s, BANK_STATUS 0x%08x, bank_sleep %08b, %0d banks awake, expected %0d of %08b",
+           $time, test_name, what, value, bank_sleep, $countones(~value[7:0]), expected, allowed);
+  if (value[7:0] !== bank_sleep || value[15:8] !== ~bank_sleep || value[31:16] !== 0)
+    fail($sformatf("%s: BANK_STATUS 0x%08x with bank_sleep %08b", what, value, bank_sleep));
+  if ($countones(~value[7:0]) != expected)
+    fail($sformatf("%s: %0d banks awake, expected %0d", what, $countones(~value[7:0]), expected));
+  if ((~value[7:0] & ~allowed) != 0)
+    fail($sformatf("%s: banks %08b awake, not all among %08b", what, ~value[7:0], allowed));
+endtask
 
 // Spread the reserve cells over the banks, drain, then disable every port
 task automatic test_disabled_ports_sleep();
@@ -1563,14 +1566,28 @@ task automatic test_disabled_ports_sleep();
   reg_read(PGT_REG_BANK_STATUS, value);
   awake = ~value[7:0];
 
-  // With every port disabled, each spare cell is back and the banks sleep down to the marks
+  // Disable every port. The ports give their reserve cells back in an order the model does not
+  // follow, and a bank that empties early can sleep while a later one still holds a cell, so
+  // only the number of banks left awake is fixed, two at the reset marks or all that were awake
+  // if fewer, from those awake before.
   $display("[%0t] %s: every port disabled with banks %08b awake", $time, test_name, awake);
   reg_write(PGT_REG_PORT_ENABLE, 32'h00);
   wait_ns(3000);
   power_free_check("every port disabled");
-  power_bank_check(power_sleep_awake(awake, 192), "every port disabled");
+  power_bank_count($countones(awake) < 2 ? $countones(awake) : 2, awake,
+                   "every port disabled, reset marks");
+
+  // Drop both marks, so that no bank stays awake for free cells and every empty bank sleeps
+  reg_write(PGT_REG_BANK_MARKS, 32'h0000_0000);
+  wait_ns(3000);
+  power_bank_check(8'h00, "every port disabled, both marks zero");
   power_ets_clear();
   power_duty_check(300_000, "every port disabled");
+
+  // Restore the marks, which wakes bank 0 for the reserve cells
+  reg_write(PGT_REG_BANK_MARKS, 32'h00C0_0040);
+  wait_ns(2000);
+  power_bank_check(8'h01, "every port disabled, reset marks restored");
 
   // Enabled again and idle, the ports take their reserve cells back
   reg_write(PGT_REG_PORT_ENABLE, 32'hFF);

@@ -654,23 +654,33 @@ task automatic count_express_beats(int port, int beats);
   end
 endtask
 
+// Express client valid of a port, either speed
+function automatic bit tx_express_valid(int port);
+  return port < PGT_XG_PORTS ? xg_tx_e_valid[port] : ge_tx_e_valid[port-PGT_XG_PORTS];
+endfunction
+
 // Transmit and core resets with a frame half sent, each followed by an access in the first
-// cycle after it ends
-task automatic test_reset_mid_frame();
-  int port = 4;
+// cycle after it ends. The transmit reset cuts a full frame on port, sent from source. The core
+// reset cuts a full frame on cut_port, sent from cut_source, while cut_source receives a second
+// one for far_port.
+task automatic reset_mid_frame_on(int port, int source, int cut_port, int cut_source,
+                                  int far_port);
   int aborted;
+  int beats = port < PGT_XG_PORTS ? 1518 / 16 : 750;
+  int cut_beats = cut_port < PGT_XG_PORTS ? 300 / 8 : 300;
   longint release_ns;
   longint first_ns = -1;
+  longint limit_ns = port < PGT_XG_PORTS ? 406 + 13 : 411 + 8;
   power_learn();
 
-  // Cut a full frame halfway on port 4 with a second frame queued behind it. The rest of the
+  // Cut a full frame halfway on the port with a second frame queued behind it. The rest of the
   // cut frame does not fit in the transmit FIFO, so the second one cannot have started.
   $display("[%0t] %s: transmit reset of port %0d halfway through a full frame", $time, test_name,
            port);
   pgt_model_pkg::aborts_allowed[port] = 1;
-  rx_send(2, power_frame(power_station(port), power_station(2), 1518, 7, 8'h10));
-  rx_send(2, power_frame(power_station(port), power_station(2), 200, 7, 8'h20));
-  count_express_beats(port, 750);
+  rx_send(source, power_frame(power_station(port), power_station(source), 1518, 7, 8'h10));
+  rx_send(source, power_frame(power_station(port), power_station(source), 200, 7, 8'h20));
+  count_express_beats(port, beats);
   pgt_model_pkg::mark_port_optional(port);
   pgt_model_pkg::tx_down[port] = 1;
   pgt_model_pkg::abort_port(port);
@@ -685,27 +695,29 @@ task automatic test_reset_mid_frame();
   pgt_model_pkg::tx_down[port] = 0;
   while (first_ns < 0 && $time < release_ns + 5000) begin
     tx_edge(port);
-    if (ge_tx_e_valid[port-2]) first_ns = $time;
+    if (tx_express_valid(port)) first_ns = $time;
   end
-  if (first_ns < 0) fail("no frame on port 4 within 5 us of its transmit reset");
+  if (first_ns < 0) fail($sformatf("no frame on port %0d within 5 us of its transmit reset", port));
   else begin
     $display("[%0t] %s: queued frame offered %0d ns after the release", $time, test_name,
              first_ns - release_ns);
-    if (first_ns - release_ns > 411 + 8)
+    if (first_ns - release_ns > limit_ns)
       fail($sformatf("queued frame %0d ns after the release, limit L_max", first_ns - release_ns));
   end
   drain(200_000);
   pgt_model_pkg::aborts_allowed[port] = 0;
   check_audit();
 
-  // Core reset with a frame half sent on port 5 and another half received on port 3
-  $display("[%0t] %s: core reset halfway through a frame on port 5 and one into port 3", $time,
-           test_name);
+  // Core reset with a frame half sent on one port and another half received on its source
+  $display("[%0t] %s: core reset halfway through a frame on port %0d and one into port %0d",
+           $time, test_name, cut_port, cut_source);
   for (int p = 0; p < 8; p++) pgt_model_pkg::aborts_allowed[p] = 1;
   aborted = pgt_model_pkg::aborted_seen;
-  rx_send(3, power_frame(power_station(5), power_station(3), 1518, 7, 8'h30));
-  rx_send(3, power_frame(power_station(6), power_station(3), 1518, 7, 8'h40));
-  count_express_beats(5, 300);
+  rx_send(cut_source, power_frame(power_station(cut_port), power_station(cut_source), 1518, 7,
+                                  8'h30));
+  rx_send(cut_source, power_frame(power_station(far_port), power_station(cut_source), 1518, 7,
+                                  8'h40));
+  count_express_beats(cut_port, cut_beats);
   #(0.3);
   core_rst_n = 0;
   pgt_model_pkg::core_reset(strap);
@@ -740,9 +752,19 @@ task automatic test_reset_mid_frame();
   reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
   wait_ns(500);
   power_learn();
-  rx_send(3, power_frame(power_station(5), power_station(3), 1518, 7, 8'h50));
-  rx_send(4, power_frame(power_station(2), power_station(4), 300, 2, 8'h60));
+  rx_send(cut_source, power_frame(power_station(cut_port), power_station(cut_source), 1518, 7,
+                                  8'h50));
+  rx_send(port, power_frame(power_station(source), power_station(port), 300, 2, 8'h60));
   drain(200_000);
+endtask
+
+task automatic test_reset_mid_frame();
+  reset_mid_frame_on(4, 2, 5, 3, 6);
+endtask
+
+// The same on the 10G ports, each cut in both directions
+task automatic test_reset_mid_frame_xg();
+  reset_mid_frame_on(0, 1, 1, 0, 2);
 endtask
 
 // Cell audit after heavy mixed traffic with drops
@@ -1692,6 +1714,15 @@ initial begin
   if (test_name == "reset_mid_frame") begin
     test_found = 1;
     test_reset_mid_frame();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "reset_mid_frame_xg") begin
+    test_found = 1;
+    test_reset_mid_frame_xg();
     test_finished = 1;
   end
 end

@@ -58,13 +58,14 @@ TOP_TOP := pgt_tb_top
 TOP_OPT ?= -O2
 TOP_SOURCES := -f $(RTL_LIST) $(wildcard dv/checkers/*.sv) -f dv/tb/top/pgt_tb.f
 TOP_TESTS_BASE := smoke flood xg vlan_pcp errors limits descriptors replicate order reset_core \
-  reset_rx reset_tx reset_mid_frame audit rtag rate regs reset_xg rx_reset_after_short \
+  reset_rx reset_tx reset_mid_frame reset_mid_frame_xg audit rtag rate regs reset_xg rx_reset_after_short \
   tx_count_at_reset step_two_seconds
 TOP_TESTS_GATE := gate_all_open guard_paused swap_close swap_wake silent_hold hold_before_silence \
   guard_close guard_hold long_open guard_silence edge_spread swap_all_ports step_edge step_at_offer \
   lpi_arrival gate_random express_latency_1 express_latency_2 express_latency_3 express_latency_4 \
   express_latency_mixed lpi_coverage swap_in_silence swap_hold_entry base_time_lead \
-  swap_near_entry_xg step_in_commit long_cycle_lpi all_silent withdrawn_offer guard_wait_limit
+  swap_near_entry_xg step_in_commit long_cycle_lpi all_silent withdrawn_offer guard_wait_limit \
+  mix_random_1 mix_random_2
 TOP_TESTS_FRER := frer_end_to_end frer_wrap_reset frer_replica_drop frer_timeout frer_latent \
   bad_status_then_good_twin frer_tick_bound
 TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \

@@ -181,6 +181,12 @@ Tests
        with ``last`` and ``error`` at the core reset, counters and
        ``PORT_ENABLE`` cleared, ``FREE_CELLS`` after each reset, the next
        frames forwarded whole
+   * - ``reset_mid_frame_xg``
+     - The ``reset_mid_frame`` stimulus on the 10G ports. Transmit reset of
+       port 0 after 94 beats of a 1,518-byte frame from port 1, then a core
+       reset after 37 beats of a frame on the port 1 client while port 0 is
+       receiving another.
+     - As for ``reset_mid_frame``
    * - ``audit``
      - The ``order`` traffic with 50% backpressure and 20-cell thresholds,
        so replicas are dropped at random
@@ -397,14 +403,48 @@ Tests
        port sends one short frame, which spreads the ports' reserve cells
        over the banks. After the drain every port is disabled, then enabled
        again, 300 µs of idle each.
-     - With every port disabled, the banks awake before it less those the
-       sleep rules send to sleep once every cell is free, every slice enable
-       below 5% of cycles disabled and enabled, ``FREE_CELLS`` 1,024 while
-       disabled and back at 1,016 after enabling
+     - With every port disabled, ``FREE_CELLS`` 1,024 and two banks awake
+       at the reset marks. With both marks then at zero, every bank asleep.
+       With the reset marks restored, bank 0 alone awake. Every slice enable
+       below 5% of cycles disabled and enabled, ``FREE_CELLS`` back at 1,016
+       after enabling
+
+The ports return their reserve cells within 512 core cycles of the disabling
+write, in an order that the reference model does not follow. A bank that
+empties early can go to sleep while a later bank still holds a reserve cell,
+so which two banks stay awake at the reset marks depends on that order.
+``disabled_ports_sleep`` therefore checks only what the specification fixes:
+the number of banks awake at the reset marks, and that no bank stays awake for
+a disabled port once the marks no longer keep any.
 
 Every test that carries a recovered stream also checks, in the reference
 model, that no number passed by recovery reaches a port twice between two
 resets of its stream.
+
+Resets
+~~~~~~
+
+Each reset is applied alone, in mid-traffic, and is followed by an access in
+the first cycle after it ends. The tests below do this for a 10G and a 1G port
+in every domain.
+
+==================  ===========================================  ==============================================
+Reset               10G port                                     1G port
+==================  ===========================================  ==============================================
+Core                ``reset_core`` (all ports),                  ``reset_core`` (all ports),
+                    ``reset_mid_frame_xg`` (ports 0 and 1)       ``reset_mid_frame`` (ports 3 and 5)
+Port receive        ``reset_xg`` (port 0)                        ``reset_rx`` (port 3)
+Port transmit       ``reset_xg`` (port 1),                       ``reset_tx``, ``reset_mid_frame`` (port 4)
+                    ``reset_mid_frame_xg`` (port 0)
+==================  ===========================================  ==============================================
+
+After a core reset the access is an ID read whose access phase falls in the
+first core cycle after the release. After a receive reset it is a frame whose
+first beat arrives in the first port cycle after the release. After a
+transmit reset the MAC is ready from the first port cycle, and the next queued
+frame is timed against ``L_max``. A beat cannot transfer in that first cycle,
+because the next frame is presented only once its preload is in. ``regs``
+repeats the receive and transmit resets on every port outside traffic.
 
 Gate, hold and LPI tests
 ------------------------
@@ -590,20 +630,32 @@ specification requires.
        cycles
      - ``lpi_req`` rises at the base time and never falls at a cycle start
    * - ``withdrawn_offer``
-     - Eight express frames wait for one class 7 opening, one per port, and
-       a 2 ns step falls in one of the 48 core cycles from 16 before to 31
-       after the opening's evaluation, one cycle later in each round
+     - Eight express frames wait for one class 7 opening, one per port. Four
+       openings without a step find the core cycles in which an offer waits
+       for ``start_ready``. In the next 64 openings a 1 ns step, forward and
+       back in turn, falls from 4 cycles after the first such wait to 27
+       cycles before it, one cycle earlier every second opening.
      - Each frame presented once, at its opening or after its port's
-       realignment (cover point ``c_withdrawn``)
+       realignment. At least one waiting offer withdrawn, counted by a
+       monitor bound beside the egress checker (cover point ``c_withdrawn``)
    * - ``guard_wait_limit``
-     - All eight ports open class 7 at one instant for a window 2 ns longer
+     - All eight ports open class 7 at one instant for a window 9 ns longer
        than ``D + G`` of their waiting frame (1,000 bytes at 10G, 200 bytes
        at 1G), so that the starts wait for the buffer. In the next cycle the
        1G frames are one byte longer, and a 25 µs window follows in each
        cycle.
-     - Guard band with the ``start_ready`` wait in ``L_max``: the frames at
-       the limit start in their window, the longer ones wait for the long
-       window, no wire interval crosses a close
+     - Guard band with the decision cycle of a start for an opening, where
+       ``t + L_max`` lies 4 to 8 ns after the opening and ``Uc`` may be 1 ns
+       short: the frames at the limit start in their window, the longer ones
+       wait for the long window, no wire interval crosses a close
+   * - ``mix_random_1``, ``mix_random_2``
+     - Zone strap, seeds 1701 and 2903. Random lists and path maps with
+       preemption active on every port, the random traffic of the gate
+       list, a talker stream of 48 frames from port 2 split onto both 10G
+       ports, and a time step of 300 to 3,000 ns either way halfway through
+     - Every frame against the model, both planes carry every talker frame
+       with the model's numbers, FRER counters, wire intervals, hold and LPI
+       edges after the step within ``G``
 
 Gate scheduler testbench
 ------------------------

@@ -566,3 +566,111 @@ initial begin
     test_finished = 1;
   end
 end
+
+// Frame sent to the talker stream's address
+function automatic bit talker_destined(pgt_frame frame);
+  for (int b = 0; b < 6; b++) if (frame.data[b] != FRER_TALKER_DA[47-8*b-:8]) return 0;
+  return 1;
+endfunction
+
+// Random lists and path maps with preemption on every port, the random traffic of the gate
+// list, a talker stream split over both 10G ports, and one time step in the middle of it all
+task automatic test_mix_random(int seed);
+  longint base;
+  longint stepped_at;
+  longint offset;
+  pgt_frame talker[$];
+  pgt_frame traffic[$];
+  int talker_count = 48;
+  int sent_talker = 0;
+  int plane_frames[2] = '{0, 0};
+  real realign_ns = 100 * 8 * 5.0 / 3.0 + 500.0;
+  void'($urandom(seed));
+  $display("[%0t] %s: seed %0d", $time, test_name, seed);
+
+  // Talker frames of the FRER list, generated and split at the zone strap
+  load_case("frer");
+  restart(PGT_STRAP_ZONE);
+  learn_stations();
+  for (int i = 0; i < talker_count; i++) talker.push_back(talker_frame(i));
+  setup_talker();
+
+  // Stations and random traffic of the gate list
+  learn_gate_stations();
+  foreach (case_frames[i]) if (case_frames[i].phase == 2) traffic.push_back(case_frames[i].copy());
+  min_sleep_write($urandom_range(1000, 4000));
+  base = ptp_now() + 30_000;
+  for (int port = 0; port < 8; port++) begin
+    bit [7:0] gates[$];
+    int ops[$];
+    longint intervals[$];
+    longint total = 0;
+    int length = $urandom_range(2, 8);
+    longint advance = $urandom_range(0, 1500);
+    port_paths(port, 8'($urandom), 1);
+
+    // Entry 0 opens every class long enough for any frame and releases hold
+    for (int k = 0; k < length; k++) begin
+      gates.push_back(k == 0 ? 8'hFF : $urandom_range(0, 3) == 0 ? 8'h00 : 8'($urandom));
+      ops.push_back(k == 0 ? 2 : $urandom_range(0, 5) < 4 ? 0 : $urandom_range(1, 2));
+      intervals.push_back(k == 0 ? 15_000 : $urandom_range(800, 6000));
+      total += intervals[k];
+    end
+
+    // Leave out a release inside the advance before a hold entry, whose order is not specified
+    for (int k = 1; k < length; k++)
+      if (ops[k] == 1 && ops[k-1] == 2 && intervals[k-1] <= advance + 64) ops[k-1] = 0;
+    if (ops[0] == 2 && ops[length-1] == 1) ops[length-1] = 0;
+    phy_wake(port, 1500.0 - 2 * tolerance(port));
+    gate_list(port, base + $urandom_range(0, 5000), total, gates, ops, intervals, advance, 1500);
+  end
+
+  // Traffic with a talker frame after most frames and the step halfway
+  pgt_model_pkg::capture_enable = 8'h03;
+  wait_until(base);
+  stepped_at = ptp_now();
+  foreach (traffic[i]) begin
+    pgt_frame frame = traffic[i].copy();
+    longint pause = frame.gap;
+    frame.gap = 0;
+    rx_send(frame.port, frame);
+    if (sent_talker < talker_count && $urandom_range(0, 3) != 0) rx_send(2, talker[sent_talker++]);
+    if (i == traffic.size() / 2) begin
+      longint prior = ptp_now();
+      offset = $urandom_range(0, 1) ? longint'($urandom_range(300, 3000)) :
+          -longint'($urandom_range(300, 3000));
+      gate_stepped(realign_ns);
+      u_tsu.step_by(offset);
+      stepped_at = ptp_now();
+      pgt_gate_model_pkg::step_all(prior, stepped_at);
+      $display("[%0t] %s: time stepped by %0d ns after %0d frames", $time, test_name, offset,
+               i + 1);
+    end
+    wait_ns(pause);
+  end
+  while (sent_talker < talker_count) rx_send(2, talker[sent_talker++]);
+  wait_ns(60_000);
+  drain(1_000_000);
+  pgt_model_pkg::capture_enable = 0;
+
+  // Every talker frame reached both planes, and the numbers match the model
+  for (int plane = 0; plane < 2; plane++)
+    foreach (pgt_model_pkg::captured[plane][i])
+      if (talker_destined(pgt_model_pkg::captured[plane][i])) plane_frames[plane]++;
+  $display("[%0t] %s: %0d talker frames, plane A carried %0d, plane B %0d", $time, test_name,
+           talker_count, plane_frames[0], plane_frames[1]);
+  if (plane_frames[0] != talker_count || plane_frames[1] != talker_count)
+    fail($sformatf("planes carried %0d and %0d talker frames, %0d sent", plane_frames[0],
+                   plane_frames[1], talker_count));
+  check_frer(FRER_TALKER);
+  check_gate_edges(8'hFF, stepped_at + 3000);
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "mix_random_1" || test_name == "mix_random_2") begin
+    test_found = 1;
+    test_mix_random(test_name == "mix_random_1" ? 1701 : 2903);
+    test_finished = 1;
+  end
+end

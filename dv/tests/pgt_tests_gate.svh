@@ -1345,9 +1345,11 @@ task automatic test_step_in_commit();
 endtask
 
 // Express frames at the guard band's limit on all eight ports, whose class 7 windows open at
-// one instant so that starts wait for the buffer. A 1G frame whose Wx + D + G lands within 2 ns
-// of t + Uc starts in the first window, and one a byte longer waits for the long window. At 10G
-// a byte is shorter than a core cycle, so those ports send only frames that fit.
+// one instant so that starts wait for the buffer. A start for an opening at O is decided with
+// t + L_max from 4 ns to 8 ns after O, and Uc may be 1 ns short, so each window is the wire time
+// and G plus 9 ns. Every such frame must start in the first window, and a 1G frame a byte
+// longer, which cannot fit for any decision cycle after O - L_max, must wait for the long
+// window. At 10G a byte is shorter than a core cycle, so those ports send only frames that fit.
 task automatic test_guard_wait_limit();
   longint base;
   longint cycle = 40_000;
@@ -1359,7 +1361,7 @@ task automatic test_guard_wait_limit();
     port_paths(port, 8'h00, 1);
     length[port] = port < 2 ? 1000 : 200;
     wire_time = pgt_gate_model_pkg::wire_ns(length[port], port < 2 ? 0.8 : 8.0);
-    window[port] = longint'($ceil(wire_time + tolerance(port))) + 2;
+    window[port] = longint'($ceil(wire_time + tolerance(port))) + 9;
   end
   base = ptp_now() + 20_000;
   for (int port = 0; port < 8; port++)
@@ -1515,14 +1517,20 @@ task automatic test_all_silent();
   check_gate_edges(8'h10, base - 15_000);
 endtask
 
-// Sweep a time step over the core cycles around the timed starts of eight express frames that
-// wait for one opening, so that the step lands while an offer waits for start_ready
+// Express frames on all eight ports wait for one opening, so that some of their offers wait
+// for start_ready. Rounds without a step find the cycles of those waits, and the later rounds
+// step the time on each cycle around the first of them, so that the realignment closes the gate
+// under a waiting offer.
 task automatic test_withdrawn_offer();
   longint base;
   longint cycle = 6000;
   longint closed = 3000;
-  int rounds = 48;
+  int probes = 4;
+  int sweep = 64;
   int late = 0;
+  int waited[$];
+  int target = 0;
+  int first_withdrawn = pgt_tb_pkg::offers_withdrawn.size();
   real realign_ns = 100 * 8 * 5.0 / 3.0 + 500.0;
   real lead_ns = 232.0 * 5.0 / 3.0 + 3.0 * 8.0;
   learn_gate_stations();
@@ -1530,13 +1538,15 @@ task automatic test_withdrawn_offer();
   base = ptp_now() + 20_000;
   for (int port = 0; port < 8; port++)
     gate_list(port, base, cycle, '{8'h01, 8'h81}, '{0, 0}, '{closed, cycle - closed});
-  for (int round = 0; round < rounds + 2; round++) begin
+  for (int round = 0; round < probes + sweep + 2; round++) begin
     longint opening = base + round * cycle + closed;
-    longint strobe;
-    longint prior;
-    longint offset = round % 2 == 0 ? 2 : -2;
-    longint unsigned when;
+    longint strobe = -1;
+    longint unsigned evaluated;
+    longint unsigned when = 0;
+    int waits_before;
+    int withdrawn_before;
     int first[8];
+    bit stepped = round >= probes && round < probes + sweep;
 
     // Eight express frames stored well before the opening
     wait_until(base + round * cycle + 300);
@@ -1544,25 +1554,49 @@ task automatic test_withdrawn_offer();
       first[port] = pgt_gate_model_pkg::express_first[port].size();
       rx_send((port + 1) % 8, gate_frame(port, (port + 1) % 8, 64, 7));
     end
-
-    if (round >= rounds) continue;
-
-    // Step in cycle -16 to +31 around the opening's evaluation, L_max ahead of it
+    if (round >= probes + sweep) continue;
     wait_until(opening - 1500);
-    when = u_tsu.cycle_of(opening - longint'(lead_ns)) + round - 16;
-    gate_stepped(realign_ns);
-    prior = ptp_now();
-    u_tsu.step_on_cycle(when, offset);
-    strobe = ptp_now();
-    pgt_gate_model_pkg::step_all(prior, strobe);
+    evaluated = u_tsu.cycle_of(opening - longint'(lead_ns));
+    waits_before = pgt_tb_pkg::offer_waits.size();
+    withdrawn_before = pgt_tb_pkg::offers_withdrawn.size();
+
+    // Step by 1 ns either way, from 4 cycles after the first wait to 27 cycles before it
+    if (stepped) begin
+      int index = round - probes;
+      longint prior;
+      when = longint'(evaluated) + target - (index / 2 - 4);
+      gate_stepped(realign_ns);
+      prior = ptp_now();
+      u_tsu.step_on_cycle(when, index % 2 == 0 ? 1 : -1);
+      strobe = ptp_now();
+      pgt_gate_model_pkg::step_all(prior, strobe);
+    end
     wait_until(opening + 2500);
 
-    // Each frame is presented at the opening, or after its port's realignment when the step
-    // came before its start
+    // Place the waits of the rounds without a step against the opening's evaluation
+    for (int i = waits_before; i < pgt_tb_pkg::offer_waits.size(); i++) begin
+      longint offset = longint'(pgt_tb_pkg::offer_waits[i].cycle) - longint'(evaluated);
+      if (!stepped && offset > -400 && offset < 400) waited.push_back(int'(offset));
+    end
+    if (round == probes - 1) begin
+      waited.sort();
+      if (waited.size() == 0)
+        fail($sformatf("no offer waited for start_ready in %0d openings without a step", probes));
+      else target = waited[0];
+      $display("[%0t] %s: %0d waits for start_ready in %0d openings, in cycles %p after the evaluation at L_max",
+               $time, test_name, waited.size(), probes, waited);
+    end
+    for (int i = withdrawn_before; i < pgt_tb_pkg::offers_withdrawn.size(); i++)
+      $display("[%0t] %s: round %0d, offer of class %0d withdrawn in cycle %0d by a step in cycle %0d (%s)",
+               $time, test_name, round, pgt_tb_pkg::offers_withdrawn[i].klass,
+               pgt_tb_pkg::offers_withdrawn[i].cycle, when, pgt_tb_pkg::offers_withdrawn[i].where);
+
+    // Each frame is presented once, at the opening or after its port's realignment when the
+    // step came before its start
     for (int port = 0; port < 8; port++) begin
       real port_lead = port < 2 ? 232.0 * 5.0 / 3.0 + 3.0 * 6.4 : lead_ns;
       real latest = real'(opening);
-      if (real'(strobe) + 100.0 * (port + 1) * 5.0 / 3.0 + port_lead > latest)
+      if (stepped && real'(strobe) + 100.0 * (port + 1) * 5.0 / 3.0 + port_lead > latest)
         latest = real'(strobe) + 100.0 * (port + 1) * 5.0 / 3.0 + port_lead;
       if (pgt_gate_model_pkg::express_first[port].size() != first[port] + 1) begin
         fail($sformatf("round %0d port %0d: %0d express frames presented, 1 expected", round, port,
@@ -1571,22 +1605,25 @@ task automatic test_withdrawn_offer();
       end
       begin
         real seen = pgt_gate_model_pkg::express_first[port][first[port]];
-        if (seen < real'(opening) - tolerance(port) || seen > latest + tolerance(port)) begin
+        if (seen < real'(opening) - tolerance(port) || seen > latest + tolerance(port))
           fail($sformatf("round %0d port %0d: express frame presented %0.1f ns from the opening, step %0d ns before it",
                          round, port, seen - real'(opening), opening - strobe));
-        end
         if (seen > real'(opening) + tolerance(port)) late++;
       end
     end
     if (round % 8 == 7)
-      $display("[%0t] %s: %0d steps swept, %0d frames presented after their opening", $time,
-               test_name, round + 1, late);
+      $display("[%0t] %s: %0d openings, %0d frames presented after their opening, %0d offers withdrawn",
+               $time, test_name, round + 1, late,
+               pgt_tb_pkg::offers_withdrawn.size() - first_withdrawn);
   end
-  $display("[%0t] %s: %0d of %0d express frames started after the realignment", $time, test_name,
-           late, 8 * rounds);
-  wait_until(base + (rounds + 2) * cycle);
+  $display("[%0t] %s: %0d of %0d express frames started after the realignment, %0d offers withdrawn",
+           $time, test_name, late, 8 * (probes + sweep),
+           pgt_tb_pkg::offers_withdrawn.size() - first_withdrawn);
+  if (pgt_tb_pkg::offers_withdrawn.size() == first_withdrawn)
+    fail("no step withdrew a waiting offer, so c_withdrawn is not reached");
+  wait_until(base + (probes + sweep + 2) * cycle);
   drain(200_000);
-  check_gate_edges(8'hFF, base + rounds * cycle);
+  check_gate_edges(8'hFF, base + (probes + sweep) * cycle);
 endtask
 
 // One process per test

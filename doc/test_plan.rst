@@ -634,7 +634,10 @@ specification requires.
        openings without a step find the core cycles in which an offer waits
        for ``start_ready``. In the next 64 openings a 1 ns step, forward and
        back in turn, falls from 4 cycles after the first such wait to 27
-       cycles before it, one cycle earlier every second opening.
+       cycles before it, one cycle earlier every second opening. A pass that
+       withdraws nothing is repeated around the next cycle with a wait, up
+       to three, and the sweep ends eight openings after the first
+       withdrawal.
      - Each frame presented once, at its opening or after its port's
        realignment. At least one waiting offer withdrawn, counted by a
        monitor bound beside the egress checker (cover point ``c_withdrawn``)

@@ -1518,18 +1518,20 @@ task automatic test_all_silent();
 endtask
 
 // Express frames on all eight ports wait for one opening, so that some of their offers wait
-// for start_ready. Rounds without a step find the cycles of those waits, and the later rounds
-// step the time on each cycle around the first of them, so that the realignment closes the gate
-// under a waiting offer.
+// for start_ready. Openings without a step find the cycles of those waits, and the later
+// openings step the time on each cycle around one of them, so that the realignment closes the
+// gate under a waiting offer. The sweep moves to the next cycle with a wait when a whole pass
+// withdraws nothing, and ends eight openings after the first withdrawal.
 task automatic test_withdrawn_offer();
   longint base;
   longint cycle = 6000;
   longint closed = 3000;
   int probes = 4;
-  int sweep = 64;
+  int pass = 64;
+  int stop = probes + pass;
   int late = 0;
   int waited[$];
-  int target = 0;
+  int targets[$];
   int first_withdrawn = pgt_tb_pkg::offers_withdrawn.size();
   real realign_ns = 100 * 8 * 5.0 / 3.0 + 500.0;
   real lead_ns = 232.0 * 5.0 / 3.0 + 3.0 * 8.0;
@@ -1538,7 +1540,7 @@ task automatic test_withdrawn_offer();
   base = ptp_now() + 20_000;
   for (int port = 0; port < 8; port++)
     gate_list(port, base, cycle, '{8'h01, 8'h81}, '{0, 0}, '{closed, cycle - closed});
-  for (int round = 0; round < probes + sweep + 2; round++) begin
+  for (int round = 0; round < stop + 2; round++) begin
     longint opening = base + round * cycle + closed;
     longint strobe = -1;
     longint unsigned evaluated;
@@ -1546,7 +1548,7 @@ task automatic test_withdrawn_offer();
     int waits_before;
     int withdrawn_before;
     int first[8];
-    bit stepped = round >= probes && round < probes + sweep;
+    bit stepped = round >= probes && round < stop;
 
     // Eight express frames stored well before the opening
     wait_until(base + round * cycle + 300);
@@ -1554,17 +1556,17 @@ task automatic test_withdrawn_offer();
       first[port] = pgt_gate_model_pkg::express_first[port].size();
       rx_send((port + 1) % 8, gate_frame(port, (port + 1) % 8, 64, 7));
     end
-    if (round >= probes + sweep) continue;
+    if (round >= stop) continue;
     wait_until(opening - 1500);
     evaluated = u_tsu.cycle_of(opening - longint'(lead_ns));
     waits_before = pgt_tb_pkg::offer_waits.size();
     withdrawn_before = pgt_tb_pkg::offers_withdrawn.size();
 
-    // Step by 1 ns either way, from 4 cycles after the first wait to 27 cycles before it
+    // Step by 1 ns either way, from 4 cycles after the wait to 27 cycles before it
     if (stepped) begin
       int index = round - probes;
       longint prior;
-      when = longint'(evaluated) + target - (index / 2 - 4);
+      when = longint'(evaluated) + targets[index / pass] - ((index % pass) / 2 - 4);
       gate_stepped(realign_ns);
       prior = ptp_now();
       u_tsu.step_on_cycle(when, index % 2 == 0 ? 1 : -1);
@@ -1573,23 +1575,30 @@ task automatic test_withdrawn_offer();
     end
     wait_until(opening + 2500);
 
-    // Place the waits of the rounds without a step against the opening's evaluation
+    // Place the waits of the openings without a step against the evaluation at L_max
     for (int i = waits_before; i < pgt_tb_pkg::offer_waits.size(); i++) begin
       longint offset = longint'(pgt_tb_pkg::offer_waits[i].cycle) - longint'(evaluated);
       if (!stepped && offset > -400 && offset < 400) waited.push_back(int'(offset));
     end
     if (round == probes - 1) begin
       waited.sort();
-      if (waited.size() == 0)
-        fail($sformatf("no offer waited for start_ready in %0d openings without a step", probes));
-      else target = waited[0];
+      foreach (waited[i])
+        if (targets.size() < 3 && (i == 0 || waited[i] != waited[i-1])) targets.push_back(waited[i]);
       $display("[%0t] %s: %0d waits for start_ready in %0d openings, in cycles %p after the evaluation at L_max",
                $time, test_name, waited.size(), probes, waited);
+      if (targets.size() == 0) begin
+        fail($sformatf("no offer waited for start_ready in %0d openings without a step", probes));
+        targets.push_back(0);
+      end
+      stop = probes + pass * targets.size();
     end
     for (int i = withdrawn_before; i < pgt_tb_pkg::offers_withdrawn.size(); i++)
       $display("[%0t] %s: round %0d, offer of class %0d withdrawn in cycle %0d by a step in cycle %0d (%s)",
                $time, test_name, round, pgt_tb_pkg::offers_withdrawn[i].klass,
                pgt_tb_pkg::offers_withdrawn[i].cycle, when, pgt_tb_pkg::offers_withdrawn[i].where);
+    if (withdrawn_before == first_withdrawn && pgt_tb_pkg::offers_withdrawn.size() > first_withdrawn &&
+        round + 9 < stop)
+      stop = round + 9;
 
     // Each frame is presented once, at the opening or after its port's realignment when the
     // step came before its start
@@ -1617,13 +1626,12 @@ task automatic test_withdrawn_offer();
                pgt_tb_pkg::offers_withdrawn.size() - first_withdrawn);
   end
   $display("[%0t] %s: %0d of %0d express frames started after the realignment, %0d offers withdrawn",
-           $time, test_name, late, 8 * (probes + sweep),
-           pgt_tb_pkg::offers_withdrawn.size() - first_withdrawn);
+           $time, test_name, late, 8 * stop, pgt_tb_pkg::offers_withdrawn.size() - first_withdrawn);
   if (pgt_tb_pkg::offers_withdrawn.size() == first_withdrawn)
     fail("no step withdrew a waiting offer, so c_withdrawn is not reached");
-  wait_until(base + (probes + sweep + 2) * cycle);
+  wait_until(base + (stop + 2) * cycle);
   drain(200_000);
-  check_gate_edges(8'hFF, base + (probes + sweep) * cycle);
+  check_gate_edges(8'hFF, base + stop * cycle);
 endtask
 
 // One process per test

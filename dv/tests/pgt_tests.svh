@@ -211,6 +211,8 @@ task automatic end_test(bit counters = 1, bit audit = 1);
   if (pgt_model_pkg::errors != 0) fail($sformatf("%0d scoreboard errors", pgt_model_pkg::errors));
   $display("[%0t] %s: %0d frames matched, %0d optional not sent, %0d aborted", $time, test_name,
            pgt_model_pkg::matched, pgt_model_pkg::optional_dropped, pgt_model_pkg::aborted_seen);
+  $display("[%0t] %s: %0d cycles of offers waiting for start_ready, %0d offers withdrawn", $time,
+           test_name, pgt_tb_pkg::offer_waits.size(), pgt_tb_pkg::offers_withdrawn.size());
   if (error_count == 0) $display("PASS %s", test_name);
   else $display("FAIL %s: %0d errors, first listed above", test_name, error_count);
 endtask

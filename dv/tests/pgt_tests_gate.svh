@@ -1517,25 +1517,30 @@ task automatic test_all_silent();
   check_gate_edges(8'h10, base - 15_000);
 endtask
 
-// Express frames on all eight ports wait for one opening, so that some of their offers wait
-// for start_ready. Openings without a step find the cycles of those waits, and the later
-// openings step the time on each cycle around one of them, so that the realignment closes the
-// gate under a waiting offer. The sweep moves to the next cycle with a wait when a whole pass
-// withdraws nothing, and ends eight openings after the first withdrawal.
+// Express frames on all eight ports wait for one opening. Openings without a step find the
+// cycles in which an offer waits for start_ready, first with the buffer quiet, then with a
+// broadcast from every port committed around the opening's evaluation. The later openings use
+// the stimulus that made offers wait and step the time on each cycle around one such wait, so
+// that the realignment closes the gate under a waiting offer. The sweep moves to the next cycle
+// with a wait when a whole pass withdraws nothing, and ends eight openings after the first
+// withdrawal.
 task automatic test_withdrawn_offer();
   longint base;
   longint cycle = 6000;
   longint closed = 3000;
-  int probes = 4;
+  int probes = 8;
   int pass = 64;
   int stop = probes + pass;
   int late = 0;
-  int waited[$];
+  int waited[2][$];
   int targets[$];
+  bit burst = 1;
+  pgt_frame broadcasts[8];
   int first_withdrawn = pgt_tb_pkg::offers_withdrawn.size();
   real realign_ns = 100 * 8 * 5.0 / 3.0 + 500.0;
   real lead_ns = 232.0 * 5.0 / 3.0 + 3.0 * 8.0;
   learn_gate_stations();
+  foreach (case_frames[i]) if (case_frames[i].phase == 0) broadcasts[case_frames[i].port] = case_frames[i];
   for (int port = 0; port < 8; port++) port_paths(port, 8'h01, 1);
   base = ptp_now() + 20_000;
   for (int port = 0; port < 8; port++)
@@ -1549,6 +1554,7 @@ task automatic test_withdrawn_offer();
     int withdrawn_before;
     int first[8];
     bit stepped = round >= probes && round < stop;
+    bit with_burst = stepped ? burst : round >= probes / 2 && round < probes;
 
     // Eight express frames stored well before the opening
     wait_until(base + round * cycle + 300);
@@ -1561,6 +1567,21 @@ task automatic test_withdrawn_offer();
     evaluated = u_tsu.cycle_of(opening - longint'(lead_ns));
     waits_before = pgt_tb_pkg::offer_waits.size();
     withdrawn_before = pgt_tb_pkg::offers_withdrawn.size();
+
+    // Broadcasts whose commits spread from just before the evaluation to 250 ns after it
+    if (with_burst) begin
+      for (int port = 0; port < 8; port++) begin
+        automatic int source = port;
+        automatic longint at = opening - longint'(lead_ns) -
+            (source < 2 ? 100 - 80 * source : 600 - 50 * (source - 2));
+        fork
+          begin
+            wait_until(at);
+            rx_send(source, broadcasts[source].copy());
+          end
+        join_none
+      end
+    end
 
     // Step by 1 ns either way, from 4 cycles after the wait to 27 cycles before it
     if (stepped) begin
@@ -1578,19 +1599,24 @@ task automatic test_withdrawn_offer();
     // Place the waits of the openings without a step against the evaluation at L_max
     for (int i = waits_before; i < pgt_tb_pkg::offer_waits.size(); i++) begin
       longint offset = longint'(pgt_tb_pkg::offer_waits[i].cycle) - longint'(evaluated);
-      if (!stepped && offset > -400 && offset < 400) waited.push_back(int'(offset));
+      if (!stepped && offset > -400 && offset < 400) waited[with_burst].push_back(int'(offset));
     end
     if (round == probes - 1) begin
-      waited.sort();
-      foreach (waited[i])
-        if (targets.size() < 3 && (i == 0 || waited[i] != waited[i-1])) targets.push_back(waited[i]);
-      $display("[%0t] %s: %0d waits for start_ready in %0d openings, in cycles %p after the evaluation at L_max",
-               $time, test_name, waited.size(), probes, waited);
+      waited[0].sort();
+      waited[1].sort();
+      $display("[%0t] %s: offer waits for start_ready in cycles %p after the evaluation at L_max with the buffer quiet, %p with broadcasts",
+               $time, test_name, waited[0], waited[1]);
+      burst = waited[1].size() != 0 || waited[0].size() == 0;
+      foreach (waited[burst][i])
+        if (targets.size() < 3 && (i == 0 || waited[burst][i] != waited[burst][i-1]))
+          targets.push_back(waited[burst][i]);
       if (targets.size() == 0) begin
         fail($sformatf("no offer waited for start_ready in %0d openings without a step", probes));
         targets.push_back(0);
       end
       stop = probes + pass * targets.size();
+      $display("[%0t] %s: sweeping the step around cycles %p %s", $time, test_name, targets,
+               burst ? "with broadcasts" : "with the buffer quiet");
     end
     for (int i = withdrawn_before; i < pgt_tb_pkg::offers_withdrawn.size(); i++)
       $display("[%0t] %s: round %0d, offer of class %0d withdrawn in cycle %0d by a step in cycle %0d (%s)",

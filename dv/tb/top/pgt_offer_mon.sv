@@ -16,6 +16,8 @@ module pgt_offer_mon #(
   logic [2:0] waiting_class;
 
   string where;
+  pgt_tb_pkg::offer_event_t event_seen;
+
   initial where = $sformatf("%m");
 
   // Log every cycle in which an offer waits, and every offer dropped before it was taken.
@@ -26,7 +28,6 @@ module pgt_offer_mon #(
       offer_waiting <= 1'b0;
       waiting_class <= '0;
     end else begin
-      pgt_tb_pkg::offer_event_t event_seen;
       event_seen.cycle = pgt_tb_pkg::core_cycle;
       event_seen.xg = XG;
       event_seen.klass = int'(start_class);

@@ -630,17 +630,20 @@ specification requires.
        cycles
      - ``lpi_req`` rises at the base time and never falls at a cycle start
    * - ``withdrawn_offer``
-     - Eight express frames wait for one class 7 opening, one per port. Four
-       openings without a step find the core cycles in which an offer waits
-       for ``start_ready``. In the next 64 openings a 1 ns step, forward and
-       back in turn, falls from 4 cycles after the first such wait to 27
-       cycles before it, one cycle earlier every second opening. A pass that
-       withdraws nothing is repeated around the next cycle with a wait, up
-       to three, and the sweep ends eight openings after the first
-       withdrawal.
-     - Each frame presented once, at its opening or after its port's
-       realignment. At least one waiting offer withdrawn, counted by a
-       monitor bound beside the egress checker (cover point ``c_withdrawn``)
+     - Eight express frames wait for one class 7 opening, one per port.
+       Eight openings without a step find the core cycles in which an offer
+       waits for ``start_ready``, four with the buffer quiet and four with a
+       64-byte broadcast from every port committed around the opening's
+       evaluation. The next 64 openings repeat the stimulus that made offers
+       wait, with a 1 ns step, forward and back in turn, from 4 cycles after
+       the first such wait to 27 cycles before it, one cycle earlier every
+       second opening. A pass that withdraws nothing is repeated around the
+       next cycle with a wait, up to three, and the sweep ends eight openings
+       after the first withdrawal.
+     - Each express frame presented once, at its opening or after its
+       port's realignment, every broadcast against the model. At least one
+       waiting offer withdrawn, counted by a monitor bound beside the egress
+       checker (cover point ``c_withdrawn``)
    * - ``guard_wait_limit``
      - All eight ports open class 7 at one instant for a window 9 ns longer
        than ``D + G`` of their waiting frame (1,000 bytes at 10G, 200 bytes

@@ -42,6 +42,12 @@ block.
        advances by the new period, so it still follows real time.
    * - APB4 master (``pgt_apb_bfm``)
      - Read and write tasks that check ``pslverr`` and unknown read data.
+   * - Start offer monitor (``pgt_offer_mon``)
+     - Bound into every egress selector beside its checker. Logs each core
+       cycle in which an offer waits for ``start_ready`` and each offer that
+       is dropped before it is taken (the ``c_withdrawn`` condition), with
+       the cycle count of the time-sync model. Every test prints both totals
+       at its end.
    * - Gate schedule model (``pgt_gate_model_pkg``)
      - Gates, close times, hold, silent runs and LPI of every port as a
        function of PTP time, from the lists written over APB, with swaps at

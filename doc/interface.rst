@@ -1052,7 +1052,8 @@ It then sets ``Ex = Wx + D``.
 
 For a frame that waits for an opening, ``t`` is fixed as follows. A gate that
 opens at ``O`` counts as open for selection from the first core cycle in which
-``ptp_time`` is at or after ``O - L_max``. A frame already at the head of its
+``ptp_time`` is at or after ``O - L_max``, with ``L_max`` rounded up to whole
+nanoseconds (406 ns at 10G, 411 ns at 1G). A frame already at the head of its
 queue is offered three core cycles later, after the selection step of the
 start latency, and that cycle is its ``t``. Because ``ptp_time`` advances in
 whole nanoseconds, ``t + L_max`` then lies between ``O + 4`` ns and ``O + 8``

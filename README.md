@@ -139,10 +139,6 @@ Failing checks:
 - Test `top/guard_wait_limit`: an express frame whose wire time fits its window with the
   2-cycle `start_ready` wait counted in `L_max` waits for the next window. Whether the test
   places the decision cycle as the specification defines it is not settled.
-- Test `top/disabled_ports_sleep`: with every port disabled after traffic, banks 4 and 5 stay
-  awake (`BANK_STATUS` 0x30CF) where the model's sleep rules leave banks 0 and 1 (0x03FC). It
-  passed in an earlier run of the same tests on a different gate scheduler, so the bank that
-  empties last depends on timing that the model does not follow exactly.
 - Test `top/reset_rx`: an 8-cycle receive reset in mid-frame counts the frame twice in
   TRUNCATED, where the Port receive reset section now counts a cut frame once.
 - Test `top/reset_xg`: the same count at a 10G port.

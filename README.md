@@ -136,17 +136,28 @@ Failing checks:
   within the specification's bound of `100 * (p + 1)` core cycles.
 - Test `top/long_cycle_lpi`: the scheduler takes a `CYCLE` of 3 s as written instead of as
   2^31 - 1 ns, so LPI covers about half of the simulated silent run.
-- Test `top/guard_wait_limit`: an express frame whose wire time fits its window with the
-  2-cycle `start_ready` wait counted in `L_max` waits for the next window. Whether the test
-  places the decision cycle as the specification defines it is not settled.
+- Test `top/guard_wait_limit`: the Guard bands section now fixes the decision cycle of a start
+  for an opening and lets `Uc` fall 1 ns short, so the windows are `D + G` plus 9 ns. The test
+  has not been run with those windows. With 8 ns, the 1,000-byte frame of 10G port 1 missed its
+  window in both rounds and every other frame behaved as specified.
+- Test `top/withdrawn_offer`: in a run of an earlier version on this RTL, no offer waited for
+  `start_ready` in four openings with eight timed express starts, so no step could withdraw
+  one. The present version also probes with broadcasts committed around the evaluation and
+  has not been run.
+- Test `top/mix_random_1`: added without a run on any build, so its outcome is not known.
+- Test `top/mix_random_2`: added without a run on any build, so its outcome is not known.
 - Test `top/reset_rx`: an 8-cycle receive reset in mid-frame counts the frame twice in
   TRUNCATED, where the Port receive reset section now counts a cut frame once.
 - Test `top/reset_xg`: the same count at a 10G port.
 - Test `top/tx_count_at_reset`: a frame whose last beat transfers just before a port transmit
   reset reaches the client whole but is not counted in TX_EXPRESS.
 - Coverage is below its target for cover points while `c_withdrawn` (an offer withdrawn by egress
-  selection) is not hit. `withdrawn_offer` steps the time on each core cycle around an offer and
-  passes, but does not reach it. No exclusion is used.
+  selection) is not hit. `withdrawn_offer` counts withdrawals with a monitor bound beside the
+  egress checker and fails when it sees none. No exclusion is used.
+- The buffer checker's `a_start_held` forbids dropping a start that waits for
+  `egr_start_ready`, while the Start latency section lets the selector withdraw an offer whose
+  gate closes. A run that reaches `c_withdrawn` would therefore also fail `a_start_held`. The
+  checker was read, not changed.
 - The receive FIFO of a 10G port overflows only with the core clock below about 234 MHz, so
   `rx_overflow` exercises the truncation at 100 MHz, where the other timing figures of the
   specification do not hold. No 1G port truncates at 600 MHz.

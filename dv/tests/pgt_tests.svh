@@ -558,7 +558,11 @@ task automatic reset_rx_port(int port);
   #(0.7);
   rx_rst_n[port] = 0;
   repeat (8) rx_edge(port);
+
+  // Queue the frame after the client model has taken this edge, so that its first beat goes
+  // out with the release and not in the last cycle of the reset
   frame = case_frames[case_frames.size() - 8 + port].copy();
+  #(0.3);
   rx_send(port, frame);
   rx_edge(port);
   rx_rst_n[port] <= 1;
@@ -1475,7 +1479,10 @@ task automatic port_cut_at_last(int source, int port, int length, int lead, bit 
   rx_send(source, power_frame(power_station(port), power_station(source), length, 7,
                               8'(lead + 48)));
   while (rx_pending(source) != 0) @(posedge clk);
-  pgt_model_pkg::mark_port_optional(port);
+
+  // Every frame still expected at the port may be cut, the new one behind an earlier cut one too
+  for (int c = 0; c < 8; c++)
+    foreach (pgt_model_pkg::expected[port][c][i]) pgt_model_pkg::expected[port][c][i].optional = 1;
   do begin
     tx_edge(port);
   end while (!tx_transfer(port, last, error));

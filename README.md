@@ -146,11 +146,17 @@ Failing checks:
   has not been run.
 - Test `top/mix_random_1`: added without a run on any build, so its outcome is not known.
 - Test `top/mix_random_2`: added without a run on any build, so its outcome is not known.
-- Test `top/reset_rx`: an 8-cycle receive reset in mid-frame counts the frame twice in
-  TRUNCATED, where the Port receive reset section now counts a cut frame once.
-- Test `top/reset_xg`: the same count at a 10G port.
-- Test `top/tx_count_at_reset`: a frame whose last beat transfers just before a port transmit
-  reset reaches the client whole but is not counted in TX_EXPRESS.
+- Test `top/reset_rx`: the frame meant to start in the first cycle after the second reset was
+  queued on the last reset edge, so its first beat fell in the reset and the switch counted it
+  once in TRUNCATED, as the Port receive reset section says, where the model counted nothing.
+  The frame is now queued after that edge. Not rerun since.
+- Test `top/reset_xg`: the same stimulus at a 10G port, fixed the same way. Not rerun since.
+- Test `top/tx_count_at_reset`: TX_EXPRESS matched the model, but only the head of each class
+  queue was marked optional, so a frame cut behind an earlier cut one was reported never sent.
+  Every frame still expected at the port is now optional. Not rerun since.
+- The model does not count a frame whose first beat arrives during a receive reset and which is
+  still running when the reset ends, which the Port receive reset section counts once in
+  TRUNCATED. No test sends such a frame since the fix above.
 - Coverage is below its target for cover points while `c_withdrawn` (an offer withdrawn by egress
   selection) is not hit. `withdrawn_offer` counts withdrawals with a monitor bound beside the
   egress checker and fails when it sees none. No exclusion is used.

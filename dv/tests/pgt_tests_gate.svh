@@ -1373,7 +1373,10 @@ task automatic test_guard_wait_limit();
   // Round 0 sends the frames that fit, round 1 the 1G frames a byte longer
   for (int round = 0; round < 2; round++) begin
     longint opening = base + round * cycle + 10_000;
-    wait_until(base + round * cycle + 2000);
+
+    // Send early enough for the 1,000-byte frame of port 1, which comes from 1G port 2 and
+    // takes 8.2 us to arrive
+    wait_until(base + round * cycle + 200);
     for (int port = 0; port < 8; port++) begin
       int extra = round == 1 && port >= 2 ? 1 : 0;
       rx_send((port + 1) % 8, gate_frame(port, (port + 1) % 8, length[port] + extra, 7));

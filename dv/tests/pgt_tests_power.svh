@@ -1524,15 +1524,17 @@ endtask
 // Number of banks awake, all from an earlier awake set, with the status bits against the pin
 task automatic power_bank_count(int expected, logic [7:0] allowed, string what);
   logic [31:0] value;
+  logic [7:0] awake;
   reg_read(PGT_REG_BANK_STATUS, value);
+  awake = ~value[7:0];
   $display("[%0t] %s: %s, BANK_STATUS 0x%08x, bank_sleep %08b, %0d banks awake, expected %0d of %08b",
-           $time, test_name, what, value, bank_sleep, $countones(~value[7:0]), expected, allowed);
+           $time, test_name, what, value, bank_sleep, $countones(awake), expected, allowed);
   if (value[7:0] !== bank_sleep || value[15:8] !== ~bank_sleep || value[31:16] !== 0)
     fail($sformatf("%s: BANK_STATUS 0x%08x with bank_sleep %08b", what, value, bank_sleep));
-  if ($countones(~value[7:0]) != expected)
-    fail($sformatf("%s: %0d banks awake, expected %0d", what, $countones(~value[7:0]), expected));
-  if ((~value[7:0] & ~allowed) != 0)
-    fail($sformatf("%s: banks %08b awake, not all among %08b", what, ~value[7:0], allowed));
+  if ($countones(awake) != expected)
+    fail($sformatf("%s: %0d banks awake, expected %0d", what, $countones(awake), expected));
+  if ((awake & ~allowed) != 8'h00)
+    fail($sformatf("%s: banks %08b awake, not all among %08b", what, awake, allowed));
 endtask
 
 // Spread the reserve cells over the banks, drain, then disable every port

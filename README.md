@@ -136,16 +136,18 @@ Failing checks:
   within the specification's bound of `100 * (p + 1)` core cycles.
 - Test `top/long_cycle_lpi`: the scheduler takes a `CYCLE` of 3 s as written instead of as
   2^31 - 1 ns, so LPI covers about half of the simulated silent run.
-- Test `top/guard_wait_limit`: the Guard bands section now fixes the decision cycle of a start
-  for an opening and lets `Uc` fall 1 ns short, so the windows are `D + G` plus 9 ns. The test
-  has not been run with those windows. With 8 ns, the 1,000-byte frame of 10G port 1 missed its
-  window in both rounds and every other frame behaved as specified.
-- Test `top/withdrawn_offer`: in a run of an earlier version on this RTL, no offer waited for
-  `start_ready` in four openings with eight timed express starts, so no step could withdraw
-  one. The present version also probes with broadcasts committed around the evaluation and
-  has not been run.
-- Test `top/mix_random_1`: added without a run on any build, so its outcome is not known.
-- Test `top/mix_random_2`: added without a run on any build, so its outcome is not known.
+- Test `top/guard_wait_limit`: with the windows of the Guard bands section (`D + G` plus 9 ns)
+  every 1G frame and the frame of port 0 behaved as specified, and the 1,000-byte frame of port
+  1 missed its window in both rounds. That frame comes from 1G port 2 and was still arriving at
+  the opening, so the frames are now sent 8 µs earlier.
+- Test `top/withdrawn_offer`: no offer waited for `start_ready` in eight openings with eight
+  timed express starts, four of them with a broadcast from every port committed around the
+  evaluation, so no step could withdraw one. The monitor also counted no wait in `smoke`,
+  `reset_mid_frame`, `reset_mid_frame_xg`, `guard_wait_limit`, `disabled_ports_sleep` and
+  both `mix_random` tests. Whether the buffer can refuse a start at all was not found.
+- Test `top/mix_random_2`: after a backward step of 393 ns, one LPI edge of port 5 lies 33.2 µs
+  from the model. Every frame, both planes, the FRER counters and the wire intervals matched.
+  Not analysed further.
 - Test `top/reset_rx`: the frame meant to start in the first cycle after the second reset was
   queued on the last reset edge, so its first beat fell in the reset and the switch counted it
   once in TRUNCATED, as the Port receive reset section says, where the model counted nothing.

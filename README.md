@@ -139,7 +139,7 @@ Failing checks:
 - Test `top/guard_wait_limit`: with the windows of the Guard bands section (`D + G` plus 9 ns)
   every 1G frame and the frame of port 0 behaved as specified, and the 1,000-byte frame of port
   1 missed its window in both rounds. That frame comes from 1G port 2 and was still arriving at
-  the opening, so the frames are now sent 8 µs earlier.
+  the opening, so the frames are now sent 1.8 µs earlier.
 - Test `top/withdrawn_offer`: no offer waited for `start_ready` in eight openings with eight
   timed express starts, four of them with a broadcast from every port committed around the
   evaluation, so no step could withdraw one. The monitor also counted no wait in `smoke`,

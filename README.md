@@ -136,10 +136,6 @@ Failing checks:
   within the specification's bound of `100 * (p + 1)` core cycles.
 - Test `top/long_cycle_lpi`: the scheduler takes a `CYCLE` of 3 s as written instead of as
   2^31 - 1 ns, so LPI covers about half of the simulated silent run.
-- Test `top/guard_wait_limit`: with the windows of the Guard bands section (`D + G` plus 9 ns)
-  every 1G frame and the frame of port 0 behaved as specified, and the 1,000-byte frame of port
-  1 missed its window in both rounds. That frame comes from 1G port 2 and was still arriving at
-  the opening, so the frames are now sent 1.8 µs earlier.
 - Test `top/withdrawn_offer`: no offer waited for `start_ready` in eight openings with eight
   timed express starts, four of them with a broadcast from every port committed around the
   evaluation, so no step could withdraw one. The monitor also counted no wait in `smoke`,
@@ -148,17 +144,10 @@ Failing checks:
 - Test `top/mix_random_2`: after a backward step of 393 ns, one LPI edge of port 5 lies 33.2 µs
   from the model. Every frame, both planes, the FRER counters and the wire intervals matched.
   Not analysed further.
-- Test `top/reset_rx`: the frame meant to start in the first cycle after the second reset was
-  queued on the last reset edge, so its first beat fell in the reset and the switch counted it
-  once in TRUNCATED, as the Port receive reset section says, where the model counted nothing.
-  The frame is now queued after that edge. Not rerun since.
-- Test `top/reset_xg`: the same stimulus at a 10G port, fixed the same way. Not rerun since.
-- Test `top/tx_count_at_reset`: TX_EXPRESS matched the model, but only the head of each class
-  queue was marked optional, so a frame cut behind an earlier cut one was reported never sent.
-  Every frame still expected at the port is now optional. Not rerun since.
 - The model does not count a frame whose first beat arrives during a receive reset and which is
   still running when the reset ends, which the Port receive reset section counts once in
-  TRUNCATED. No test sends such a frame since the fix above.
+  TRUNCATED. No test sends such a frame since `reset_rx_port` queues its frame after the last
+  reset edge.
 - Coverage is below its target for cover points while `c_withdrawn` (an offer withdrawn by egress
   selection) is not hit. `withdrawn_offer` counts withdrawals with a monitor bound beside the
   egress checker and fails when it sees none. No exclusion is used.

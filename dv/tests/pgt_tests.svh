@@ -211,6 +211,8 @@ task automatic end_test(bit counters = 1, bit audit = 1);
   if (pgt_model_pkg::errors != 0) fail($sformatf("%0d scoreboard errors", pgt_model_pkg::errors));
   $display("[%0t] %s: %0d frames matched, %0d optional not sent, %0d aborted", $time, test_name,
            pgt_model_pkg::matched, pgt_model_pkg::optional_dropped, pgt_model_pkg::aborted_seen);
+  $display("[%0t] %s: %0d cycles of offers waiting for start_ready, %0d offers withdrawn", $time,
+           test_name, pgt_tb_pkg::offer_waits.size(), pgt_tb_pkg::offers_withdrawn.size());
   if (error_count == 0) $display("PASS %s", test_name);
   else $display("FAIL %s: %0d errors, first listed above", test_name, error_count);
 endtask
@@ -556,7 +558,11 @@ task automatic reset_rx_port(int port);
   #(0.7);
   rx_rst_n[port] = 0;
   repeat (8) rx_edge(port);
+
+  // Queue the frame after the client model has taken this edge, so that its first beat goes
+  // out with the release and not in the last cycle of the reset
   frame = case_frames[case_frames.size() - 8 + port].copy();
+  #(0.3);
   rx_send(port, frame);
   rx_edge(port);
   rx_rst_n[port] <= 1;
@@ -654,23 +660,33 @@ task automatic count_express_beats(int port, int beats);
   end
 endtask
 
+// Express client valid of a port, either speed
+function automatic bit tx_express_valid(int port);
+  return port < PGT_XG_PORTS ? xg_tx_e_valid[port] : ge_tx_e_valid[port-PGT_XG_PORTS];
+endfunction
+
 // Transmit and core resets with a frame half sent, each followed by an access in the first
-// cycle after it ends
-task automatic test_reset_mid_frame();
-  int port = 4;
+// cycle after it ends. The transmit reset cuts a full frame on port, sent from source. The core
+// reset cuts a full frame on cut_port, sent from cut_source, while cut_source receives a second
+// one for far_port.
+task automatic reset_mid_frame_on(int port, int source, int cut_port, int cut_source,
+                                  int far_port);
   int aborted;
+  int beats = port < PGT_XG_PORTS ? 1518 / 16 : 750;
+  int cut_beats = cut_port < PGT_XG_PORTS ? 300 / 8 : 300;
   longint release_ns;
   longint first_ns = -1;
+  longint limit_ns = port < PGT_XG_PORTS ? 406 + 13 : 411 + 8;
   power_learn();
 
-  // Cut a full frame halfway on port 4 with a second frame queued behind it. The rest of the
+  // Cut a full frame halfway on the port with a second frame queued behind it. The rest of the
   // cut frame does not fit in the transmit FIFO, so the second one cannot have started.
   $display("[%0t] %s: transmit reset of port %0d halfway through a full frame", $time, test_name,
            port);
   pgt_model_pkg::aborts_allowed[port] = 1;
-  rx_send(2, power_frame(power_station(port), power_station(2), 1518, 7, 8'h10));
-  rx_send(2, power_frame(power_station(port), power_station(2), 200, 7, 8'h20));
-  count_express_beats(port, 750);
+  rx_send(source, power_frame(power_station(port), power_station(source), 1518, 7, 8'h10));
+  rx_send(source, power_frame(power_station(port), power_station(source), 200, 7, 8'h20));
+  count_express_beats(port, beats);
   pgt_model_pkg::mark_port_optional(port);
   pgt_model_pkg::tx_down[port] = 1;
   pgt_model_pkg::abort_port(port);
@@ -685,27 +701,29 @@ task automatic test_reset_mid_frame();
   pgt_model_pkg::tx_down[port] = 0;
   while (first_ns < 0 && $time < release_ns + 5000) begin
     tx_edge(port);
-    if (ge_tx_e_valid[port-2]) first_ns = $time;
+    if (tx_express_valid(port)) first_ns = $time;
   end
-  if (first_ns < 0) fail("no frame on port 4 within 5 us of its transmit reset");
+  if (first_ns < 0) fail($sformatf("no frame on port %0d within 5 us of its transmit reset", port));
   else begin
     $display("[%0t] %s: queued frame offered %0d ns after the release", $time, test_name,
              first_ns - release_ns);
-    if (first_ns - release_ns > 411 + 8)
+    if (first_ns - release_ns > limit_ns)
       fail($sformatf("queued frame %0d ns after the release, limit L_max", first_ns - release_ns));
   end
   drain(200_000);
   pgt_model_pkg::aborts_allowed[port] = 0;
   check_audit();
 
-  // Core reset with a frame half sent on port 5 and another half received on port 3
-  $display("[%0t] %s: core reset halfway through a frame on port 5 and one into port 3", $time,
-           test_name);
+  // Core reset with a frame half sent on one port and another half received on its source
+  $display("[%0t] %s: core reset halfway through a frame on port %0d and one into port %0d",
+           $time, test_name, cut_port, cut_source);
   for (int p = 0; p < 8; p++) pgt_model_pkg::aborts_allowed[p] = 1;
   aborted = pgt_model_pkg::aborted_seen;
-  rx_send(3, power_frame(power_station(5), power_station(3), 1518, 7, 8'h30));
-  rx_send(3, power_frame(power_station(6), power_station(3), 1518, 7, 8'h40));
-  count_express_beats(5, 300);
+  rx_send(cut_source, power_frame(power_station(cut_port), power_station(cut_source), 1518, 7,
+                                  8'h30));
+  rx_send(cut_source, power_frame(power_station(far_port), power_station(cut_source), 1518, 7,
+                                  8'h40));
+  count_express_beats(cut_port, cut_beats);
   #(0.3);
   core_rst_n = 0;
   pgt_model_pkg::core_reset(strap);
@@ -740,9 +758,19 @@ task automatic test_reset_mid_frame();
   reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
   wait_ns(500);
   power_learn();
-  rx_send(3, power_frame(power_station(5), power_station(3), 1518, 7, 8'h50));
-  rx_send(4, power_frame(power_station(2), power_station(4), 300, 2, 8'h60));
+  rx_send(cut_source, power_frame(power_station(cut_port), power_station(cut_source), 1518, 7,
+                                  8'h50));
+  rx_send(port, power_frame(power_station(source), power_station(port), 300, 2, 8'h60));
   drain(200_000);
+endtask
+
+task automatic test_reset_mid_frame();
+  reset_mid_frame_on(4, 2, 5, 3, 6);
+endtask
+
+// The same on the 10G ports, each cut in both directions
+task automatic test_reset_mid_frame_xg();
+  reset_mid_frame_on(0, 1, 1, 0, 2);
 endtask
 
 // Cell audit after heavy mixed traffic with drops
@@ -1451,7 +1479,10 @@ task automatic port_cut_at_last(int source, int port, int length, int lead, bit 
   rx_send(source, power_frame(power_station(port), power_station(source), length, 7,
                               8'(lead + 48)));
   while (rx_pending(source) != 0) @(posedge clk);
-  pgt_model_pkg::mark_port_optional(port);
+
+  // Every frame still expected at the port may be cut, the new one behind an earlier cut one too
+  for (int c = 0; c < 8; c++)
+    foreach (pgt_model_pkg::expected[port][c][i]) pgt_model_pkg::expected[port][c][i].optional = 1;
   do begin
     tx_edge(port);
   end while (!tx_transfer(port, last, error));
@@ -1692,6 +1723,15 @@ initial begin
   if (test_name == "reset_mid_frame") begin
     test_found = 1;
     test_reset_mid_frame();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "reset_mid_frame_xg") begin
+    test_found = 1;
+    test_reset_mid_frame_xg();
     test_finished = 1;
   end
 end

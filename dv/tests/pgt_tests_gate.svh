@@ -1345,9 +1345,11 @@ task automatic test_step_in_commit();
 endtask
 
 // Express frames at the guard band's limit on all eight ports, whose class 7 windows open at
-// one instant so that starts wait for the buffer. A 1G frame whose Wx + D + G lands within 2 ns
-// of t + Uc starts in the first window, and one a byte longer waits for the long window. At 10G
-// a byte is shorter than a core cycle, so those ports send only frames that fit.
+// one instant so that starts wait for the buffer. A start for an opening at O is decided with
+// t + L_max from 4 ns to 8 ns after O, and Uc may be 1 ns short, so each window is the wire time
+// and G plus 9 ns. Every such frame must start in the first window, and a 1G frame a byte
+// longer, which cannot fit for any decision cycle after O - L_max, must wait for the long
+// window. At 10G a byte is shorter than a core cycle, so those ports send only frames that fit.
 task automatic test_guard_wait_limit();
   longint base;
   longint cycle = 40_000;
@@ -1359,7 +1361,7 @@ task automatic test_guard_wait_limit();
     port_paths(port, 8'h00, 1);
     length[port] = port < 2 ? 1000 : 200;
     wire_time = pgt_gate_model_pkg::wire_ns(length[port], port < 2 ? 0.8 : 8.0);
-    window[port] = longint'($ceil(wire_time + tolerance(port))) + 2;
+    window[port] = longint'($ceil(wire_time + tolerance(port))) + 9;
   end
   base = ptp_now() + 20_000;
   for (int port = 0; port < 8; port++)
@@ -1371,7 +1373,10 @@ task automatic test_guard_wait_limit();
   // Round 0 sends the frames that fit, round 1 the 1G frames a byte longer
   for (int round = 0; round < 2; round++) begin
     longint opening = base + round * cycle + 10_000;
-    wait_until(base + round * cycle + 2000);
+
+    // Send early enough for the 1,000-byte frame of port 1, which comes from 1G port 2 and
+    // takes 8.2 us to arrive
+    wait_until(base + round * cycle + 200);
     for (int port = 0; port < 8; port++) begin
       int extra = round == 1 && port >= 2 ? 1 : 0;
       rx_send((port + 1) % 8, gate_frame(port, (port + 1) % 8, length[port] + extra, 7));
@@ -1515,28 +1520,44 @@ task automatic test_all_silent();
   check_gate_edges(8'h10, base - 15_000);
 endtask
 
-// Sweep a time step over the core cycles around the timed starts of eight express frames that
-// wait for one opening, so that the step lands while an offer waits for start_ready
+// Express frames on all eight ports wait for one opening. Openings without a step find the
+// cycles in which an offer waits for start_ready, first with the buffer quiet, then with a
+// broadcast from every port committed around the opening's evaluation. The later openings use
+// the stimulus that made offers wait and step the time on each cycle around one such wait, so
+// that the realignment closes the gate under a waiting offer. The sweep moves to the next cycle
+// with a wait when a whole pass withdraws nothing, and ends eight openings after the first
+// withdrawal.
 task automatic test_withdrawn_offer();
   longint base;
   longint cycle = 6000;
   longint closed = 3000;
-  int rounds = 48;
+  int probes = 8;
+  int pass = 64;
+  int stop = probes + pass;
   int late = 0;
+  int waited[2][$];
+  int targets[$];
+  bit burst = 1;
+  pgt_frame broadcasts[8];
+  int first_withdrawn = pgt_tb_pkg::offers_withdrawn.size();
   real realign_ns = 100 * 8 * 5.0 / 3.0 + 500.0;
   real lead_ns = 232.0 * 5.0 / 3.0 + 3.0 * 8.0;
   learn_gate_stations();
+  foreach (case_frames[i]) if (case_frames[i].phase == 0) broadcasts[case_frames[i].port] = case_frames[i];
   for (int port = 0; port < 8; port++) port_paths(port, 8'h01, 1);
   base = ptp_now() + 20_000;
   for (int port = 0; port < 8; port++)
     gate_list(port, base, cycle, '{8'h01, 8'h81}, '{0, 0}, '{closed, cycle - closed});
-  for (int round = 0; round < rounds + 2; round++) begin
+  for (int round = 0; round < stop + 2; round++) begin
     longint opening = base + round * cycle + closed;
-    longint strobe;
-    longint prior;
-    longint offset = round % 2 == 0 ? 2 : -2;
-    longint unsigned when;
+    longint strobe = -1;
+    longint unsigned evaluated;
+    longint unsigned when = 0;
+    int waits_before;
+    int withdrawn_before;
     int first[8];
+    bit stepped = round >= probes && round < stop;
+    bit with_burst = stepped ? burst : round >= probes / 2 && round < probes;
 
     // Eight express frames stored well before the opening
     wait_until(base + round * cycle + 300);
@@ -1544,25 +1565,76 @@ task automatic test_withdrawn_offer();
       first[port] = pgt_gate_model_pkg::express_first[port].size();
       rx_send((port + 1) % 8, gate_frame(port, (port + 1) % 8, 64, 7));
     end
-
-    if (round >= rounds) continue;
-
-    // Step in cycle -16 to +31 around the opening's evaluation, L_max ahead of it
+    if (round >= stop) continue;
     wait_until(opening - 1500);
-    when = u_tsu.cycle_of(opening - longint'(lead_ns)) + round - 16;
-    gate_stepped(realign_ns);
-    prior = ptp_now();
-    u_tsu.step_on_cycle(when, offset);
-    strobe = ptp_now();
-    pgt_gate_model_pkg::step_all(prior, strobe);
+    evaluated = u_tsu.cycle_of(opening - longint'(lead_ns));
+    waits_before = pgt_tb_pkg::offer_waits.size();
+    withdrawn_before = pgt_tb_pkg::offers_withdrawn.size();
+
+    // Broadcasts whose commits spread from just before the evaluation to 250 ns after it
+    if (with_burst) begin
+      for (int port = 0; port < 8; port++) begin
+        automatic int source = port;
+        automatic longint at = opening - longint'(lead_ns) -
+            (source < 2 ? 100 - 80 * source : 600 - 50 * (source - 2));
+        fork
+          begin
+            wait_until(at);
+            rx_send(source, broadcasts[source].copy());
+          end
+        join_none
+      end
+    end
+
+    // Step by 1 ns either way, from 4 cycles after the wait to 27 cycles before it
+    if (stepped) begin
+      int index = round - probes;
+      longint prior;
+      when = longint'(evaluated) + targets[index / pass] - ((index % pass) / 2 - 4);
+      gate_stepped(realign_ns);
+      prior = ptp_now();
+      u_tsu.step_on_cycle(when, index % 2 == 0 ? 1 : -1);
+      strobe = ptp_now();
+      pgt_gate_model_pkg::step_all(prior, strobe);
+    end
     wait_until(opening + 2500);
 
-    // Each frame is presented at the opening, or after its port's realignment when the step
-    // came before its start
+    // Place the waits of the openings without a step against the evaluation at L_max
+    for (int i = waits_before; i < pgt_tb_pkg::offer_waits.size(); i++) begin
+      longint offset = longint'(pgt_tb_pkg::offer_waits[i].cycle) - longint'(evaluated);
+      if (!stepped && offset > -400 && offset < 400) waited[with_burst].push_back(int'(offset));
+    end
+    if (round == probes - 1) begin
+      waited[0].sort();
+      waited[1].sort();
+      $display("[%0t] %s: offer waits for start_ready in cycles %p after the evaluation at L_max with the buffer quiet, %p with broadcasts",
+               $time, test_name, waited[0], waited[1]);
+      burst = waited[1].size() != 0 || waited[0].size() == 0;
+      foreach (waited[burst][i])
+        if (targets.size() < 3 && (i == 0 || waited[burst][i] != waited[burst][i-1]))
+          targets.push_back(waited[burst][i]);
+      if (targets.size() == 0) begin
+        fail($sformatf("no offer waited for start_ready in %0d openings without a step", probes));
+        targets.push_back(0);
+      end
+      stop = probes + pass * targets.size();
+      $display("[%0t] %s: sweeping the step around cycles %p %s", $time, test_name, targets,
+               burst ? "with broadcasts" : "with the buffer quiet");
+    end
+    for (int i = withdrawn_before; i < pgt_tb_pkg::offers_withdrawn.size(); i++)
+      $display("[%0t] %s: round %0d, offer of class %0d withdrawn in cycle %0d by a step in cycle %0d (%s)",
+               $time, test_name, round, pgt_tb_pkg::offers_withdrawn[i].klass,
+               pgt_tb_pkg::offers_withdrawn[i].cycle, when, pgt_tb_pkg::offers_withdrawn[i].where);
+    if (withdrawn_before == first_withdrawn && pgt_tb_pkg::offers_withdrawn.size() > first_withdrawn &&
+        round + 9 < stop)
+      stop = round + 9;
+
+    // Each frame is presented once, at the opening or after its port's realignment when the
+    // step came before its start
     for (int port = 0; port < 8; port++) begin
       real port_lead = port < 2 ? 232.0 * 5.0 / 3.0 + 3.0 * 6.4 : lead_ns;
       real latest = real'(opening);
-      if (real'(strobe) + 100.0 * (port + 1) * 5.0 / 3.0 + port_lead > latest)
+      if (stepped && real'(strobe) + 100.0 * (port + 1) * 5.0 / 3.0 + port_lead > latest)
         latest = real'(strobe) + 100.0 * (port + 1) * 5.0 / 3.0 + port_lead;
       if (pgt_gate_model_pkg::express_first[port].size() != first[port] + 1) begin
         fail($sformatf("round %0d port %0d: %0d express frames presented, 1 expected", round, port,
@@ -1571,22 +1643,24 @@ task automatic test_withdrawn_offer();
       end
       begin
         real seen = pgt_gate_model_pkg::express_first[port][first[port]];
-        if (seen < real'(opening) - tolerance(port) || seen > latest + tolerance(port)) begin
+        if (seen < real'(opening) - tolerance(port) || seen > latest + tolerance(port))
           fail($sformatf("round %0d port %0d: express frame presented %0.1f ns from the opening, step %0d ns before it",
                          round, port, seen - real'(opening), opening - strobe));
-        end
         if (seen > real'(opening) + tolerance(port)) late++;
       end
     end
     if (round % 8 == 7)
-      $display("[%0t] %s: %0d steps swept, %0d frames presented after their opening", $time,
-               test_name, round + 1, late);
+      $display("[%0t] %s: %0d openings, %0d frames presented after their opening, %0d offers withdrawn",
+               $time, test_name, round + 1, late,
+               pgt_tb_pkg::offers_withdrawn.size() - first_withdrawn);
   end
-  $display("[%0t] %s: %0d of %0d express frames started after the realignment", $time, test_name,
-           late, 8 * rounds);
-  wait_until(base + (rounds + 2) * cycle);
+  $display("[%0t] %s: %0d of %0d express frames started after the realignment, %0d offers withdrawn",
+           $time, test_name, late, 8 * stop, pgt_tb_pkg::offers_withdrawn.size() - first_withdrawn);
+  if (pgt_tb_pkg::offers_withdrawn.size() == first_withdrawn)
+    fail("no step withdrew a waiting offer, so c_withdrawn is not reached");
+  wait_until(base + (stop + 2) * cycle);
   drain(200_000);
-  check_gate_edges(8'hFF, base + rounds * cycle);
+  check_gate_edges(8'hFF, base + stop * cycle);
 endtask
 
 // One process per test

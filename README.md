@@ -136,35 +136,25 @@ Failing checks:
   within the specification's bound of `100 * (p + 1)` core cycles.
 - Test `top/long_cycle_lpi`: the scheduler takes a `CYCLE` of 3 s as written instead of as
   2^31 - 1 ns, so LPI covers about half of the simulated silent run.
-- Test `top/guard_wait_limit`: the test takes `t + L_max` as the opening itself, but the
-  Guard bands section takes `t` as the cycle of the offer, 3 core cycles (the selection step of
-  the Start latency table) after the cycle in which the opening is evaluated. By the
-  specification its frames, whose windows are only 2 ns longer than `D + G`, wait for the next
-  window, as they do. The windows need at least 4 core cycles more.
-- Test `top/disabled_ports_sleep`: with every port disabled after traffic, banks 4 and 5 stay
-  awake (`BANK_STATUS` 0x30CF) where the test expects banks 0 and 1 (0x03FC). The reserve
-  cells return one at a time and the banks that empty first sleep first, so the Buffer bank
-  sleep section defines only the number of banks left awake (two at the reset marks) and that
-  they were awake before. The test still sends the highest-numbered banks to sleep first.
-- Test `top/reset_rx`: TRUNCATED of port 3 reads 2 against the model's 1. The cut 1,000-byte
-  frame is counted once. The frame meant to start in the first cycle after the second reset is
-  queued right after the eighth edge of the reset returns, and the client model, which wakes on
-  that same edge, drives its first beat at once, so it arrives in the last cycle of the reset.
-  The bridge drops it and counts it once, as the Port receive reset section requires for a frame
-  that starts in a reset and is still running when it ends, but the model counts no frame whose
-  first beat falls in a reset. Branch coverage of the run shows one mark at the port side, and a
-  simulation of the receive bridge alone, not kept in the repository, gives one count with the
-  first beat after the reset and two with it in the last reset cycle. The RTL was not changed.
-- Test `top/reset_xg`: the same at port 0 (10G).
-- Test `top/tx_count_at_reset`: TX_EXPRESS matches the model after every reset and disable. The
-  test fails because the model still expects frames 72 to 75, the frames cut in the last round
-  (transmit reset 1 cycle and disable 3 cycles before the last beat, ports 1 and 4).
-  `mark_port_optional` marks only the head frame of each class queue, and the head is still the
-  frame cut by the disable of the round before, so the newly cut frames stay required. The RTL
-  was not changed.
+- Test `top/withdrawn_offer`: no offer waited for `start_ready` in eight openings with eight
+  timed express starts, four of them with a broadcast from every port committed around the
+  evaluation, so no step could withdraw one. The monitor also counted no wait in `smoke`,
+  `reset_mid_frame`, `reset_mid_frame_xg`, `guard_wait_limit`, `disabled_ports_sleep` and
+  both `mix_random` tests. Whether the buffer can refuse a start at all was not found.
+- Test `top/mix_random_2`: after a backward step of 393 ns, one LPI edge of port 5 lies 33.2 µs
+  from the model. Every frame, both planes, the FRER counters and the wire intervals matched.
+  Not analysed further.
+- The model does not count a frame whose first beat arrives during a receive reset and which is
+  still running when the reset ends, which the Port receive reset section counts once in
+  TRUNCATED. No test sends such a frame since `reset_rx_port` queues its frame after the last
+  reset edge.
 - Coverage is below its target for cover points while `c_withdrawn` (an offer withdrawn by egress
-  selection) is not hit. `withdrawn_offer` steps the time on each core cycle around an offer and
-  passes, but does not reach it. No exclusion is used.
+  selection) is not hit. `withdrawn_offer` counts withdrawals with a monitor bound beside the
+  egress checker and fails when it sees none. No exclusion is used.
+- The buffer checker's `a_start_held` forbids dropping a start that waits for
+  `egr_start_ready`, while the Start latency section lets the selector withdraw an offer whose
+  gate closes. A run that reaches `c_withdrawn` would therefore also fail `a_start_held`. The
+  checker was read, not changed.
 - The receive FIFO of a 10G port overflows only with the core clock below about 234 MHz, so
   `rx_overflow` exercises the truncation at 100 MHz, where the other timing figures of the
   specification do not hold. No 1G port truncates at 600 MHz.

@@ -8,6 +8,7 @@ NUMBER = r"(-?[0-9]+(?:\.[0-9]+)?|none)"
 LAYOUT_LINES = {
     "design": re.compile(r"design (\S+)$"),
     "cells": re.compile(r"cells ([0-9]+) macros ([0-9]+)$"),
+    "area": re.compile(r"area cells ([0-9.]+) macros ([0-9.]+) core ([0-9.]+)$"),
     "unrouted": re.compile(r"unrouted ([0-9]+)$"),
     "slack": re.compile(rf"slack (\S+) (\S+) setup {NUMBER} hold {NUMBER}$"),
     "worst": re.compile(rf"worst (\S+) setup {NUMBER} hold {NUMBER}$"),
@@ -42,6 +43,9 @@ def read_layout(path, problems):
         elif kind == "cells":
             found["cells"] = int(match.group(1))
             found["macros"] = int(match.group(2))
+        elif kind == "area":
+            found["area"] = float(match.group(1)) + float(match.group(2))
+            found["core"] = float(match.group(3))
         elif kind == "unrouted":
             found["unrouted"] = int(match.group(1))
         elif kind == "worst":
@@ -77,7 +81,7 @@ def main():
     drc = count_drc(drc_path, problems)
 
     # Require every section
-    for key in ("design", "cells", "unrouted"):
+    for key in ("design", "cells", "area", "unrouted"):
         if key not in layout:
             problems.append(f"no {key} line in {layout_path}")
     for corner in CORNERS:
@@ -103,7 +107,8 @@ def main():
     status = "passed" if not problems else "FAILED"
     print(
         f"pnr: {unit} {status}: {layout.get('cells', '?')} cells, "
-        f"{layout.get('macros', '?')} macros, {layout.get('unrouted', '?')} unrouted, "
+        f"{layout.get('macros', '?')} macros, {layout.get('area', 0):.1f} of "
+        f"{layout.get('core', 0):.1f} um2, {layout.get('unrouted', '?')} unrouted, "
         f"{drc if drc is not None else '?'} DRC, {', '.join(figures)} (ps)"
     )
     for problem in problems:

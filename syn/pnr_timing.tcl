@@ -15,16 +15,29 @@ puts $report "design $::env(DESIGN_NAME)"
 # physical-only cells
 set cells 0
 set macros 0
+set cell_area 0.0
+set macro_area 0.0
 set block [ord::get_db_block]
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  set area [expr {double([$master getWidth]) * [$master getHeight]}]
   if {[$master isBlock]} {
     incr macros
+    set macro_area [expr {$macro_area + $area}]
   } elseif {[$master getType] eq "CORE"} {
     incr cells
+    set cell_area [expr {$cell_area + $area}]
   }
 }
 puts $report "cells $cells macros $macros"
+
+# Give the areas in square microns
+set micron [$block getDbUnitsPerMicron]
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy]}]
+puts $report [format "area cells %.1f macros %.1f core %.1f" \
+  [expr {$cell_area / $micron / $micron}] [expr {$macro_area / $micron / $micron}] \
+  [expr {$core_area / $micron / $micron}]]
 
 # Count the signal nets with two or more pins and no wire
 set unrouted 0

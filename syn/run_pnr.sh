@@ -10,9 +10,10 @@ jobs=${JOBS:-4}
 # Keep temporary paths short, because abc can hang on a long TMPDIR
 export TMPDIR=/tmp
 
-# Units: name, top module, core utilization (%), top parameters. The buffer
-# manager and the gate scheduler are past what 24 GiB can route, so they are
-# laid out by their sub-modules.
+# Units: name, top module, core utilization (%), then top parameters as name
+# and value pairs and flow settings as NAME=VALUE (a comma stands for a space).
+# The buffer manager and the gate scheduler are past what 24 GiB can route, so
+# they are laid out by their sub-modules.
 units_table="
 frer           pgt_frer           40
 lookup         pgt_lookup         40
@@ -66,9 +67,18 @@ run_unit() {
   local reports=$work/reports/asap7/$top/base
   local flow_args=(-C "$flow" DESIGN_CONFIG="$build/src/syn/config.mk" WORK_HOME="$work"
     NUM_CORES="$jobs" PGT_UNIT="$top" CORE_UTILIZATION="$utilization")
-  if [ -n "${params:-}" ]; then
-    flow_args+=(VERILOG_TOP_PARAMS="$params")
+  local word top_params=() settings=()
+  for word in ${params:-}; do
+    if [[ $word == *=* ]]; then
+      settings+=("${word//,/ }")
+    else
+      top_params+=("$word")
+    fi
+  done
+  if [ ${#top_params[@]} -gt 0 ]; then
+    flow_args+=(VERILOG_TOP_PARAMS="${top_params[*]}")
   fi
+  flow_args+=("${settings[@]}")
 
   if [ "$check_only" -eq 0 ]; then
     # Copy the design so that the flow reads a fixed snapshot

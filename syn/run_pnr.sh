@@ -13,9 +13,11 @@ export TMPDIR=/tmp
 # Units: name, top module, core utilization (%), then top parameters as name
 # and value pairs and flow settings as NAME=VALUE (a comma stands for a space).
 # The buffer manager and the gate scheduler are past what 24 GiB can route, so
-# they are laid out by their sub-modules.
+# they are laid out by their sub-modules. FRER takes a lower utilization and a
+# wider macro halo, because at 40% and a 2 um halo its 14 macros left 4,523
+# routing violations after three hours of detailed routing.
 units_table="
-frer           pgt_frer           40
+frer           pgt_frer           25  MACRO_PLACE_HALO=5,5
 lookup         pgt_lookup         40
 regfile        pgt_regfile        40
 power_ctrl     pgt_power_ctrl     40

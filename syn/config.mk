@@ -53,6 +53,10 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Let hold repair buffer every port bit of a unit
+export PRE_CTS_TCL          = $(PGT_SYN_DIR)/hold_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(PGT_SYN_DIR)/hold_repair.tcl
+
 # Floorplan
 export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION ?= 40

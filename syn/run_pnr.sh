@@ -15,7 +15,8 @@ export TMPDIR=/tmp
 # The buffer manager and the gate scheduler are past what 24 GiB can route, so
 # they are laid out by their sub-modules. FRER takes a lower utilization and a
 # wider macro halo, because at 40% and a 2 um halo its 14 macros left 4,523
-# routing violations after three hours of detailed routing.
+# routing violations after three hours of detailed routing. The commit takes
+# 25%, because its 1,856 port bits need a die perimeter of 178 um.
 units_table="
 frer           pgt_frer           25  MACRO_PLACE_HALO=5,5
 lookup         pgt_lookup         40
@@ -30,7 +31,7 @@ tx_bridge_ge   pgt_tx_bridge      40  PORT 2 DATA_WIDTH 8
 buf_alloc      pgt_buf_alloc      40
 buf_write_arb  pgt_buf_write_arb  40
 buf_banks      pgt_buf_banks      40
-buf_commit     pgt_buf_commit     40
+buf_commit     pgt_buf_commit     25
 buf_queues     pgt_buf_queues     40
 buf_read       pgt_buf_read       40
 buf_refcount   pgt_buf_refcount   40
@@ -88,7 +89,7 @@ run_unit() {
     rm -rf "$build"
     mkdir -p "$build/src/syn"
     cp -r "$root/rtl" "$build/src/"
-    cp "$root/syn/config.mk" "$root/syn/constraint.sdc" "$build/src/syn/"
+    cp "$root/syn/config.mk" "$root/syn/constraint.sdc" "$root/syn/hold_repair.tcl" "$build/src/syn/"
 
     # Run the flow to the end, listing its stages
     local start=$SECONDS

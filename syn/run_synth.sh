@@ -55,7 +55,7 @@ else
   rm -rf "$sources" "$work" "$reports"
   mkdir -p "$sources/syn" "$reports"
   cp -r "$root/rtl" "$sources/"
-  cp "$root/syn/config.mk" "$root/syn/constraint.sdc" "$sources/syn/"
+  cp "$root/syn/config.mk" "$root/syn/constraint.sdc" "$root/syn/hold_repair.tcl" "$sources/syn/"
 
   # Synthesize
   echo "synth: running the flow's synthesis step, log in $build/synth.log"

@@ -284,14 +284,17 @@ ASAP7_CELL_MODELS = $(wildcard $(ASAP7_CELL_DIR)/*RVT*.v) $(ASAP7_CELL_DIR)/empt
 netlist-check:
 	syn/netlist_check.py $(NETLIST_UNITS) --cells $(ASAP7_CELL_MODELS) $(wildcard dv/models/fake*.v)
 
-# One top-level test with a unit's synthesized netlist in place of its RTL. The
-# unit's checker binds to signals that the netlist no longer has, so it is left out.
+# One top-level test with a unit's synthesized netlist in place of its RTL.
+# Checkers bound to the unit, or reaching into its instance by name, look for
+# signals that the netlist no longer has, so they are left out.
 NETLIST_UNIT ?= frer
 NETLIST_TOP ?= pgt_frer
+NETLIST_INSTANCE ?= u_$(NETLIST_UNIT)
 NETLIST_TEST ?= frer_end_to_end
 NETLIST_FILE ?= build/pnr/$(NETLIST_UNIT)/work/results/asap7/$(NETLIST_TOP)/base/1_2_yosys.v
 NETLIST_RTL = $(filter-out $(shell grep -l '^module $(NETLIST_TOP)\b' $(RTL_FILES)),$(RTL_FILES))
-NETLIST_CHECKERS = $(filter-out $(shell grep -l '^bind $(NETLIST_TOP) ' dv/checkers/*.sv), \
+NETLIST_CHECKERS = $(filter-out $(shell grep -l -e '^bind $(NETLIST_TOP) ' \
+  -e '\b$(NETLIST_INSTANCE)\.' dv/checkers/*.sv), \
   $(wildcard dv/checkers/*.sv))
 NETLIST_BINARY := build/netlist_top/obj/V$(TOP_TOP)
 $(NETLIST_BINARY): $(NETLIST_FILE) $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* dv/model/*)

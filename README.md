@@ -107,6 +107,9 @@ the bridges. Each row names the make target that measured it.
 | Slice clock enables with all ports idle and lists running, 1.2 ms | gate scheduler 3.467%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
 | Core clock after synthesis, slow corner | worst setup slack −1,625.8 ps at 1.667 ns (earlier design, see the known issues) | 600 MHz | `make synth` |
 | Cells after synthesis | 1,087,563 cells, 193,729 flops, 184 RAM macros (before the bridge sizing) | under 120,000 flops | `make synth` |
+| Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
+| Layout of a 1G egress selection | 13,603 cells in 1,867.1 µm², every net routed, no DRC violation, setup +269.3 ps (WC) and +559.1 ps (BC), hold +33.6 ps (WC) and +24.8 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
+| Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control and the 1G egress selection | every control output known | `make netlist-check` |
 | Line and branch coverage of the RTL | 97.1% of lines, 98.2% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
 | Formal proofs | 7 unbounded proofs (pdr or k-induction), the egress guard band bounded at 21 steps and 7 covers, and the same properties and the read grant bound as SVA under random stimulus | | `make formal` |
 | CI run from a clean clone, eight cores | 37 minutes 46 seconds, of which the top-level build took 851 s and the mutants 1,415 s beside the top-level tests | under 30 minutes | `.ci/run` |
@@ -177,8 +180,10 @@ Missed or unmeasured targets:
   distances, passed the gate unit bench but broke `gate_random` (a preemptable frame ended
   2,866 ns after its deadline) and `step_at_offer` (frames left in their queue) at the top
   level, and it was reverted.
-- 600 MHz is not met after synthesis, after two attempts, and `make synth` has not been run on
-  this design. The best figure is a worst setup slack of −166 ps at the slow corner on `clk`,
+- 600 MHz is not met after synthesis, after two attempts, and this design has no synthesis
+  figures. A third `make synth`, on this design, was stopped in ABC mapping after 82 minutes at
+  a load average near 40, with the bridges, the register file and the lookup still to map, so
+  neither the gate scheduler paths below nor any other path has been timed again. The best figure is a worst setup slack of −166 ps at the slow corner on `clk`,
   from the first run, on the design without the gate scheduler, FRER and power control. The
   second run, of the full design, gives −1,625.8 ps, of which 1,806 ps is one unbuffered cell
   that drives the address pins of the 64 gate list macros, and the next worst path, from the gate
@@ -193,12 +198,19 @@ Missed or unmeasured targets:
   (`read_slang`, `proc`, `opt`, `memory -nomap`, `stat`, no make target) gives 42,028 flop bits
   for the eight transmit bridges (63,472 before) and 29,516 for the eight receive bridges
   (44,422 before).
-- No unit has been laid out. `make pnr` lays out each unit in turn, but its first run, of FRER
-  (19,597 cells and 14 macros), was stopped in detailed routing after about three hours, with
-  4,523 routing violations left in its second pass. Global routing gave +3.3 ps of setup slack at
-  the slow corner, and fast-corner hold was not shown to close. `make netlist-check` and `make
-  netlist-test` have not been run on a routed netlist, and the register file's clock gate,
-  which opens on `psel` directly, waits for a layout of the register file.
+- Only power control and the 1G egress selection are laid out and pass `make pnr`. Under the
+  machine's load the egress selection (11,151 cells after synthesis) took 98 minutes, so the
+  register file, the 10G egress selection, the bridges, the buffer sub-units, the lookup and FRER
+  were not laid out on this design. FRER's first run (19,597 cells and 14 macros, 40%
+  utilization, 2 µm macro halo) was stopped in detailed routing after about three hours with
+  4,523 routing violations left, and its second run is set to 25% utilization and a 5 µm halo.
+  The register file's clock gate, which opens on `psel` directly, still waits for a layout of
+  the register file.
+- A unit laid out alone needs about three hold buffers on every input bit that it registers
+  straight from a port, because the 50 ps minimum input delay is counted from the clock at the
+  port and the unit's registers see the clock tree's insertion delay. The buffer write arbiter
+  needed 3,228 of them on 6,592 cells, and power control 463. In the block the driving register
+  sits on the same clock tree, so the unit layouts overstate hold repair.
 
 Checks not run or not in CI:
 

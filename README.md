@@ -214,6 +214,9 @@ Missed or unmeasured targets:
 
 Checks not run or not in CI:
 
+- `make netlist-test` has not run a test to the end. With power control's synthesized netlist
+  (`NETLIST_UNIT=power_ctrl NETLIST_TOP=pgt_power_ctrl NETLIST_TEST=smoke`) Verilator accepts
+  the netlist and the cell models, and the build was stopped while compiling C++.
 - In the `.ci/run` of this design three steps failed. `make formal` stopped at the FRER
   pipeline proof, whose reference recovery did not yet restart on a new history length. The
   harness was then fixed and `make formal` was run again on its own, 16 passed and 0 failed. The

@@ -10,11 +10,15 @@ jobs=${JOBS:-4}
 # Keep temporary paths short, because abc can hang on a long TMPDIR
 export TMPDIR=/tmp
 
-# Units: name, top module, core utilization (%), top parameters. The buffer
-# manager and the gate scheduler are past what 24 GiB can route, so they are
-# laid out by their sub-modules.
+# Units: name, top module, core utilization (%), then top parameters as name
+# and value pairs and flow settings as NAME=VALUE (a comma stands for a space).
+# The buffer manager and the gate scheduler are past what 24 GiB can route, so
+# they are laid out by their sub-modules. FRER takes a lower utilization and a
+# wider macro halo, because at 40% and a 2 um halo its 14 macros left 4,523
+# routing violations after three hours of detailed routing. The commit takes
+# 25%, because its 1,856 port bits need a die perimeter of 178 um.
 units_table="
-frer           pgt_frer           40
+frer           pgt_frer           25  MACRO_PLACE_HALO=5,5
 lookup         pgt_lookup         40
 regfile        pgt_regfile        40
 power_ctrl     pgt_power_ctrl     40
@@ -27,7 +31,7 @@ tx_bridge_ge   pgt_tx_bridge      40  PORT 2 DATA_WIDTH 8
 buf_alloc      pgt_buf_alloc      40
 buf_write_arb  pgt_buf_write_arb  40
 buf_banks      pgt_buf_banks      40
-buf_commit     pgt_buf_commit     40
+buf_commit     pgt_buf_commit     25
 buf_queues     pgt_buf_queues     40
 buf_read       pgt_buf_read       40
 buf_refcount   pgt_buf_refcount   40
@@ -66,9 +70,18 @@ run_unit() {
   local reports=$work/reports/asap7/$top/base
   local flow_args=(-C "$flow" DESIGN_CONFIG="$build/src/syn/config.mk" WORK_HOME="$work"
     NUM_CORES="$jobs" PGT_UNIT="$top" CORE_UTILIZATION="$utilization")
-  if [ -n "${params:-}" ]; then
-    flow_args+=(VERILOG_TOP_PARAMS="$params")
+  local word top_params=() settings=()
+  for word in ${params:-}; do
+    if [[ $word == *=* ]]; then
+      settings+=("${word//,/ }")
+    else
+      top_params+=("$word")
+    fi
+  done
+  if [ ${#top_params[@]} -gt 0 ]; then
+    flow_args+=(VERILOG_TOP_PARAMS="${top_params[*]}")
   fi
+  flow_args+=("${settings[@]}")
 
   if [ "$check_only" -eq 0 ]; then
     # Copy the design so that the flow reads a fixed snapshot
@@ -76,7 +89,7 @@ run_unit() {
     rm -rf "$build"
     mkdir -p "$build/src/syn"
     cp -r "$root/rtl" "$build/src/"
-    cp "$root/syn/config.mk" "$root/syn/constraint.sdc" "$build/src/syn/"
+    cp "$root/syn/config.mk" "$root/syn/constraint.sdc" "$root/syn/hold_repair.tcl" "$build/src/syn/"
 
     # Run the flow to the end, listing its stages
     local start=$SECONDS

@@ -178,13 +178,18 @@ Failing checks:
 
 Missed or unmeasured targets:
 
-- The gate scheduler is not yet sized for its rate. It holds about 41,000 flops (15,000
+- The gate scheduler misses its budgets after two attempts. It holds about 41,000 flops (15,000
   budgeted) and its lists take 64 RAM macros (16 budgeted), because each engine holds two event
-  sets of 684 bits and the lists sit in 1R1W register files one word per row. A rework that put
-  the lists and their annotations in one single-port RAM of eight macros, with 14-bit close
-  distances, passed the gate unit bench but broke `gate_random` (a preemptable frame ended
-  2,866 ns after its deadline) and `step_at_offer` (frames left in their queue) at the top
-  level, and it was reverted.
+  sets of 684 bits and the lists sit in 1R1W register files one word per row. Two reworks put
+  the lists and their annotations in one single-port RAM of eight 256x256 macros with 14-bit
+  close distances. The second also kept the close times as short distances after the entry end
+  and registered the list RAM inputs with an address copy per macro row, and its best figure is
+  30,810 flops and 8 macros (a Yosys count of `pgt_gate_sched` alone with `read_slang`,
+  `synth -run begin:fine`, `techmap` and `stat`, no make target). Both passed the gate unit
+  bench but failed `gate_random` (a preemptable class 4 frame of 601 bytes under the whole-frame
+  rule ended 2,866.6 ns after its deadline) and `step_at_offer` (four preemptable frames never
+  sent), which pass on this scheduler, and neither is part of this design. Neither held a
+  single 80-bit time per engine, which is where most of the remaining flops are.
 - 600 MHz is not met after synthesis, after two attempts, and this design has no synthesis
   figures. A third `make synth`, on this design, was stopped in ABC mapping after 82 minutes at
   a load average near 40, with the bridges, the register file and the lookup still to map, so

@@ -214,8 +214,11 @@ Missed or unmeasured targets:
   were not laid out on this design. FRER's first run (19,597 cells and 14 macros, 40%
   utilization, 2 µm macro halo) was stopped in detailed routing after about three hours with
   4,523 routing violations left, and its second run is set to 25% utilization and a 5 µm halo.
-  The register file's clock gate, which opens on `psel` directly, still waits for a layout of
-  the register file.
+  The buffer write arbiter's first run stopped in clock tree synthesis at the flow's limit on
+  added hold buffers. Its second run, with that limit raised, and a first run of the 1G receive
+  bridge (12,816 cells after synthesis) were stopped unfinished in routing when the session's
+  time ran out. The register file's clock gate, which opens on `psel` directly, still waits for
+  a layout of the register file.
 - A unit laid out alone needs about three hold buffers on every input bit that it registers
   straight from a port, because the 50 ps minimum input delay is counted from the clock at the
   port and the unit's registers see the clock tree's insertion delay. The buffer write arbiter

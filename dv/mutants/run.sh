@@ -233,6 +233,13 @@ shared() {
   copy=$out/shared-$bench
   log=$out/shared-$bench.log
   echo "run: shared $bench build for $*"
+
+  # Take the top-level build lock before the copy, so that the shared build, which serves most
+  # rows, is built ahead of the rows that need a build of their own
+  if [ "$bench" = top ]; then
+    exec 8>"$out/top-build.lock"
+    flock 8
+  fi
   copy_tree "$copy"
 
   # Put each row's switched line in place
@@ -270,8 +277,12 @@ shared() {
 
   # Build the bench once
   target=$(make -s --no-print-directory -C "$copy" BENCH="$bench" --eval 'binary-path: ; @echo $(BENCH_BINARY_$(BENCH))' binary-path)
-  build_lock "$bench" timeout -k 60 "$limit" make -s -C "$copy" "$target" COVERAGE= JOBS="$jobs" \
-    TOP_OPT="$optimize" TOP_GROUPS=0 </dev/null >"$log" 2>&1
+  timeout -k 60 "$limit" make -s -C "$copy" "$target" COVERAGE= JOBS="$jobs" \
+    TOP_OPT="$optimize" TOP_GROUPS=0 </dev/null >"$log" 2>&1 8>&-
+  if [ "$bench" = top ]; then
+    flock -u 8
+    exec 8>&-
+  fi
   binary=$copy/$target
   if [ -z "$target" ] || [ ! -x "$binary" ]; then
     echo "run: shared $bench build failed, see $log"

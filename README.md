@@ -92,8 +92,8 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 
 ## Measured results
 
-Figures from the tests on seed 1 in the `.ci/run` of this design, and from the last synthesis
-run, which predates the later gate scheduler, FRER and power control changes and the sizing of
+Figures from the tests on seed 1 in a `.ci/run` of this design on a shared machine (before
+the mutant build order was changed), and from the last synthesis run, which predates the later gate scheduler, FRER and power control changes and the sizing of
 the bridges. Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
@@ -102,7 +102,7 @@ the bridges. Each row names the make target that measured it.
 | Lookup at line rate with 263 stream-table writes during traffic | 39.6 Mpps, longest request wait 1 cycle | 38.7 Mpps | `make test`, lookup/throughput |
 | Minimum-size frames on all eight ports at line rate (500 ppm fast clocks) | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/rate |
 | Express frame at an opening gate, with 1,518-byte preemptable frames saturating a 10G port | worst 4.3 ns after the opening over 1,250 openings at random phases | 40 core cycles plus 3 port cycles (85.9 ns) | `make test`, top/express_latency_1 to _4 and _mixed |
-| Gate edges at the clients, worst over the 23 passing tests that check them | openings 9.7 ns, hold 3.5 ns, LPI 10.8 ns, and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
+| Gate edges at the clients, worst over the passing tests that check them | openings 9.7 ns over 23 tests, hold 5.6 ns and LPI 13.3 ns over 25 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed | at least 90% | `make test`, top/lpi_coverage |
 | Slice clock enables with all ports idle and lists running, 1.2 ms | gate scheduler 3.467%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
 | Core clock after synthesis, slow corner | worst setup slack −1,625.8 ps at 1.667 ns (earlier design, see the known issues) | 600 MHz | `make synth` |
@@ -110,12 +110,13 @@ the bridges. Each row names the make target that measured it.
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
 | Layout of a 1G egress selection | 13,603 cells in 1,867.1 µm², every net routed, no DRC violation, setup +269.3 ps (WC) and +559.1 ps (BC), hold +33.6 ps (WC) and +24.8 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control and the 1G egress selection | every control output known | `make netlist-check` |
-| Line and branch coverage of the RTL | 97.1% of lines, 98.2% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
+| Line and branch coverage of the RTL | 97.0% of lines, 98.0% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
 | Formal proofs | 9 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for five, the free walker and read grant at depth 1), the egress guard band bounded at 21 steps, 9 covers and the same properties as SVA in two simulations. `make formal JOBS=2` on its own on a shared machine (load about 30 on 8 cores): 21 passed, 0 failed in 317 s | | `make formal` |
-| CI run from a clean clone, eight cores | not yet measured | under 30 minutes | `.ci/run` |
+| CI run from a clean clone, eight cores | 38 minutes 35 seconds with the mutants ending last, on a machine shared with two layouts and a Verilator build for its first 25 minutes. The top-level build took 1,278 s and the tests 565 s after it. The mutants' shared top-level build waited 33 minutes behind the own build of M16. | under 30 minutes | `.ci/run` |
 
-`gate_random` prints a worst opening of 1,501.6 ns, from openings at which a frame of another
-class was still on the wire. It checks no opening edge, and it is not counted above.
+`gate_random` and `mix_random_1` print worst openings of 1,501.6 ns and 1,772.6 ns, from
+openings at which a frame of another class was still on the wire. They check hold and LPI edges
+but no opening edge, and their openings are not counted above.
 
 ## Known issues
 
@@ -200,9 +201,11 @@ Missed or unmeasured targets:
   scheduler's realignment state to the list's issue index, is −37.5 ps over 37 levels. The
   constraints now give every port the minimum and maximum delays of the port timing table in the
   interface specification, and leave hold to place and route.
-- The last CI run took 37 minutes 46 seconds from a clean clone on eight cores, against 30,
-  with the top-level build taking 851 s and the mutants, started after it, 1,415 s. `make check`
-  now starts the mutants with the top-level build, and this schedule has not been measured.
+- The last `.ci/run` took 38 minutes 35 seconds against 30, on a machine that also ran two
+  layouts and a Verilator build for its first 25 minutes. `make check` starts the mutants with
+  the top-level build, and the own build of M16 took the mutants' build lock ahead of their
+  shared top-level build, which then waited 33 minutes. The shared build now takes the lock
+  first. This order and the one-run pcap decode have not been measured in a full run.
 - The flop budget of 120,000 is unmeasured. The last synthesis gave 193,729 flops and 184 RAM
   macros before the bridges were sized for their port rates. A Yosys count of the bridges alone
   (`read_slang`, `proc`, `opt`, `memory -nomap`, `stat`, no make target) gives 42,028 flop bits
@@ -230,12 +233,9 @@ Checks not run or not in CI:
 - `make netlist-test` has not run a test to the end. With power control's synthesized netlist
   (`NETLIST_UNIT=power_ctrl NETLIST_TOP=pgt_power_ctrl NETLIST_TEST=smoke`) Verilator accepts
   the netlist and the cell models, and the build was stopped while compiling C++.
-- In the `.ci/run` of this design three steps failed. `make formal` stopped at the FRER pipeline
-  proof, whose reference recovery did not yet restart on a new history length. The harness was
-  then fixed and `make formal` was run again on its own, 16 passed and 0 failed. The test
-  summary failed on `disabled_ports_sleep` and the mutants on M28, M43 and M51. M28 and M43 were
-  listed above after the run, and M51 has since been proved equivalent. `.ci/run` was not
-  repeated.
+- In the last `.ci/run` every step passed: lint, elab, formal (21 passed, 0 failed), 131 tests
+  passed and the 8 listed above failed, coverage with `c_withdrawn` listed, and the mutants (37
+  of 40 killed, M33, M36 and M43 listed). The change of the mutant build order came after it.
 - `make formal` proves the FIFO, the round-robin arbiter, the commit order, the
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
   the cell allocator (64 cells), the free walker (frames of up to 4 cells from 4) and the read

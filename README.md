@@ -205,7 +205,7 @@ Missed or unmeasured targets:
   layouts and a Verilator build for its first 25 minutes. `make check` starts the mutants with
   the top-level build, and the own build of M16 took the mutants' build lock ahead of their
   shared top-level build, which then waited 33 minutes. The shared build now takes the lock
-  first. This order and the one-run pcap decode have not been measured in a full run.
+  first. This order has not been measured in a full run.
 - The flop budget of 120,000 is unmeasured. The last synthesis gave 193,729 flops and 184 RAM
   macros before the bridges were sized for their port rates. A Yosys count of the bridges alone
   (`read_slang`, `proc`, `opt`, `memory -nomap`, `stat`, no make target) gives 42,028 flop bits

@@ -92,8 +92,8 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 
 ## Measured results
 
-Figures from the tests on seed 1 in a `.ci/run` of this design on a shared machine (before
-the mutant build order was changed), and from the last synthesis run, which predates the later gate scheduler, FRER and power control changes and the sizing of
+Figures from the tests on seed 1 in the `.ci/run` of this design, and from the last synthesis
+run, which predates the later gate scheduler, FRER and power control changes and the sizing of
 the bridges. Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
@@ -112,7 +112,7 @@ the bridges. Each row names the make target that measured it.
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control and the 1G egress selection | every control output known | `make netlist-check` |
 | Line and branch coverage of the RTL | 97.0% of lines, 98.0% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
 | Formal proofs | 9 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for five, the free walker and read grant at depth 1), the egress guard band bounded at 21 steps, 9 covers and the same properties as SVA in two simulations. `make formal JOBS=2` on its own on a shared machine (load about 30 on 8 cores): 21 passed, 0 failed in 317 s | | `make formal` |
-| CI run from a clean clone, eight cores | 38 minutes 35 seconds with the mutants ending last, on a machine shared with two layouts and a Verilator build for its first 25 minutes. The top-level build took 1,278 s and the tests 565 s after it. The mutants' shared top-level build waited 33 minutes behind the own build of M16. | under 30 minutes | `.ci/run` |
+| CI run from a clean clone, eight cores | 27 minutes 13 seconds with the mutants ending last. The top-level build took 733 s, the top-level tests 533 s after it, the unit benches 1,482 s and formal 159 s beside them | under 30 minutes | `.ci/run` |
 
 `gate_random` and `mix_random_1` print worst openings of 1,501.6 ns and 1,772.6 ns, from
 openings at which a frame of another class was still on the wire. They check hold and LPI edges
@@ -201,11 +201,6 @@ Missed or unmeasured targets:
   scheduler's realignment state to the list's issue index, is −37.5 ps over 37 levels. The
   constraints now give every port the minimum and maximum delays of the port timing table in the
   interface specification, and leave hold to place and route.
-- The last `.ci/run` took 38 minutes 35 seconds against 30, on a machine that also ran two
-  layouts and a Verilator build for its first 25 minutes. `make check` starts the mutants with
-  the top-level build, and the own build of M16 took the mutants' build lock ahead of their
-  shared top-level build, which then waited 33 minutes. The shared build now takes the lock
-  first. This order has not been measured in a full run.
 - The flop budget of 120,000 is unmeasured. The last synthesis gave 193,729 flops and 184 RAM
   macros before the bridges were sized for their port rates. A Yosys count of the bridges alone
   (`read_slang`, `proc`, `opt`, `memory -nomap`, `stat`, no make target) gives 42,028 flop bits
@@ -235,7 +230,7 @@ Checks not run or not in CI:
   the netlist and the cell models, and the build was stopped while compiling C++.
 - In the last `.ci/run` every step passed: lint, elab, formal (21 passed, 0 failed), 131 tests
   passed and the 8 listed above failed, coverage with `c_withdrawn` listed, and the mutants (37
-  of 40 killed, M33, M36 and M43 listed). The change of the mutant build order came after it.
+  of 40 killed, M33, M36 and M43 listed).
 - `make formal` proves the FIFO, the round-robin arbiter, the commit order, the
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
   the cell allocator (64 cells), the free walker (frames of up to 4 cells from 4) and the read

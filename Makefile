@@ -302,9 +302,10 @@ model:
 	done
 	@echo "model: all models passed"
 
-# Synthesis and timing in ASAP7, outside CI
+# Synthesis and timing in ASAP7, outside CI. SYNTH_UNIT picks one unit.
+SYNTH_UNIT ?= pgt_switch
 synth:
-	syn/run_synth.sh
+	SYNTH_UNIT=$(SYNTH_UNIT) syn/run_synth.sh
 
 # Place and route by unit, outside CI. PNR_UNITS picks units of syn/run_pnr.sh.
 PNR_UNITS ?=

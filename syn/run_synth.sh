@@ -4,19 +4,22 @@
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
+top=${SYNTH_UNIT:-pgt_switch}
 build=$root/build/syn
+[ "$top" = pgt_switch ] || build=$root/build/syn_$top
 sources=$build/src
 work=$build/work
 reports=$build/reports
 flow=${FLOW_HOME:?FLOW_HOME must point to the OpenROAD flow}
 jobs=${JOBS:-4}
-results=$work/results/asap7/pgt_switch/base
+results=$work/results/asap7/$top/base
 
 # Keep temporary paths short, because abc can hang on a long TMPDIR
 export TMPDIR=/tmp
 
 flow_make() {
-  make -C "$flow" DESIGN_CONFIG="$sources/syn/config.mk" WORK_HOME="$work" NUM_CORES="$jobs" "$@"
+  make -C "$flow" DESIGN_CONFIG="$sources/syn/config.mk" WORK_HOME="$work" NUM_CORES="$jobs" \
+    PGT_UNIT="$top" "$@"
 }
 
 # List the memories that the flow refuses, with their hierarchical names
@@ -72,7 +75,7 @@ else
 fi
 
 # List cells, flops and RAM macros per unit
-if ! "$root/syn/unit_report.py" "$work/reports/asap7/pgt_switch/base/synth_stat.txt" pgt_switch \
+if ! "$root/syn/unit_report.py" "$work/reports/asap7/$top/base/synth_stat.txt" "$top" \
   >"$reports/units.rpt"; then
   sed 's/^/synth: /' "$reports/units.rpt"
   echo "synth: FAILED, the unit report is incomplete"
@@ -197,13 +200,17 @@ flow_make run RUN_SCRIPT="$build/timing.tcl" >"$build/timing.log" 2>&1 || {
 }
 
 # Check that every corner and clock has its section
-clocks="clk xg_rx_clk0 xg_rx_clk1 xg_tx_clk0 xg_tx_clk1"
-for port in 0 1 2 3 4 5; do
-  clocks="$clocks ge_rx_clk$port ge_tx_clk$port"
-done
+# A unit alone has the core clock only, and no crossing with a path delay
+clocks=clk
+if [ "$top" = pgt_switch ]; then
+  clocks="clk path_delay xg_rx_clk0 xg_rx_clk1 xg_tx_clk0 xg_tx_clk1"
+  for port in 0 1 2 3 4 5; do
+    clocks="$clocks ge_rx_clk$port ge_tx_clk$port"
+  done
+fi
 missing=0
 for scene in WC BC; do
-  for group in $clocks path_delay; do
+  for group in $clocks; do
     if ! grep -q "^section $scene $group " "$reports/timing.rpt" ||
       ! grep -qE "^worst $scene $group setup -?[0-9]" "$reports/timing.rpt"; then
       echo "synth: missing $scene report for $group"

@@ -80,7 +80,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 | `make coverage` | line, branch and cover-point totals of the RTL from the data `make test` leaves |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, for every unit |
 | `make model` | the Murphi models of 802.1CB recovery and the FRER pipeline (outside CI) |
-| `make synth` | synthesis with the OpenROAD flow in `$FLOW_HOME` and timing at both ASAP7 corners (outside CI) |
+| `make synth` | synthesis with the OpenROAD flow in `$FLOW_HOME` and timing at both ASAP7 corners (outside CI, `SYNTH_UNIT` picks one unit, such as `pgt_gate_sched`) |
 | `make pnr` | place and route of each unit with the OpenROAD flow, checked for routing, DRC and slack at both corners (outside CI, `PNR_UNITS` picks units) |
 | `make netlist-check` | the synthesized and routed unit netlists that `make pnr` left, run in Icarus from unknown state through reset (outside CI) |
 | `make netlist-test` | one top-level test with a unit's synthesized netlist in place of its RTL, FRER and `frer_end_to_end` by default (outside CI, not yet run to the end) |

@@ -254,7 +254,14 @@ withdrawn in the cycle its gate closes, and a preemptable offer is withdrawn in
 the cycle hold rises. The valid is masked at once and the offer is cleared in
 the next cycle, so no preemptable start is ever taken while ``gsc_hold`` is
 high. When the offered class is open only early (``gsc_open_early``), the offer
-carries ``gsc_open_time`` as its release time.
+carries ``gsc_open_time`` as its release time, placed in whole seconds. The
+scheduler gives only bit 0 of the opening's seconds. An opening lies within a
+second of the core time at the offer, so a bit 0 that differs from the core
+time's means the next second when the nanoseconds are smaller, and the previous
+one otherwise. The offer register keeps the low 24 bits of the seconds with a
+carry or borrow into the high 24, which are finished on the way to the buffer.
+The seconds are fixed before the start is taken, so a time step while the frame
+is read cannot move its release.
 
 The abort level of the transmit bridge comes from the reset synchronizer of its
 core side, whose net resets every core-side flop of the bridge. The selector
@@ -275,14 +282,14 @@ registered copy, never takes it.
      - The offered class is open only early, and the frame is held for its
        opening
    * - ``start_release``
-     - 31
-     - Release time of a timed start, bit 0 of the PTP seconds above 30 bits of
-       nanoseconds (``PGT_RELEASE_WIDTH``)
+     - 78
+     - Release time of a timed start, the 48-bit PTP seconds above 30 bits of
+       nanoseconds (``PGT_RELEASE_FULL_WIDTH``)
    * - ``ctx_timed``
      - 16
      - Per context, a busy context holds a timed frame
    * - ``txw_timed``, ``txw_release``
-     - 1, 31
+     - 1, 78
      - Release of the frame whose header word is on the transmit bus
 
 Transmit bridge
@@ -339,21 +346,15 @@ on its way survives a port transmit reset or a disable that follows the last
 beat at once. A frame that has been read whole but is cut while it waits in
 the FIFO, for its release or behind a stalled client, is not counted.
 
-The release time of a timed frame travels in the frame's descriptor. The read
-bus carries only bit 0 of its seconds, so the core side places it in whole
-seconds when the header arrives. A release lies within a second of the time
-at which its frame is read, so a bit 0 that differs from the core time's
-means the next second when the nanoseconds are smaller, and the previous one
-otherwise. The 48-bit seconds are finished in two 24-bit halves, the second
-in the edit stage. The port side compares the release with the port's time
-follower in three registered steps. The first forms the nanosecond difference
-and the seconds difference in two halves. The second tells from these whether
-the release lies in the same, the next or the previous second of the follower
-and corrects the gap by one second, or marks it far. The third decides. A far
-release has passed or lies more than a second ahead after a time step, so it
-is due at once, and a step of a multiple of two seconds no longer looks like
-no step. The result is three port cycles old, and the beat
-is sampled at the end of the cycle in which it is shown, so the frame is
+The release time of a timed frame arrives in whole seconds beside the header
+and travels in the frame's descriptor. The port side compares the release with
+the port's time follower in three registered steps. The first forms the
+nanosecond difference and the seconds difference in two halves. The second
+tells from these whether the release lies in the same, the next or the previous
+second of the follower and corrects the gap by one second, or marks it far. The
+third decides. A far release has passed or lies more than a second ahead after
+a time step, so it is due at once. The result is three port cycles old, and
+the beat is sampled at the end of the cycle in which it is shown, so the frame is
 presented once the gap is at most 3.5 port cycles (22 ns at 10G, 28 ns at
 1G). Its first beat then falls on the port edge nearest the opening. The
 decision is used only after the descriptor has been at the head for three
@@ -363,10 +364,10 @@ follower has not loaded its first snapshot, or when the release lies more than
 can only come from a time step, and the path must not wait for it. A frame
 without a release time is presented as soon as its preload is in.
 
-Note that the seconds are placed with the core time of the header's arrival,
-a few core cycles after the release was chosen. A step of a second or more in
-those cycles places the release in the wrong second, and the frame then goes
-at once or waits up to 4,096 ns.
+Note that egress selection places the seconds with the core time of the offer
+cycle. An offer made after ``ptp_step`` but before the scheduler has closed the
+gates for realignment can carry an opening of the old time, and a step of a
+second or more then places that release in the wrong second.
 
 ``tx_hold`` is ``gsc_hold`` through a two-flop synchronizer. ``tx_lpi_req``
 follows ``gsc_lpi`` through the same synchronizer, but it rises only while no

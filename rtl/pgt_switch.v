@@ -187,7 +187,7 @@ module pgt_switch (
   wire [    PGT_PORTS*PGT_CLASS_WIDTH-1:0] egr_start_class;
   wire [                  PGT_PORTS-1:0] egr_start_path;
   wire [                  PGT_PORTS-1:0] egr_start_timed;
-  wire [  PGT_PORTS*PGT_RELEASE_WIDTH-1:0] egr_start_release;
+  wire [PGT_PORTS*PGT_RELEASE_FULL_WIDTH-1:0] egr_start_release;
   wire [               PGT_CONTEXTS-1:0] ctx_busy;
   wire [               PGT_CONTEXTS-1:0] ctx_timed;
   wire [                  PGT_PORTS-1:0] txw_valid;
@@ -196,7 +196,7 @@ module pgt_switch (
   wire                                   txw_last;
   wire [             PGT_WORD_WIDTH-1:0] txw_data;
   wire                                   txw_timed;
-  wire [          PGT_RELEASE_WIDTH-1:0] txw_release;
+  wire [     PGT_RELEASE_FULL_WIDTH-1:0] txw_release;
   wire [               PGT_CONTEXTS-1:0] txw_credit;
   wire [                  PGT_PORTS-1:0] txb_abort;
   wire [                  PGT_PORTS-1:0] preempt_active;
@@ -695,7 +695,7 @@ module pgt_switch (
           .start_class     (egr_start_class[gp*PGT_CLASS_WIDTH+:PGT_CLASS_WIDTH]),
           .start_path      (egr_start_path[gp]),
           .start_timed     (egr_start_timed[gp]),
-          .start_release   (egr_start_release[gp*PGT_RELEASE_WIDTH+:PGT_RELEASE_WIDTH]),
+          .start_release   (egr_start_release[gp*PGT_RELEASE_FULL_WIDTH+:PGT_RELEASE_FULL_WIDTH]),
           .cfg_port_enable (cfg_port_enable[gp]),
           .cfg_backbone    (cfg_port_role[gp]),
           .cfg_path_map    (cfg_path_map[gp*PGT_CLASSES+:PGT_CLASSES]),
@@ -708,6 +708,7 @@ module pgt_switch (
           .gsc_hold        (gsc_hold[gp]),
           .gsc_until_hold  (gsc_until_hold[gp*PGT_UNTIL_WIDTH+:PGT_UNTIL_WIDTH]),
           .gsc_close_lpi   (gsc_close_lpi[gp*PGT_CLASSES+:PGT_CLASSES]),
+          .ptp_time        (ptp_time),
           .busy            (egr_busy[gp])
       );
 

@@ -16,7 +16,7 @@ module pgt_egress_chk #(
     input logic [              2:0] start_class,
     input logic                     start_path,
     input logic                     start_timed,
-    input logic [             30:0] start_release,
+    input logic [             77:0] start_release,
     input logic                     cfg_port_enable,
     input logic                     cfg_backbone,
     input logic [              7:0] cfg_path_map,
@@ -28,7 +28,8 @@ module pgt_egress_chk #(
     input logic [8*UNTIL_WIDTH-1:0] gsc_until_close,
     input logic                     gsc_hold,
     input logic [  UNTIL_WIDTH-1:0] gsc_until_hold,
-    input logic [              7:0] gsc_close_lpi
+    input logic [              7:0] gsc_close_lpi,
+    input logic [             79:0] ptp_time
 );
 
   `include "pgt_defs.vh"
@@ -181,20 +182,30 @@ module pgt_egress_chk #(
       accept && start_path == PATH_PREEMPT |-> !gsc_hold)
   else $error("preemptable start of class %0d while hold is raised", start_class);
 
-  // Check that an offer carries the release of a gate that is open only early
+  // Check that an offer carries the release of a gate that is open only early,
+  // placed in whole seconds within a second of the core time at the offer
   logic [ 7:0] open_early_past;
   logic [30:0] open_time_past;
+  logic [79:0] time_past;
+  logic [30:0] release_short;
+  longint      release_gap;
 
   always_ff @(posedge clk) begin
     open_early_past <= gsc_open_early;
     open_time_past  <= gsc_open_time;
+    time_past       <= ptp_time;
   end
+
+  assign release_short = {start_release[30], start_release[29:0]};
+  assign release_gap = (longint'(start_release[77:30]) - longint'(time_past[79:32])) *
+      64'sd1_000_000_000 + longint'(start_release[29:0]) - longint'(time_past[29:0]);
 
   a_offer_release :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) start_valid && !$past(
       start_valid
   ) |-> start_timed == open_early_past[start_class] &&
-      (!start_timed || start_release == open_time_past))
+      (!start_timed || (release_short == open_time_past &&
+      release_gap > -64'sd1_000_000_000 && release_gap < 64'sd1_000_000_000)))
   else
     $error(
         "class %0d: offer timed %0d release %0h against an early gate %0d at %0h",

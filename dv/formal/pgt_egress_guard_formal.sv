@@ -49,7 +49,7 @@ module pgt_egress_guard_formal (
   wire    [               2:0] start_class;
   wire                         start_path;
   wire                         start_timed;
-  wire    [              30:0] start_release;
+  wire    [              77:0] start_release;
   wire                         busy;
   wire                         start_ready;
   wire                         accept;
@@ -166,6 +166,7 @@ module pgt_egress_guard_formal (
       .gsc_hold        (hold),
       .gsc_until_hold  (until_hold),
       .gsc_close_lpi   (close_lpi),
+      .ptp_time        (80'd0),
       .busy            (busy)
   );
 

@@ -88,7 +88,7 @@ module pgt_read_grant_formal (
   wire         txw_last;
   wire [127:0] txw_data;
   wire         txw_timed;
-  wire [ 30:0] txw_release;
+  wire [ 77:0] txw_release;
   wire [ 15:0] tx_frame;
 
   pgt_buf_read u_read (
@@ -103,7 +103,7 @@ module pgt_read_grant_formal (
       .egr_start_class        (start_class),
       .egr_start_path         (start_path),
       .egr_start_timed        (start_timed),
-      .egr_start_release      (248'd0),
+      .egr_start_release      (624'd0),
       .ctx_busy               (ctx_busy),
       .ctx_timed              (ctx_timed),
       .buf_head_valid         (head_valid),

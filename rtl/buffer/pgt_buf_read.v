@@ -14,7 +14,7 @@ module pgt_buf_read (
     input  [ 23:0] egr_start_class,
     input  [  7:0] egr_start_path,
     input  [  7:0] egr_start_timed,
-    input  [247:0] egr_start_release,
+    input  [623:0] egr_start_release,
     output [ 15:0] ctx_busy,
     output [ 15:0] ctx_timed,
 
@@ -61,7 +61,7 @@ module pgt_buf_read (
     output             txw_last,
     output reg [127:0] txw_data,
     output reg         txw_timed,
-    output reg [ 30:0] txw_release,
+    output reg [ 77:0] txw_release,
     output reg [ 15:0] evt_tx_frame
 );
 
@@ -76,49 +76,49 @@ module pgt_buf_read (
   localparam integer LOW_MARK_GE = 2;
   localparam [PGT_CONTEXTS-1:0] EXPRESS = {(PGT_CONTEXTS / 2) {2'b01}};
 
-  wire [                     PGT_CONTEXTS-1:0] buf_busy;
-  wire [     PGT_CONTEXTS*PGT_CLASS_WIDTH-1:0] buf_ctx_class;
-  wire [      PGT_CONTEXTS*PGT_CELL_WIDTH-1:0] buf_ctx_first;
-  wire [PGT_CONTEXTS*PGT_CELL_COUNT_WIDTH-1:0] buf_ctx_cells;
-  wire [      PGT_CONTEXTS*PGT_CELL_WIDTH-1:0] buf_ctx_cell;
-  wire [ PGT_CONTEXTS*PGT_CELL_WORD_WIDTH-1:0] buf_ctx_word;
-  wire [                     PGT_CONTEXTS-1:0] buf_ctx_last;
-  wire [                     PGT_CONTEXTS-1:0] buf_ctx_timed;
-  wire [   PGT_CONTEXTS*PGT_RELEASE_WIDTH-1:0] buf_ctx_release;
-  wire [                     PGT_CONTEXTS-1:0] buf_ctx_linked;
-  wire [                     PGT_CONTEXTS-1:0] buf_ctx_opening;
-  wire [                     PGT_CONTEXTS-1:0] buf_ctx_leading;
-  wire [                     PGT_CONTEXTS-1:0] buf_ctx_starving;
-  wire [                     PGT_CONTEXTS-1:0] buf_base;
-  wire [                     PGT_CONTEXTS-1:0] buf_blocked;
-  wire [                     PGT_CONTEXTS-1:0] buf_eligible;
-  wire [                     PGT_CONTEXTS-1:0] buf_level_opening;
-  wire [                     PGT_CONTEXTS-1:0] buf_level_starving;
-  wire [                     PGT_CONTEXTS-1:0] buf_level_express;
-  wire [                     PGT_CONTEXTS-1:0] buf_loaded;
-  wire [                     PGT_CONTEXTS-1:0] buf_ended;
-  reg  [                     PGT_CONTEXTS-1:0] buf_chosen;
-  reg  [                PGT_CONTEXT_WIDTH-1:0] buf_rr_next;
-  wire [                PGT_CONTEXT_WIDTH-1:0] buf_grant_index;
-  wire [                PGT_CONTEXT_WIDTH-1:0] buf_abort_pick;
-  wire                                         buf_abort_take;
+  wire [                       PGT_CONTEXTS-1:0] buf_busy;
+  wire [       PGT_CONTEXTS*PGT_CLASS_WIDTH-1:0] buf_ctx_class;
+  wire [        PGT_CONTEXTS*PGT_CELL_WIDTH-1:0] buf_ctx_first;
+  wire [  PGT_CONTEXTS*PGT_CELL_COUNT_WIDTH-1:0] buf_ctx_cells;
+  wire [        PGT_CONTEXTS*PGT_CELL_WIDTH-1:0] buf_ctx_cell;
+  wire [   PGT_CONTEXTS*PGT_CELL_WORD_WIDTH-1:0] buf_ctx_word;
+  wire [                       PGT_CONTEXTS-1:0] buf_ctx_last;
+  wire [                       PGT_CONTEXTS-1:0] buf_ctx_timed;
+  wire [PGT_CONTEXTS*PGT_RELEASE_FULL_WIDTH-1:0] buf_ctx_release;
+  wire [                       PGT_CONTEXTS-1:0] buf_ctx_linked;
+  wire [                       PGT_CONTEXTS-1:0] buf_ctx_opening;
+  wire [                       PGT_CONTEXTS-1:0] buf_ctx_leading;
+  wire [                       PGT_CONTEXTS-1:0] buf_ctx_starving;
+  wire [                       PGT_CONTEXTS-1:0] buf_base;
+  wire [                       PGT_CONTEXTS-1:0] buf_blocked;
+  wire [                       PGT_CONTEXTS-1:0] buf_eligible;
+  wire [                       PGT_CONTEXTS-1:0] buf_level_opening;
+  wire [                       PGT_CONTEXTS-1:0] buf_level_starving;
+  wire [                       PGT_CONTEXTS-1:0] buf_level_express;
+  wire [                       PGT_CONTEXTS-1:0] buf_loaded;
+  wire [                       PGT_CONTEXTS-1:0] buf_ended;
+  reg  [                       PGT_CONTEXTS-1:0] buf_chosen;
+  reg  [                  PGT_CONTEXT_WIDTH-1:0] buf_rr_next;
+  wire [                  PGT_CONTEXT_WIDTH-1:0] buf_grant_index;
+  wire [                  PGT_CONTEXT_WIDTH-1:0] buf_abort_pick;
+  wire                                           buf_abort_take;
 
-  reg                                          buf_valid_s1;
-  reg  [                PGT_CONTEXT_WIDTH-1:0] buf_ctx_s1;
-  reg                                          buf_first_s1;
-  reg                                          buf_last_s1;
-  reg                                          buf_link_s1;
-  reg  [                   PGT_CELL_WIDTH-1:0] buf_cell_s1;
-  reg                                          buf_valid_s2;
-  reg  [                PGT_CONTEXT_WIDTH-1:0] buf_ctx_s2;
-  reg                                          buf_first_s2;
-  reg                                          buf_last_s2;
-  reg                                          buf_link_s2;
-  reg                                          buf_out_valid;
-  wire [                        PGT_PORTS-1:0] buf_out_port;
-  reg  [                PGT_CONTEXT_WIDTH-1:0] buf_out_ctx;
-  reg                                          buf_out_first;
-  reg                                          buf_out_last;
+  reg                                            buf_valid_s1;
+  reg  [                  PGT_CONTEXT_WIDTH-1:0] buf_ctx_s1;
+  reg                                            buf_first_s1;
+  reg                                            buf_last_s1;
+  reg                                            buf_link_s1;
+  reg  [                     PGT_CELL_WIDTH-1:0] buf_cell_s1;
+  reg                                            buf_valid_s2;
+  reg  [                  PGT_CONTEXT_WIDTH-1:0] buf_ctx_s2;
+  reg                                            buf_first_s2;
+  reg                                            buf_last_s2;
+  reg                                            buf_link_s2;
+  reg                                            buf_out_valid;
+  wire [                          PGT_PORTS-1:0] buf_out_port;
+  reg  [                  PGT_CONTEXT_WIDTH-1:0] buf_out_ctx;
+  reg                                            buf_out_first;
+  reg                                            buf_out_last;
 
   genvar c;
 
@@ -206,23 +206,23 @@ module pgt_buf_read (
       localparam integer CREDIT_LOW_COUNT = CREDITS - LOW_MARK;
       localparam [PGT_TXF_CREDIT_WIDTH-1:0] CREDIT_LOW = CREDIT_LOW_COUNT[PGT_TXF_CREDIT_WIDTH-1:0];
 
-      reg                             buf_active;
-      reg  [     PGT_CLASS_WIDTH-1:0] buf_frame_class;
-      reg  [      PGT_CELL_WIDTH-1:0] buf_frame_first;
-      reg                             buf_frame_timed;
-      reg  [   PGT_RELEASE_WIDTH-1:0] buf_frame_release;
-      reg  [PGT_CELL_COUNT_WIDTH-1:0] buf_frame_cells;
-      reg  [      PGT_CELL_WIDTH-1:0] buf_current_cell;
-      reg  [ PGT_CELL_WORD_WIDTH-1:0] buf_word;
-      reg  [      PGT_CELL_WIDTH-1:0] buf_next_cell;
-      reg  [          LEFT_WIDTH-1:0] buf_left;
-      reg  [          LEAD_WIDTH-1:0] buf_lead;
-      reg  [PGT_TXF_CREDIT_WIDTH-1:0] buf_credit;
-      wire                            buf_granted;
-      wire [     PGT_QUEUE_WIDTH-1:0] buf_queue;
-      wire [    PGT_LENGTH_WIDTH-1:0] buf_length;
-      wire                            buf_round_up;
-      wire [          LEFT_WIDTH-1:0] buf_words;
+      reg                               buf_active;
+      reg  [       PGT_CLASS_WIDTH-1:0] buf_frame_class;
+      reg  [        PGT_CELL_WIDTH-1:0] buf_frame_first;
+      reg                               buf_frame_timed;
+      reg  [PGT_RELEASE_FULL_WIDTH-1:0] buf_frame_release;
+      reg  [  PGT_CELL_COUNT_WIDTH-1:0] buf_frame_cells;
+      reg  [        PGT_CELL_WIDTH-1:0] buf_current_cell;
+      reg  [   PGT_CELL_WORD_WIDTH-1:0] buf_word;
+      reg  [        PGT_CELL_WIDTH-1:0] buf_next_cell;
+      reg  [            LEFT_WIDTH-1:0] buf_left;
+      reg  [            LEAD_WIDTH-1:0] buf_lead;
+      reg  [  PGT_TXF_CREDIT_WIDTH-1:0] buf_credit;
+      wire                              buf_granted;
+      wire [       PGT_QUEUE_WIDTH-1:0] buf_queue;
+      wire [      PGT_LENGTH_WIDTH-1:0] buf_length;
+      wire                              buf_round_up;
+      wire [            LEFT_WIDTH-1:0] buf_words;
 
       assign buf_loaded[c] = buf_deq_valid[PORT] && (egr_start_path[PORT] == c[0]);
       assign buf_granted = buf_grant_valid && (buf_grant_index == c);
@@ -261,11 +261,11 @@ module pgt_buf_read (
 
       always @(posedge clk) begin
         if (buf_loaded[c]) begin
-          buf_frame_class   <= egr_start_class[PORT*PGT_CLASS_WIDTH+:PGT_CLASS_WIDTH];
-          buf_frame_first   <= buf_head_first[buf_queue*PGT_CELL_WIDTH+:PGT_CELL_WIDTH];
-          buf_frame_release <= egr_start_release[PORT*PGT_RELEASE_WIDTH+:PGT_RELEASE_WIDTH];
-          buf_frame_cells   <= buf_head_cells[buf_queue*PGT_CELL_COUNT_WIDTH+:PGT_CELL_COUNT_WIDTH];
-          buf_current_cell  <= buf_head_first[buf_queue*PGT_CELL_WIDTH+:PGT_CELL_WIDTH];
+          buf_frame_class <= egr_start_class[PORT*PGT_CLASS_WIDTH+:PGT_CLASS_WIDTH];
+          buf_frame_first <= buf_head_first[buf_queue*PGT_CELL_WIDTH+:PGT_CELL_WIDTH];
+          buf_frame_release <= egr_start_release[PORT*PGT_RELEASE_FULL_WIDTH+:PGT_RELEASE_FULL_WIDTH];
+          buf_frame_cells <= buf_head_cells[buf_queue*PGT_CELL_COUNT_WIDTH+:PGT_CELL_COUNT_WIDTH];
+          buf_current_cell <= buf_head_first[buf_queue*PGT_CELL_WIDTH+:PGT_CELL_WIDTH];
         end else if (buf_granted && (buf_word == {PGT_CELL_WORD_WIDTH{1'b1}})) begin
           buf_current_cell <= buf_next_cell;
         end
@@ -301,7 +301,7 @@ module pgt_buf_read (
       assign buf_ctx_class[c*PGT_CLASS_WIDTH+:PGT_CLASS_WIDTH] = buf_frame_class;
       assign buf_ctx_first[c*PGT_CELL_WIDTH+:PGT_CELL_WIDTH] = buf_frame_first;
       assign buf_ctx_timed[c] = buf_active && buf_frame_timed;
-      assign buf_ctx_release[c*PGT_RELEASE_WIDTH+:PGT_RELEASE_WIDTH] = buf_frame_release;
+      assign buf_ctx_release[c*PGT_RELEASE_FULL_WIDTH+:PGT_RELEASE_FULL_WIDTH] = buf_frame_release;
       assign buf_ctx_cells[c*PGT_CELL_COUNT_WIDTH+:PGT_CELL_COUNT_WIDTH] = buf_frame_cells;
       assign buf_ctx_cell[c*PGT_CELL_WIDTH+:PGT_CELL_WIDTH] = buf_current_cell;
       assign buf_ctx_word[c*PGT_CELL_WORD_WIDTH+:PGT_CELL_WORD_WIDTH] = buf_word;
@@ -433,10 +433,10 @@ module pgt_buf_read (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txw_timed   <= 1'b0;
-      txw_release <= {PGT_RELEASE_WIDTH{1'b0}};
+      txw_release <= {PGT_RELEASE_FULL_WIDTH{1'b0}};
     end else if (buf_valid_s2 && buf_first_s2) begin
       txw_timed   <= buf_ctx_timed[buf_ctx_s2];
-      txw_release <= buf_ctx_release[buf_ctx_s2*PGT_RELEASE_WIDTH+:PGT_RELEASE_WIDTH];
+      txw_release <= buf_ctx_release[buf_ctx_s2*PGT_RELEASE_FULL_WIDTH+:PGT_RELEASE_FULL_WIDTH];
     end
   end
 

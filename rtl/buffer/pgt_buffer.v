@@ -30,7 +30,7 @@ module pgt_buffer (
     input  [ 23:0] egr_start_class,
     input  [  7:0] egr_start_path,
     input  [  7:0] egr_start_timed,
-    input  [247:0] egr_start_release,
+    input  [623:0] egr_start_release,
     output [ 15:0] ctx_busy,
     output [ 15:0] ctx_timed,
 
@@ -40,7 +40,7 @@ module pgt_buffer (
     output         txw_last,
     output [127:0] txw_data,
     output         txw_timed,
-    output [ 30:0] txw_release,
+    output [ 77:0] txw_release,
     input  [ 15:0] txw_credit,
     input  [  7:0] txb_abort,
 

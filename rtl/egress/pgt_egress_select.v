@@ -16,7 +16,7 @@ module pgt_egress_select #(
     output wire [              2:0] start_class,
     output wire                     start_path,
     output wire                     start_timed,
-    output wire [             30:0] start_release,
+    output wire [             77:0] start_release,
     input  wire                     cfg_port_enable,
     input  wire                     cfg_backbone,
     input  wire [              7:0] cfg_path_map,
@@ -32,6 +32,7 @@ module pgt_egress_select #(
     input  wire                     gsc_hold,
     input  wire [  UNTIL_WIDTH-1:0] gsc_until_hold,
     input  wire [              7:0] gsc_close_lpi,
+    input  wire [             79:0] ptp_time,
     output wire                     busy
 );
 
@@ -98,6 +99,10 @@ module pgt_egress_select #(
   localparam integer MIN_WIRE_TOTAL = PGT_FRAME_MIN + PGT_WIRE_OVERHEAD_BYTES;
   localparam [PGT_LENGTH_WIDTH-1:0] MIN_WIRE_BYTES = MIN_WIRE_TOTAL[PGT_LENGTH_WIDTH-1:0];
 
+  // Release of an offer, the seconds in two halves with a carry and a borrow
+  localparam integer RELEASE_HALF = PGT_SEC_WIDTH / 2;
+  localparam integer OFFER_SPLIT_WIDTH = PGT_RELEASE_FULL_WIDTH + 2;
+
   integer                         class_index;
 
   // Per-class results
@@ -149,7 +154,7 @@ module pgt_egress_select #(
   reg                             egr_offer_path;
   reg     [                  7:0] egr_offer_select;
   reg                             egr_offer_timed;
-  reg     [PGT_RELEASE_WIDTH-1:0] egr_offer_release;
+  reg     [OFFER_SPLIT_WIDTH-1:0] egr_offer_release;
   reg                             egr_abort_q;
 
   reg     [                  7:0] egr_eligible;
@@ -527,6 +532,36 @@ module pgt_egress_select #(
     end
   end
 
+  // Release in whole seconds
+  wire                         egr_open_other;
+  wire                         egr_open_later;
+  wire [       RELEASE_HALF:0] egr_open_up;
+  wire [       RELEASE_HALF:0] egr_open_down;
+  wire [     RELEASE_HALF-1:0] egr_open_low;
+  wire [OFFER_SPLIT_WIDTH-1:0] egr_open_release;
+  wire                         egr_offer_carry;
+  wire                         egr_offer_borrow;
+
+  // Place the opening in whole seconds of the core time. An opening lies
+  // within a second of the offer, so a seconds bit 0 that differs from the
+  // core time's means the next second when the nanoseconds are smaller, and
+  // the previous second otherwise. The offer keeps whole seconds, so a time
+  // step before the frame reaches its bridge cannot move the release.
+  assign egr_open_other = gsc_open_time[PGT_RELEASE_NS_WIDTH] ^ ptp_time[PGT_NS_WIDTH];
+  assign egr_open_later = (gsc_open_time[PGT_RELEASE_NS_WIDTH-1:0] <
+                           ptp_time[PGT_RELEASE_NS_WIDTH-1:0]);
+  assign egr_open_up = {1'b0, ptp_time[PGT_NS_WIDTH+:RELEASE_HALF]} + 1'b1;
+  assign egr_open_down = {1'b0, ptp_time[PGT_NS_WIDTH+:RELEASE_HALF]} - 1'b1;
+  assign egr_open_low = !egr_open_other ? ptp_time[PGT_NS_WIDTH+:RELEASE_HALF] :
+      egr_open_later ? egr_open_up[RELEASE_HALF-1:0] : egr_open_down[RELEASE_HALF-1:0];
+  assign egr_open_release = {
+    egr_open_other & egr_open_later & egr_open_up[RELEASE_HALF],
+    egr_open_other & ~egr_open_later & egr_open_down[RELEASE_HALF],
+    ptp_time[PGT_NS_WIDTH+RELEASE_HALF+:RELEASE_HALF],
+    egr_open_low,
+    gsc_open_time[PGT_RELEASE_NS_WIDTH-1:0]
+  };
+
   // Offer one start, express first. An offer is withdrawn while the port
   // aborts or is disabled, because the buffer takes no start then, and when
   // its gate closes or hold rises over a preemptable offer before the buffer
@@ -541,7 +576,7 @@ module pgt_egress_select #(
       egr_offer_path    <= 1'b0;
       egr_offer_select  <= 8'd0;
       egr_offer_timed   <= 1'b0;
-      egr_offer_release <= {PGT_RELEASE_WIDTH{1'b0}};
+      egr_offer_release <= {OFFER_SPLIT_WIDTH{1'b0}};
     end else if (egr_abort_q || !cfg_port_enable) begin
       egr_offer_valid <= 1'b0;
     end else if (egr_accept || (egr_offer_valid && !egr_offer_allowed)) begin
@@ -552,14 +587,14 @@ module pgt_egress_select #(
       egr_offer_path    <= PATH_EXPRESS;
       egr_offer_select  <= 8'd1 << egr_express_class;
       egr_offer_timed   <= gsc_open_early[egr_express_class];
-      egr_offer_release <= gsc_open_time;
+      egr_offer_release <= egr_open_release;
     end else if (egr_can_offer && egr_preempt_found) begin
       egr_offer_valid   <= 1'b1;
       egr_offer_class   <= egr_preempt_class;
       egr_offer_path    <= PATH_PREEMPT;
       egr_offer_select  <= 8'd1 << egr_preempt_class;
       egr_offer_timed   <= gsc_open_early[egr_preempt_class];
-      egr_offer_release <= gsc_open_time;
+      egr_offer_release <= egr_open_release;
     end
   end
 
@@ -567,7 +602,16 @@ module pgt_egress_select #(
   assign start_class = egr_offer_class;
   assign start_path = egr_offer_path;
   assign start_timed = egr_offer_timed;
-  assign start_release = egr_offer_release;
+
+  // Finish the high half of the seconds on the way to the buffer
+  assign egr_offer_carry = egr_offer_release[OFFER_SPLIT_WIDTH-1];
+  assign egr_offer_borrow = egr_offer_release[OFFER_SPLIT_WIDTH-2];
+  assign start_release = {
+    egr_offer_release[PGT_RELEASE_NS_WIDTH+RELEASE_HALF+:RELEASE_HALF] +
+        (egr_offer_carry ? {{(RELEASE_HALF - 1) {1'b0}}, 1'b1} :
+         egr_offer_borrow ? {RELEASE_HALF{1'b1}} : {RELEASE_HALF{1'b0}}),
+    egr_offer_release[0+:PGT_RELEASE_NS_WIDTH+RELEASE_HALF]
+  };
 
   // Report an offer or a projected frame for the clock enable. The wire-free
   // projection counts down in core cycles, so it must keep its clock.

@@ -80,8 +80,12 @@ localparam integer PGT_SEC_WIDTH = 48;
 localparam integer PGT_NS_WIDTH = 32;
 localparam integer PGT_UNTIL_WIDTH = 24;
 
-// Release time of a frame start: seconds bit 0 above nanoseconds [29:0]
-localparam integer PGT_RELEASE_WIDTH = 31;
+// Opening time from the gate scheduler: seconds bit 0 above nanoseconds [29:0]
+localparam integer PGT_RELEASE_NS_WIDTH = 30;
+localparam integer PGT_RELEASE_WIDTH = PGT_RELEASE_NS_WIDTH + 1;
+
+// Release time of a frame start: whole seconds above nanoseconds [29:0]
+localparam integer PGT_RELEASE_FULL_WIDTH = PGT_SEC_WIDTH + PGT_RELEASE_NS_WIDTH;
 
 // Address and stream tables
 localparam integer PGT_MAC_WIDTH = 48;

@@ -79,12 +79,6 @@ module pgt_tx_bridge (
   localparam integer ETS_DEPTH_LOG2 = 2;
   localparam integer COUNT_WIDTH = PGT_TXF_CREDIT_WIDTH;
 
-  // Release time as the descriptor carries it, whole seconds above
-  // nanoseconds
-  localparam integer REL_NS_WIDTH = PGT_RELEASE_WIDTH - 1;
-  localparam integer REL_SEC_HALF = PGT_SEC_WIDTH / 2;
-  localparam integer REL_FULL_WIDTH = PGT_SEC_WIDTH + REL_NS_WIDTH;
-
   // Core cycles that a finished read keeps the port busy for low-power idle,
   // so that the level covers the frame until its descriptor has crossed
   localparam integer SENDING_WIDTH = 4;
@@ -102,7 +96,7 @@ module pgt_tx_bridge (
   input wire txw_last;
   input wire [PGT_WORD_WIDTH-1:0] txw_data;
   input wire txw_timed;
-  input wire [PGT_RELEASE_WIDTH-1:0] txw_release;
+  input wire [PGT_RELEASE_FULL_WIDTH-1:0] txw_release;
   output wire [PGT_PATHS-1:0] txw_credit;
   input wire [PGT_PATHS-1:0] ctx_busy;
   input wire [PGT_PATHS-1:0] ctx_timed;
@@ -137,89 +131,80 @@ module pgt_tx_bridge (
   output wire [PGT_PATHS-1:0] evt_tx_frame;
 
   // Resets
-  reg                         txb_enable_q;
-  wire                        txb_joint_rst_n;
-  wire                        txb_port_rst_n;
-  wire                        txb_core_rst_n;
-  wire                        txb_count_rst_n;
+  reg                               txb_enable_q;
+  wire                              txb_joint_rst_n;
+  wire                              txb_port_rst_n;
+  wire                              txb_core_rst_n;
+  wire                              txb_count_rst_n;
 
   // Input word
-  reg                         txb_valid_s1;
-  reg                         txb_path_s1;
-  reg                         txb_first_s1;
-  reg                         txb_last_s1;
-  reg  [               127:0] txb_data_s1;
-  reg                         txb_timed_s1;
-  reg  [    REL_NS_WIDTH-1:0] txb_release_ns_s1;
-  reg  [    REL_SEC_HALF-1:0] txb_release_low_s1;
-  reg  [    REL_SEC_HALF-1:0] txb_release_high_s1;
-  reg                         txb_release_carry_s1;
-  reg                         txb_release_borrow_s1;
-  wire                        txb_release_other;
-  wire                        txb_release_later;
-  wire [      REL_SEC_HALF:0] txb_release_up;
-  wire [      REL_SEC_HALF:0] txb_release_down;
-  wire [  REL_FULL_WIDTH-1:0] txb_release_full;
+  reg                               txb_valid_s1;
+  reg                               txb_path_s1;
+  reg                               txb_first_s1;
+  reg                               txb_last_s1;
+  reg  [                     127:0] txb_data_s1;
+  reg                               txb_timed_s1;
+  reg  [PGT_RELEASE_FULL_WIDTH-1:0] txb_release_s1;
 
   // Write ready and fill levels are only checked. Credits keep every word
   // write within the free space, and the frame count bounds the descriptors.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [                 1:0] txb_fifo_wr_ready;
-  wire [                 1:0] txb_desc_wr_ready;
-  wire [2*TXF_USED_WIDTH-1:0] txb_fifo_wr_used;
-  wire [2*TXD_USED_WIDTH-1:0] txb_desc_wr_used;
-  wire [2*TXD_USED_WIDTH-1:0] txb_desc_rd_used;
-  wire [                 2:0] txb_ets_wr_used;
-  wire [                 2:0] txb_ets_rd_used;
+  wire [                       1:0] txb_fifo_wr_ready;
+  wire [                       1:0] txb_desc_wr_ready;
+  wire [      2*TXF_USED_WIDTH-1:0] txb_fifo_wr_used;
+  wire [      2*TXD_USED_WIDTH-1:0] txb_desc_wr_used;
+  wire [      2*TXD_USED_WIDTH-1:0] txb_desc_rd_used;
+  wire [                       2:0] txb_ets_wr_used;
+  wire [                       2:0] txb_ets_rd_used;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Express and preemptable paths, index PGT_PATH_*
-  wire [                 1:0] txb_fifo_wr_valid;
-  wire [     2*TXF_WIDTH-1:0] txb_fifo_wr_data;
-  wire [                 1:0] txb_fifo_rd_valid;
-  wire [                 1:0] txb_fifo_rd_ready;
-  wire [     2*TXF_WIDTH-1:0] txb_fifo_rd_data;
-  wire [2*TXF_USED_WIDTH-1:0] txb_fifo_rd_used;
-  wire [                 1:0] txb_desc_wr_valid;
-  wire [     2*TXD_WIDTH-1:0] txb_desc_wr_data;
-  wire [                 1:0] txb_desc_rd_valid;
-  wire [                 1:0] txb_desc_rd_ready;
-  wire [     2*TXD_WIDTH-1:0] txb_desc_rd_data;
-  wire [   2*COUNT_WIDTH-1:0] txb_read_count_gray;
-  wire [                 1:0] txb_client_valid;
-  wire [    2*DATA_WIDTH-1:0] txb_client_data;
-  wire [    2*KEEP_WIDTH-1:0] txb_client_keep;
-  wire [                 1:0] txb_client_last;
-  wire [                 1:0] txb_client_error;
-  wire [                 1:0] txb_client_ready;
-  wire [                 1:0] txb_stamp_valid;
-  wire [                 5:0] txb_stamp_class;
-  wire [                63:0] txb_stamp_ns;
-  wire [                 1:0] txb_underrun;
-  wire [                 1:0] txb_idle;
+  wire [                       1:0] txb_fifo_wr_valid;
+  wire [           2*TXF_WIDTH-1:0] txb_fifo_wr_data;
+  wire [                       1:0] txb_fifo_rd_valid;
+  wire [                       1:0] txb_fifo_rd_ready;
+  wire [           2*TXF_WIDTH-1:0] txb_fifo_rd_data;
+  wire [      2*TXF_USED_WIDTH-1:0] txb_fifo_rd_used;
+  wire [                       1:0] txb_desc_wr_valid;
+  wire [           2*TXD_WIDTH-1:0] txb_desc_wr_data;
+  wire [                       1:0] txb_desc_rd_valid;
+  wire [                       1:0] txb_desc_rd_ready;
+  wire [           2*TXD_WIDTH-1:0] txb_desc_rd_data;
+  wire [         2*COUNT_WIDTH-1:0] txb_read_count_gray;
+  wire [                       1:0] txb_client_valid;
+  wire [          2*DATA_WIDTH-1:0] txb_client_data;
+  wire [          2*KEEP_WIDTH-1:0] txb_client_keep;
+  wire [                       1:0] txb_client_last;
+  wire [                       1:0] txb_client_error;
+  wire [                       1:0] txb_client_ready;
+  wire [                       1:0] txb_stamp_valid;
+  wire [                       5:0] txb_stamp_class;
+  wire [                      63:0] txb_stamp_ns;
+  wire [                       1:0] txb_underrun;
+  wire [                       1:0] txb_idle;
 
   // Egress timestamp records
-  wire [  PGT_TIME_WIDTH-1:0] txb_port_time;
-  wire                        txb_port_time_valid;
-  wire [                 1:0] txb_records_valid;
-  wire [ 2*PGT_ETS_WIDTH-1:0] txb_records;
-  wire                        txb_record_path;
-  wire                        txb_ets_wr_valid;
-  wire                        txb_ets_wr_ready;
-  wire [   PGT_ETS_WIDTH-1:0] txb_ets_wr_data;
+  wire [        PGT_TIME_WIDTH-1:0] txb_port_time;
+  wire                              txb_port_time_valid;
+  wire [                       1:0] txb_records_valid;
+  wire [       2*PGT_ETS_WIDTH-1:0] txb_records;
+  wire                              txb_record_path;
+  wire                              txb_ets_wr_valid;
+  wire                              txb_ets_wr_ready;
+  wire [         PGT_ETS_WIDTH-1:0] txb_ets_wr_data;
 
   // Levels
-  wire                        txb_hold_sync;
-  wire                        txb_lpi_sync;
-  wire                        txb_sending;
-  reg  [   SENDING_WIDTH-1:0] txb_sending_count;
-  reg                         txb_sending_level;
-  wire                        txb_sending_sync;
-  reg                         txb_lpi_req;
-  wire                        txb_underrun_busy;
-  reg  [                 1:0] txb_underrun_count;
-  wire                        txb_underrun_send;
-  wire [                 1:0] txb_frame_done;
+  wire                              txb_hold_sync;
+  wire                              txb_lpi_sync;
+  wire                              txb_sending;
+  reg  [         SENDING_WIDTH-1:0] txb_sending_count;
+  reg                               txb_sending_level;
+  wire                              txb_sending_sync;
+  reg                               txb_lpi_req;
+  wire                              txb_underrun_busy;
+  reg  [                       1:0] txb_underrun_count;
+  wire                              txb_underrun_send;
+  wire [                       1:0] txb_frame_done;
 
   // Join the resets. A reset of either domain, or a disabled port, resets the
   // FIFOs and the port-side datapath on both sides, and the core side is
@@ -256,18 +241,6 @@ module pgt_tx_bridge (
       .rst_n_out(txb_count_rst_n)
   );
 
-  // Place the release in a whole second of the core time
-  //
-  // The read bus carries only bit 0 of the release seconds. A release lies
-  // within one second of the time its header is read, so a bit 0 that differs
-  // from the core time's means the next second when the nanoseconds are
-  // smaller, and the previous second otherwise. The port side then compares
-  // whole seconds, so a time step of any size is seen there.
-  assign txb_release_other = txw_release[REL_NS_WIDTH] ^ ptp_time[PGT_NS_WIDTH];
-  assign txb_release_later = (txw_release[REL_NS_WIDTH-1:0] < ptp_time[REL_NS_WIDTH-1:0]);
-  assign txb_release_up = {1'b0, ptp_time[PGT_NS_WIDTH+:REL_SEC_HALF]} + 1'b1;
-  assign txb_release_down = {1'b0, ptp_time[PGT_NS_WIDTH+:REL_SEC_HALF]} - 1'b1;
-
   // Register the read bus
   always @(posedge slice_clk or negedge txb_core_rst_n) begin
     if (!txb_core_rst_n) begin
@@ -277,11 +250,7 @@ module pgt_tx_bridge (
       txb_last_s1 <= 1'b0;
       txb_data_s1 <= 128'd0;
       txb_timed_s1 <= 1'b0;
-      txb_release_ns_s1 <= {REL_NS_WIDTH{1'b0}};
-      txb_release_low_s1 <= {REL_SEC_HALF{1'b0}};
-      txb_release_high_s1 <= {REL_SEC_HALF{1'b0}};
-      txb_release_carry_s1 <= 1'b0;
-      txb_release_borrow_s1 <= 1'b0;
+      txb_release_s1 <= {PGT_RELEASE_FULL_WIDTH{1'b0}};
     end else begin
       txb_valid_s1 <= txw_valid;
       if (txw_valid) begin
@@ -292,31 +261,10 @@ module pgt_tx_bridge (
         txb_timed_s1 <= txw_timed;
       end
       if (txw_valid && txw_first) begin
-        txb_release_ns_s1 <= txw_release[REL_NS_WIDTH-1:0];
-        if (!txb_release_other) begin
-          txb_release_low_s1 <= ptp_time[PGT_NS_WIDTH+:REL_SEC_HALF];
-        end else if (txb_release_later) begin
-          txb_release_low_s1 <= txb_release_up[REL_SEC_HALF-1:0];
-        end else begin
-          txb_release_low_s1 <= txb_release_down[REL_SEC_HALF-1:0];
-        end
-        txb_release_high_s1 <= ptp_time[PGT_NS_WIDTH+REL_SEC_HALF+:REL_SEC_HALF];
-        txb_release_carry_s1 <= txb_release_other & txb_release_later &
-            txb_release_up[REL_SEC_HALF];
-        txb_release_borrow_s1 <= txb_release_other & ~txb_release_later &
-            txb_release_down[REL_SEC_HALF];
+        txb_release_s1 <= txw_release;
       end
     end
   end
-
-  // Finish the seconds on the way into the descriptor FIFO
-  assign txb_release_full = {
-    txb_release_high_s1 +
-        (txb_release_carry_s1 ? {{(REL_SEC_HALF - 1) {1'b0}}, 1'b1} :
-         txb_release_borrow_s1 ? {REL_SEC_HALF{1'b1}} : {REL_SEC_HALF{1'b0}}),
-    txb_release_low_s1,
-    txb_release_ns_s1
-  };
 
   assign txb_client_ready = {tx_p_ready, tx_e_ready};
 
@@ -333,7 +281,7 @@ module pgt_tx_bridge (
           .word_last      (txb_last_s1),
           .word_data      (txb_data_s1),
           .word_timed     (txb_timed_s1),
-          .word_release   (txb_release_full),
+          .word_release   (txb_release_s1),
           .cfg_backbone   (cfg_backbone),
           .fifo_wr_valid  (txb_fifo_wr_valid[path]),
           .fifo_wr_data   (txb_fifo_wr_data[path*TXF_WIDTH+:TXF_WIDTH]),
@@ -399,7 +347,9 @@ module pgt_tx_bridge (
           .desc_rd_ready(txb_desc_rd_ready[path]),
           .desc_rd_data(txb_desc_rd_data[path*TXD_WIDTH+:TXD_WIDTH]),
           .read_count_gray(txb_read_count_gray[path*COUNT_WIDTH+:COUNT_WIDTH]),
-          .port_time({txb_port_time[PGT_NS_WIDTH+:PGT_SEC_WIDTH], txb_port_time[REL_NS_WIDTH-1:0]}),
+          .port_time({
+            txb_port_time[PGT_NS_WIDTH+:PGT_SEC_WIDTH], txb_port_time[PGT_RELEASE_NS_WIDTH-1:0]
+          }),
           .port_time_valid(txb_port_time_valid),
           .client_valid(txb_client_valid[path]),
           .client_data(txb_client_data[path*DATA_WIDTH+:DATA_WIDTH]),

@@ -18,7 +18,7 @@ module pgt_tx_bridge_lockstep #(
     input         txw_last,
     input [127:0] txw_data,
     input         txw_timed,
-    input [ 30:0] txw_release,
+    input [ 77:0] txw_release,
     input [  1:0] ctx_busy,
     input [  1:0] ctx_timed,
     input         cfg_port_enable,

@@ -1,35 +1,57 @@
 // Buffer cell allocator
 
 module pgt_buf_alloc (
-    input clk,
-    input rst_n,
-
-    input      [ 7:0] alc_req,
-    input      [ 7:0] alc_first,
-    input      [79:0] alc_prev,
-    output reg [ 7:0] alc_ack,
-    output reg [ 7:0] alc_ok,
-    output reg [79:0] alc_cell,
-
-    input       buf_free_valid,
-    input [9:0] buf_free_cell,
-
-    output reg       buf_link_write_valid,
-    output reg [9:0] buf_link_write_address,
-    output reg [9:0] buf_link_write_data,
-
-    input [10:0] cfg_bank_low,
-    input [10:0] cfg_bank_high,
-    input [ 7:0] cfg_bank_wake_lead,
-    input [ 7:0] cfg_bank_holdoff,
-
-    output reg [ 7:0] bank_sleep,
-    output reg [ 7:0] bank_usable,
-    output            bank_busy,
-    output reg [10:0] free_cells
+    clk,
+    rst_n,
+    alc_req,
+    alc_first,
+    alc_prev,
+    alc_ack,
+    alc_ok,
+    alc_cell,
+    buf_free_valid,
+    buf_free_cell,
+    buf_link_write_valid,
+    buf_link_write_address,
+    buf_link_write_data,
+    cfg_bank_low,
+    cfg_bank_high,
+    cfg_bank_wake_lead,
+    cfg_bank_holdoff,
+    bank_sleep,
+    bank_usable,
+    bank_busy,
+    free_cells
 );
 
   `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [PGT_PORTS-1:0] alc_req;
+  input wire [PGT_PORTS-1:0] alc_first;
+  input wire [PGT_PORTS*PGT_CELL_WIDTH-1:0] alc_prev;
+  output reg [PGT_PORTS-1:0] alc_ack;
+  output reg [PGT_PORTS-1:0] alc_ok;
+  output reg [PGT_PORTS*PGT_CELL_WIDTH-1:0] alc_cell;
+
+  input wire buf_free_valid;
+  input wire [PGT_CELL_WIDTH-1:0] buf_free_cell;
+
+  output reg buf_link_write_valid;
+  output reg [PGT_CELL_WIDTH-1:0] buf_link_write_address;
+  output reg [PGT_CELL_WIDTH-1:0] buf_link_write_data;
+
+  input wire [PGT_FREE_CELLS_WIDTH-1:0] cfg_bank_low;
+  input wire [PGT_FREE_CELLS_WIDTH-1:0] cfg_bank_high;
+  input wire [PGT_BANK_TIMER_WIDTH-1:0] cfg_bank_wake_lead;
+  input wire [PGT_BANK_TIMER_WIDTH-1:0] cfg_bank_holdoff;
+
+  output reg [PGT_BANKS-1:0] bank_sleep;
+  output reg [PGT_BANKS-1:0] bank_usable;
+  output wire bank_busy;
+  output reg [PGT_FREE_CELLS_WIDTH-1:0] free_cells;
 
   localparam integer GROUP_BITS = 8;
   localparam integer GROUPS = PGT_CELLS_PER_BANK / GROUP_BITS;

@@ -1,24 +1,36 @@
 // Buffer data banks
 
 module pgt_buf_banks (
-    input clk,
-    input rst_n,
-
-    input         buf_write_valid,
-    input [  2:0] buf_write_bank,
-    input [  9:0] buf_write_address,
-    input [127:0] buf_write_data,
-
-    input       buf_read_valid,
-    input [2:0] buf_read_bank,
-    input [9:0] buf_read_address,
-
-    input [7:0] bank_sleep,
-
-    output [127:0] buf_read_data
+    clk,
+    rst_n,
+    buf_write_valid,
+    buf_write_bank,
+    buf_write_address,
+    buf_write_data,
+    buf_read_valid,
+    buf_read_bank,
+    buf_read_address,
+    bank_sleep,
+    buf_read_data
 );
 
   `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire buf_write_valid;
+  input wire [PGT_BANK_WIDTH-1:0] buf_write_bank;
+  input wire [PGT_BANK_ADDR_WIDTH-1:0] buf_write_address;
+  input wire [PGT_WORD_WIDTH-1:0] buf_write_data;
+
+  input wire buf_read_valid;
+  input wire [PGT_BANK_WIDTH-1:0] buf_read_bank;
+  input wire [PGT_BANK_ADDR_WIDTH-1:0] buf_read_address;
+
+  input wire [PGT_BANKS-1:0] bank_sleep;
+
+  output wire [PGT_WORD_WIDTH-1:0] buf_read_data;
 
   wire [PGT_BANKS*PGT_WORD_WIDTH-1:0] buf_bank_data;
   reg  [          PGT_BANK_WIDTH-1:0] buf_read_bank_q;

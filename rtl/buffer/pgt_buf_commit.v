@@ -1,54 +1,92 @@
 // Buffer commit pipeline
 
 module pgt_buf_commit (
-    input clk,
-    input rst_n,
-
-    input          cmt_valid,
-    output         cmt_ready,
-    input  [161:0] cmt_data,
-
-    input [7:0] buf_port_enable,
-    input [7:0] buf_abort,
-    input [7:0] buf_hold_full,
-    input [7:0] buf_hold_taken,
-
-    input [64*11-1:0] buf_queue_cells,
-    input [64*11-1:0] cfg_queue_threshold,
-    input [     11:0] free_desc,
-
-    output       buf_reserve_valid,
-    output [2:0] buf_reserve_class,
-    output [7:0] buf_reserve_mask,
-    output [3:0] buf_reserve_cells,
-
-    output         buf_hdr_valid,
-    output [ 12:0] buf_hdr_addr,
-    output [127:0] buf_hdr_data,
-    input          buf_hdr_done,
-
-    output       buf_op_valid,
-    input        buf_op_ready,
-    output       buf_op_set,
-    output [9:0] buf_op_first,
-    output [3:0] buf_op_cells,
-    output [2:0] buf_op_count,
-
-    output        buf_enq_valid,
-    input         buf_enq_ready,
-    output [ 5:0] buf_enq_queue,
-    output [ 9:0] buf_enq_first,
-    output [10:0] buf_enq_length,
-    output [ 3:0] buf_enq_cells,
-    output        buf_enq_rtag,
-    output        buf_enq_seq_valid,
-
-    output reg [7:0] evt_drop_queue,
-    output reg [7:0] evt_drop_desc,
-    output reg [7:0] evt_drop_no_port
+    clk,
+    rst_n,
+    cmt_valid,
+    cmt_ready,
+    cmt_data,
+    buf_port_enable,
+    buf_abort,
+    buf_hold_full,
+    buf_hold_taken,
+    buf_queue_cells,
+    cfg_queue_threshold,
+    free_desc,
+    buf_reserve_valid,
+    buf_reserve_class,
+    buf_reserve_mask,
+    buf_reserve_cells,
+    buf_hdr_valid,
+    buf_hdr_addr,
+    buf_hdr_data,
+    buf_hdr_done,
+    buf_op_valid,
+    buf_op_ready,
+    buf_op_set,
+    buf_op_first,
+    buf_op_cells,
+    buf_op_count,
+    buf_enq_valid,
+    buf_enq_ready,
+    buf_enq_queue,
+    buf_enq_first,
+    buf_enq_length,
+    buf_enq_cells,
+    buf_enq_rtag,
+    buf_enq_seq_valid,
+    evt_drop_queue,
+    evt_drop_desc,
+    evt_drop_no_port
 );
 
   `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire cmt_valid;
+  output wire cmt_ready;
+  input wire [PGT_CMT_WIDTH-1:0] cmt_data;
+
+  input wire [PGT_PORTS-1:0] buf_port_enable;
+  input wire [PGT_PORTS-1:0] buf_abort;
+  input wire [PGT_PORTS-1:0] buf_hold_full;
+  input wire [PGT_PORTS-1:0] buf_hold_taken;
+
+  input wire [PGT_QUEUES*PGT_QUEUE_CELLS_WIDTH-1:0] buf_queue_cells;
+  input wire [PGT_QUEUES*PGT_QUEUE_CELLS_WIDTH-1:0] cfg_queue_threshold;
+  input wire [PGT_FREE_DESC_WIDTH-1:0] free_desc;
+
+  output wire buf_reserve_valid;
+  output wire [PGT_CLASS_WIDTH-1:0] buf_reserve_class;
+  output wire [PGT_PORTS-1:0] buf_reserve_mask;
+  output wire [PGT_CELL_COUNT_WIDTH-1:0] buf_reserve_cells;
+
+  output wire buf_hdr_valid;
+  output wire [PGT_WORD_ADDR_WIDTH-1:0] buf_hdr_addr;
+  output wire [PGT_WORD_WIDTH-1:0] buf_hdr_data;
+  input wire buf_hdr_done;
+
+  output wire buf_op_valid;
+  input wire buf_op_ready;
+  output wire buf_op_set;
+  output wire [PGT_CELL_WIDTH-1:0] buf_op_first;
+  output wire [PGT_CELL_COUNT_WIDTH-1:0] buf_op_cells;
+  output wire [PGT_REFCOUNT_WIDTH-1:0] buf_op_count;
+
+  output wire buf_enq_valid;
+  input wire buf_enq_ready;
+  output wire [PGT_QUEUE_WIDTH-1:0] buf_enq_queue;
+  output wire [PGT_CELL_WIDTH-1:0] buf_enq_first;
+  output wire [PGT_LENGTH_WIDTH-1:0] buf_enq_length;
+  output wire [PGT_CELL_COUNT_WIDTH-1:0] buf_enq_cells;
+  output wire buf_enq_rtag;
+  output wire buf_enq_seq_valid;
+
+  output reg [PGT_PORTS-1:0] evt_drop_queue;
+  output reg [PGT_PORTS-1:0] evt_drop_desc;
+  output reg [PGT_PORTS-1:0] evt_drop_no_port;
 
   localparam integer HDR_WIDTH = PGT_HDR_USED;
 

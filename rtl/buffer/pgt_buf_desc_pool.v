@@ -1,18 +1,26 @@
 // Buffer descriptor pool
 
 module pgt_buf_desc_pool (
-    input clk,
-    input rst_n,
-
-    output        buf_slot_valid,
-    output [10:0] buf_slot,
-    input         buf_take,
-
-    input        buf_give_valid,
-    input [10:0] buf_give_slot
+    clk,
+    rst_n,
+    buf_slot_valid,
+    buf_slot,
+    buf_take,
+    buf_give_valid,
+    buf_give_slot
 );
 
   `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  output wire buf_slot_valid;
+  output wire [PGT_DESC_WIDTH-1:0] buf_slot;
+  input wire buf_take;
+
+  input wire buf_give_valid;
+  input wire [PGT_DESC_WIDTH-1:0] buf_give_slot;
 
   reg  [  PGT_DESC_WIDTH:0] buf_fresh;
   reg  [PGT_DESC_WIDTH-1:0] buf_write_pointer;

@@ -1,23 +1,35 @@
 // Buffer free walker
 
 module pgt_buf_free (
-    input clk,
-    input rst_n,
-
-    input        buf_push_valid,
-    input  [9:0] buf_push_first,
-    input  [3:0] buf_push_cells,
-    output       buf_room,
-
-    output       buf_link_read_enable,
-    output [9:0] buf_link_read_address,
-    input  [9:0] buf_link_read_data,
-
-    output reg       buf_free_valid,
-    output reg [9:0] buf_free_cell
+    clk,
+    rst_n,
+    buf_push_valid,
+    buf_push_first,
+    buf_push_cells,
+    buf_room,
+    buf_link_read_enable,
+    buf_link_read_address,
+    buf_link_read_data,
+    buf_free_valid,
+    buf_free_cell
 );
 
   `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire buf_push_valid;
+  input wire [PGT_CELL_WIDTH-1:0] buf_push_first;
+  input wire [PGT_CELL_COUNT_WIDTH-1:0] buf_push_cells;
+  output wire buf_room;
+
+  output wire buf_link_read_enable;
+  output wire [PGT_CELL_WIDTH-1:0] buf_link_read_address;
+  input wire [PGT_CELL_WIDTH-1:0] buf_link_read_data;
+
+  output reg buf_free_valid;
+  output reg [PGT_CELL_WIDTH-1:0] buf_free_cell;
 
   localparam integer DEPTH = 16;
   localparam integer INDEX_WIDTH = 4;

@@ -1,49 +1,83 @@
 // Buffer queues
 
 module pgt_buf_queues (
-    input clk,
-    input rst_n,
-
-    input [7:0] buf_port_enable,
-
-    input       buf_reserve_valid,
-    input [2:0] buf_reserve_class,
-    input [7:0] buf_reserve_mask,
-    input [3:0] buf_reserve_cells,
-
-    input         buf_enq_valid,
-    output        buf_enq_ready,
-    input  [ 5:0] buf_enq_queue,
-    input  [ 9:0] buf_enq_first,
-    input  [10:0] buf_enq_length,
-    input  [ 3:0] buf_enq_cells,
-    input         buf_enq_rtag,
-    input         buf_enq_seq_valid,
-
-    input [ 7:0] buf_deq_valid,
-    input [23:0] buf_deq_class,
-
-    input       buf_release_valid,
-    input [5:0] buf_release_queue,
-    input [3:0] buf_release_cells,
-
-    output reg       buf_flush_valid,
-    input            buf_flush_ready,
-    output reg [5:0] buf_flush_queue,
-    output reg [9:0] buf_flush_first,
-    output reg [3:0] buf_flush_cells,
-
-    output     [     63:0] buf_head_valid,
-    output     [64*10-1:0] buf_head_first,
-    output     [64*11-1:0] buf_head_length,
-    output     [ 64*4-1:0] buf_head_cells,
-    output     [     63:0] buf_head_rtag,
-    output     [     63:0] buf_head_seq_valid,
-    output     [64*11-1:0] buf_queue_cells,
-    output reg [     11:0] free_desc
+    clk,
+    rst_n,
+    buf_port_enable,
+    buf_reserve_valid,
+    buf_reserve_class,
+    buf_reserve_mask,
+    buf_reserve_cells,
+    buf_enq_valid,
+    buf_enq_ready,
+    buf_enq_queue,
+    buf_enq_first,
+    buf_enq_length,
+    buf_enq_cells,
+    buf_enq_rtag,
+    buf_enq_seq_valid,
+    buf_deq_valid,
+    buf_deq_class,
+    buf_release_valid,
+    buf_release_queue,
+    buf_release_cells,
+    buf_flush_valid,
+    buf_flush_ready,
+    buf_flush_queue,
+    buf_flush_first,
+    buf_flush_cells,
+    buf_head_valid,
+    buf_head_first,
+    buf_head_length,
+    buf_head_cells,
+    buf_head_rtag,
+    buf_head_seq_valid,
+    buf_queue_cells,
+    free_desc
 );
 
   `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [PGT_PORTS-1:0] buf_port_enable;
+
+  input wire buf_reserve_valid;
+  input wire [PGT_CLASS_WIDTH-1:0] buf_reserve_class;
+  input wire [PGT_PORTS-1:0] buf_reserve_mask;
+  input wire [PGT_CELL_COUNT_WIDTH-1:0] buf_reserve_cells;
+
+  input wire buf_enq_valid;
+  output wire buf_enq_ready;
+  input wire [PGT_QUEUE_WIDTH-1:0] buf_enq_queue;
+  input wire [PGT_CELL_WIDTH-1:0] buf_enq_first;
+  input wire [PGT_LENGTH_WIDTH-1:0] buf_enq_length;
+  input wire [PGT_CELL_COUNT_WIDTH-1:0] buf_enq_cells;
+  input wire buf_enq_rtag;
+  input wire buf_enq_seq_valid;
+
+  input wire [PGT_PORTS-1:0] buf_deq_valid;
+  input wire [PGT_PORTS*PGT_CLASS_WIDTH-1:0] buf_deq_class;
+
+  input wire buf_release_valid;
+  input wire [PGT_QUEUE_WIDTH-1:0] buf_release_queue;
+  input wire [PGT_CELL_COUNT_WIDTH-1:0] buf_release_cells;
+
+  output reg buf_flush_valid;
+  input wire buf_flush_ready;
+  output reg [PGT_QUEUE_WIDTH-1:0] buf_flush_queue;
+  output reg [PGT_CELL_WIDTH-1:0] buf_flush_first;
+  output reg [PGT_CELL_COUNT_WIDTH-1:0] buf_flush_cells;
+
+  output wire [PGT_QUEUES-1:0] buf_head_valid;
+  output wire [PGT_QUEUES*PGT_CELL_WIDTH-1:0] buf_head_first;
+  output wire [PGT_QUEUES*PGT_LENGTH_WIDTH-1:0] buf_head_length;
+  output wire [PGT_QUEUES*PGT_CELL_COUNT_WIDTH-1:0] buf_head_cells;
+  output wire [PGT_QUEUES-1:0] buf_head_rtag;
+  output wire [PGT_QUEUES-1:0] buf_head_seq_valid;
+  output wire [PGT_QUEUES*PGT_QUEUE_CELLS_WIDTH-1:0] buf_queue_cells;
+  output reg [PGT_FREE_DESC_WIDTH-1:0] free_desc;
 
   localparam integer ENTRY_WIDTH = PGT_CELL_WIDTH + PGT_LENGTH_WIDTH + PGT_CELL_COUNT_WIDTH + 2;
   localparam integer COUNT_WIDTH = PGT_QUEUE_CELLS_WIDTH;

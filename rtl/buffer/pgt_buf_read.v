@@ -1,71 +1,123 @@
 // Buffer read engine
 
 module pgt_buf_read (
-    input clk,
-    input rst_n,
-
-    input [7:0] buf_port_enable,
-    input [7:0] buf_abort,
-    input [7:0] txb_abort,
-    input       buf_room,
-
-    input  [  7:0] egr_start_valid,
-    output [  7:0] egr_start_ready,
-    input  [ 23:0] egr_start_class,
-    input  [  7:0] egr_start_path,
-    input  [  7:0] egr_start_timed,
-    input  [623:0] egr_start_release,
-    output [ 15:0] ctx_busy,
-    output [ 15:0] ctx_timed,
-
-    input [     63:0] buf_head_valid,
-    input [64*10-1:0] buf_head_first,
-    input [64*11-1:0] buf_head_length,
-    input [ 64*4-1:0] buf_head_cells,
-
-    output [ 7:0] buf_deq_valid,
-    output [23:0] buf_deq_class,
-
-    input        buf_pick_valid,
-    input  [2:0] buf_pick_bank,
-    input        buf_pick_wins,
-    output       buf_grant_valid,
-    output [2:0] buf_grant_bank,
-    output       buf_grant_denied,
-
-    output reg         buf_bank_read_valid,
-    output reg [  2:0] buf_bank_read_bank,
-    output reg [  9:0] buf_bank_read_address,
-    input      [127:0] buf_bank_read_data,
-
-    output       buf_link_read_enable,
-    output [9:0] buf_link_read_address,
-    input  [9:0] buf_link_read_data,
-
-    output reg       buf_read_release_valid,
-    output reg [5:0] buf_read_release_queue,
-    output reg [9:0] buf_read_release_first,
-    output reg [3:0] buf_read_release_cells,
-
-    output reg       buf_abort_release_valid,
-    input            buf_abort_release_ready,
-    output reg [5:0] buf_abort_release_queue,
-    output reg [9:0] buf_abort_release_first,
-    output reg [3:0] buf_abort_release_cells,
-
-    input [15:0] txw_credit,
-
-    output     [  7:0] txw_valid,
-    output             txw_path,
-    output             txw_first,
-    output             txw_last,
-    output reg [127:0] txw_data,
-    output reg         txw_timed,
-    output reg [ 77:0] txw_release,
-    output reg [ 15:0] evt_tx_frame
+    clk,
+    rst_n,
+    buf_port_enable,
+    buf_abort,
+    txb_abort,
+    buf_room,
+    egr_start_valid,
+    egr_start_ready,
+    egr_start_class,
+    egr_start_path,
+    egr_start_timed,
+    egr_start_release,
+    ctx_busy,
+    ctx_timed,
+    buf_head_valid,
+    buf_head_first,
+    buf_head_length,
+    buf_head_cells,
+    buf_deq_valid,
+    buf_deq_class,
+    buf_pick_valid,
+    buf_pick_bank,
+    buf_pick_wins,
+    buf_grant_valid,
+    buf_grant_bank,
+    buf_grant_denied,
+    buf_bank_read_valid,
+    buf_bank_read_bank,
+    buf_bank_read_address,
+    buf_bank_read_data,
+    buf_link_read_enable,
+    buf_link_read_address,
+    buf_link_read_data,
+    buf_read_release_valid,
+    buf_read_release_queue,
+    buf_read_release_first,
+    buf_read_release_cells,
+    buf_abort_release_valid,
+    buf_abort_release_ready,
+    buf_abort_release_queue,
+    buf_abort_release_first,
+    buf_abort_release_cells,
+    txw_credit,
+    txw_valid,
+    txw_path,
+    txw_first,
+    txw_last,
+    txw_data,
+    txw_timed,
+    txw_release,
+    evt_tx_frame
 );
 
   `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [PGT_PORTS-1:0] buf_port_enable;
+  input wire [PGT_PORTS-1:0] buf_abort;
+  input wire [PGT_PORTS-1:0] txb_abort;
+  input wire buf_room;
+
+  input wire [PGT_PORTS-1:0] egr_start_valid;
+  output wire [PGT_PORTS-1:0] egr_start_ready;
+  input wire [PGT_PORTS*PGT_CLASS_WIDTH-1:0] egr_start_class;
+  input wire [PGT_PORTS-1:0] egr_start_path;
+  input wire [PGT_PORTS-1:0] egr_start_timed;
+  input wire [PGT_PORTS*PGT_RELEASE_FULL_WIDTH-1:0] egr_start_release;
+  output wire [PGT_PORTS*PGT_PATHS-1:0] ctx_busy;
+  output wire [PGT_PORTS*PGT_PATHS-1:0] ctx_timed;
+
+  input wire [PGT_QUEUES-1:0] buf_head_valid;
+  input wire [PGT_QUEUES*PGT_CELL_WIDTH-1:0] buf_head_first;
+  input wire [PGT_QUEUES*PGT_LENGTH_WIDTH-1:0] buf_head_length;
+  input wire [PGT_QUEUES*PGT_CELL_COUNT_WIDTH-1:0] buf_head_cells;
+
+  output wire [PGT_PORTS-1:0] buf_deq_valid;
+  output wire [PGT_PORTS*PGT_CLASS_WIDTH-1:0] buf_deq_class;
+
+  input wire buf_pick_valid;
+  input wire [PGT_BANK_WIDTH-1:0] buf_pick_bank;
+  input wire buf_pick_wins;
+  output wire buf_grant_valid;
+  output wire [PGT_BANK_WIDTH-1:0] buf_grant_bank;
+  output wire buf_grant_denied;
+
+  output reg buf_bank_read_valid;
+  output reg [PGT_BANK_WIDTH-1:0] buf_bank_read_bank;
+  output reg [PGT_BANK_ADDR_WIDTH-1:0] buf_bank_read_address;
+  input wire [PGT_WORD_WIDTH-1:0] buf_bank_read_data;
+
+  output wire buf_link_read_enable;
+  output wire [PGT_CELL_WIDTH-1:0] buf_link_read_address;
+  input wire [PGT_CELL_WIDTH-1:0] buf_link_read_data;
+
+  output reg buf_read_release_valid;
+  output reg [PGT_QUEUE_WIDTH-1:0] buf_read_release_queue;
+  output reg [PGT_CELL_WIDTH-1:0] buf_read_release_first;
+  output reg [PGT_CELL_COUNT_WIDTH-1:0] buf_read_release_cells;
+
+  output reg buf_abort_release_valid;
+  input wire buf_abort_release_ready;
+  output reg [PGT_QUEUE_WIDTH-1:0] buf_abort_release_queue;
+  output reg [PGT_CELL_WIDTH-1:0] buf_abort_release_first;
+  output reg [PGT_CELL_COUNT_WIDTH-1:0] buf_abort_release_cells;
+
+  input wire [PGT_PORTS*PGT_PATHS-1:0] txw_credit;
+
+  output wire [PGT_PORTS-1:0] txw_valid;
+  output wire txw_path;
+  output wire txw_first;
+  output wire txw_last;
+  output reg [PGT_WORD_WIDTH-1:0] txw_data;
+  output reg txw_timed;
+  output reg [PGT_RELEASE_FULL_WIDTH-1:0] txw_release;
+  output reg [PGT_PORTS*PGT_PATHS-1:0] evt_tx_frame;
 
   localparam integer LEFT_WIDTH = 7;
   localparam integer LEAD_WIDTH = 2;

@@ -1,45 +1,75 @@
 // Buffer reference counts
 
 module pgt_buf_refcount (
-    input clk,
-    input rst_n,
-
-    input       buf_read_release_valid,
-    input [5:0] buf_read_release_queue,
-    input [9:0] buf_read_release_first,
-    input [3:0] buf_read_release_cells,
-
-    input        buf_commit_op_valid,
-    output       buf_commit_op_ready,
-    input        buf_commit_op_set,
-    input  [9:0] buf_commit_op_first,
-    input  [3:0] buf_commit_op_cells,
-    input  [2:0] buf_commit_op_count,
-
-    input        buf_abort_release_valid,
-    output       buf_abort_release_ready,
-    input  [5:0] buf_abort_release_queue,
-    input  [9:0] buf_abort_release_first,
-    input  [3:0] buf_abort_release_cells,
-
-    input        buf_flush_release_valid,
-    output       buf_flush_release_ready,
-    input  [5:0] buf_flush_release_queue,
-    input  [9:0] buf_flush_release_first,
-    input  [3:0] buf_flush_release_cells,
-
-    input buf_room,
-
-    output       buf_release_valid,
-    output [5:0] buf_release_queue,
-    output [3:0] buf_release_cells,
-
-    output reg       buf_free_push_valid,
-    output reg [9:0] buf_free_push_first,
-    output reg [3:0] buf_free_push_cells
+    clk,
+    rst_n,
+    buf_read_release_valid,
+    buf_read_release_queue,
+    buf_read_release_first,
+    buf_read_release_cells,
+    buf_commit_op_valid,
+    buf_commit_op_ready,
+    buf_commit_op_set,
+    buf_commit_op_first,
+    buf_commit_op_cells,
+    buf_commit_op_count,
+    buf_abort_release_valid,
+    buf_abort_release_ready,
+    buf_abort_release_queue,
+    buf_abort_release_first,
+    buf_abort_release_cells,
+    buf_flush_release_valid,
+    buf_flush_release_ready,
+    buf_flush_release_queue,
+    buf_flush_release_first,
+    buf_flush_release_cells,
+    buf_room,
+    buf_release_valid,
+    buf_release_queue,
+    buf_release_cells,
+    buf_free_push_valid,
+    buf_free_push_first,
+    buf_free_push_cells
 );
 
   `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire buf_read_release_valid;
+  input wire [PGT_QUEUE_WIDTH-1:0] buf_read_release_queue;
+  input wire [PGT_CELL_WIDTH-1:0] buf_read_release_first;
+  input wire [PGT_CELL_COUNT_WIDTH-1:0] buf_read_release_cells;
+
+  input wire buf_commit_op_valid;
+  output wire buf_commit_op_ready;
+  input wire buf_commit_op_set;
+  input wire [PGT_CELL_WIDTH-1:0] buf_commit_op_first;
+  input wire [PGT_CELL_COUNT_WIDTH-1:0] buf_commit_op_cells;
+  input wire [PGT_REFCOUNT_WIDTH-1:0] buf_commit_op_count;
+
+  input wire buf_abort_release_valid;
+  output wire buf_abort_release_ready;
+  input wire [PGT_QUEUE_WIDTH-1:0] buf_abort_release_queue;
+  input wire [PGT_CELL_WIDTH-1:0] buf_abort_release_first;
+  input wire [PGT_CELL_COUNT_WIDTH-1:0] buf_abort_release_cells;
+
+  input wire buf_flush_release_valid;
+  output wire buf_flush_release_ready;
+  input wire [PGT_QUEUE_WIDTH-1:0] buf_flush_release_queue;
+  input wire [PGT_CELL_WIDTH-1:0] buf_flush_release_first;
+  input wire [PGT_CELL_COUNT_WIDTH-1:0] buf_flush_release_cells;
+
+  input wire buf_room;
+
+  output wire buf_release_valid;
+  output wire [PGT_QUEUE_WIDTH-1:0] buf_release_queue;
+  output wire [PGT_CELL_COUNT_WIDTH-1:0] buf_release_cells;
+
+  output reg buf_free_push_valid;
+  output reg [PGT_CELL_WIDTH-1:0] buf_free_push_first;
+  output reg [PGT_CELL_COUNT_WIDTH-1:0] buf_free_push_cells;
 
   localparam [1:0] OP_SET = 2'd0;
   localparam [1:0] OP_DEC = 2'd1;

@@ -1,34 +1,55 @@
 // Buffer write arbiter
 
 module pgt_buf_write_arb (
-    input clk,
-    input rst_n,
-
-    input  [   7:0] bwr_valid,
-    output [   7:0] bwr_ready,
-    input  [ 103:0] bwr_addr,
-    input  [1023:0] bwr_data,
-
-    input          buf_hdr_valid,
-    input  [ 12:0] buf_hdr_addr,
-    input  [127:0] buf_hdr_data,
-    output         buf_hdr_done,
-
-    output       buf_pick_valid,
-    output [2:0] buf_pick_bank,
-    output       buf_pick_wins,
-    input        buf_read_denied,
-
-    output reg         buf_write_valid,
-    output reg [  2:0] buf_write_bank,
-    output reg [  9:0] buf_write_address,
-    output reg [127:0] buf_write_data,
-
-    output [7:0] buf_hold_full,
-    output [7:0] buf_hold_taken
+    clk,
+    rst_n,
+    bwr_valid,
+    bwr_ready,
+    bwr_addr,
+    bwr_data,
+    buf_hdr_valid,
+    buf_hdr_addr,
+    buf_hdr_data,
+    buf_hdr_done,
+    buf_pick_valid,
+    buf_pick_bank,
+    buf_pick_wins,
+    buf_read_denied,
+    buf_write_valid,
+    buf_write_bank,
+    buf_write_address,
+    buf_write_data,
+    buf_hold_full,
+    buf_hold_taken
 );
 
   `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [PGT_PORTS-1:0] bwr_valid;
+  output wire [PGT_PORTS-1:0] bwr_ready;
+  input wire [PGT_PORTS*PGT_WORD_ADDR_WIDTH-1:0] bwr_addr;
+  input wire [PGT_PORTS*PGT_WORD_WIDTH-1:0] bwr_data;
+
+  input wire buf_hdr_valid;
+  input wire [PGT_WORD_ADDR_WIDTH-1:0] buf_hdr_addr;
+  input wire [PGT_WORD_WIDTH-1:0] buf_hdr_data;
+  output wire buf_hdr_done;
+
+  output wire buf_pick_valid;
+  output wire [PGT_BANK_WIDTH-1:0] buf_pick_bank;
+  output wire buf_pick_wins;
+  input wire buf_read_denied;
+
+  output reg buf_write_valid;
+  output reg [PGT_BANK_WIDTH-1:0] buf_write_bank;
+  output reg [PGT_BANK_ADDR_WIDTH-1:0] buf_write_address;
+  output reg [PGT_WORD_WIDTH-1:0] buf_write_data;
+
+  output wire [PGT_PORTS-1:0] buf_hold_full;
+  output wire [PGT_PORTS-1:0] buf_hold_taken;
 
   reg  [                    PGT_PORTS-1:0] buf_hold_valid;
   reg  [PGT_PORTS*PGT_WORD_ADDR_WIDTH-1:0] buf_hold_addr;

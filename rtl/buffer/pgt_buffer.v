@@ -1,69 +1,121 @@
 // Shared buffer manager
 
 module pgt_buffer (
-    input clk,
-    input rst_n,
-
-    input  [ 7:0] alc_req,
-    input  [ 7:0] alc_first,
-    input  [79:0] alc_prev,
-    output [ 7:0] alc_ack,
-    output [ 7:0] alc_ok,
-    output [79:0] alc_cell,
-
-    input  [   7:0] bwr_valid,
-    output [   7:0] bwr_ready,
-    input  [ 103:0] bwr_addr,
-    input  [1023:0] bwr_data,
-
-    input          cmt_valid,
-    output         cmt_ready,
-    input  [161:0] cmt_data,
-
-    output [     63:0] q_nonempty,
-    output [64*11-1:0] q_head_len,
-    output [     63:0] q_head_rtag,
-    output [     63:0] q_head_seq_valid,
-
-    input  [  7:0] egr_start_valid,
-    output [  7:0] egr_start_ready,
-    input  [ 23:0] egr_start_class,
-    input  [  7:0] egr_start_path,
-    input  [  7:0] egr_start_timed,
-    input  [623:0] egr_start_release,
-    output [ 15:0] ctx_busy,
-    output [ 15:0] ctx_timed,
-
-    output [  7:0] txw_valid,
-    output         txw_path,
-    output         txw_first,
-    output         txw_last,
-    output [127:0] txw_data,
-    output         txw_timed,
-    output [ 77:0] txw_release,
-    input  [ 15:0] txw_credit,
-    input  [  7:0] txb_abort,
-
-    input [      7:0] cfg_port_enable,
-    input [64*11-1:0] cfg_queue_threshold,
-    input [     10:0] cfg_bank_low,
-    input [     10:0] cfg_bank_high,
-    input [      7:0] cfg_bank_wake_lead,
-    input [      7:0] cfg_bank_holdoff,
-
-    output [ 7:0] bank_sleep,
-    output [ 7:0] bank_usable,
-    output        buf_busy,
-    output [10:0] free_cells,
-    output [11:0] free_desc,
-
-    output [ 7:0] evt_drop_queue,
-    output [ 7:0] evt_drop_desc,
-    output [ 7:0] evt_drop_no_port,
-    output [15:0] evt_tx_frame
+    clk,
+    rst_n,
+    alc_req,
+    alc_first,
+    alc_prev,
+    alc_ack,
+    alc_ok,
+    alc_cell,
+    bwr_valid,
+    bwr_ready,
+    bwr_addr,
+    bwr_data,
+    cmt_valid,
+    cmt_ready,
+    cmt_data,
+    q_nonempty,
+    q_head_len,
+    q_head_rtag,
+    q_head_seq_valid,
+    egr_start_valid,
+    egr_start_ready,
+    egr_start_class,
+    egr_start_path,
+    egr_start_timed,
+    egr_start_release,
+    ctx_busy,
+    ctx_timed,
+    txw_valid,
+    txw_path,
+    txw_first,
+    txw_last,
+    txw_data,
+    txw_timed,
+    txw_release,
+    txw_credit,
+    txb_abort,
+    cfg_port_enable,
+    cfg_queue_threshold,
+    cfg_bank_low,
+    cfg_bank_high,
+    cfg_bank_wake_lead,
+    cfg_bank_holdoff,
+    bank_sleep,
+    bank_usable,
+    buf_busy,
+    free_cells,
+    free_desc,
+    evt_drop_queue,
+    evt_drop_desc,
+    evt_drop_no_port,
+    evt_tx_frame
 );
 
   `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [PGT_PORTS-1:0] alc_req;
+  input wire [PGT_PORTS-1:0] alc_first;
+  input wire [PGT_PORTS*PGT_CELL_WIDTH-1:0] alc_prev;
+  output wire [PGT_PORTS-1:0] alc_ack;
+  output wire [PGT_PORTS-1:0] alc_ok;
+  output wire [PGT_PORTS*PGT_CELL_WIDTH-1:0] alc_cell;
+
+  input wire [PGT_PORTS-1:0] bwr_valid;
+  output wire [PGT_PORTS-1:0] bwr_ready;
+  input wire [PGT_PORTS*PGT_WORD_ADDR_WIDTH-1:0] bwr_addr;
+  input wire [PGT_PORTS*PGT_WORD_WIDTH-1:0] bwr_data;
+
+  input wire cmt_valid;
+  output wire cmt_ready;
+  input wire [PGT_CMT_WIDTH-1:0] cmt_data;
+
+  output wire [PGT_QUEUES-1:0] q_nonempty;
+  output wire [PGT_QUEUES*PGT_LENGTH_WIDTH-1:0] q_head_len;
+  output wire [PGT_QUEUES-1:0] q_head_rtag;
+  output wire [PGT_QUEUES-1:0] q_head_seq_valid;
+
+  input wire [PGT_PORTS-1:0] egr_start_valid;
+  output wire [PGT_PORTS-1:0] egr_start_ready;
+  input wire [PGT_PORTS*PGT_CLASS_WIDTH-1:0] egr_start_class;
+  input wire [PGT_PORTS-1:0] egr_start_path;
+  input wire [PGT_PORTS-1:0] egr_start_timed;
+  input wire [PGT_PORTS*PGT_RELEASE_FULL_WIDTH-1:0] egr_start_release;
+  output wire [PGT_PORTS*PGT_PATHS-1:0] ctx_busy;
+  output wire [PGT_PORTS*PGT_PATHS-1:0] ctx_timed;
+
+  output wire [PGT_PORTS-1:0] txw_valid;
+  output wire txw_path;
+  output wire txw_first;
+  output wire txw_last;
+  output wire [PGT_WORD_WIDTH-1:0] txw_data;
+  output wire txw_timed;
+  output wire [PGT_RELEASE_FULL_WIDTH-1:0] txw_release;
+  input wire [PGT_PORTS*PGT_PATHS-1:0] txw_credit;
+  input wire [PGT_PORTS-1:0] txb_abort;
+
+  input wire [PGT_PORTS-1:0] cfg_port_enable;
+  input wire [PGT_QUEUES*PGT_QUEUE_CELLS_WIDTH-1:0] cfg_queue_threshold;
+  input wire [PGT_FREE_CELLS_WIDTH-1:0] cfg_bank_low;
+  input wire [PGT_FREE_CELLS_WIDTH-1:0] cfg_bank_high;
+  input wire [PGT_BANK_TIMER_WIDTH-1:0] cfg_bank_wake_lead;
+  input wire [PGT_BANK_TIMER_WIDTH-1:0] cfg_bank_holdoff;
+
+  output wire [PGT_BANKS-1:0] bank_sleep;
+  output wire [PGT_BANKS-1:0] bank_usable;
+  output wire buf_busy;
+  output wire [PGT_FREE_CELLS_WIDTH-1:0] free_cells;
+  output wire [PGT_FREE_DESC_WIDTH-1:0] free_desc;
+
+  output wire [PGT_PORTS-1:0] evt_drop_queue;
+  output wire [PGT_PORTS-1:0] evt_drop_desc;
+  output wire [PGT_PORTS-1:0] evt_drop_no_port;
+  output wire [PGT_PORTS*PGT_PATHS-1:0] evt_tx_frame;
 
   reg  [                       PGT_PORTS-1:0] buf_port_enable;
   reg  [                       PGT_PORTS-1:0] buf_abort;

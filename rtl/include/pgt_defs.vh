@@ -48,6 +48,9 @@ localparam integer PGT_QUEUE_CELLS_WIDTH = 11;
 localparam integer PGT_DESCRIPTORS = 2048;
 localparam integer PGT_DESC_WIDTH = 11;
 localparam integer PGT_REFCOUNT_WIDTH = 3;
+localparam integer PGT_FREE_CELLS_WIDTH = PGT_CELL_WIDTH + 1;
+localparam integer PGT_FREE_DESC_WIDTH = PGT_DESC_WIDTH + 1;
+localparam integer PGT_BANK_TIMER_WIDTH = 8;
 
 // Transmit FIFO depth per path, in 128-bit words, which is also the path's
 // credit count in the read engine. PGT_TXF_CREDITS is the largest of them.
@@ -61,6 +64,12 @@ localparam integer PGT_TXF_CREDIT_WIDTH = 5;
 // Transmit descriptor FIFO depth per path, in frames
 localparam integer PGT_TXD_DEPTH_LOG2_XG = 3;
 localparam integer PGT_TXD_DEPTH_LOG2_GE = 2;
+
+// Transmit FIFO word: data, byte count less one, last word
+localparam integer PGT_TXF_DATA_LSB = 0;
+localparam integer PGT_TXF_COUNT_LSB = PGT_TXF_DATA_LSB + PGT_WORD_WIDTH;
+localparam integer PGT_TXF_LAST = PGT_TXF_COUNT_LSB + PGT_WORD_BYTE_WIDTH;
+localparam integer PGT_TXF_WIDTH = PGT_TXF_LAST + 1;
 
 // Frame limits in bytes at the client, FCS excluded
 localparam integer PGT_FRAME_MIN = 60;
@@ -87,6 +96,15 @@ localparam integer PGT_RELEASE_WIDTH = PGT_RELEASE_NS_WIDTH + 1;
 // Release time of a frame start: whole seconds above nanoseconds [29:0]
 localparam integer PGT_RELEASE_FULL_WIDTH = PGT_SEC_WIDTH + PGT_RELEASE_NS_WIDTH;
 
+// Transmit frame descriptor: words, ingress nanoseconds, class, timed, release
+localparam integer PGT_TXD_WORDS_LSB = 0;
+localparam integer PGT_TXD_WORDS_WIDTH = 7;
+localparam integer PGT_TXD_NS_LSB = PGT_TXD_WORDS_LSB + PGT_TXD_WORDS_WIDTH;
+localparam integer PGT_TXD_CLASS_LSB = PGT_TXD_NS_LSB + PGT_NS_WIDTH;
+localparam integer PGT_TXD_TIMED = PGT_TXD_CLASS_LSB + PGT_CLASS_WIDTH;
+localparam integer PGT_TXD_RELEASE_LSB = PGT_TXD_TIMED + 1;
+localparam integer PGT_TXD_WIDTH = PGT_TXD_RELEASE_LSB + PGT_RELEASE_FULL_WIDTH;
+
 // Address and stream tables
 localparam integer PGT_MAC_WIDTH = 48;
 localparam integer PGT_VID_WIDTH = 12;
@@ -99,6 +117,7 @@ localparam integer PGT_STREAMS = 256;
 localparam integer PGT_STREAM_WIDTH = 8;
 localparam integer PGT_SEQ_WIDTH = 16;
 localparam integer PGT_LKP_OUTSTANDING = 4;
+localparam integer PGT_AGE_PERIOD_WIDTH = 24;
 
 // Address table entry
 localparam integer PGT_ATE_MAC_LSB = 0;
@@ -121,6 +140,7 @@ localparam integer PGT_STE_WIDTH = 77;
 localparam [1:0] PGT_TBL_OP_READ = 2'd1;
 localparam [1:0] PGT_TBL_OP_WRITE = 2'd2;
 localparam [1:0] PGT_TBL_OP_FIND = 2'd3;
+localparam integer PGT_TBL_OP_WIDTH = 2;
 
 // Header word, word 0 of a frame's first cell
 localparam integer PGT_HDR_TS_LSB = 0;
@@ -178,6 +198,7 @@ localparam [2:0] PGT_FRER_KIND_CLEAR = 3'd7;
 localparam [1:0] PGT_FRER_OP_READ = 2'd1;
 localparam [1:0] PGT_FRER_OP_CONFIG = 2'd2;
 localparam [1:0] PGT_FRER_OP_RESET = 2'd3;
+localparam integer PGT_FRER_OP_WIDTH = 2;
 localparam integer PGT_FRER_CFG_GENERATE = 0;
 localparam integer PGT_FRER_CFG_RECOVER = 1;
 localparam integer PGT_FRER_CFG_LENGTH_LSB = 8;
@@ -186,6 +207,15 @@ localparam integer PGT_FRER_LENGTH_WIDTH = 5;
 localparam integer PGT_FRER_TIMEOUT_WIDTH = 16;
 localparam integer PGT_FRER_HISTORY_WIDTH = 32;
 localparam integer PGT_FRER_SELECT_WIDTH = 4;
+
+// FRER registers: configuration and state words as read, latent error test
+// period and threshold, tick
+localparam integer PGT_FRER_CFG_WIDTH = 32;
+localparam integer PGT_FRER_STATE_WIDTH = 32;
+localparam integer PGT_FRER_PERIOD_WIDTH = 16;
+localparam integer PGT_FRER_THRESHOLD_WIDTH = 16;
+localparam integer PGT_FRER_LATENT_WIDTH = PGT_FRER_PERIOD_WIDTH + PGT_FRER_THRESHOLD_WIDTH;
+localparam integer PGT_FRER_TICK_WIDTH = 24;
 
 // FRER state word, one per stream handle
 localparam integer PGT_FRS_GEN_LSB = 0;
@@ -233,7 +263,14 @@ localparam [1:0] PGT_GCL_OP_SET = 2'd0;
 localparam [1:0] PGT_GCL_OP_SET_HOLD = 2'd1;
 localparam [1:0] PGT_GCL_OP_SET_RELEASE = 2'd2;
 
+// Gate scheduler registers: times in nanoseconds, list length, status
+localparam integer PGT_GATE_NS_WIDTH = 32;
+localparam integer PGT_GATE_LENGTH_WIDTH = PGT_GCL_INDEX_WIDTH + 1;
+localparam integer PGT_GATE_STATUS_WIDTH = PGT_GCL_INDEX_WIDTH + 5;
+localparam integer PGT_MIN_SLEEP_WIDTH = 24;
+
 // Strap
+localparam integer PGT_STRAP_WIDTH = 2;
 localparam [1:0] PGT_STRAP_PLANE_A = 2'd0;
 localparam [1:0] PGT_STRAP_PLANE_B = 2'd1;
 localparam [1:0] PGT_STRAP_ZONE = 2'd2;
@@ -255,6 +292,8 @@ localparam integer PGT_CNT_FLOODED = 12;
 localparam integer PGT_CNT_FILTERED = 13;
 localparam integer PGT_CNT_DROP_NO_PORT = 14;
 localparam integer PGT_CNT_PER_PORT = 15;
+localparam integer PGT_CNT_INDEX_WIDTH = 4;
+localparam integer PGT_CNT_WIDTH = 32;
 
 // Clock slices
 localparam integer PGT_SLICE_INGRESS_LSB = 0;

@@ -67,6 +67,7 @@ localparam [15:0] PGT_REG_ETS_DATA3 = 16'h0010;
 // Gate scheduler, stride 0x40 per port
 localparam [15:0] PGT_REG_GATE = 16'h0C00;
 localparam [15:0] PGT_REG_GATE_STRIDE = 16'h0040;
+localparam integer PGT_REG_GATE_OFFSET_WIDTH = 6;
 localparam [15:0] PGT_REG_GATE_CTRL = 16'h0000;
 localparam [15:0] PGT_REG_GATE_BASE_NS = 16'h0004;
 localparam [15:0] PGT_REG_GATE_BASE_SEC_LO = 16'h0008;

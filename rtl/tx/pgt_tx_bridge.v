@@ -69,11 +69,9 @@ module pgt_tx_bridge (
   localparam integer PERIOD_FRAC_NUM = (XG != 0) ? 2 : 0;
   localparam integer PERIOD_FRAC_DEN = (XG != 0) ? 5 : 1;
 
-  // Transmit FIFO word and frame descriptor, sized for the port's rate
-  localparam integer TXF_WIDTH = 133;
+  // Word and descriptor FIFOs, sized for the port's rate
   localparam integer TXF_DEPTH_LOG2 = (XG != 0) ? PGT_TXF_DEPTH_LOG2_XG : PGT_TXF_DEPTH_LOG2_GE;
   localparam integer TXF_USED_WIDTH = TXF_DEPTH_LOG2 + 1;
-  localparam integer TXD_WIDTH = 121;
   localparam integer TXD_DEPTH_LOG2 = (XG != 0) ? PGT_TXD_DEPTH_LOG2_XG : PGT_TXD_DEPTH_LOG2_GE;
   localparam integer TXD_USED_WIDTH = TXD_DEPTH_LOG2 + 1;
   localparam integer ETS_DEPTH_LOG2 = 2;
@@ -160,16 +158,16 @@ module pgt_tx_bridge (
 
   // Express and preemptable paths, index PGT_PATH_*
   wire [                       1:0] txb_fifo_wr_valid;
-  wire [           2*TXF_WIDTH-1:0] txb_fifo_wr_data;
+  wire [       2*PGT_TXF_WIDTH-1:0] txb_fifo_wr_data;
   wire [                       1:0] txb_fifo_rd_valid;
   wire [                       1:0] txb_fifo_rd_ready;
-  wire [           2*TXF_WIDTH-1:0] txb_fifo_rd_data;
+  wire [       2*PGT_TXF_WIDTH-1:0] txb_fifo_rd_data;
   wire [      2*TXF_USED_WIDTH-1:0] txb_fifo_rd_used;
   wire [                       1:0] txb_desc_wr_valid;
-  wire [           2*TXD_WIDTH-1:0] txb_desc_wr_data;
+  wire [       2*PGT_TXD_WIDTH-1:0] txb_desc_wr_data;
   wire [                       1:0] txb_desc_rd_valid;
   wire [                       1:0] txb_desc_rd_ready;
-  wire [           2*TXD_WIDTH-1:0] txb_desc_rd_data;
+  wire [       2*PGT_TXD_WIDTH-1:0] txb_desc_rd_data;
   wire [         2*COUNT_WIDTH-1:0] txb_read_count_gray;
   wire [                       1:0] txb_client_valid;
   wire [          2*DATA_WIDTH-1:0] txb_client_data;
@@ -284,9 +282,9 @@ module pgt_tx_bridge (
           .word_release   (txb_release_s1),
           .cfg_backbone   (cfg_backbone),
           .fifo_wr_valid  (txb_fifo_wr_valid[path]),
-          .fifo_wr_data   (txb_fifo_wr_data[path*TXF_WIDTH+:TXF_WIDTH]),
+          .fifo_wr_data   (txb_fifo_wr_data[path*PGT_TXF_WIDTH+:PGT_TXF_WIDTH]),
           .desc_wr_valid  (txb_desc_wr_valid[path]),
-          .desc_wr_data   (txb_desc_wr_data[path*TXD_WIDTH+:TXD_WIDTH]),
+          .desc_wr_data   (txb_desc_wr_data[path*PGT_TXD_WIDTH+:PGT_TXD_WIDTH]),
           .read_count_gray(txb_read_count_gray[path*COUNT_WIDTH+:COUNT_WIDTH]),
           .credit         (txw_credit[path])
       );
@@ -294,39 +292,39 @@ module pgt_tx_bridge (
       // Cross the words. The FIFOs run on the free-running clock, and take a
       // write only in a cycle that clocks the frame editor.
       pgt_async_fifo #(
-          .WIDTH     (TXF_WIDTH),
+          .WIDTH     (PGT_TXF_WIDTH),
           .DEPTH_LOG2(TXF_DEPTH_LOG2)
       ) u_word_fifo (
           .wr_clk  (clk),
           .wr_rst_n(txb_core_rst_n),
           .wr_valid(txb_fifo_wr_valid[path] & slice_en),
           .wr_ready(txb_fifo_wr_ready[path]),
-          .wr_data (txb_fifo_wr_data[path*TXF_WIDTH+:TXF_WIDTH]),
+          .wr_data (txb_fifo_wr_data[path*PGT_TXF_WIDTH+:PGT_TXF_WIDTH]),
           .wr_used (txb_fifo_wr_used[path*TXF_USED_WIDTH+:TXF_USED_WIDTH]),
           .rd_clk  (tx_clk),
           .rd_rst_n(txb_port_rst_n),
           .rd_valid(txb_fifo_rd_valid[path]),
           .rd_ready(txb_fifo_rd_ready[path]),
-          .rd_data (txb_fifo_rd_data[path*TXF_WIDTH+:TXF_WIDTH]),
+          .rd_data (txb_fifo_rd_data[path*PGT_TXF_WIDTH+:PGT_TXF_WIDTH]),
           .rd_used (txb_fifo_rd_used[path*TXF_USED_WIDTH+:TXF_USED_WIDTH])
       );
 
       // Cross the descriptors
       pgt_async_fifo #(
-          .WIDTH     (TXD_WIDTH),
+          .WIDTH     (PGT_TXD_WIDTH),
           .DEPTH_LOG2(TXD_DEPTH_LOG2)
       ) u_desc_fifo (
           .wr_clk  (clk),
           .wr_rst_n(txb_core_rst_n),
           .wr_valid(txb_desc_wr_valid[path] & slice_en),
           .wr_ready(txb_desc_wr_ready[path]),
-          .wr_data (txb_desc_wr_data[path*TXD_WIDTH+:TXD_WIDTH]),
+          .wr_data (txb_desc_wr_data[path*PGT_TXD_WIDTH+:PGT_TXD_WIDTH]),
           .wr_used (txb_desc_wr_used[path*TXD_USED_WIDTH+:TXD_USED_WIDTH]),
           .rd_clk  (tx_clk),
           .rd_rst_n(txb_port_rst_n),
           .rd_valid(txb_desc_rd_valid[path]),
           .rd_ready(txb_desc_rd_ready[path]),
-          .rd_data (txb_desc_rd_data[path*TXD_WIDTH+:TXD_WIDTH]),
+          .rd_data (txb_desc_rd_data[path*PGT_TXD_WIDTH+:PGT_TXD_WIDTH]),
           .rd_used (txb_desc_rd_used[path*TXD_USED_WIDTH+:TXD_USED_WIDTH])
       );
 
@@ -341,11 +339,11 @@ module pgt_tx_bridge (
           .out_rst_n(tx_rst_n),
           .fifo_rd_valid(txb_fifo_rd_valid[path]),
           .fifo_rd_ready(txb_fifo_rd_ready[path]),
-          .fifo_rd_data(txb_fifo_rd_data[path*TXF_WIDTH+:TXF_WIDTH]),
+          .fifo_rd_data(txb_fifo_rd_data[path*PGT_TXF_WIDTH+:PGT_TXF_WIDTH]),
           .fifo_rd_used(txb_fifo_rd_used[path*TXF_USED_WIDTH+:TXF_USED_WIDTH]),
           .desc_rd_valid(txb_desc_rd_valid[path]),
           .desc_rd_ready(txb_desc_rd_ready[path]),
-          .desc_rd_data(txb_desc_rd_data[path*TXD_WIDTH+:TXD_WIDTH]),
+          .desc_rd_data(txb_desc_rd_data[path*PGT_TXD_WIDTH+:PGT_TXD_WIDTH]),
           .read_count_gray(txb_read_count_gray[path*COUNT_WIDTH+:COUNT_WIDTH]),
           .port_time({
             txb_port_time[PGT_NS_WIDTH+:PGT_SEC_WIDTH], txb_port_time[PGT_RELEASE_NS_WIDTH-1:0]

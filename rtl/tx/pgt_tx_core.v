@@ -1,38 +1,42 @@
 // Transmit header and R-tag edit
 
 module pgt_tx_core (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire         word_valid,
-    input  wire         word_first,
-    input  wire         word_last,
-    input  wire [127:0] word_data,
-    input  wire         word_timed,
-    input  wire [ 77:0] word_release,
-    input  wire         cfg_backbone,
-    output wire         fifo_wr_valid,
-    output wire [132:0] fifo_wr_data,
-    output wire         desc_wr_valid,
-    output wire [120:0] desc_wr_data,
-    input  wire [  4:0] read_count_gray,
-    output wire         credit
+    clk,
+    rst_n,
+    word_valid,
+    word_first,
+    word_last,
+    word_data,
+    word_timed,
+    word_release,
+    cfg_backbone,
+    fifo_wr_valid,
+    fifo_wr_data,
+    desc_wr_valid,
+    desc_wr_data,
+    read_count_gray,
+    credit
 );
 
   `include "pgt_defs.vh"
 
-  // Transmit FIFO word and frame descriptor
-  localparam integer TXF_DATA_LSB = 0;
-  localparam integer TXF_COUNT_LSB = 128;
-  localparam integer TXF_LAST = 132;
-  localparam integer TXF_WIDTH = 133;
-  localparam integer TXD_WORDS_LSB = 0;
-  localparam integer TXD_WORDS_WIDTH = 7;
-  localparam integer TXD_NS_LSB = 7;
-  localparam integer TXD_CLASS_LSB = 39;
-  localparam integer TXD_TIMED = 42;
-  localparam integer TXD_RELEASE_LSB = 43;
-  localparam integer TXD_RELEASE_WIDTH = PGT_SEC_WIDTH + PGT_RELEASE_WIDTH - 1;
-  localparam integer TXD_WIDTH = TXD_RELEASE_LSB + TXD_RELEASE_WIDTH;
+  input wire clk;
+  input wire rst_n;
+  input wire word_valid;
+  input wire word_first;
+  input wire word_last;
+  input wire [PGT_WORD_WIDTH-1:0] word_data;
+  input wire word_timed;
+  input wire [PGT_RELEASE_FULL_WIDTH-1:0] word_release;
+  input wire cfg_backbone;
+  output wire fifo_wr_valid;
+  output wire [PGT_TXF_WIDTH-1:0] fifo_wr_data;
+  output wire desc_wr_valid;
+  output wire [PGT_TXD_WIDTH-1:0] desc_wr_data;
+  input wire [PGT_TXF_CREDIT_WIDTH-1:0] read_count_gray;
+  output wire credit;
+
+  // Credit count
   localparam integer COUNT_WIDTH = PGT_TXF_CREDIT_WIDTH;
 
   // Edit modes
@@ -58,8 +62,8 @@ module pgt_tx_core (
   wire [3:0] hdr_tail_m1;
   wire hdr_insert_spill;
   wire hdr_strip_spill;
-  wire [TXD_WORDS_WIDTH-1:0] hdr_in_words;
-  reg [TXD_WORDS_WIDTH-1:0] hdr_out_words;
+  wire [PGT_TXD_WORDS_WIDTH-1:0] hdr_in_words;
+  reg [PGT_TXD_WORDS_WIDTH-1:0] hdr_out_words;
   reg hdr_credit;
 
   // Frame state
@@ -78,8 +82,8 @@ module pgt_tx_core (
 
   // FIFO writes
   reg txc_fifo_valid;
-  reg [TXF_WIDTH-1:0] txc_fifo_data;
-  reg [TXD_WIDTH-1:0] txc_desc_data;
+  reg [PGT_TXF_WIDTH-1:0] txc_fifo_data;
+  reg [PGT_TXD_WIDTH-1:0] txc_desc_data;
 
   // Credit return
   wire [COUNT_WIDTH-1:0] txc_read_gray_sync;
@@ -235,31 +239,31 @@ module pgt_tx_core (
   // word of flops and a cycle.
   always @(*) begin
     txc_fifo_valid = 1'b0;
-    txc_fifo_data  = {TXF_WIDTH{1'b0}};
+    txc_fifo_data  = {PGT_TXF_WIDTH{1'b0}};
     if (txc_flush) begin
       txc_fifo_valid = 1'b1;
-      txc_fifo_data[TXF_LAST] = 1'b1;
-      txc_fifo_data[TXF_COUNT_LSB+:4] = txc_flush_m1;
+      txc_fifo_data[PGT_TXF_LAST] = 1'b1;
+      txc_fifo_data[PGT_TXF_COUNT_LSB+:4] = txc_flush_m1;
       if (txc_flush_strip) begin
-        txc_fifo_data[TXF_DATA_LSB+:128] = {48'd0, txc_held[127:48]};
+        txc_fifo_data[PGT_TXF_DATA_LSB+:128] = {48'd0, txc_held[127:48]};
       end else begin
-        txc_fifo_data[TXF_DATA_LSB+:128] = {80'd0, txc_held[127:80]};
+        txc_fifo_data[PGT_TXF_DATA_LSB+:128] = {80'd0, txc_held[127:80]};
       end
     end else if (data_seen && edit_write) begin
       txc_fifo_valid = 1'b1;
-      txc_fifo_data[TXF_LAST] = edit_last;
-      txc_fifo_data[TXF_COUNT_LSB+:4] = edit_count_m1;
-      txc_fifo_data[TXF_DATA_LSB+:128] = edit_data;
+      txc_fifo_data[PGT_TXF_LAST] = edit_last;
+      txc_fifo_data[PGT_TXF_COUNT_LSB+:4] = edit_count_m1;
+      txc_fifo_data[PGT_TXF_DATA_LSB+:128] = edit_data;
     end
   end
 
   always @(*) begin
-    txc_desc_data = {TXD_WIDTH{1'b0}};
-    txc_desc_data[TXD_WORDS_LSB+:TXD_WORDS_WIDTH] = hdr_out_words;
-    txc_desc_data[TXD_NS_LSB+:PGT_NS_WIDTH] = hdr_ns;
-    txc_desc_data[TXD_CLASS_LSB+:PGT_CLASS_WIDTH] = hdr_class;
-    txc_desc_data[TXD_TIMED] = word_timed;
-    txc_desc_data[TXD_RELEASE_LSB+:TXD_RELEASE_WIDTH] = word_release;
+    txc_desc_data = {PGT_TXD_WIDTH{1'b0}};
+    txc_desc_data[PGT_TXD_WORDS_LSB+:PGT_TXD_WORDS_WIDTH] = hdr_out_words;
+    txc_desc_data[PGT_TXD_NS_LSB+:PGT_NS_WIDTH] = hdr_ns;
+    txc_desc_data[PGT_TXD_CLASS_LSB+:PGT_CLASS_WIDTH] = hdr_class;
+    txc_desc_data[PGT_TXD_TIMED] = word_timed;
+    txc_desc_data[PGT_TXD_RELEASE_LSB+:PGT_RELEASE_FULL_WIDTH] = word_release;
   end
 
   assign fifo_wr_valid = txc_fifo_valid;

@@ -1,48 +1,65 @@
 // Transmit client output
 
-module pgt_tx_port #(
-    parameter integer DATA_WIDTH = 8,
-    parameter integer START_WORDS = 2,
-    parameter integer FIFO_USED_WIDTH = 5
-) (
-    input  wire                       clk,
-    input  wire                       rst_n,
-    input  wire                       out_rst_n,
-    input  wire                       fifo_rd_valid,
-    output wire                       fifo_rd_ready,
-    input  wire [              132:0] fifo_rd_data,
-    input  wire [FIFO_USED_WIDTH-1:0] fifo_rd_used,
-    input  wire                       desc_rd_valid,
-    output wire                       desc_rd_ready,
-    input  wire [              120:0] desc_rd_data,
-    output wire [                4:0] read_count_gray,
-    input  wire [               77:0] port_time,
-    input  wire                       port_time_valid,
-    output wire                       client_valid,
-    output wire [     DATA_WIDTH-1:0] client_data,
-    output wire [   DATA_WIDTH/8-1:0] client_keep,
-    output wire                       client_last,
-    output wire                       client_error,
-    input  wire                       client_ready,
-    output wire                       stamp_valid,
-    output wire [                2:0] stamp_class,
-    output wire [               31:0] stamp_ns,
-    output wire                       underrun,
-    output wire                       idle
+module pgt_tx_port (
+    clk,
+    rst_n,
+    out_rst_n,
+    fifo_rd_valid,
+    fifo_rd_ready,
+    fifo_rd_data,
+    fifo_rd_used,
+    desc_rd_valid,
+    desc_rd_ready,
+    desc_rd_data,
+    read_count_gray,
+    port_time,
+    port_time_valid,
+    client_valid,
+    client_data,
+    client_keep,
+    client_last,
+    client_error,
+    client_ready,
+    stamp_valid,
+    stamp_class,
+    stamp_ns,
+    underrun,
+    idle
 );
+
+  parameter integer DATA_WIDTH = 8;
+  parameter integer START_WORDS = 2;
+  parameter integer FIFO_USED_WIDTH = 5;
+
 
   `include "pgt_defs.vh"
 
-  // Transmit FIFO word and frame descriptor
-  localparam integer TXF_DATA_LSB = 0;
-  localparam integer TXF_COUNT_LSB = 128;
-  localparam integer TXF_LAST = 132;
-  localparam integer TXD_WORDS_LSB = 0;
-  localparam integer TXD_WORDS_WIDTH = 7;
-  localparam integer TXD_NS_LSB = 7;
-  localparam integer TXD_CLASS_LSB = 39;
-  localparam integer TXD_TIMED = 42;
-  localparam integer TXD_RELEASE_LSB = 43;
+  input wire clk;
+  input wire rst_n;
+  input wire out_rst_n;
+  input wire fifo_rd_valid;
+  output wire fifo_rd_ready;
+  input wire [PGT_TXF_WIDTH-1:0] fifo_rd_data;
+  input wire [FIFO_USED_WIDTH-1:0] fifo_rd_used;
+  input wire desc_rd_valid;
+  output wire desc_rd_ready;
+  input wire [PGT_TXD_WIDTH-1:0] desc_rd_data;
+  output wire [PGT_TXF_CREDIT_WIDTH-1:0] read_count_gray;
+  input wire [PGT_RELEASE_FULL_WIDTH-1:0] port_time;
+  input wire port_time_valid;
+  output wire client_valid;
+  output wire [DATA_WIDTH-1:0] client_data;
+  output wire [DATA_WIDTH/8-1:0] client_keep;
+  output wire client_last;
+  output wire client_error;
+  input wire client_ready;
+  output wire stamp_valid;
+  output wire [PGT_CLASS_WIDTH-1:0] stamp_class;
+  output wire [PGT_NS_WIDTH-1:0] stamp_ns;
+  output wire underrun;
+  output wire idle;
+
+  // Credit count
   localparam integer COUNT_WIDTH = PGT_TXF_CREDIT_WIDTH;
 
   // Release and port time, whole seconds above nanoseconds [29:0]
@@ -71,16 +88,16 @@ module pgt_tx_port #(
   localparam integer BEAT_WIDTH = $clog2(BEATS);
   localparam integer BEAT_LAST_INDEX = BEATS - 1;
   localparam [BEAT_WIDTH-1:0] BEAT_FINAL = BEAT_LAST_INDEX[BEAT_WIDTH-1:0];
-  localparam [TXD_WORDS_WIDTH-1:0] START_THRESHOLD = START_WORDS[TXD_WORDS_WIDTH-1:0];
+  localparam [PGT_TXD_WORDS_WIDTH-1:0] START_THRESHOLD = START_WORDS[PGT_TXD_WORDS_WIDTH-1:0];
 
   // Head word and descriptor fields
-  wire head_last = fifo_rd_data[TXF_LAST];
-  wire [3:0] head_count_m1 = fifo_rd_data[TXF_COUNT_LSB+:4];
-  wire [127:0] head_data = fifo_rd_data[TXF_DATA_LSB+:128];
-  wire [TXD_WORDS_WIDTH-1:0] desc_words = desc_rd_data[TXD_WORDS_LSB+:TXD_WORDS_WIDTH];
-  wire desc_timed = desc_rd_data[TXD_TIMED];
-  wire [NS_FIELD_WIDTH-1:0] desc_release_ns = desc_rd_data[TXD_RELEASE_LSB+:NS_FIELD_WIDTH];
-  wire [  PGT_SEC_WIDTH-1:0] desc_release_sec = desc_rd_data[TXD_RELEASE_LSB+NS_FIELD_WIDTH+:PGT_SEC_WIDTH];
+  wire head_last = fifo_rd_data[PGT_TXF_LAST];
+  wire [3:0] head_count_m1 = fifo_rd_data[PGT_TXF_COUNT_LSB+:4];
+  wire [127:0] head_data = fifo_rd_data[PGT_TXF_DATA_LSB+:128];
+  wire [PGT_TXD_WORDS_WIDTH-1:0] desc_words = desc_rd_data[PGT_TXD_WORDS_LSB+:PGT_TXD_WORDS_WIDTH];
+  wire desc_timed = desc_rd_data[PGT_TXD_TIMED];
+  wire [NS_FIELD_WIDTH-1:0] desc_release_ns = desc_rd_data[PGT_TXD_RELEASE_LSB+:NS_FIELD_WIDTH];
+  wire [  PGT_SEC_WIDTH-1:0] desc_release_sec = desc_rd_data[PGT_TXD_RELEASE_LSB+NS_FIELD_WIDTH+:PGT_SEC_WIDTH];
   wire [NS_FIELD_WIDTH-1:0] port_ns = port_time[NS_FIELD_WIDTH-1:0];
   wire [PGT_SEC_WIDTH-1:0] port_sec = port_time[NS_FIELD_WIDTH+:PGT_SEC_WIDTH];
 
@@ -117,7 +134,7 @@ module pgt_tx_port #(
   reg txp_hold_first;
   reg txp_underrun;
 
-  wire [TXD_WORDS_WIDTH-1:0] start_need;
+  wire [PGT_TXD_WORDS_WIDTH-1:0] start_need;
   wire start_ok;
   wire offer;
   wire ending;
@@ -209,7 +226,7 @@ module pgt_tx_port #(
   // Start once the whole frame, or its preload, is here
   assign start_need = (desc_words < START_THRESHOLD) ? desc_words : START_THRESHOLD;
   assign start_ok = ~txp_active & ~txp_drain & ~txp_open & desc_rd_valid & fifo_rd_valid &
-      ~release_wait & ({{(TXD_WORDS_WIDTH - FIFO_USED_WIDTH) {1'b0}}, fifo_rd_used} >= start_need);
+      ~release_wait & ({{(PGT_TXD_WORDS_WIDTH - FIFO_USED_WIDTH) {1'b0}}, fifo_rd_used} >= start_need);
 
   // Cut the head word into beats
   assign beat_final = head_last ? head_count_m1[3:KEEP_LOG2] : BEAT_FINAL;
@@ -248,8 +265,8 @@ module pgt_tx_port #(
         txp_beat <= beat_is_final ? {BEAT_WIDTH{1'b0}} : txp_beat + 1'b1;
       end
       if (take && start_ok) begin
-        txp_class <= desc_rd_data[TXD_CLASS_LSB+:3];
-        txp_ns    <= desc_rd_data[TXD_NS_LSB+:32];
+        txp_class <= desc_rd_data[PGT_TXD_CLASS_LSB+:3];
+        txp_ns    <= desc_rd_data[PGT_TXD_NS_LSB+:32];
       end
       if (take && offer) begin
         txp_active <= ~beat_last;
@@ -317,8 +334,8 @@ module pgt_tx_port #(
 
   // Stamp the frame when its first beat is taken
   assign stamp_valid = client_ready & (txp_hold_valid ? txp_hold_first : start_ok);
-  assign stamp_class = txp_hold_valid ? txp_class : desc_rd_data[TXD_CLASS_LSB+:3];
-  assign stamp_ns = txp_hold_valid ? txp_ns : desc_rd_data[TXD_NS_LSB+:32];
+  assign stamp_class = txp_hold_valid ? txp_class : desc_rd_data[PGT_TXD_CLASS_LSB+:3];
+  assign stamp_ns = txp_hold_valid ? txp_ns : desc_rd_data[PGT_TXD_NS_LSB+:32];
   assign underrun = txp_underrun;
 
   // A frame held for a later release does not count as in flight, because the

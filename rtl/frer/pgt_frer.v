@@ -1,40 +1,62 @@
 // Frame replication and elimination
 
 module pgt_frer (
-    input  wire         clk,
-    input  wire         rst_n,
-
-    // Commits from the commit arbiter
-    input  wire         in_valid,
-    output wire         in_ready,
-    input  wire [161:0] in_data,
-
-    // Commits to the buffer manager
-    output wire         out_valid,
-    input  wire         out_ready,
-    output wire [161:0] out_data,
-
-    // Configuration and the scan tick (one cycle every FRER_TICK core cycles)
-    input  wire [ 31:0] cfg_frer_latent,
-    input  wire         scan_tick,
-
-    // Software access
-    input  wire         frer_cmd_valid,
-    input  wire [  1:0] frer_cmd_op,
-    input  wire [  7:0] frer_cmd_handle,
-    input  wire [  3:0] frer_cmd_counter,
-    input  wire [ 31:0] frer_cmd_cfg,
-    output wire         frer_cmd_done,
-    output wire [ 31:0] frer_rsp_cfg,
-    output wire [ 31:0] frer_rsp_state,
-    output wire [ 31:0] frer_rsp_count,
-
-    // Latent error event and pending work
-    output wire         evt_frer_latent,
-    output wire         frer_busy
+    clk,
+    rst_n,
+    in_valid,
+    in_ready,
+    in_data,
+    out_valid,
+    out_ready,
+    out_data,
+    cfg_frer_latent,
+    scan_tick,
+    frer_cmd_valid,
+    frer_cmd_op,
+    frer_cmd_handle,
+    frer_cmd_counter,
+    frer_cmd_cfg,
+    frer_cmd_done,
+    frer_rsp_cfg,
+    frer_rsp_state,
+    frer_rsp_count,
+    evt_frer_latent,
+    frer_busy
 );
 
   `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Commits from the commit arbiter
+  input wire in_valid;
+  output wire in_ready;
+  input wire [PGT_CMT_WIDTH-1:0] in_data;
+
+  // Commits to the buffer manager
+  output wire out_valid;
+  input wire out_ready;
+  output wire [PGT_CMT_WIDTH-1:0] out_data;
+
+  // Configuration and the scan tick (one cycle every FRER_TICK core cycles)
+  input wire [PGT_FRER_LATENT_WIDTH-1:0] cfg_frer_latent;
+  input wire scan_tick;
+
+  // Software access
+  input wire frer_cmd_valid;
+  input wire [PGT_FRER_OP_WIDTH-1:0] frer_cmd_op;
+  input wire [PGT_STREAM_WIDTH-1:0] frer_cmd_handle;
+  input wire [PGT_FRER_SELECT_WIDTH-1:0] frer_cmd_counter;
+  input wire [PGT_FRER_CFG_WIDTH-1:0] frer_cmd_cfg;
+  output wire frer_cmd_done;
+  output wire [PGT_FRER_CFG_WIDTH-1:0] frer_rsp_cfg;
+  output wire [PGT_FRER_STATE_WIDTH-1:0] frer_rsp_state;
+  output wire [PGT_FRC_WIDTH-1:0] frer_rsp_count;
+
+  // Latent error event and pending work
+  output wire evt_frer_latent;
+  output wire frer_busy;
 
   localparam integer QUEUE_COUNT_WIDTH = 4;
   localparam [QUEUE_COUNT_WIDTH-1:0] QUEUE_DEPTH = 8;

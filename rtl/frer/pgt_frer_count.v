@@ -40,12 +40,12 @@ module pgt_frer_count (
   input wire [PGT_FRER_HISTORY_WIDTH-1:0] frer_history_s4;
   input wire [PGT_FRER_LENGTH_WIDTH-1:0] frer_length_s4;
   input wire [PGT_FRER_LENGTH_WIDTH-1:0] frer_distance_s4;
-  input wire [31:0] frer_rsp_cfg_s4;
-  input wire [31:0] frer_rsp_state_s4;
+  input wire [PGT_FRER_CFG_WIDTH-1:0] frer_rsp_cfg_s4;
+  input wire [PGT_FRER_STATE_WIDTH-1:0] frer_rsp_state_s4;
   output reg frer_cmd_done;
-  output reg [31:0] frer_rsp_cfg;
-  output reg [31:0] frer_rsp_state;
-  output reg [31:0] frer_rsp_count;
+  output reg [PGT_FRER_CFG_WIDTH-1:0] frer_rsp_cfg;
+  output reg [PGT_FRER_STATE_WIDTH-1:0] frer_rsp_state;
+  output reg [PGT_FRC_WIDTH-1:0] frer_rsp_count;
   output reg evt_frer_latent;
   output wire frer_count_busy;
 

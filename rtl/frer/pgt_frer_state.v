@@ -30,7 +30,7 @@ module pgt_frer_state (
   input wire [PGT_FRER_KIND_WIDTH-1:0] frer_enter_kind;
   input wire [PGT_STREAM_WIDTH-1:0] frer_enter_handle;
   input wire [PGT_CMT_WIDTH-1:0] frer_enter_record;
-  input wire [31:0] frer_enter_cfg;
+  input wire [PGT_FRER_CFG_WIDTH-1:0] frer_enter_cfg;
   input wire [PGT_FRER_SELECT_WIDTH-1:0] frer_enter_select;
   input wire frer_enter_latent;
   output reg [PGT_FRER_KIND_WIDTH-1:0] frer_kind_s4;
@@ -42,8 +42,8 @@ module pgt_frer_state (
   output reg [PGT_FRER_HISTORY_WIDTH-1:0] frer_history_s4;
   output reg [PGT_FRER_LENGTH_WIDTH-1:0] frer_length_s4;
   output reg [PGT_FRER_LENGTH_WIDTH-1:0] frer_distance_s4;
-  output reg [31:0] frer_rsp_cfg_s4;
-  output reg [31:0] frer_rsp_state_s4;
+  output reg [PGT_FRER_CFG_WIDTH-1:0] frer_rsp_cfg_s4;
+  output reg [PGT_FRER_STATE_WIDTH-1:0] frer_rsp_state_s4;
   output wire frer_state_busy;
 
 

@@ -20,7 +20,7 @@ module pgt_frer_step (
   input wire [PGT_FRS_WIDTH-1:0] frer_word;
   input wire frer_rtag;
   input wire [PGT_SEQ_WIDTH-1:0] frer_seq;
-  input wire [31:0] frer_cfg;
+  input wire [PGT_FRER_CFG_WIDTH-1:0] frer_cfg;
   output reg [PGT_FRS_WIDTH-1:0] frer_next_word;
   output reg frer_generated;
   output reg frer_discard;

@@ -1,74 +1,122 @@
 // Power control
 
 module pgt_power_ctrl (
-    input clk,
-    input rst_n,
-    input test_en,
-
-    // APB and time
-    input psel,
-    input ptp_step,
-
-    // Ingress work
-    input [7:0] rx_word_valid,
-    input [7:0] rx_reset_active,
-    input [7:0] lkp_req_valid,
-    input [7:0] lkp_req_fire,
-    input [7:0] lkp_rsp_seen,
-    input [7:0] alc_req,
-    input [7:0] bwr_valid,
-    input [7:0] port_cmt_valid,
-
-    // Lookup work and aging
-    input         lkp_busy,
-    input         atbl_cmd_seen,
-    input         atbl_done_seen,
-    input         stbl_cmd_seen,
-    input         stbl_done_seen,
-    input         cfg_aging_enable,
-    input  [23:0] cfg_age_period,
-    output        age_tick,
-
-    // FRER work and scan tick
-    input         cmt_valid,
-    input         frer_out_valid,
-    input         frer_busy,
-    input         frer_cmd_seen,
-    input         frer_done_seen,
-    input  [23:0] cfg_frer_tick,
-    output        frer_scan_tick,
-
-    // Buffer work
-    input        buf_busy,
-    input [ 7:0] egr_start_valid,
-    input [15:0] ctx_busy,
-    input [ 7:0] q_port_busy,
-    input [ 7:0] txb_abort,
-    input [ 7:0] cfg_port_enable,
-
-    // Egress work
-    input [7:0] egr_busy,
-    input [7:0] tx_pending,
-
-    // Gate scheduler work
-    input        gsc_wake,
-    input  [7:0] gsc_commit_pending,
-    input  [7:0] gsc_swap_armed,
-    input  [7:0] gsc_realigning,
-    output       gate_ptp_step,
-
-    // Register file work
-    input  [7:0] ets_waiting,
-    input  [7:0] evt_tx_underrun,
-    output [7:0] reg_tx_underrun,
-
-    // Enables and clocks
-    output reg [ 7:0] port_clk_en,
-    output     [20:0] slice_en,
-    output     [20:0] slice_clk
+    clk,
+    rst_n,
+    test_en,
+    psel,
+    ptp_step,
+    rx_word_valid,
+    rx_reset_active,
+    lkp_req_valid,
+    lkp_req_fire,
+    lkp_rsp_seen,
+    alc_req,
+    bwr_valid,
+    port_cmt_valid,
+    lkp_busy,
+    atbl_cmd_seen,
+    atbl_done_seen,
+    stbl_cmd_seen,
+    stbl_done_seen,
+    cfg_aging_enable,
+    cfg_age_period,
+    age_tick,
+    cmt_valid,
+    frer_out_valid,
+    frer_busy,
+    frer_cmd_seen,
+    frer_done_seen,
+    cfg_frer_tick,
+    frer_scan_tick,
+    buf_busy,
+    egr_start_valid,
+    ctx_busy,
+    q_port_busy,
+    txb_abort,
+    cfg_port_enable,
+    egr_busy,
+    tx_pending,
+    gsc_wake,
+    gsc_commit_pending,
+    gsc_swap_armed,
+    gsc_realigning,
+    gate_ptp_step,
+    ets_waiting,
+    evt_tx_underrun,
+    reg_tx_underrun,
+    port_clk_en,
+    slice_en,
+    slice_clk
 );
 
   `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire test_en;
+
+  // APB and time
+  input wire psel;
+  input wire ptp_step;
+
+  // Ingress work
+  input wire [PGT_PORTS-1:0] rx_word_valid;
+  input wire [PGT_PORTS-1:0] rx_reset_active;
+  input wire [PGT_PORTS-1:0] lkp_req_valid;
+  input wire [PGT_PORTS-1:0] lkp_req_fire;
+  input wire [PGT_PORTS-1:0] lkp_rsp_seen;
+  input wire [PGT_PORTS-1:0] alc_req;
+  input wire [PGT_PORTS-1:0] bwr_valid;
+  input wire [PGT_PORTS-1:0] port_cmt_valid;
+
+  // Lookup work and aging
+  input wire lkp_busy;
+  input wire atbl_cmd_seen;
+  input wire atbl_done_seen;
+  input wire stbl_cmd_seen;
+  input wire stbl_done_seen;
+  input wire cfg_aging_enable;
+  input wire [PGT_AGE_PERIOD_WIDTH-1:0] cfg_age_period;
+  output wire age_tick;
+
+  // FRER work and scan tick
+  input wire cmt_valid;
+  input wire frer_out_valid;
+  input wire frer_busy;
+  input wire frer_cmd_seen;
+  input wire frer_done_seen;
+  input wire [PGT_FRER_TICK_WIDTH-1:0] cfg_frer_tick;
+  output wire frer_scan_tick;
+
+  // Buffer work
+  input wire buf_busy;
+  input wire [PGT_PORTS-1:0] egr_start_valid;
+  input wire [PGT_PORTS*PGT_PATHS-1:0] ctx_busy;
+  input wire [PGT_PORTS-1:0] q_port_busy;
+  input wire [PGT_PORTS-1:0] txb_abort;
+  input wire [PGT_PORTS-1:0] cfg_port_enable;
+
+  // Egress work
+  input wire [PGT_PORTS-1:0] egr_busy;
+  input wire [PGT_PORTS-1:0] tx_pending;
+
+  // Gate scheduler work
+  input wire gsc_wake;
+  input wire [PGT_PORTS-1:0] gsc_commit_pending;
+  input wire [PGT_PORTS-1:0] gsc_swap_armed;
+  input wire [PGT_PORTS-1:0] gsc_realigning;
+  output wire gate_ptp_step;
+
+  // Register file work
+  input wire [PGT_PORTS-1:0] ets_waiting;
+  input wire [PGT_PORTS-1:0] evt_tx_underrun;
+  output wire [PGT_PORTS-1:0] reg_tx_underrun;
+
+  // Enables and clocks
+  output reg [PGT_PORTS-1:0] port_clk_en;
+  output wire [PGT_SLICES-1:0] slice_en;
+  output wire [PGT_SLICES-1:0] slice_clk;
 
   localparam integer LINGER_WIDTH = 6;
   localparam [LINGER_WIDTH-1:0] INGRESS_LINGER = 6'd16;

@@ -1,17 +1,26 @@
 // Per-port event counters
 
 module pgt_reg_counters (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [119:0] evt_port,
-    input  wire [ 87:0] evt_rx_length,
-    input  wire         read_request,
-    input  wire [  2:0] read_port,
-    input  wire [  3:0] read_index,
-    output wire [ 31:0] read_value
+    clk,
+    rst_n,
+    evt_port,
+    evt_rx_length,
+    read_request,
+    read_port,
+    read_index,
+    read_value
 );
 
   `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PGT_PORTS*PGT_CNT_PER_PORT-1:0] evt_port;
+  input wire [PGT_PORTS*PGT_LENGTH_WIDTH-1:0] evt_rx_length;
+  input wire read_request;
+  input wire [PGT_PORT_WIDTH-1:0] read_port;
+  input wire [PGT_CNT_INDEX_WIDTH-1:0] read_index;
+  output wire [PGT_CNT_WIDTH-1:0] read_value;
 
   localparam integer COUNTERS = PGT_PORTS * PGT_CNT_PER_PORT;
   localparam integer INDEX_WIDTH = 7;

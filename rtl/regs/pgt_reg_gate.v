@@ -1,29 +1,51 @@
 // Gate scheduler registers of one port
 
 module pgt_reg_gate (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        write,
-    input  wire [ 5:0] offset,
-    input  wire [31:0] write_data,
-    output reg  [31:0] read_data,
-    output reg         gate_enable,
-    output wire [79:0] gate_base,
-    output reg  [31:0] gate_cycle,
-    output reg  [ 6:0] gate_length,
-    output reg  [31:0] gate_hold_advance,
-    output reg  [31:0] gate_wake_lead,
-    output reg         gcl_write,
-    output reg  [ 5:0] gcl_index,
-    output wire [41:0] gcl_entry,
-    output reg         gcl_commit,
-    input  wire        commit_pending,
-    input  wire        swap_armed,
-    input  wire        realigning,
-    input  wire [10:0] status
+    clk,
+    rst_n,
+    write,
+    offset,
+    write_data,
+    read_data,
+    gate_enable,
+    gate_base,
+    gate_cycle,
+    gate_length,
+    gate_hold_advance,
+    gate_wake_lead,
+    gcl_write,
+    gcl_index,
+    gcl_entry,
+    gcl_commit,
+    commit_pending,
+    swap_armed,
+    realigning,
+    status
 );
 
+  `include "pgt_defs.vh"
   `include "pgt_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire write;
+  input wire [PGT_REG_GATE_OFFSET_WIDTH-1:0] offset;
+  input wire [PGT_APB_DATA_WIDTH-1:0] write_data;
+  output reg [PGT_APB_DATA_WIDTH-1:0] read_data;
+  output reg gate_enable;
+  output wire [PGT_TIME_WIDTH-1:0] gate_base;
+  output reg [PGT_GATE_NS_WIDTH-1:0] gate_cycle;
+  output reg [PGT_GATE_LENGTH_WIDTH-1:0] gate_length;
+  output reg [PGT_GATE_NS_WIDTH-1:0] gate_hold_advance;
+  output reg [PGT_GATE_NS_WIDTH-1:0] gate_wake_lead;
+  output reg gcl_write;
+  output reg [PGT_GCL_INDEX_WIDTH-1:0] gcl_index;
+  output wire [PGT_GCL_WIDTH-1:0] gcl_entry;
+  output reg gcl_commit;
+  input wire commit_pending;
+  input wire swap_armed;
+  input wire realigning;
+  input wire [PGT_GATE_STATUS_WIDTH-1:0] status;
 
   reg [31:0] base_ns_q;
   reg [31:0] base_sec_lo_q;

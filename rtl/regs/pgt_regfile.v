@@ -1,108 +1,191 @@
 // APB register file
 
 module pgt_regfile (
-    input  wire         clk,
-    input  wire         rst_n,
-    input  wire [  1:0] strap,
-
-    // APB4 slave
-    input  wire         psel,
-    input  wire         penable,
-    input  wire         pwrite,
-    input  wire [ 15:0] paddr,
-    input  wire [ 31:0] pwdata,
-    input  wire [  3:0] pstrb,
-    output wire [ 31:0] prdata,
-    output wire         pready,
-    output reg          pslverr,
-    output wire         irq,
-
-    // Configuration
-    output reg          cfg_learn_enable,
-    output reg          cfg_aging_enable,
-    output reg  [  7:0] cfg_port_enable,
-    output reg  [  7:0] cfg_port_role,
-    output reg  [ 23:0] cfg_age_period,
-    output wire [ 95:0] cfg_pvid,
-    output wire [ 23:0] cfg_pcp,
-    output wire [  7:0] cfg_port_learn,
-    output wire [ 63:0] cfg_path_map,
-    output wire [ 63:0] cfg_nonstream_mask,
-    output wire [703:0] cfg_queue_threshold,
-    output reg  [ 10:0] cfg_bank_low,
-    output reg  [ 10:0] cfg_bank_high,
-    output reg  [  7:0] cfg_bank_wake_lead,
-    output reg  [  7:0] cfg_bank_holdoff,
-    output reg  [ 23:0] cfg_frer_tick,
-    output reg  [ 31:0] cfg_frer_latent,
-    output reg  [ 23:0] cfg_min_sleep,
-
-    // Address table access
-    output reg          atbl_cmd_valid,
-    output reg  [  1:0] atbl_cmd_op,
-    output reg  [  8:0] atbl_cmd_set,
-    output reg  [  1:0] atbl_cmd_way,
-    output wire [ 70:0] atbl_cmd_entry,
-    input  wire         atbl_cmd_done,
-    input  wire [ 70:0] atbl_rsp_entry,
-    input  wire         atbl_rsp_hit,
-    input  wire [  8:0] atbl_rsp_set,
-    input  wire [  1:0] atbl_rsp_way,
-
-    // Stream table access
-    output reg          stbl_cmd_valid,
-    output reg  [  1:0] stbl_cmd_op,
-    output reg  [  7:0] stbl_cmd_index,
-    output wire [ 76:0] stbl_cmd_entry,
-    input  wire         stbl_cmd_done,
-    input  wire [ 76:0] stbl_rsp_entry,
-
-    // FRER access
-    output reg          frer_cmd_valid,
-    output reg  [  1:0] frer_cmd_op,
-    output reg  [  7:0] frer_cmd_handle,
-    output reg  [  3:0] frer_cmd_counter,
-    output reg  [ 31:0] frer_cmd_cfg,
-    input  wire         frer_cmd_done,
-    input  wire [ 31:0] frer_rsp_cfg,
-    input  wire [ 31:0] frer_rsp_state,
-    input  wire [ 31:0] frer_rsp_count,
-
-    // Gate lists
-    output wire [  7:0] cfg_gate_enable,
-    output wire [639:0] cfg_gate_base,
-    output wire [255:0] cfg_gate_cycle,
-    output wire [ 55:0] cfg_gate_length,
-    output wire [255:0] cfg_gate_hold_advance,
-    output wire [255:0] cfg_gate_wake_lead,
-    output wire [  7:0] gcl_write,
-    output wire [ 47:0] gcl_index,
-    output wire [335:0] gcl_entry,
-    output wire [  7:0] gcl_commit,
-    input  wire [  7:0] gsc_commit_pending,
-    input  wire [  7:0] gsc_swap_armed,
-    input  wire [  7:0] gsc_realigning,
-    input  wire [ 87:0] gsc_status,
-    input  wire [  7:0] gsc_swap_done,
-
-    // Egress timestamps
-    input  wire [  7:0] ets_valid,
-    output wire [  7:0] ets_ready,
-    input  wire [927:0] ets_data,
-
-    // Events and status
-    input  wire [119:0] evt_port,
-    input  wire [ 87:0] evt_rx_length,
-    input  wire         evt_learn_fail,
-    input  wire         evt_frer_latent,
-    input  wire [  7:0] bank_sleep,
-    input  wire [  7:0] bank_usable,
-    input  wire [ 10:0] free_cells,
-    input  wire [ 11:0] free_desc
+    clk,
+    rst_n,
+    strap,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    cfg_learn_enable,
+    cfg_aging_enable,
+    cfg_port_enable,
+    cfg_port_role,
+    cfg_age_period,
+    cfg_pvid,
+    cfg_pcp,
+    cfg_port_learn,
+    cfg_path_map,
+    cfg_nonstream_mask,
+    cfg_queue_threshold,
+    cfg_bank_low,
+    cfg_bank_high,
+    cfg_bank_wake_lead,
+    cfg_bank_holdoff,
+    cfg_frer_tick,
+    cfg_frer_latent,
+    cfg_min_sleep,
+    atbl_cmd_valid,
+    atbl_cmd_op,
+    atbl_cmd_set,
+    atbl_cmd_way,
+    atbl_cmd_entry,
+    atbl_cmd_done,
+    atbl_rsp_entry,
+    atbl_rsp_hit,
+    atbl_rsp_set,
+    atbl_rsp_way,
+    stbl_cmd_valid,
+    stbl_cmd_op,
+    stbl_cmd_index,
+    stbl_cmd_entry,
+    stbl_cmd_done,
+    stbl_rsp_entry,
+    frer_cmd_valid,
+    frer_cmd_op,
+    frer_cmd_handle,
+    frer_cmd_counter,
+    frer_cmd_cfg,
+    frer_cmd_done,
+    frer_rsp_cfg,
+    frer_rsp_state,
+    frer_rsp_count,
+    cfg_gate_enable,
+    cfg_gate_base,
+    cfg_gate_cycle,
+    cfg_gate_length,
+    cfg_gate_hold_advance,
+    cfg_gate_wake_lead,
+    gcl_write,
+    gcl_index,
+    gcl_entry,
+    gcl_commit,
+    gsc_commit_pending,
+    gsc_swap_armed,
+    gsc_realigning,
+    gsc_status,
+    gsc_swap_done,
+    ets_valid,
+    ets_ready,
+    ets_data,
+    evt_port,
+    evt_rx_length,
+    evt_learn_fail,
+    evt_frer_latent,
+    bank_sleep,
+    bank_usable,
+    free_cells,
+    free_desc
 );
 
   `include "pgt_defs.vh"
   `include "pgt_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PGT_STRAP_WIDTH-1:0] strap;
+
+  // APB4 slave
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [PGT_APB_ADDR_WIDTH-1:0] paddr;
+  input wire [PGT_APB_DATA_WIDTH-1:0] pwdata;
+  input wire [PGT_APB_DATA_WIDTH/8-1:0] pstrb;
+  output wire [PGT_APB_DATA_WIDTH-1:0] prdata;
+  output wire pready;
+  output reg pslverr;
+  output wire irq;
+
+  // Configuration
+  output reg cfg_learn_enable;
+  output reg cfg_aging_enable;
+  output reg [PGT_PORTS-1:0] cfg_port_enable;
+  output reg [PGT_PORTS-1:0] cfg_port_role;
+  output reg [PGT_AGE_PERIOD_WIDTH-1:0] cfg_age_period;
+  output wire [PGT_PORTS*PGT_VID_WIDTH-1:0] cfg_pvid;
+  output wire [PGT_PORTS*PGT_PCP_WIDTH-1:0] cfg_pcp;
+  output wire [PGT_PORTS-1:0] cfg_port_learn;
+  output wire [PGT_PORTS*PGT_CLASSES-1:0] cfg_path_map;
+  output wire [PGT_PORTS*PGT_PORTS-1:0] cfg_nonstream_mask;
+  output wire [PGT_QUEUES*PGT_QUEUE_CELLS_WIDTH-1:0] cfg_queue_threshold;
+  output reg [PGT_FREE_CELLS_WIDTH-1:0] cfg_bank_low;
+  output reg [PGT_FREE_CELLS_WIDTH-1:0] cfg_bank_high;
+  output reg [PGT_BANK_TIMER_WIDTH-1:0] cfg_bank_wake_lead;
+  output reg [PGT_BANK_TIMER_WIDTH-1:0] cfg_bank_holdoff;
+  output reg [PGT_FRER_TICK_WIDTH-1:0] cfg_frer_tick;
+  output reg [PGT_FRER_LATENT_WIDTH-1:0] cfg_frer_latent;
+  output reg [PGT_MIN_SLEEP_WIDTH-1:0] cfg_min_sleep;
+
+  // Address table access
+  output reg atbl_cmd_valid;
+  output reg [PGT_TBL_OP_WIDTH-1:0] atbl_cmd_op;
+  output reg [PGT_ATBL_SET_WIDTH-1:0] atbl_cmd_set;
+  output reg [PGT_ATBL_WAY_WIDTH-1:0] atbl_cmd_way;
+  output wire [PGT_ATE_WIDTH-1:0] atbl_cmd_entry;
+  input wire atbl_cmd_done;
+  input wire [PGT_ATE_WIDTH-1:0] atbl_rsp_entry;
+  input wire atbl_rsp_hit;
+  input wire [PGT_ATBL_SET_WIDTH-1:0] atbl_rsp_set;
+  input wire [PGT_ATBL_WAY_WIDTH-1:0] atbl_rsp_way;
+
+  // Stream table access
+  output reg stbl_cmd_valid;
+  output reg [PGT_TBL_OP_WIDTH-1:0] stbl_cmd_op;
+  output reg [PGT_STREAM_WIDTH-1:0] stbl_cmd_index;
+  output wire [PGT_STE_WIDTH-1:0] stbl_cmd_entry;
+  input wire stbl_cmd_done;
+  input wire [PGT_STE_WIDTH-1:0] stbl_rsp_entry;
+
+  // FRER access
+  output reg frer_cmd_valid;
+  output reg [PGT_FRER_OP_WIDTH-1:0] frer_cmd_op;
+  output reg [PGT_STREAM_WIDTH-1:0] frer_cmd_handle;
+  output reg [PGT_FRER_SELECT_WIDTH-1:0] frer_cmd_counter;
+  output reg [PGT_FRER_CFG_WIDTH-1:0] frer_cmd_cfg;
+  input wire frer_cmd_done;
+  input wire [PGT_FRER_CFG_WIDTH-1:0] frer_rsp_cfg;
+  input wire [PGT_FRER_STATE_WIDTH-1:0] frer_rsp_state;
+  input wire [PGT_FRC_WIDTH-1:0] frer_rsp_count;
+
+  // Gate lists
+  output wire [PGT_PORTS-1:0] cfg_gate_enable;
+  output wire [PGT_PORTS*PGT_TIME_WIDTH-1:0] cfg_gate_base;
+  output wire [PGT_PORTS*PGT_GATE_NS_WIDTH-1:0] cfg_gate_cycle;
+  output wire [PGT_PORTS*PGT_GATE_LENGTH_WIDTH-1:0] cfg_gate_length;
+  output wire [PGT_PORTS*PGT_GATE_NS_WIDTH-1:0] cfg_gate_hold_advance;
+  output wire [PGT_PORTS*PGT_GATE_NS_WIDTH-1:0] cfg_gate_wake_lead;
+  output wire [PGT_PORTS-1:0] gcl_write;
+  output wire [PGT_PORTS*PGT_GCL_INDEX_WIDTH-1:0] gcl_index;
+  output wire [PGT_PORTS*PGT_GCL_WIDTH-1:0] gcl_entry;
+  output wire [PGT_PORTS-1:0] gcl_commit;
+  input wire [PGT_PORTS-1:0] gsc_commit_pending;
+  input wire [PGT_PORTS-1:0] gsc_swap_armed;
+  input wire [PGT_PORTS-1:0] gsc_realigning;
+  input wire [PGT_PORTS*PGT_GATE_STATUS_WIDTH-1:0] gsc_status;
+  input wire [PGT_PORTS-1:0] gsc_swap_done;
+
+  // Egress timestamps
+  input wire [PGT_PORTS-1:0] ets_valid;
+  output wire [PGT_PORTS-1:0] ets_ready;
+  input wire [PGT_PORTS*PGT_ETS_WIDTH-1:0] ets_data;
+
+  // Events and status
+  input wire [PGT_PORTS*PGT_CNT_PER_PORT-1:0] evt_port;
+  input wire [PGT_PORTS*PGT_LENGTH_WIDTH-1:0] evt_rx_length;
+  input wire evt_learn_fail;
+  input wire evt_frer_latent;
+  input wire [PGT_BANKS-1:0] bank_sleep;
+  input wire [PGT_BANKS-1:0] bank_usable;
+  input wire [PGT_FREE_CELLS_WIDTH-1:0] free_cells;
+  input wire [PGT_FREE_DESC_WIDTH-1:0] free_desc;
 
   localparam integer IRQ_BITS = 13;
 

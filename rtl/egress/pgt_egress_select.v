@@ -1,42 +1,70 @@
 // Egress selection
 
-module pgt_egress_select #(
-    parameter integer XG = 0,
-    parameter integer UNTIL_WIDTH = 24
-) (
-    input  wire                     clk,
-    input  wire                     rst_n,
-    input  wire [              7:0] q_nonempty,
-    input  wire [         8*11-1:0] q_head_len,
-    input  wire [              7:0] q_head_rtag,
-    input  wire [              7:0] q_head_seq_valid,
-    input  wire [              1:0] ctx_busy,
-    output wire                     start_valid,
-    input  wire                     start_ready,
-    output wire [              2:0] start_class,
-    output wire                     start_path,
-    output wire                     start_timed,
-    output wire [             77:0] start_release,
-    input  wire                     cfg_port_enable,
-    input  wire                     cfg_backbone,
-    input  wire [              7:0] cfg_path_map,
-    input  wire                     preempt_active,
-    /* verilator lint_off SYMRSVDWORD */
-    // The interface fixes this name; it is not used as a C++ symbol
-    input  wire                     abort,
-    /* verilator lint_on SYMRSVDWORD */
-    input  wire [              7:0] gsc_open,
-    input  wire [              7:0] gsc_open_early,
-    input  wire [             30:0] gsc_open_time,
-    input  wire [8*UNTIL_WIDTH-1:0] gsc_until_close,
-    input  wire                     gsc_hold,
-    input  wire [  UNTIL_WIDTH-1:0] gsc_until_hold,
-    input  wire [              7:0] gsc_close_lpi,
-    input  wire [             79:0] ptp_time,
-    output wire                     busy
+module pgt_egress_select (
+    clk,
+    rst_n,
+    q_nonempty,
+    q_head_len,
+    q_head_rtag,
+    q_head_seq_valid,
+    ctx_busy,
+    start_valid,
+    start_ready,
+    start_class,
+    start_path,
+    start_timed,
+    start_release,
+    cfg_port_enable,
+    cfg_backbone,
+    cfg_path_map,
+    preempt_active,
+    abort,
+    gsc_open,
+    gsc_open_early,
+    gsc_open_time,
+    gsc_until_close,
+    gsc_hold,
+    gsc_until_hold,
+    gsc_close_lpi,
+    ptp_time,
+    busy
 );
 
+  parameter integer XG = 0;
+  parameter integer UNTIL_WIDTH = 24;
+
   `include "pgt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PGT_CLASSES-1:0] q_nonempty;
+  input wire [PGT_CLASSES*PGT_LENGTH_WIDTH-1:0] q_head_len;
+  input wire [PGT_CLASSES-1:0] q_head_rtag;
+  input wire [PGT_CLASSES-1:0] q_head_seq_valid;
+  input wire [PGT_PATHS-1:0] ctx_busy;
+  output wire start_valid;
+  input wire start_ready;
+  output wire [PGT_CLASS_WIDTH-1:0] start_class;
+  output wire start_path;
+  output wire start_timed;
+  output wire [PGT_RELEASE_FULL_WIDTH-1:0] start_release;
+  input wire cfg_port_enable;
+  input wire cfg_backbone;
+  input wire [PGT_CLASSES-1:0] cfg_path_map;
+  input wire preempt_active;
+  /* verilator lint_off SYMRSVDWORD */
+  // The interface fixes this name; it is not used as a C++ symbol
+  input wire abort;
+  /* verilator lint_on SYMRSVDWORD */
+  input wire [PGT_CLASSES-1:0] gsc_open;
+  input wire [PGT_CLASSES-1:0] gsc_open_early;
+  input wire [PGT_RELEASE_WIDTH-1:0] gsc_open_time;
+  input wire [PGT_CLASSES*UNTIL_WIDTH-1:0] gsc_until_close;
+  input wire gsc_hold;
+  input wire [UNTIL_WIDTH-1:0] gsc_until_hold;
+  input wire [PGT_CLASSES-1:0] gsc_close_lpi;
+  input wire [PGT_TIME_WIDTH-1:0] ptp_time;
+  output wire busy;
 
   // Times are kept in units of 1/15 ns. A core cycle (5/3 ns), a 10G byte
   // (0.8 ns), a 1G byte (8 ns) and the gate scheduler's nanosecond are then

@@ -63,11 +63,11 @@ module pgt_lookup (
   output wire [PGT_PORTS-1:0] lkp_rsp_stream_hit;
   output wire [PGT_PORTS*PGT_STREAM_WIDTH-1:0] lkp_rsp_handle;
   input wire cfg_aging_enable;
-  input wire [23:0] cfg_age_period;
+  input wire [PGT_AGE_PERIOD_WIDTH-1:0] cfg_age_period;
   input wire age_tick;
   input wire [PGT_PORTS*PGT_PORTS-1:0] cfg_nonstream_mask;
   input wire atbl_cmd_valid;
-  input wire [1:0] atbl_cmd_op;
+  input wire [PGT_TBL_OP_WIDTH-1:0] atbl_cmd_op;
   input wire [PGT_ATBL_SET_WIDTH-1:0] atbl_cmd_set;
   input wire [PGT_ATBL_WAY_WIDTH-1:0] atbl_cmd_way;
   input wire [PGT_ATE_WIDTH-1:0] atbl_cmd_entry;
@@ -77,7 +77,7 @@ module pgt_lookup (
   output wire [PGT_ATBL_SET_WIDTH-1:0] atbl_rsp_set;
   output wire [PGT_ATBL_WAY_WIDTH-1:0] atbl_rsp_way;
   input wire stbl_cmd_valid;
-  input wire [1:0] stbl_cmd_op;
+  input wire [PGT_TBL_OP_WIDTH-1:0] stbl_cmd_op;
   input wire [PGT_STREAM_WIDTH-1:0] stbl_cmd_index;
   input wire [PGT_STE_WIDTH-1:0] stbl_cmd_entry;
   output wire stbl_cmd_done;

@@ -66,7 +66,7 @@ module pgt_lookup_table (
   input wire [AGE_WIDTH-1:0] cfg_age_period;
   input wire age_tick;
   input wire atbl_cmd_valid;
-  input wire [1:0] atbl_cmd_op;
+  input wire [PGT_TBL_OP_WIDTH-1:0] atbl_cmd_op;
   input wire [PGT_ATBL_SET_WIDTH-1:0] atbl_cmd_set;
   input wire [PGT_ATBL_WAY_WIDTH-1:0] atbl_cmd_way;
   input wire [PGT_ATE_WIDTH-1:0] atbl_cmd_entry;

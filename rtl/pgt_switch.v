@@ -1,94 +1,161 @@
 // Phosgenite-TSN switch core
 
 module pgt_switch (
-    // Core clock, reset and strap
-    input  wire           clk,
-    input  wire           rst_n,
-    input  wire           test_en,
-    input  wire [    1:0] strap,
-
-    // APB4 slave
-    input  wire           psel,
-    input  wire           penable,
-    input  wire           pwrite,
-    input  wire [   15:0] paddr,
-    input  wire [   31:0] pwdata,
-    input  wire [    3:0] pstrb,
-    input  wire [    2:0] pprot,
-    output wire [   31:0] prdata,
-    output wire           pready,
-    output wire           pslverr,
-    output wire           irq,
-
-    // Time from the time-sync unit
-    input  wire [   79:0] ptp_time,
-    input  wire           ptp_step,
-
-    // 10G receive clients, ports 0 and 1
-    input  wire [    1:0] xg_rx_clk,
-    // Receive resets are also sampled as data by their bridges for the core-side reset level
-    /* verilator lint_off SYNCASYNCNET */
-    input  wire [    1:0] xg_rx_rst_n,
-    /* verilator lint_on SYNCASYNCNET */
-    input  wire [    1:0] xg_rx_valid,
-    input  wire [  127:0] xg_rx_data,
-    input  wire [   15:0] xg_rx_keep,
-    input  wire [    1:0] xg_rx_last,
-    input  wire [    1:0] xg_rx_error,
-
-    // 10G transmit clients, ports 0 and 1
-    input  wire [    1:0] xg_tx_clk,
-    input  wire [    1:0] xg_tx_rst_n,
-    output wire [    1:0] xg_tx_e_valid,
-    output wire [  127:0] xg_tx_e_data,
-    output wire [   15:0] xg_tx_e_keep,
-    output wire [    1:0] xg_tx_e_last,
-    output wire [    1:0] xg_tx_e_error,
-    input  wire [    1:0] xg_tx_e_ready,
-    output wire [    1:0] xg_tx_p_valid,
-    output wire [  127:0] xg_tx_p_data,
-    output wire [   15:0] xg_tx_p_keep,
-    output wire [    1:0] xg_tx_p_last,
-    output wire [    1:0] xg_tx_p_error,
-    input  wire [    1:0] xg_tx_p_ready,
-    output wire [    1:0] xg_tx_hold,
-    output wire [    1:0] xg_tx_lpi_req,
-    input  wire [    1:0] xg_tx_preempt_active,
-
-    // 1G receive clients, ports 2 to 7
-    input  wire [    5:0] ge_rx_clk,
-    /* verilator lint_off SYNCASYNCNET */
-    input  wire [    5:0] ge_rx_rst_n,
-    /* verilator lint_on SYNCASYNCNET */
-    input  wire [    5:0] ge_rx_valid,
-    input  wire [   47:0] ge_rx_data,
-    input  wire [    5:0] ge_rx_last,
-    input  wire [    5:0] ge_rx_error,
-
-    // 1G transmit clients, ports 2 to 7
-    input  wire [    5:0] ge_tx_clk,
-    input  wire [    5:0] ge_tx_rst_n,
-    output wire [    5:0] ge_tx_e_valid,
-    output wire [   47:0] ge_tx_e_data,
-    output wire [    5:0] ge_tx_e_last,
-    output wire [    5:0] ge_tx_e_error,
-    input  wire [    5:0] ge_tx_e_ready,
-    output wire [    5:0] ge_tx_p_valid,
-    output wire [   47:0] ge_tx_p_data,
-    output wire [    5:0] ge_tx_p_last,
-    output wire [    5:0] ge_tx_p_error,
-    input  wire [    5:0] ge_tx_p_ready,
-    output wire [    5:0] ge_tx_hold,
-    output wire [    5:0] ge_tx_lpi_req,
-    input  wire [    5:0] ge_tx_preempt_active,
-
-    // Power status
-    output wire [    7:0] port_clk_en,
-    output wire [    7:0] bank_sleep,
-    output wire [   20:0] slice_clk_en
+    clk,
+    rst_n,
+    test_en,
+    strap,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    ptp_time,
+    ptp_step,
+    xg_rx_clk,
+    xg_rx_rst_n,
+    xg_rx_valid,
+    xg_rx_data,
+    xg_rx_keep,
+    xg_rx_last,
+    xg_rx_error,
+    xg_tx_clk,
+    xg_tx_rst_n,
+    xg_tx_e_valid,
+    xg_tx_e_data,
+    xg_tx_e_keep,
+    xg_tx_e_last,
+    xg_tx_e_error,
+    xg_tx_e_ready,
+    xg_tx_p_valid,
+    xg_tx_p_data,
+    xg_tx_p_keep,
+    xg_tx_p_last,
+    xg_tx_p_error,
+    xg_tx_p_ready,
+    xg_tx_hold,
+    xg_tx_lpi_req,
+    xg_tx_preempt_active,
+    ge_rx_clk,
+    ge_rx_rst_n,
+    ge_rx_valid,
+    ge_rx_data,
+    ge_rx_last,
+    ge_rx_error,
+    ge_tx_clk,
+    ge_tx_rst_n,
+    ge_tx_e_valid,
+    ge_tx_e_data,
+    ge_tx_e_last,
+    ge_tx_e_error,
+    ge_tx_e_ready,
+    ge_tx_p_valid,
+    ge_tx_p_data,
+    ge_tx_p_last,
+    ge_tx_p_error,
+    ge_tx_p_ready,
+    ge_tx_hold,
+    ge_tx_lpi_req,
+    ge_tx_preempt_active,
+    port_clk_en,
+    bank_sleep,
+    slice_clk_en
 );
 
   `include "pgt_defs.vh"
+  `include "pgt_regs.vh"
+
+  // Core clock, reset and strap
+  input wire clk;
+  input wire rst_n;
+  input wire test_en;
+  input wire [PGT_STRAP_WIDTH-1:0] strap;
+
+  // APB4 slave
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [PGT_APB_ADDR_WIDTH-1:0] paddr;
+  input wire [PGT_APB_DATA_WIDTH-1:0] pwdata;
+  input wire [PGT_APB_DATA_WIDTH/8-1:0] pstrb;
+  input wire [2:0] pprot;
+  output wire [PGT_APB_DATA_WIDTH-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
+
+  // Time from the time-sync unit
+  input wire [PGT_TIME_WIDTH-1:0] ptp_time;
+  input wire ptp_step;
+
+  // 10G receive clients, ports 0 and 1
+  input wire [PGT_XG_PORTS-1:0] xg_rx_clk;
+  // Receive resets are also sampled as data by their bridges for the core-side reset level
+  /* verilator lint_off SYNCASYNCNET */
+  input wire [PGT_XG_PORTS-1:0] xg_rx_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  input wire [PGT_XG_PORTS-1:0] xg_rx_valid;
+  input wire [PGT_XG_PORTS*PGT_XG_DATA_WIDTH-1:0] xg_rx_data;
+  input wire [PGT_XG_PORTS*PGT_XG_KEEP_WIDTH-1:0] xg_rx_keep;
+  input wire [PGT_XG_PORTS-1:0] xg_rx_last;
+  input wire [PGT_XG_PORTS-1:0] xg_rx_error;
+
+  // 10G transmit clients, ports 0 and 1
+  input wire [PGT_XG_PORTS-1:0] xg_tx_clk;
+  input wire [PGT_XG_PORTS-1:0] xg_tx_rst_n;
+  output wire [PGT_XG_PORTS-1:0] xg_tx_e_valid;
+  output wire [PGT_XG_PORTS*PGT_XG_DATA_WIDTH-1:0] xg_tx_e_data;
+  output wire [PGT_XG_PORTS*PGT_XG_KEEP_WIDTH-1:0] xg_tx_e_keep;
+  output wire [PGT_XG_PORTS-1:0] xg_tx_e_last;
+  output wire [PGT_XG_PORTS-1:0] xg_tx_e_error;
+  input wire [PGT_XG_PORTS-1:0] xg_tx_e_ready;
+  output wire [PGT_XG_PORTS-1:0] xg_tx_p_valid;
+  output wire [PGT_XG_PORTS*PGT_XG_DATA_WIDTH-1:0] xg_tx_p_data;
+  output wire [PGT_XG_PORTS*PGT_XG_KEEP_WIDTH-1:0] xg_tx_p_keep;
+  output wire [PGT_XG_PORTS-1:0] xg_tx_p_last;
+  output wire [PGT_XG_PORTS-1:0] xg_tx_p_error;
+  input wire [PGT_XG_PORTS-1:0] xg_tx_p_ready;
+  output wire [PGT_XG_PORTS-1:0] xg_tx_hold;
+  output wire [PGT_XG_PORTS-1:0] xg_tx_lpi_req;
+  input wire [PGT_XG_PORTS-1:0] xg_tx_preempt_active;
+
+  // 1G receive clients, ports 2 to 7
+  input wire [PGT_GE_PORTS-1:0] ge_rx_clk;
+  /* verilator lint_off SYNCASYNCNET */
+  input wire [PGT_GE_PORTS-1:0] ge_rx_rst_n;
+  /* verilator lint_on SYNCASYNCNET */
+  input wire [PGT_GE_PORTS-1:0] ge_rx_valid;
+  input wire [PGT_GE_PORTS*PGT_GE_DATA_WIDTH-1:0] ge_rx_data;
+  input wire [PGT_GE_PORTS-1:0] ge_rx_last;
+  input wire [PGT_GE_PORTS-1:0] ge_rx_error;
+
+  // 1G transmit clients, ports 2 to 7
+  input wire [PGT_GE_PORTS-1:0] ge_tx_clk;
+  input wire [PGT_GE_PORTS-1:0] ge_tx_rst_n;
+  output wire [PGT_GE_PORTS-1:0] ge_tx_e_valid;
+  output wire [PGT_GE_PORTS*PGT_GE_DATA_WIDTH-1:0] ge_tx_e_data;
+  output wire [PGT_GE_PORTS-1:0] ge_tx_e_last;
+  output wire [PGT_GE_PORTS-1:0] ge_tx_e_error;
+  input wire [PGT_GE_PORTS-1:0] ge_tx_e_ready;
+  output wire [PGT_GE_PORTS-1:0] ge_tx_p_valid;
+  output wire [PGT_GE_PORTS*PGT_GE_DATA_WIDTH-1:0] ge_tx_p_data;
+  output wire [PGT_GE_PORTS-1:0] ge_tx_p_last;
+  output wire [PGT_GE_PORTS-1:0] ge_tx_p_error;
+  input wire [PGT_GE_PORTS-1:0] ge_tx_p_ready;
+  output wire [PGT_GE_PORTS-1:0] ge_tx_hold;
+  output wire [PGT_GE_PORTS-1:0] ge_tx_lpi_req;
+  input wire [PGT_GE_PORTS-1:0] ge_tx_preempt_active;
+
+  // Power status
+  output wire [PGT_PORTS-1:0] port_clk_en;
+  output wire [PGT_BANKS-1:0] bank_sleep;
+  output wire [PGT_SLICES-1:0] slice_clk_en;
 
   // Configuration from the register file
   wire                                   cfg_learn_enable;

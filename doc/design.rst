@@ -247,7 +247,12 @@ the earlier of its close and the next hold rise. It needs only its first
 ``min(D, Np)`` to fit when preemption is active and ``gsc_close_lpi`` is low
 for its class, and the whole frame otherwise. ``Pp`` stops counting down
 while hold is high, so a paused frame keeps its unsent remainder, and while an
-express frame is projected with preemption active.
+express frame is projected with preemption active. That stop begins in the
+cycle in which the buffer takes the express start, before its update is in
+flight. A start changes the projections three cycles after it is taken, at the
+end of the update pipeline. The side add of an express start without
+preemption therefore adds the wire time less the one cycle of count-down that
+the rule takes in that cycle, or the whole wire time when hold is high then.
 
 An offer is held until the buffer takes it, except in two cases. It is
 withdrawn in the cycle its gate closes, and a preemptable offer is withdrawn in

@@ -52,6 +52,7 @@ module pgt_egress_chk #(
   localparam longint OVERHEAD_BYTES = longint'(PGT_WIRE_OVERHEAD_BYTES);
 
   wire accept = start_valid && start_ready;
+  wire accept_express = accept && start_path == PATH_EXPRESS;
 
   function automatic longint wire_time(logic [2:0] cls);
     longint length = longint'(q_head_len[cls*11+:11]);
@@ -109,11 +110,13 @@ module pgt_egress_chk #(
       longint express_next;
       longint preempt_next;
       express_next = max2(express_left - CYCLE, 0);
-      if (gsc_hold || (preempt_active && express_left > 0)) preempt_next = preempt_left;
+      if (gsc_hold || (preempt_active && (express_left > 0 || accept_express)))
+        preempt_next = preempt_left;
       else preempt_next = max2(preempt_left - CYCLE, 0);
-      if (accept && start_path == PATH_EXPRESS) begin
+      if (accept_express) begin
         express_next = free_express + frame_time - CYCLE;
-        if (!preempt_active && preempt_left > 0) preempt_next = preempt_left + frame_time - CYCLE;
+        if (!preempt_active && preempt_left > 0)
+          preempt_next = preempt_left + frame_time - (gsc_hold ? 0 : CYCLE);
       end
       if (accept && start_path == PATH_PREEMPT) preempt_next = free_preempt + frame_time - CYCLE;
       express_left <= express_next;

@@ -137,6 +137,7 @@ module pgt_egress_select #(
   reg                             egr_upd_side_s3;
   reg     [       TIME_WIDTH-1:0] egr_upd_grow_s3;
   reg     [       WIRE_WIDTH-1:0] egr_upd_delay_s3;
+  reg     [       WIRE_WIDTH-1:0] egr_upd_whole_s3;
 
   // Decision
   reg     [        AGE_WIDTH-1:0] egr_settle;
@@ -172,8 +173,10 @@ module pgt_egress_select #(
   wire                            egr_upd_express_s3;
   wire                            egr_upd_preempt_s3;
   wire                            egr_express_busy;
+  wire                            egr_accept_express;
 
   assign egr_accept = start_valid & start_ready;
+  assign egr_accept_express = egr_accept & (egr_offer_path == PATH_EXPRESS);
 
   genvar c;
   generate
@@ -419,12 +422,14 @@ module pgt_egress_select #(
       egr_upd_side_s3  <= 1'b0;
       egr_upd_grow_s3  <= {TIME_WIDTH{1'b0}};
       egr_upd_delay_s3 <= {WIRE_WIDTH{1'b0}};
+      egr_upd_whole_s3 <= {WIRE_WIDTH{1'b0}};
     end else begin
       egr_upd_valid_s3 <= egr_upd_valid_s2;
       egr_upd_path_s3  <= egr_upd_path_s2;
       egr_upd_side_s3  <= egr_upd_side_s2;
       egr_upd_grow_s3  <= egr_upd_gap_s2 + egr_upd_tail_s2;
       egr_upd_delay_s3 <= egr_upd_delay_s2;
+      egr_upd_whole_s3 <= egr_upd_delay_s2 + WIRE_CYCLE;
     end
   end
 
@@ -450,16 +455,22 @@ module pgt_egress_select #(
 
   // Count the preemptable projection down. It stays while hold is raised, and
   // while express frames are projected on the wire if preemption is active,
-  // because the frame is paused then. Without preemption an express frame
-  // may take the wire first, so its wire time is added instead.
+  // because the frame is paused then. That starts in the cycle the express
+  // start is taken, before its update is in flight. Without preemption an
+  // express frame may take the wire first, so its wire time is added instead.
+  // The add lands three cycles after the start, so the wire time less one
+  // cycle stands for that cycle's count-down, and the whole wire time is added
+  // while hold stops the count.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_preempt_left <= {TIME_WIDTH{1'b0}};
     end else if (egr_upd_preempt_s3) begin
       egr_preempt_left <= egr_preempt_left + egr_upd_grow_s3;
+    end else if (egr_upd_side_s3 && gsc_hold) begin
+      egr_preempt_left <= egr_preempt_left + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_whole_s3};
     end else if (egr_upd_side_s3) begin
       egr_preempt_left <= egr_preempt_left + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_delay_s3};
-    end else if (gsc_hold || (preempt_active && egr_express_busy)) begin
+    end else if (gsc_hold || (preempt_active && (egr_express_busy || egr_accept_express))) begin
       egr_preempt_left <= egr_preempt_left;
     end else if (egr_preempt_left > CYCLE) begin
       egr_preempt_left <= egr_preempt_left - CYCLE;

@@ -226,7 +226,7 @@ coverage:
 # Proofs at small sizes, and the same properties as concurrent SVA in Verilator.
 # The longest proofs come first, so that they start first when run side by side.
 FORMAL_PROOFS := egress_guard read_grant free_walk fifo refcount frer_step commit_order alloc \
-  frer_pipe arbiter
+  frer_pipe arbiter start_ready
 FORMAL_SIZES := PGT_CELLS:1024/PGT_CELLS:64 PGT_CELL_WIDTH:10/PGT_CELL_WIDTH:6 \
   PGT_CELLS_PER_BANK:128/PGT_CELLS_PER_BANK:8 PGT_BANK_CELL_WIDTH:7/PGT_BANK_CELL_WIDTH:3 \
   PGT_STREAMS:256/PGT_STREAMS:2 PGT_STREAM_WIDTH:8/PGT_STREAM_WIDTH:1 \

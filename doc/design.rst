@@ -218,8 +218,9 @@ preemptable frames it has started, as the guard-band rules of the
 specification describe. ``L_max`` is 232 core cycles plus 3 port cycles (405.9
 ns at 10G, 410.7 ns at 1G). It is selection, up to 2 cycles for the buffer to
 take the offer, dequeue, 218 cycles of read grants, RAM read and edit (231
-cycles), rounded up, plus the FIFO crossing. The egress checker asserts that
-no offer waits longer than those 2 cycles. A close or hold time is scaled in
+cycles), rounded up, plus the FIFO crossing. The buffer takes every offer in
+its own cycle, so the 2 cycles are not used. The egress checker asserts this
+in every top-level test, and ``make formal`` proves it (see below). A close or hold time is scaled in
 one stage and compared with the projected end in the next, so a new gate time
 reaches an offer in 3 core cycles, as the selection step of ``L_max`` assumes.
 The margin added to every frame is the edge tolerance of two port cycles,
@@ -254,19 +255,30 @@ end of the update pipeline. The side add of an express start without
 preemption therefore adds the wire time less the one cycle of count-down that
 the rule takes in that cycle, or the whole wire time when hold is high then.
 
-An offer is held until the buffer takes it, except in two cases. It is
-withdrawn in the cycle its gate closes, and a preemptable offer is withdrawn in
-the cycle hold rises. The valid is masked at once and the offer is cleared in
-the next cycle, so no preemptable start is ever taken while ``gsc_hold`` is
-high. When the offered class is open only early (``gsc_open_early``), the offer
-carries ``gsc_open_time`` as its release time.
+An offer stands for one core cycle. Its valid is masked in that cycle if its
+gate has closed, or hold has risen over a preemptable offer, since the
+decision, so no preemptable start is ever taken while ``gsc_hold`` is high. A
+masked offer lapses, and the class is decided again. When the offered class is
+open only early (``gsc_open_early``), the offer carries ``gsc_open_time`` as
+its release time.
+
+The buffer takes an offer when the port is enabled and not aborting in its
+registered view, the offered path's context is free and the head of the
+offered queue is valid. The selector decides only on a free context and a
+valid head, the context is made busy only by a start of this selector, and a
+head is lost only to a dequeue by this selector or to a flush while the
+buffer sees the port disabled. A disabled cycle raises the transmit bridge's
+abort in the next cycle, so the buffer refuses a start made over a flush on
+its abort as well. ``pgt_start_ready.sby`` proves this by k-induction for one
+selector and the read engine, with queue heads that change only in those
+ways, and covers the refused offer in the first cycle of an abort.
 
 The abort level of the transmit bridge comes from the reset synchronizer of its
 core side, whose net resets every core-side flop of the bridge. The selector
 samples it in a flop of its own before any start logic uses it, so that net
 ends at one data pin per port. An offer can therefore still be made in the
 first cycle of an abort, and the buffer, which refuses starts on its own
-registered copy, never takes it.
+registered copy, never takes it. The offer lapses and its frame stays queued.
 
 .. list-table::
    :header-rows: 1

@@ -999,9 +999,11 @@ Port  ``L_min``                     ``L_max``
 1G    13 Tc + 2 Tp = 37.7 ns        232 Tc + 3 Tp = 410.7 ns
 ====  ============================  ============================
 
-The selector offers each start to the buffer, which takes it within 2 Tc
-unless the offer is withdrawn. ``L_max`` rounds the sum of the longest column
-(230 Tc) up to 232 Tc. A frame shorter than ``P`` data words is presented as
+The buffer takes each start in the core cycle in which the selector offers it,
+so no offer waits and none is withdrawn. The 2 Tc of the longest column are an
+allowance that ``L_max`` keeps. An offer made while the port is disabled or
+its transmit side is in reset is not taken, and its frame stays queued.
+``L_max`` rounds the sum of the longest column (230 Tc) up to 232 Tc. A frame shorter than ``P`` data words is presented as
 soon as it is complete, so its shortest latency is correspondingly less. The
 scheduler evaluates gate openings ``L_max`` early, and the guard band assumes
 ``L_max``.

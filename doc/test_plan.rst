@@ -45,9 +45,9 @@ block.
    * - Start offer monitor (``pgt_offer_mon``)
      - Bound into every egress selector beside its checker. Logs each core
        cycle in which an offer waits for ``start_ready`` and each offer that
-       is dropped before it is taken (the ``c_withdrawn`` condition), with
-       the cycle count of the time-sync model. Every test prints both totals
-       at its end.
+       is dropped before it is taken, while the port is enabled and was not
+       aborting in the cycle before, with the cycle count of the time-sync
+       model. Every test prints both totals at its end.
    * - Gate schedule model (``pgt_gate_model_pkg``)
      - Gates, close times, hold, silent runs and LPI of every port as a
        function of PTP time, from the lists written over APB, with swaps at
@@ -569,8 +569,7 @@ specification requires.
        under short preemptable frames from 1G ports, and a time step of 3 ns
        falls between 460 and 311 ns before the opening, 1 ns later in each of
        150 rounds
-     - Starts offered as the realignment closes the gates (cover point
-       ``c_withdrawn``)
+     - Starts offered as the realignment closes the gates
    * - ``lpi_arrival``
      - A frame arrives around the start of a 45 µs silent run. It waits for
        the next opening, within ``G``, without waking the PHY early.
@@ -652,19 +651,15 @@ specification requires.
      - ``lpi_req`` rises at the base time and never falls at a cycle start
    * - ``withdrawn_offer``
      - Eight express frames wait for one class 7 opening, one per port.
-       Eight openings without a step find the core cycles in which an offer
-       waits for ``start_ready``, four with the buffer quiet and four with a
-       64-byte broadcast from every port committed around the opening's
-       evaluation. The next 64 openings repeat the stimulus that made offers
-       wait, with a 1 ns step, forward and back in turn, from 4 cycles after
-       the first such wait to 27 cycles before it, one cycle earlier every
-       second opening. A pass that withdraws nothing is repeated around the
-       next cycle with a wait, up to three, and the sweep ends eight openings
-       after the first withdrawal.
+       Four openings run with the buffer quiet and four with a 64-byte
+       broadcast from every port committed around the opening's evaluation.
+       The next 16 openings add a 1 ns step, forward and back in turn, from
+       8 cycles after the evaluation to 7 cycles before it, one cycle
+       earlier each opening.
      - Each express frame presented once, at its opening or after its
-       port's realignment, every broadcast against the model. At least one
-       waiting offer withdrawn, counted by a monitor bound beside the egress
-       checker (cover point ``c_withdrawn``)
+       port's realignment, every broadcast against the model. No offer
+       waits for ``start_ready`` and none is withdrawn, counted by the start
+       offer monitor
    * - ``guard_wait_limit``
      - All eight ports open class 7 at one instant for a window 9 ns longer
        than ``D + G`` of their waiting frame (1,000 bytes at 10G, 200 bytes
@@ -871,6 +866,13 @@ the cell width, so at 6 bits its queue entries lose their cell count.
        specification's rules.
      - One 10G port, classes 0 to 2, lengths 60, 90, 200 and 1,500 bytes,
        11-bit close and hold times (bounded, 21 steps)
+   * - ``pgt_start_ready_formal``
+     - The buffer's read engine takes every start that egress selection
+       offers while the port is enabled and not aborting, in the cycle it is
+       offered, both in the buffer's registered view of the enable and abort
+       and in the selector's. No offer stands for more than one cycle.
+     - One selector (port 0) and the read engine with all 16 contexts and
+       64 queues, 64 cells (k-induction, depth 3)
 
 The free walker harness builds each frame a cell at a time from cells that
 are neither released nor in the frame being built, linking each new cell
@@ -929,6 +931,18 @@ projected also lets ``Pp`` count down in its accept cycle. The decision
 margin leaves 15 units above ``G``, so a few such cycles ahead of a tight
 preemptable decision could break the guard. Whether that is reachable was
 not shown, and the proof stays bounded until the selector follows the rule.
+
+The start harness joins one selector to the read engine. The heads of the
+selector's eight queues arrive freely, and a head changes only while its
+queue is empty, at its dequeue, or while the buffer's registered enable is
+low, when the buffer may flush it. The port enable is free. The abort is
+free, and it is also high in every cycle after one in which the enable was
+low, as the transmit bridge's own copy of the enable holds its core side in
+reset. Without that link the bounded check finds, at step 10, a flush that
+empties the offered queue in the cycle of a decision on a port enabled again
+after one cycle. The other ports offer freely. The cover run reaches a
+preemptable start that is taken and an offer refused in the first cycle of
+an abort.
 
 Mutants
 -------
@@ -1136,11 +1150,10 @@ the run order, fixed after that run, and ``make formal``, ``make coverage`` and
 ``make coverage`` after the ``.ci/run`` tests gives 97.0% of the RTL's lines
 and 97.9% of its branches, as Verilator counts them (one point per block and per branch
 arm). One cover point of the bound checkers was never hit: an offer withdrawn
-by egress selection (``c_withdrawn``). An offer is made only when its guard
-band passes, which leaves at least ``L_max`` before its close or hold rise, so
-only the realignment after a time step closes a gate under a waiting offer.
-``step_at_offer`` steps the time across the offers of all eight ports 150
-times and found no cycle in which an offer waited for ``start_ready``.
+by egress selection (``c_withdrawn``). That cover point has since been
+removed, because ``pgt_start_ready.sby`` proves that the buffer takes every
+offer of an enabled port that is not aborting in the cycle it is made, so no
+offer waits and none can be withdrawn.
 
 The pulse synchronizer test (``pgt_sync_tb``) asserts the destination reset
 between the source edge that raises a pulse and the edge that samples it, and

@@ -25,6 +25,8 @@ module pgt_buffer_chk (
     input logic [23:0] egr_start_class,
     input logic [ 7:0] egr_start_path,
     input logic [15:0] ctx_busy,
+    input logic [ 7:0] buf_port_enable,
+    input logic [ 7:0] buf_abort,
 
     input logic [ 7:0] txw_valid,
     input logic        txw_path,
@@ -340,9 +342,11 @@ module pgt_buffer_chk (
     ))
     else fail($sformatf("port %0d dropped or changed a word write", p));
 
+    // A start refused while the port is disabled or aborting may lapse
     a_start_held :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-        egr_start_valid[p] && !egr_start_ready[p] |=> egr_start_valid[p] &&
+        egr_start_valid[p] && !egr_start_ready[p] && buf_port_enable[p] && !buf_abort[p] |=>
+        egr_start_valid[p] &&
         $stable(
         egr_start_class[p*PGT_CLASS_WIDTH+:PGT_CLASS_WIDTH]
     ) && $stable(

@@ -40,10 +40,8 @@ module pgt_egress_chk #(
   localparam longint TAIL = 123 * BYTE_TIME;
   localparam longint EDGE = 2 * PORT_CYCLE;
 
-  // Longest start latency, 232 core cycles and 3 port cycles, of which at
-  // most 2 core cycles are an offer's wait for start_ready
+  // Longest start latency, 232 core cycles and 3 port cycles
   localparam longint LMAX = 232 * CYCLE + 3 * PORT_CYCLE;
-  localparam int START_WAIT_LIMIT = 2;
 
   localparam logic PATH_EXPRESS = 1'(PGT_PATH_EXPRESS);
   localparam logic PATH_PREEMPT = 1'(PGT_PATH_PREEMPT);
@@ -133,34 +131,17 @@ module pgt_egress_chk #(
       .reset_seen(rst_n_seen)
   );
 
-  // An offer may be withdrawn only when its gate closes, or when hold rises
-  // over a preemptable offer
-  a_start_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-      start_valid && !start_ready && !abort && cfg_port_enable |=>
-      (start_valid && $stable(
-      {start_class, start_path, start_timed, start_release}
-  )) || !gsc_open[$past(
-      start_class
-  )] || ($past(
-      start_path
-  ) == PATH_PREEMPT && gsc_hold))
-  else $error("start withdrawn or changed before it was accepted");
+  // The buffer takes an offer in its own cycle unless the port was aborting
+  // in the cycle before, when the buffer's registered abort refuses it
+  a_start_taken :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) start_valid && !$past(
+      abort
+  ) |-> start_ready)
+  else $error("offer of class %0d waits for start_ready", start_class);
 
-  // The start wait is a row of L_max, so an offer must be taken or withdrawn
-  // within it
-  int unsigned start_wait;
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) start_wait <= 0;
-    else if (start_valid && !start_ready) start_wait <= start_wait + 1;
-    else start_wait <= 0;
-  end
-
-  a_start_wait :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-      start_valid |-> start_wait <= START_WAIT_LIMIT)
-  else $error("offer of class %0d waited %0d cycles for start_ready", start_class, start_wait);
+  a_start_once :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) start_valid |=> !start_valid)
+  else $error("offer of class %0d held for a second cycle", $past(start_class));
 
   a_start_enabled :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) accept |-> cfg_port_enable && !abort)
@@ -231,10 +212,6 @@ module pgt_egress_chk #(
 
   c_timed_start :
   cover property (@(posedge clk) accept && start_timed);
-
-  c_withdrawn :
-  cover property (@(posedge clk) disable iff (!rst_n) $past(start_valid) && !$past(start_ready) &&
-      !start_valid && !abort && cfg_port_enable);
 
 endmodule
 

@@ -44,6 +44,12 @@ module pgt_formal_tb;
   logic [ 63:0] grant_heads;
   logic [639:0] grant_lengths;
   logic [383:0] grant_cells;
+  logic [ 31:0] start_draw;
+  logic [ 31:0] start_more;
+  logic         start_enable = 1'b1;
+  logic [  7:0] start_path_map = 8'hf0;
+  logic [  9:0] start_config = 10'd0;
+  logic [ 87:0] start_lengths;
 
   always #1 clk = ~clk;
   always #1.3 wr_clk = ~wr_clk;
@@ -155,6 +161,37 @@ module pgt_formal_tb;
       .credit_offer (grant_draw[15:0] & grant_draw[31:16])
   );
 
+  pgt_start_ready_formal u_start_ready (
+      .clk              (clk),
+      .enable_offer     (start_enable),
+      .abort_offer      (start_draw[7:0] == 8'd0),
+      .head_offer       (start_draw[15:8] | start_draw[23:16]),
+      .length_offer     (start_lengths),
+      .rtag_offer       (start_more[7:0]),
+      .seq_valid_offer  (start_more[15:8]),
+      .open_offer       (start_more[23:16] | start_more[31:24]),
+      .open_early       (start_more[23:16] & start_draw[31:24]),
+      .close_report     ({8{11'h7ff}}),
+      .hold_offer       (start_draw[26:24] == 3'd0),
+      .hold_report      (11'h7ff),
+      .close_lpi        (start_config[9:2]),
+      .backbone         (start_config[0]),
+      .path_map         (start_path_map),
+      .preempt          (start_config[1]),
+      .other_valid      (start_more[8:2]),
+      .other_class      ({start_draw[20:0]}),
+      .other_path       (start_more[15:9]),
+      .other_heads      ({start_draw, start_more[23:0]}),
+      .other_port_enable(start_more[22:16] | start_more[29:23]),
+      .other_abort      (start_draw[6:0] & start_more[6:0]),
+      .room             (start_draw[27]),
+      .pick_valid       (start_draw[28]),
+      .pick_bank        (start_more[26:24]),
+      .pick_wins        (start_draw[29]),
+      .release_ready    (start_draw[30]),
+      .credit_offer     (start_more[15:0] & start_draw[15:0])
+  );
+
   // Draw new inputs away from the clock edges
   always @(negedge clk) begin
     stimulus      <= $urandom;
@@ -233,6 +270,19 @@ module pgt_formal_tb;
     guard_hold <= report_ns(u_egress_guard.hold_left);
   end
 
+  // Offer starts on port 0 with heads mostly waiting, and disable the port or
+  // change its configuration now and then, so that a flush can meet a decision
+  always @(negedge clk) begin
+    start_draw <= $urandom;
+    start_more <= $urandom;
+    for (int index = 0; index < 8; index++)
+      start_lengths[index*11+:11] <= 11'($urandom_range(60, 300));
+    if ($urandom_range(0, 199) == 0) start_enable <= 1'b0;
+    else if (!start_enable && $urandom_range(0, 2) == 0) start_enable <= 1'b1;
+    if ($urandom_range(0, 499) == 0) start_path_map <= 8'($urandom);
+    if ($urandom_range(0, 499) == 0) start_config <= 10'($urandom);
+  end
+
   always @(negedge wr_clk) wr_valid <= $urandom_range(0, 2) != 0;
   always @(negedge rd_clk) rd_ready <= $urandom_range(0, 2) != 0;
 
@@ -246,6 +296,8 @@ module pgt_formal_tb;
   int grant_watched = 0;
   int grant_longest = 0;
   int guard_preempt = 0;
+  int start_taken = 0;
+  int start_refused = 0;
 
   always @(posedge clk) begin
     if (u_frer_pipe.watched_passes) pipe_passes <= pipe_passes + 1;
@@ -258,6 +310,10 @@ module pgt_formal_tb;
       grant_longest <= int'(u_read_grant.elapsed);
     if (u_egress_guard.offer_new && u_egress_guard.express) guard_express <= guard_express + 1;
     if (u_egress_guard.offer_new && !u_egress_guard.express) guard_preempt <= guard_preempt + 1;
+    if (u_start_ready.rst_n && u_start_ready.start_valid && u_start_ready.start_ready)
+      start_taken <= start_taken + 1;
+    if (u_start_ready.rst_n && u_start_ready.start_valid && !u_start_ready.start_ready)
+      start_refused <= start_refused + 1;
   end
 
   always @(posedge clk) begin
@@ -281,6 +337,8 @@ module pgt_formal_tb;
     $display("formal_sim: allocator %0d grants of the watched cell", alloc_grants);
     $display("formal_sim: egress guard band %0d express and %0d preemptable starts",
              guard_express, guard_preempt);
+    $display("formal_sim: start handshake %0d offers taken, %0d refused in an abort", start_taken,
+             start_refused);
     $display("formal_sim: read grant %0d watched starts, longest wait %0d cycles", grant_watched,
              grant_longest);
     $display("PASS formal_sim");

@@ -1520,25 +1520,21 @@ task automatic test_all_silent();
   check_gate_edges(8'h10, base - 15_000);
 endtask
 
-// Express frames on all eight ports wait for one opening. Openings without a step find the
-// cycles in which an offer waits for start_ready, first with the buffer quiet, then with a
-// broadcast from every port committed around the opening's evaluation. The later openings use
-// the stimulus that made offers wait and step the time on each cycle around one such wait, so
-// that the realignment closes the gate under a waiting offer. The sweep moves to the next cycle
-// with a wait when a whole pass withdraws nothing, and ends eight openings after the first
-// withdrawal.
+// Express frames on all eight ports wait for one opening, first with the buffer quiet, then
+// with a broadcast from every port committed around the opening's evaluation, and then also
+// with a 1 ns time step on one of the cycles around the offers, so that the realignment can
+// close a gate as an offer is made. The buffer must take every offer in the cycle it is made.
 task automatic test_withdrawn_offer();
   longint base;
   longint cycle = 6000;
   longint closed = 3000;
-  int probes = 8;
-  int pass = 64;
-  int stop = probes + pass;
+  int quiet = 4;
+  int stop = 2 * quiet + 16;
   int late = 0;
-  int waited[2][$];
-  int targets[$];
-  bit burst = 1;
+  int waits;
+  int withdrawn;
   pgt_frame broadcasts[8];
+  int first_waits = pgt_tb_pkg::offer_waits.size();
   int first_withdrawn = pgt_tb_pkg::offers_withdrawn.size();
   real realign_ns = 100 * 8 * 5.0 / 3.0 + 500.0;
   real lead_ns = 232.0 * 5.0 / 3.0 + 3.0 * 8.0;
@@ -1554,10 +1550,9 @@ task automatic test_withdrawn_offer();
     longint unsigned evaluated;
     longint unsigned when = 0;
     int waits_before;
-    int withdrawn_before;
     int first[8];
-    bit stepped = round >= probes && round < stop;
-    bit with_burst = stepped ? burst : round >= probes / 2 && round < probes;
+    bit stepped = round >= 2 * quiet && round < stop;
+    bit with_burst = round >= quiet && round < stop;
 
     // Eight express frames stored well before the opening
     wait_until(base + round * cycle + 300);
@@ -1569,7 +1564,6 @@ task automatic test_withdrawn_offer();
     wait_until(opening - 1500);
     evaluated = u_tsu.cycle_of(opening - longint'(lead_ns));
     waits_before = pgt_tb_pkg::offer_waits.size();
-    withdrawn_before = pgt_tb_pkg::offers_withdrawn.size();
 
     // Broadcasts whose commits spread from just before the evaluation to 250 ns after it
     if (with_burst) begin
@@ -1586,11 +1580,11 @@ task automatic test_withdrawn_offer();
       end
     end
 
-    // Step by 1 ns either way, from 4 cycles after the wait to 27 cycles before it
+    // Step by 1 ns either way, from 8 cycles after the evaluation to 7 cycles before it
     if (stepped) begin
-      int index = round - probes;
+      int index = round - 2 * quiet;
       longint prior;
-      when = longint'(evaluated) + targets[index / pass] - ((index % pass) / 2 - 4);
+      when = longint'(evaluated) + 8 - index;
       gate_stepped(realign_ns);
       prior = ptp_now();
       u_tsu.step_on_cycle(when, index % 2 == 0 ? 1 : -1);
@@ -1599,35 +1593,12 @@ task automatic test_withdrawn_offer();
     end
     wait_until(opening + 2500);
 
-    // Place the waits of the openings without a step against the evaluation at L_max
-    for (int i = waits_before; i < pgt_tb_pkg::offer_waits.size(); i++) begin
-      longint offset = longint'(pgt_tb_pkg::offer_waits[i].cycle) - longint'(evaluated);
-      if (!stepped && offset > -400 && offset < 400) waited[with_burst].push_back(int'(offset));
-    end
-    if (round == probes - 1) begin
-      waited[0].sort();
-      waited[1].sort();
-      $display("[%0t] %s: offer waits for start_ready in cycles %p after the evaluation at L_max with the buffer quiet, %p with broadcasts",
-               $time, test_name, waited[0], waited[1]);
-      burst = waited[1].size() != 0 || waited[0].size() == 0;
-      foreach (waited[burst][i])
-        if (targets.size() < 3 && (i == 0 || waited[burst][i] != waited[burst][i-1]))
-          targets.push_back(waited[burst][i]);
-      if (targets.size() == 0) begin
-        fail($sformatf("no offer waited for start_ready in %0d openings without a step", probes));
-        targets.push_back(0);
-      end
-      stop = probes + pass * targets.size();
-      $display("[%0t] %s: sweeping the step around cycles %p %s", $time, test_name, targets,
-               burst ? "with broadcasts" : "with the buffer quiet");
-    end
-    for (int i = withdrawn_before; i < pgt_tb_pkg::offers_withdrawn.size(); i++)
-      $display("[%0t] %s: round %0d, offer of class %0d withdrawn in cycle %0d by a step in cycle %0d (%s)",
-               $time, test_name, round, pgt_tb_pkg::offers_withdrawn[i].klass,
-               pgt_tb_pkg::offers_withdrawn[i].cycle, when, pgt_tb_pkg::offers_withdrawn[i].where);
-    if (withdrawn_before == first_withdrawn && pgt_tb_pkg::offers_withdrawn.size() > first_withdrawn &&
-        round + 9 < stop)
-      stop = round + 9;
+    for (int i = waits_before; i < pgt_tb_pkg::offer_waits.size(); i++)
+      $display("[%0t] %s: round %0d, offer of class %0d waited in cycle %0d, %0d cycles from the evaluation (%s)",
+               $time, test_name, round, pgt_tb_pkg::offer_waits[i].klass,
+               pgt_tb_pkg::offer_waits[i].cycle,
+               longint'(pgt_tb_pkg::offer_waits[i].cycle) - longint'(evaluated),
+               pgt_tb_pkg::offer_waits[i].where);
 
     // Each frame is presented once, at the opening or after its port's realignment when the
     // step came before its start
@@ -1650,14 +1621,16 @@ task automatic test_withdrawn_offer();
       end
     end
     if (round % 8 == 7)
-      $display("[%0t] %s: %0d openings, %0d frames presented after their opening, %0d offers withdrawn",
-               $time, test_name, round + 1, late,
-               pgt_tb_pkg::offers_withdrawn.size() - first_withdrawn);
+      $display("[%0t] %s: %0d openings, %0d frames presented after their opening, %0d offer waits",
+               $time, test_name, round + 1, late, pgt_tb_pkg::offer_waits.size() - first_waits);
   end
-  $display("[%0t] %s: %0d of %0d express frames started after the realignment, %0d offers withdrawn",
-           $time, test_name, late, 8 * stop, pgt_tb_pkg::offers_withdrawn.size() - first_withdrawn);
-  if (pgt_tb_pkg::offers_withdrawn.size() == first_withdrawn)
-    fail("no step withdrew a waiting offer, so c_withdrawn is not reached");
+  waits = pgt_tb_pkg::offer_waits.size() - first_waits;
+  withdrawn = pgt_tb_pkg::offers_withdrawn.size() - first_withdrawn;
+  $display("[%0t] %s: %0d of %0d express frames started after the realignment, %0d cycles of offers waiting, %0d offers withdrawn",
+           $time, test_name, late, 8 * stop, waits, withdrawn);
+  if (waits != 0 || withdrawn != 0)
+    fail($sformatf("%0d cycles in which an offer waited for start_ready, %0d offers withdrawn",
+                   waits, withdrawn));
   wait_until(base + (stop + 2) * cycle);
   drain(200_000);
   check_gate_edges(8'hFF, base + stop * cycle);

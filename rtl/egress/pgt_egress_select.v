@@ -538,10 +538,11 @@ module pgt_egress_select #(
     end
   end
 
-  // Offer one start, express first. An offer is withdrawn while the port
-  // aborts or is disabled, because the buffer takes no start then, and when
-  // its gate closes or hold rises over a preemptable offer before the buffer
-  // takes it.
+  // Offer one start for one cycle, express first. The buffer takes every
+  // offer of an enabled port that is not aborting in the cycle it is made, as
+  // pgt_start_ready.sby proves, so no offer is held. The valid is masked if
+  // the gate has closed or hold has risen over a preemptable offer since the
+  // decision, and the offer then lapses.
   assign egr_offer_allowed = (|(gsc_open & egr_offer_select)) &
       ~((egr_offer_path == PATH_PREEMPT) & gsc_hold);
 
@@ -555,7 +556,7 @@ module pgt_egress_select #(
       egr_offer_release <= {PGT_RELEASE_WIDTH{1'b0}};
     end else if (egr_abort_q || !cfg_port_enable) begin
       egr_offer_valid <= 1'b0;
-    end else if (egr_accept || (egr_offer_valid && !egr_offer_allowed)) begin
+    end else if (egr_offer_valid) begin
       egr_offer_valid <= 1'b0;
     end else if (egr_can_offer && egr_express_found) begin
       egr_offer_valid   <= 1'b1;

@@ -13,6 +13,7 @@ module pgt_offer_mon #(
 );
 
   logic offer_waiting;
+  logic abort_before;
   logic [2:0] waiting_class;
 
   string where;
@@ -20,24 +21,29 @@ module pgt_offer_mon #(
 
   initial where = $sformatf("%m");
 
-  // Log every cycle in which an offer waits, and every offer dropped before it was taken.
-  // The dropped case is the c_withdrawn cover point of the egress checker, so a test can count
-  // it without a coverage build.
+  // Log every cycle in which an offer waits for start_ready, and every offer dropped before it
+  // was taken, while the port is enabled and was not aborting in the cycle before. The buffer
+  // refuses a start on its registered copy of the abort, so an offer made in the first cycle
+  // of an abort lapses, and that is not logged.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       offer_waiting <= 1'b0;
+      abort_before  <= 1'b1;
       waiting_class <= '0;
     end else begin
       event_seen.cycle = pgt_tb_pkg::core_cycle;
       event_seen.xg = XG;
       event_seen.klass = int'(start_class);
       event_seen.where = where;
-      if (start_valid === 1'b1 && start_ready === 1'b0) pgt_tb_pkg::offer_waits.push_back(event_seen);
+      if (start_valid === 1'b1 && start_ready === 1'b0 && abort_before === 1'b0 &&
+          cfg_port_enable === 1'b1)
+        pgt_tb_pkg::offer_waits.push_back(event_seen);
       if (offer_waiting && start_valid === 1'b0 && abort === 1'b0 && cfg_port_enable === 1'b1) begin
         event_seen.klass = int'(waiting_class);
         pgt_tb_pkg::offers_withdrawn.push_back(event_seen);
       end
-      offer_waiting <= start_valid === 1'b1 && start_ready === 1'b0;
+      offer_waiting <= start_valid === 1'b1 && start_ready === 1'b0 && abort_before === 1'b0;
+      abort_before  <= abort;
       waiting_class <= start_class;
     end
   end

@@ -915,22 +915,26 @@ The guard band harness drives true close and hold times that count down
 by one core cycle (25 units of 1/15 ns) and move only once they are
 reached. The reported times, in whole nanoseconds, may lie below the true
 ones but never above them. The configuration (R-tag rule, path map,
-preemption, whole-frame flags) is free but held from reset, and the buffer
-takes every offer within 2 cycles. The proof is bounded at 21 steps, which
-reach a second start after reset. The harness also ties its projections to
-the selector's (``egr_express_left`` and ``egr_preempt_left`` at least the
-harness's own once no start is in flight), checks each new offer against the
-selector's own projections with the decision margin, and bounds the
-projections. With these, k-induction at depth 12 fails on the tie of ``Pp``.
-Its trace shows the selector's ``Pp`` falling one core cycle
-(25 units) below the rule when the side add of an express start, made
-without preemption, lands on a cycle in which hold is high, because stage 3
-adds the wire time less one cycle in place of the hold. By reading, an
-express start taken with preemption active while no express frame is
-projected also lets ``Pp`` count down in its accept cycle. The decision
-margin leaves 15 units above ``G``, so a few such cycles ahead of a tight
-preemptable decision could break the guard. Whether that is reachable was
-not shown, and the proof stays bounded until the selector follows the rule.
+preemption, whole-frame flags) is free but held from reset. The buffer takes
+an offer in its cycle or not at all, as the start harness proves. The proof
+is bounded at 21 steps, which reach a second start after reset.
+
+The harness also carries the assertions that an induction needs, and they are
+checked with the guard. Its projections are tied to the selector's
+(``egr_express_left`` and ``egr_preempt_left`` at least the harness's own),
+and while a start is in flight the selector's projection is taken as it will
+stand when the update lands. Each new offer is checked against the selector's
+own projections with the decision margin, and every stage of the decision
+pipeline carries its own claim (wire time per head, projections sampled at
+stages 3 and 4, the projected end at stage 5 and the fit at stage 6), so that
+each claim follows from the one before in one cycle. Before the selector was
+corrected, k-induction at depth 12 failed on the tie of ``Pp`` where the side
+add of an express start without preemption landed on a cycle with hold high.
+With the correction and these claims, k-induction did not end: at depth 1 it
+ran for more than 30 minutes with yices and with bitwuzla, and at depth 4 and
+8, before the stage claims were added, for more than 30 minutes. The stage
+claims and ties hold in the 21 bounded steps and in the 200,000 cycles of
+``formal_sim``.
 
 The start harness joins one selector to the read engine. The heads of the
 selector's eight queues arrive freely, and a head changes only while its

@@ -3,9 +3,9 @@ prove
 cover
 
 [options]
-# Bounded at 21 steps, which reach a second start after reset. Induction at
-# depth 12 fails only on the tie of the preemptable projection, which the
-# selector counts down one cycle more than the rule in some cycles.
+# Bounded at 21 steps, which reach a second start after reset. The harness
+# carries the ties and stage claims for an induction, but k-induction with
+# them did not end within 30 minutes even at depth 1.
 prove: mode bmc
 prove: depth 21
 cover: mode cover

@@ -126,15 +126,10 @@ module pgt_egress_guard_formal (
   assign until_hold = (hold_report_units <= hold_left) ? hold_report : 11'd0;
   assign hold = hold_offer && (hold_left == 16'd0);
 
-  // Take every offer within two cycles
-  reg [1:0] offer_age = 2'd0;
-
-  always @(posedge clk) begin
-    if (!start_valid || accept) offer_age <= 2'd0;
-    else offer_age <= offer_age + 2'd1;
-  end
-
-  assign start_ready = ready_offer || (offer_age == 2'd2);
+  // Take an offer in its cycle or not at all. The buffer takes every offer of
+  // a port that is not aborting (pgt_start_ready_formal), and the free ready
+  // also covers the offer that lapses in the first cycle of an abort.
+  assign start_ready = ready_offer;
   assign accept = start_valid && start_ready;
 
   pgt_egress_select #(
@@ -180,8 +175,6 @@ module pgt_egress_guard_formal (
   // Shadow projections, as times left from the present cycle
   reg [W-1:0] express_left = {W{1'b0}};
   reg [W-1:0] preempt_left = {W{1'b0}};
-  reg [W-1:0] end_pending = {W{1'b0}};
-  reg offer_open = 1'b0;
 
   function automatic [W-1:0] later(input [W-1:0] a, input [W-1:0] b);
     later = (a > b) ? a : b;
@@ -196,7 +189,7 @@ module pgt_egress_guard_formal (
   endfunction
 
   // Apply the guard band rules at the decision
-  wire offer_new = start_valid && !offer_open;
+  wire offer_new = start_valid;
   wire express = (start_path == PGT_PATH_EXPRESS[0]);
   wire relaxed = preempt && !close_lpi[start_class];
   wire [W-1:0] close_time = {4'd0, close_left[start_class*16+:16]};
@@ -211,19 +204,8 @@ module pgt_egress_guard_formal (
       (preempt_from + preempt_need + EDGE <= earlier(close_time, hold_time));
   wire guard_kept = !offer_new || (express ? express_fits : preempt_fits);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      end_pending <= {W{1'b0}};
-    end else if (offer_new) begin
-      end_pending <= step((express ? express_from : preempt_from) + wire_time);
-    end else begin
-      end_pending <= step(end_pending);
-    end
-    offer_open <= rst_n && start_valid && !accept;
-  end
-
   // Move the projections on a start, else count them down
-  wire [W-1:0] pending_end = offer_new ? (express ? express_from : preempt_from) + wire_time : end_pending;
+  wire [W-1:0] pending_end = (express ? express_from : preempt_from) + wire_time;
 
   always @(posedge clk) begin
     if (!rst_n) express_left <= {W{1'b0}};
@@ -243,15 +225,47 @@ module pgt_egress_guard_formal (
     end
   end
 
-  // Tie the projections to the selector's once no start is in flight, and
-  // bound them. An induction needs these, and they are checked with the guard.
+  // Tie the projections to the selector's, and bound them. An induction
+  // needs these, and they are checked with the guard. While a start is in
+  // flight, the selector's projection is taken as it will stand when the
+  // update lands three cycles after the start. An express projection counts
+  // down to that cycle on both sides. A preemptable one counts down or stands
+  // on both sides alike, so the growth still to come is added to it.
   localparam [W-1:0] EXPRESS_FAR = 20'h08000;
   localparam [W-1:0] PREEMPT_FAR = 20'h0d000;
 
-  wire quiet = !u_select.egr_upd_valid_s1 && !u_select.egr_upd_valid_s2 &&
-      !u_select.egr_upd_valid_s3;
-  wire express_tied = !quiet || (u_select.egr_express_left >= express_left);
-  wire preempt_tied = !quiet || (u_select.egr_preempt_left >= preempt_left);
+  wire flight_s1 = u_select.egr_upd_valid_s1;
+  wire flight_s2 = u_select.egr_upd_valid_s2;
+  wire flight_s3 = u_select.egr_upd_valid_s3;
+  wire quiet = !flight_s1 && !flight_s2 && !flight_s3;
+  wire express_s1 = flight_s1 && (u_select.egr_upd_path_s1 == PGT_PATH_EXPRESS[0]);
+  wire express_s2 = flight_s2 && (u_select.egr_upd_path_s2 == PGT_PATH_EXPRESS[0]);
+  wire express_s3 = flight_s3 && (u_select.egr_upd_path_s3 == PGT_PATH_EXPRESS[0]);
+  wire [W-1:0] grow_s1 = u_select.egr_upd_free_s1 - u_select.egr_upd_left_s1 +
+      u_select.egr_upd_block_s1 + {2'd0, u_select.egr_upd_wire_s1};
+  wire [W-1:0] grow_s2 = u_select.egr_upd_gap_s2 + u_select.egr_upd_tail_s2;
+  wire [W-1:0] grow_s3 = u_select.egr_upd_grow_s3;
+  wire [W-1:0] own_express_left = u_select.egr_express_left;
+  wire [W-1:0] own_preempt_left = u_select.egr_preempt_left;
+
+  wire [W-1:0] express_landing = express_s1 ? step(step(own_express_left)) + grow_s1 :
+      express_s2 ? step(own_express_left) + grow_s2 :
+      express_s3 ? own_express_left + grow_s3 : own_express_left;
+  wire [W-1:0] express_shadow_landing = express_s1 ? step(step(step(express_left))) :
+      express_s2 ? step(step(express_left)) : express_s3 ? step(express_left) : express_left;
+  wire [W-1:0] preempt_coming = (flight_s1 && !express_s1) ? grow_s1 :
+      (flight_s2 && !express_s2) ? grow_s2 : (flight_s3 && !express_s3) ? grow_s3 :
+      u_select.egr_upd_side_s1 ? {2'd0, u_select.egr_upd_wire_s1} + CYCLE :
+      u_select.egr_upd_side_s2 ? {2'd0, u_select.egr_upd_delay_s2} + CYCLE :
+      u_select.egr_upd_side_s3 ? {2'd0, u_select.egr_upd_whole_s3} : {W{1'b0}};
+
+  // Wire time less one cycle of an express start, from 60 to 1,506 bytes
+  function automatic wire_in_range(input [17:0] delay);
+    wire_in_range = (delay >= 18'd983) && (delay <= 18'd18335);
+  endfunction
+
+  wire express_tied = express_landing >= express_shadow_landing;
+  wire preempt_tied = own_preempt_left + preempt_coming >= preempt_left;
 
   // Keep one start in flight at a time, and offer only once settled
   wire one_update = (u_select.egr_upd_valid_s1 ? (u_select.egr_settle == 3'd0) &&
@@ -260,7 +274,10 @@ module pgt_egress_guard_formal (
       (u_select.egr_upd_valid_s2 ? (u_select.egr_settle == 3'd1) &&
                                    !u_select.egr_upd_valid_s3 : 1'b1) &&
       (u_select.egr_upd_valid_s3 ? (u_select.egr_settle == 3'd2) : 1'b1) &&
-      (!start_valid || (u_select.egr_settle >= 3'd7)) && (offer_age != 2'd3);
+      (!start_valid || (u_select.egr_settle >= 3'd7)) &&
+      (!u_select.egr_upd_side_s1 || (express_s1 && !preempt)) &&
+      (!u_select.egr_upd_side_s2 || (express_s2 && !preempt)) &&
+      (!u_select.egr_upd_side_s3 || (express_s3 && !preempt));
 
   // Check a new offer against the selector's own projections. The decision
   // saw them four cycles before the offer with a margin of 282 units, and
@@ -269,8 +286,8 @@ module pgt_egress_guard_formal (
   localparam [W-1:0] DECISION_MARGIN = 20'd282;
   localparam [W-1:0] OFFER_MARGIN = 20'd207;
 
-  wire [W-1:0] own_express = u_select.egr_express_left;
-  wire [W-1:0] own_preempt = u_select.egr_preempt_left;
+  wire [W-1:0] own_express = own_express_left;
+  wire [W-1:0] own_preempt = own_preempt_left;
   wire [W-1:0] own_from = (express && preempt) ?
       later(LMAX, own_express) + earlier(own_preempt, NP) :
       later(later(LMAX, own_express), own_preempt);
@@ -280,10 +297,122 @@ module pgt_egress_guard_formal (
 
   wire bounded = (express_left < EXPRESS_FAR) && (u_select.egr_express_left < EXPRESS_FAR) &&
       (preempt_left < PREEMPT_FAR) && (u_select.egr_preempt_left < PREEMPT_FAR) &&
-      (end_pending < PREEMPT_FAR);
+      (!flight_s1 || (grow_s1 < PREEMPT_FAR)) && (!flight_s2 || (grow_s2 < PREEMPT_FAR)) &&
+      (!flight_s3 || (grow_s3 < PREEMPT_FAR)) &&
+      (express_landing < EXPRESS_FAR) && (preempt_coming < PREEMPT_FAR) &&
+      (own_preempt_left + preempt_coming < PREEMPT_FAR) &&
+      (!express_s1 || wire_in_range(u_select.egr_upd_wire_s1)) &&
+      (!express_s2 || wire_in_range(u_select.egr_upd_delay_s2)) &&
+      (!express_s3 || wire_in_range(u_select.egr_upd_delay_s3));
+
+  // Carry the decision through the selector's pipeline, one claim per stage,
+  // so that each follows from the one before in a single cycle. Stage 3 to 5
+  // hold once no start has landed since their inputs were sampled, which the
+  // settle count shows, and the per-class stages once the head has stood long
+  // enough. The margin shrinks by one cycle of projection and one of close
+  // from the end at stage 5 to the fit at stage 6, and again to the offer.
+  localparam [W-1:0] FIT_MARGIN = 20'd232;
+  localparam [17:0] WIRE_MARGIN = 18'd282;
+  localparam [17:0] WIRE_TAIL = 18'd1476;
+
+  reg warm = 1'b0;
+
+  always @(posedge clk) begin
+    warm <= rst_n;
+  end
+
+  wire [2:0] settle = u_select.egr_settle;
+  wire [W-1:0] free_express_now = preempt ?
+      later(LMAX, own_express_left) + earlier(own_preempt_left, NP) :
+      later(later(LMAX, own_express_left), own_preempt_left);
+  wire [W-1:0] free_preempt_now = later(later(LMAX, own_express_left), own_preempt_left);
+
+  function automatic near(input [W-1:0] value, input [W-1:0] floor, input [W-1:0] slack);
+    near = (value >= floor) && (value <= floor + slack);
+  endfunction
+
+  wire stage3_kept = !warm || (settle < 3'd4) ||
+      (near(u_select.egr_lmax_express_s3, later(LMAX, own_express_left), CYCLE) &&
+       near(u_select.egr_tail_block_s3, earlier(own_preempt_left, NP), CYCLE) &&
+       near(u_select.egr_preempt_s3, own_preempt_left, CYCLE) &&
+       (u_select.egr_preempt_active_s3 == preempt));
+  wire stage4_kept = !warm || (settle < 3'd5) ||
+      (near(u_select.egr_free_express_s4, free_express_now, 4 * CYCLE) &&
+       near(u_select.egr_free_preempt_s4, free_preempt_now, 4 * CYCLE));
+  wire hold_sampled = !warm ||
+      ((u_select.egr_hold_until_s3 <= hold_time + CYCLE) && (u_select.egr_hold_until_s3 <= REPORT_LIMIT));
+
+  wire [CLASSES-1:0] class_kept;
+  wire [CLASSES-1:0] class_ready;
+  wire [CLASSES-1:0] class_length_kept;
+
+  for (c = 0; c < CLASSES; c = c + 1) begin : g_stage
+    wire [10:0] class_length = head_length[c*11+:11];
+    wire class_insert = backbone && head_seq_valid[c] && !head_rtag[c];
+    wire class_strip = !backbone && head_rtag[c];
+    wire [10:0] class_edited = class_insert ? class_length + 11'd6 :
+        class_strip ? class_length - 11'd6 : class_length;
+    wire [10:0] class_bytes = ((class_edited < 11'd60) ? 11'd60 : class_edited) + 11'd24;
+    wire [W-1:0] class_wide = {9'd0, class_bytes};
+    wire [W-1:0] class_wire = (class_wide << 3) + (class_wide << 2);
+    wire class_relaxed = path_map[c] && preempt && !close_lpi[c];
+    wire [W-1:0] class_from = path_map[c] ? free_preempt_now : free_express_now;
+    wire [W-1:0] class_end = class_from + (class_relaxed ? earlier(class_wire, NP) : class_wire);
+    wire [W-1:0] class_close = {4'd0, close_left[c*16+:16]};
+    wire [2:0] age = u_select.g_class[c].egr_head_age;
+    wire stable = !u_select.g_class[c].key_changed;
+
+    wire length_kept = !stable || (u_select.g_class[c].egr_length_s1 == class_edited);
+    wire bytes_kept = !warm || !stable || (age < 3'd1) ||
+        (u_select.g_class[c].egr_bytes_s2 == class_bytes);
+    wire wire_kept = !warm || !stable || (age < 3'd2) ||
+        ({2'd0, u_select.g_class[c].egr_wire_s3} == class_wire);
+    wire cost_kept = !warm || !stable || (age < 3'd3) ||
+        ((u_select.g_class[c].egr_cost_s4 == class_wire[17:0] + WIRE_MARGIN) &&
+         (u_select.g_class[c].egr_tail_s4 ==
+          ((class_wire[17:0] < WIRE_TAIL) ? class_wire[17:0] : WIRE_TAIL) + WIRE_MARGIN));
+    wire close_sampled = !warm ||
+        ((u_select.g_class[c].egr_until_s3 <= class_close + CYCLE) &&
+         (u_select.g_class[c].egr_until_s3 <= REPORT_LIMIT));
+    wire end_kept = !warm || !stable || (age < 3'd4) || (settle < 3'd6) ||
+        (u_select.g_class[c].egr_end_s5 >= class_end + DECISION_MARGIN);
+    wire fit_kept = !warm || !stable || (age < 3'd5) || (settle < 3'd7) ||
+        !u_select.g_class[c].egr_fit_s6 ||
+        ((class_end + DECISION_MARGIN <= REPORT_LIMIT) && (class_end + FIT_MARGIN <= class_close) &&
+         (!path_map[c] || (class_end + FIT_MARGIN <= hold_time)));
+
+    assign class_ready[c] = (age == 3'd7) && stable && nonempty[c];
+    assign class_length_kept[c] = (class_length == 11'd60) || (class_length == 11'd90) ||
+        (class_length == 11'd200) || (class_length == 11'd1500);
+    assign class_kept[c] = length_kept && bytes_kept && wire_kept && cost_kept && close_sampled &&
+        end_kept && fit_kept;
+  end
+
+  // An offer stands on a head that has not changed since its decision
+  wire offer_kept = !start_valid ||
+      ((start_class < CLASSES) && class_ready[start_class] && (start_path == path_map[start_class]));
+
+  // The first cycle after reset still holds the reset values
+  wire cold_kept = warm || ((settle == 3'd0) && !u_select.egr_offer_valid && quiet &&
+      (u_select.g_class[0].egr_head_age == 3'd0) && (u_select.g_class[1].egr_head_age == 3'd0) &&
+      (u_select.g_class[2].egr_head_age == 3'd0));
+
+  wire side_kept = !warm || (u_select.egr_upd_whole_s3 == u_select.egr_upd_delay_s3 + CYCLE[17:0]);
+
+  // The configuration stays as taken in reset, and an offer follows a settled decision
+  wire config_kept = !warm || ((u_select.egr_backbone_q == backbone) &&
+      (u_select.egr_path_map_q == path_map) && (u_select.egr_preempt_active_q == preempt) &&
+      (u_select.egr_close_lpi_q == close_lpi) && (!u_select.egr_offer_valid || (settle == 3'd7)));
+
+  // Reset is the first cycle, when every queue is still empty
+  wire start_kept = rst_n || (nonempty == {CLASSES{1'b0}});
+
+  wire pipeline_kept = (&class_length_kept) && side_kept && config_kept && stage3_kept && stage4_kept && hold_sampled && (&class_kept) && offer_kept &&
+      cold_kept;
 
 `ifdef FORMAL
   always @(*) begin
+    assert (start_kept);
     if (rst_n) begin
       assert (guard_kept);
       assert (express_tied);
@@ -291,6 +420,7 @@ module pgt_egress_guard_formal (
       assert (bounded);
       assert (one_update);
       assert (decided);
+      assert (pipeline_kept);
     end
   end
 
@@ -305,6 +435,8 @@ module pgt_egress_guard_formal (
   assert property (@(posedge clk) disable iff (!rst_n) bounded);
   assert property (@(posedge clk) disable iff (!rst_n) one_update);
   assert property (@(posedge clk) disable iff (!rst_n) decided);
+  assert property (@(posedge clk) disable iff (!rst_n) pipeline_kept);
+  assert property (@(posedge clk) start_kept);
 `endif
 
 endmodule

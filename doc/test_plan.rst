@@ -782,7 +782,7 @@ harness drives its unit with free inputs, filtered so that they obey the
 unit's handshake rules, and states its properties twice: as immediate
 assertions for the proof and as concurrent SVA. The second form runs in
 Verilator under random stimulus (``formal_sim``) with the same harnesses and
-the same reduced sizes. Every proof but the guard band's is unbounded, by
+the same reduced sizes. Every proof is unbounded, by
 ``abc pdr`` or by k-induction (``smtbmc``), and every harness but the
 arbiter's also has a cover run that shows the property is reached. A
 k-induction proof adds assertions that tie the harness's model to the unit's
@@ -865,7 +865,7 @@ the cell width, so at 6 bits its queue entries lose their cell count.
        next hold rise. The harness keeps ``Ex`` and ``Pp`` itself by the
        specification's rules.
      - One 10G port, classes 0 to 2, lengths 60, 90, 200 and 1,500 bytes,
-       11-bit close and hold times (bounded, 21 steps)
+       11-bit close and hold times (k-induction, depth 1)
    * - ``pgt_start_ready_formal``
      - The buffer's read engine takes every start that egress selection
        offers while the port is enabled and not aborting, in the cycle it is
@@ -916,25 +916,24 @@ by one core cycle (25 units of 1/15 ns) and move only once they are
 reached. The reported times, in whole nanoseconds, may lie below the true
 ones but never above them. The configuration (R-tag rule, path map,
 preemption, whole-frame flags) is free but held from reset. The buffer takes
-an offer in its cycle or not at all, as the start harness proves. The proof
-is bounded at 21 steps, which reach a second start after reset.
+an offer in its cycle or not at all, as the start harness proves.
 
-The harness also carries the assertions that an induction needs, and they are
-checked with the guard. Its projections are tied to the selector's
+The harness also carries the assertions that make the guard inductive, and
+they are proved with it. Its projections are tied to the selector's
 (``egr_express_left`` and ``egr_preempt_left`` at least the harness's own),
 and while a start is in flight the selector's projection is taken as it will
 stand when the update lands. Each new offer is checked against the selector's
 own projections with the decision margin, and every stage of the decision
 pipeline carries its own claim (wire time per head, projections sampled at
 stages 3 and 4, the projected end at stage 5 and the fit at stage 6), so that
-each claim follows from the one before in one cycle. Before the selector was
+each claim follows from the one before in one cycle. Further claims keep the
+head lengths to the harness's four values, the configuration registers equal
+to the configuration, an offer on a head unchanged since its decision, and
+the first cycle after reset at the reset values. With these, k-induction at
+depth 1 proves every assertion, in about 24 minutes with bitwuzla on a loaded
+machine (yices had not ended after 40 minutes). Before the selector was
 corrected, k-induction at depth 12 failed on the tie of ``Pp`` where the side
 add of an express start without preemption landed on a cycle with hold high.
-With the correction and these claims, k-induction did not end: at depth 1 it
-ran for more than 30 minutes with yices and with bitwuzla, and at depth 4 and
-8, before the stage claims were added, for more than 30 minutes. The stage
-claims and ties hold in the 21 bounded steps and in the 200,000 cycles of
-``formal_sim``.
 
 The start harness joins one selector to the read engine. The heads of the
 selector's eight queues arrive freely, and a head changes only while its

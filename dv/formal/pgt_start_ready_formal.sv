@@ -94,7 +94,7 @@ module pgt_start_ready_formal (
   wire [  2:0] start_class;
   wire         start_path;
   wire         start_timed;
-  wire [ 30:0] start_release;
+  wire [ 77:0] start_release;
   wire         busy;
   wire [  7:0] start_ready_all;
   wire [ 15:0] ctx_busy;
@@ -123,7 +123,7 @@ module pgt_start_ready_formal (
   wire         txw_last;
   wire [127:0] txw_data;
   wire         txw_timed;
-  wire [ 30:0] txw_release;
+  wire [ 77:0] txw_release;
   wire [ 15:0] tx_frame;
 
   assign start_ready = start_ready_all[0];
@@ -158,6 +158,7 @@ module pgt_start_ready_formal (
       .gsc_hold        (hold_offer),
       .gsc_until_hold  (hold_report),
       .gsc_close_lpi   (close_lpi),
+      .ptp_time        (80'd0),
       .busy            (busy)
   );
 
@@ -173,7 +174,7 @@ module pgt_start_ready_formal (
       .egr_start_class        ({other_class, start_class}),
       .egr_start_path         ({other_path, start_path}),
       .egr_start_timed        ({7'd0, start_timed}),
-      .egr_start_release      ({217'd0, start_release}),
+      .egr_start_release      ({546'd0, start_release}),
       .ctx_busy               (ctx_busy),
       .ctx_timed              (ctx_timed),
       .buf_head_valid         ({other_heads, head_valid}),

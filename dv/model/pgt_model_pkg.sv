@@ -887,4 +887,95 @@ package pgt_model_pkg;
     for (int p = 0; p < 8; p++) for (int k = 0; k < PGT_CNT_PER_PORT; k++) counters[p][k] = 0;
   endfunction
 
+  // A frame whose first beat arrived during a receive reset and that still runs when the reset
+  // ends is counted once in TRUNCATED for its tail
+  function automatic void rx_tail_cut(int port);
+    if (!port_enable[port]) return;
+    count(port, PGT_CNT_RX_TRUNCATED);
+    irq_status[12] = 1;
+    if (trace) $display("[%0t] model: port %0d frame tail after a receive reset", $time, port);
+  endfunction
+
+  // Guard band projections of one port, in 1/15 ns, stepped one core cycle at a time
+  localparam longint GUARD_CYCLE = 25;
+
+  class pgt_guard;
+    int port;
+    longint express_left = 0;
+    longint preempt_left = 0;
+
+    function new(int index);
+      port = index;
+    endfunction
+
+    function pgt_guard copy();
+      pgt_guard other = new(port);
+      other.express_left = express_left;
+      other.preempt_left = preempt_left;
+      return other;
+    endfunction
+
+    function longint byte_time();
+      return port < PGT_XG_PORTS ? 12 : 120;
+    endfunction
+
+    function longint edge_units();
+      return 2 * (port < PGT_XG_PORTS ? 96 : 120);
+    endfunction
+
+    function longint latency();
+      return 232 * GUARD_CYCLE + 3 * (port < PGT_XG_PORTS ? 96 : 120);
+    endfunction
+
+    function longint tail();
+      return 123 * byte_time();
+    endfunction
+
+    function longint wire_time(int length);
+      return longint'((length > 60 ? length : 60) + 24) * byte_time();
+    endfunction
+
+    // Wire-free time of a candidate, relative to the decision cycle
+    function longint free_time(bit express, bit preemption);
+      longint later = express_left > latency() ? express_left : latency();
+      if (express && preemption) return later + (preempt_left < tail() ? preempt_left : tail());
+      return later > preempt_left ? later : preempt_left;
+    endfunction
+
+    // Part of the frame that must end before the deadline
+    function longint amount(bit express, int length, bit whole);
+      if (express || whole) return wire_time(length);
+      return wire_time(length) < tail() ? wire_time(length) : tail();
+    endfunction
+
+    // Wire-free time, amount and edge tolerance against a deadline in whole ns
+    function longint need(bit express, int length, bit preemption, bit whole);
+      return free_time(express, preemption) + amount(express, length, whole || !preemption) +
+          edge_units();
+    endfunction
+
+    function bit passes(bit express, int length, bit preemption, bit whole, longint until_ns);
+      return need(express, length, preemption, whole) <= 15 * until_ns;
+    endfunction
+
+    // A start taken in the current cycle
+    function void start(bit express, int length, bit preemption);
+      longint from = free_time(express, preemption);
+      if (express) begin
+        if (!preemption && preempt_left > 0) preempt_left += wire_time(length);
+        express_left = from + wire_time(length);
+      end else begin
+        preempt_left = from + wire_time(length);
+      end
+    endfunction
+
+    // The end of the current cycle. The preemptable projection stands still while hold is high
+    // and, with preemption, while an express frame is projected, the one just started included.
+    function void advance(bit hold, bit preemption);
+      if (!hold && !(preemption && express_left > 0))
+        preempt_left = preempt_left > GUARD_CYCLE ? preempt_left - GUARD_CYCLE : 0;
+      express_left = express_left > GUARD_CYCLE ? express_left - GUARD_CYCLE : 0;
+    endfunction
+  endclass
+
 endpackage

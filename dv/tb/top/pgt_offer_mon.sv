@@ -8,12 +8,14 @@ module pgt_offer_mon #(
     input logic       start_valid,
     input logic       start_ready,
     input logic [2:0] start_class,
+    input logic       start_path,
     input logic       abort,
     input logic       cfg_port_enable
 );
 
   logic offer_waiting;
   logic [2:0] waiting_class;
+  int offer_age;
 
   string where;
   pgt_tb_pkg::offer_event_t event_seen;
@@ -27,6 +29,7 @@ module pgt_offer_mon #(
     if (!rst_n) begin
       offer_waiting <= 1'b0;
       waiting_class <= '0;
+      offer_age <= 0;
     end else begin
       event_seen.cycle = pgt_tb_pkg::core_cycle;
       event_seen.xg = XG;
@@ -37,8 +40,18 @@ module pgt_offer_mon #(
         event_seen.klass = int'(waiting_class);
         pgt_tb_pkg::offers_withdrawn.push_back(event_seen);
       end
+
+      // Log every start taken with the cycle of its offer, which is the decision cycle
+      event_seen.path = int'(start_path);
+      event_seen.waited = offer_age;
+      if (start_valid === 1'b1 && start_ready === 1'b1) begin
+        event_seen.cycle = pgt_tb_pkg::core_cycle - longint'(offer_age);
+        event_seen.klass = int'(start_class);
+        pgt_tb_pkg::offers_taken.push_back(event_seen);
+      end
       offer_waiting <= start_valid === 1'b1 && start_ready === 1'b0;
       waiting_class <= start_class;
+      offer_age <= start_valid === 1'b1 && start_ready === 1'b0 ? offer_age + 1 : 0;
     end
   end
 

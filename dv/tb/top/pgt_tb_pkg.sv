@@ -8,11 +8,14 @@ package pgt_tb_pkg;
     int xg;
     int klass;
     string where;
+    int path;
+    int waited;
   } offer_event_t;
 
   longint unsigned core_cycle = 0;
   offer_event_t offer_waits[$];
   offer_event_t offers_withdrawn[$];
+  offer_event_t offers_taken[$];
 
   class pgt_frame;
     byte unsigned data[$];

@@ -429,6 +429,23 @@ Tests
      - ``irq`` high in each idle gap while a record is held, each record
        read in order with stamps within 7 ns of ``ptp_time`` at the first
        beats, ``irq`` low once all are read
+   * - ``rx_reset_behind_short``
+     - On ports 0 and 3, a 64-byte frame with a receive reset asserted in the
+       cycle after its last beat, and a 400-byte (10G) or 200-byte (1G) frame
+       whose first beat arrives during that reset. The reset ends after 1, 4,
+       all but two, all but one or all of its beats. The same again without
+       the short frame, and a 100-byte frame after each reset.
+     - The short frame received or counted once in TRUNCATED. The long frame
+       counted once in TRUNCATED when it still runs in the first cycle after
+       the reset, and not at all when it ends inside it. Never forwarded. The
+       next frame received whole, every counter against the model.
+   * - ``access_after_port_reset``
+     - Eight receive resets and eight transmit resets of ports 1 and 4, each
+       followed by a counter read whose access phase falls from the second to
+       the ninth core cycle after the release, a write and read back of the
+       port's ``NONSTREAM_MASK`` and a read of TX_EXPRESS. Then a 100-byte
+       frame each way on both ports.
+     - Reads against the model, the mask written, traffic after the resets
 
 The ports return their reserve cells within 512 core cycles of the disabling
 write, in an order that the reference model does not follow. A bank that
@@ -466,6 +483,10 @@ transmit reset the MAC is ready from the first port cycle, and the next queued
 frame is timed against ``L_max``. A beat cannot transfer in that first cycle,
 because the next frame is presented only once its preload is in. ``regs``
 repeats the receive and transmit resets on every port outside traffic.
+
+``access_after_port_reset`` adds APB accesses after the port resets, on ports
+1 and 4. The port reset reaches the core through a synchronizer, so the
+accesses are swept over the first core cycles after each release.
 
 Gate, hold and LPI tests
 ------------------------
@@ -683,6 +704,34 @@ specification requires.
      - Every frame against the model, both planes carry every talker frame
        with the model's numbers, FRER counters, wire intervals, hold and LPI
        edges after the step within ``G``
+   * - ``guard_side_hold``
+     - Preemption off on ports 0 to 3. In each 36 µs (10G) or 40 µs (1G)
+       cycle a preemptable class 0 frame P1 opens the round, an express
+       class 6 frame E1 adds to its projection before hold rises, an express
+       class 7 frame E2 starts while hold is high over the projected frame,
+       and a 64-byte preemptable class 1 frame P2 waits for an opening after
+       hold falls. The reference model steps ``Ex`` and ``Pp`` through the
+       core cycles of the round and sets the close of P2's window so that P2
+       just fits at its decision with ``Uc`` 1 ns short (ports 0 and 2), or
+       fits in no cycle of the window with ``Uc`` exact (ports 1 and 3).
+       Two rounds.
+     - Every start offered in the decision cycle of its opening, seen by the
+       offer monitor. P2 offered at its decision where it fits, and not before
+       its window ends where it does not. Wire intervals, hold edges
+   * - ``guard_accept_idle``
+     - Preemption on ports 0 to 3. P1 (1,518 bytes at 10G, 1,000 at 1G) opens
+       the round, an express class 7 frame E starts over it with no express
+       frame projected, and P2 (1,518 bytes whole-frame before a long silent
+       run at 10G, 200 bytes relaxed at 1G) waits for an opening after E has
+       ended. The boundaries are set as in ``guard_side_hold``.
+     - As for ``guard_side_hold``
+   * - ``release_step_second``
+     - Ports 1 and 3 open class 7 halfway through a 10 µs cycle, the 1G list
+       5 ns later so that both frames are decided in one core cycle. The time
+       steps by +1 s, +2 s, -1 s and +2 s less 3 µs, each 1 to 6 core cycles
+       after the decision, before the header reaches the transmit bridge.
+     - Each frame offered in its decision cycle and presented within
+       ``L_max`` of it, or 8 Tp and 4 Tc after the strobe if that is later
 
 Gate scheduler testbench
 ------------------------

@@ -314,7 +314,42 @@ def gate():
     listing.write()
 
 
+def edges():
+    listing = Listing("edges")
+    ports = list(range(8))
+    learn_all(listing, 0, ports)
+    pool = Pool(listing, 1)
+
+    # Guard band projections: a preemptable frame, two express frames and the boundary frame
+    for port in ports[:4]:
+        source = port ^ 1
+        if port < 2:
+            pool.add(source, port, 0, [1518])
+            pool.add(source, port, 6, [1000])
+            pool.add(source, port, 7, [500, 1000])
+            pool.add(source, port, 1, [64, 1518])
+        else:
+            pool.add(source, port, 0, [200, 1000])
+            pool.add(source, port, 6, [200])
+            pool.add(source, port, 7, [100, 200])
+            pool.add(source, port, 1, [64, 200])
+
+    # Releases across a step of whole seconds
+    pool.add(0, 1, 7, [100])
+    pool.add(2, 3, 7, [100])
+
+    # Receive resets behind a short frame, and the frames after them
+    for port in (0, 3):
+        pool.add(port, port ^ 1, 0, [64, 100, 200, 400])
+
+    # Traffic after the port resets of the access test
+    for port in (1, 4):
+        pool.add(port, port ^ 1, 0, [100])
+        pool.add(port ^ 1, port, 0, [100])
+    listing.write()
+
+
 if __name__ == "__main__":
     for build in (smoke, flood, xg, vlan_pcp, errors, limits, descriptors, replicate, order,
-                  resets, rtag, rate, frer, gate):
+                  resets, rtag, rate, frer, gate, edges):
         build()

@@ -1,0 +1,661 @@
+// Top-level tests: guard band edges, releases across steps, receive and port reset edges
+
+// Count frame tails after a receive reset for the model. A frame whose first beat the port
+// samples during its receive reset and that still runs in the first cycle after the reset counts
+// once in TRUNCATED. The sample is taken at the edge, before the client models drive the next
+// beat, so it is the one the switch sees.
+for (genvar port = 0; port < 8; port++) begin : g_rx_tail
+  wire valid;
+  wire last;
+  bit valid_q = 0;
+  bit last_q = 0;
+  bit reset_q = 0;
+  bit start_in_reset = 0;
+  if (port < PGT_XG_PORTS) begin : g_xg_port
+    assign valid = xg_rx_valid[port];
+    assign last  = xg_rx_last[port];
+  end else begin : g_ge_port
+    assign valid = ge_rx_valid[port-PGT_XG_PORTS];
+    assign last  = ge_rx_last[port-PGT_XG_PORTS];
+  end
+  always @(posedge rx_clk[port]) begin
+    if (valid && (!valid_q || last_q)) start_in_reset = !rx_rst_n[port];
+    if (rx_rst_n[port] && reset_q && valid && valid_q && !last_q && start_in_reset && core_rst_n)
+      pgt_model_pkg::rx_tail_cut(port);
+    valid_q = valid;
+    last_q  = last;
+    reset_q = !rx_rst_n[port];
+  end
+end
+
+// Teach the stations and key the frames of the edges list by source, destination and PCP
+task automatic edges_learn();
+  load_case("edges");
+  gate_pool.delete();
+  gate_turn.delete();
+  foreach (case_frames[i]) begin
+    pgt_frame frame = case_frames[i];
+    if (frame.phase != 1 || frame.data.size() < 16) continue;
+    gate_pool[gate_key(frame.port, frame.data[4], frame.data[14][7:5])].push_back(i);
+  end
+  run_phase(0);
+  gate_window_start = ptp_now();
+endtask
+
+// PTP time of a core cycle from the time-sync model's state. Call it between clock edges, for the
+// current cycle or a later one with no step between.
+function automatic longint edges_ptp_in(longint unsigned at_cycle);
+  longint unsigned ahead = at_cycle - u_tsu.cycle;
+  return longint'(u_tsu.seconds) * 1_000_000_000 +
+      longint'((u_tsu.femto + ahead * u_tsu.period_fs) / 1_000_000);
+endfunction
+
+// First core cycle whose PTP time is at or after a time
+function automatic longint unsigned edges_cycle_at(longint at_ns);
+  longint target = (at_ns - longint'(u_tsu.seconds) * 1_000_000_000) * 1_000_000;
+  longint femto = longint'(u_tsu.femto);
+  longint period = longint'(u_tsu.period_fs);
+  if (target <= femto) return u_tsu.cycle;
+  return u_tsu.cycle + longint'((target - femto + period - 1) / period);
+endfunction
+
+// Decision cycle of a frame that waits at the head of its queue for an opening
+function automatic longint unsigned edges_decision(int port, longint opening);
+  return edges_cycle_at(opening - (port < PGT_XG_PORTS ? 406 : 411)) + 3;
+endfunction
+
+// Port of an egress selector from the offer monitor's instance path
+function automatic int edges_offer_port(string where);
+  for (int i = 0; i + 5 < where.len(); i++)
+    if (where.substr(i, i + 4) == "g_tx[") return int'(where[i+5]) - 48;
+  return -1;
+endfunction
+
+// Decision cycle of the first start of a class and path at a port from a cycle on, 0 if none
+function automatic longint unsigned edges_offer(int port, int klass, int path,
+                                                longint unsigned from);
+  foreach (pgt_tb_pkg::offers_taken[i]) begin
+    pgt_tb_pkg::offer_event_t offer = pgt_tb_pkg::offers_taken[i];
+    if (offer.cycle >= from && offer.klass == klass && offer.path == path &&
+        edges_offer_port(offer.where) == port)
+      return offer.cycle;
+  end
+  return 0;
+endfunction
+
+typedef longint longint_queue_t[$];
+
+// One start of a guard band round, at the opening of its class
+typedef struct {
+  string name;
+  int klass;
+  bit express;
+  int length;
+  longint opening;
+  longint deadline;
+  bit whole;
+} edges_start_t;
+
+// Run the guard model of a port over a round. Each start is taken in the decision cycle of its
+// opening, hold is high while the PTP time lies in [hold_from, hold_to), and the model stops at
+// the decision of the last start. A start that the model does not pass, or a start in a hold
+// edge's lead, is reported as a stimulus problem.
+function automatic pgt_model_pkg::pgt_guard edges_guard_run(int port, edges_start_t starts[$],
+                                                            longint hold_from, longint hold_to,
+                                                            bit preemption, ref string problem,
+                                                            ref longint preempt_at[$],
+                                                            ref longint express_at[$],
+                                                            ref bit hold_at[$]);
+  pgt_model_pkg::pgt_guard guard = new(port);
+  longint unsigned cycles[$];
+  longint unsigned stop;
+  foreach (starts[i]) cycles.push_back(edges_decision(port, starts[i].opening));
+  stop = cycles[cycles.size()-1];
+  preempt_at.delete();
+  express_at.delete();
+  hold_at.delete();
+  for (int i = 0; i < starts.size(); i++) begin
+    preempt_at.push_back(0);
+    express_at.push_back(0);
+    hold_at.push_back(0);
+  end
+  for (longint unsigned cycle = cycles[0]; cycle < stop; cycle++) begin
+    longint now = edges_ptp_in(cycle);
+    bit hold = now >= hold_from && now < hold_to;
+    for (int i = 0; i + 1 < starts.size(); i++) begin
+      if (cycles[i] != cycle) continue;
+      if (!guard.passes(starts[i].express, starts[i].length, preemption, starts[i].whole,
+                        starts[i].deadline - now))
+        problem = $sformatf("%s does not pass at its opening", starts[i].name);
+      if ((now > hold_from - 60 && now < hold_from + 60) || (now > hold_to - 60 && now < hold_to + 60))
+        problem = $sformatf("%s is decided within 60 ns of a hold edge", starts[i].name);
+      preempt_at[i] = guard.preempt_left;
+      express_at[i] = guard.express_left;
+      hold_at[i] = hold;
+      guard.start(starts[i].express, starts[i].length, preemption);
+    end
+    guard.advance(hold, preemption);
+  end
+  return guard;
+endfunction
+
+// Close of the last start's window: the earliest at which it fits at its decision with Uc 1 ns
+// short, or the latest at which it fits in no cycle of the window with Uc exact. Margin returns,
+// in 1/15 ns, how far the frame is from fitting in the closest cycle of a window it misses.
+function automatic longint edges_boundary(pgt_model_pkg::pgt_guard guard, edges_start_t last,
+                                          bit preemption, bit fits, longint unsigned decision,
+                                          output longint margin);
+  longint now = edges_ptp_in(decision);
+  longint need = guard.need(last.express, last.length, preemption, last.whole);
+  longint close = now + (need + 14) / 15 + (fits ? 1 : -1);
+  margin = 15 * (close - now - 1) - need;
+  if (fits) return close;
+  forever begin
+    pgt_model_pkg::pgt_guard probe = guard.copy();
+    margin = 1 << 30;
+    for (longint unsigned cycle = decision; edges_ptp_in(cycle) < close; cycle++) begin
+      longint short = probe.need(last.express, last.length, preemption, last.whole) -
+          15 * (close - edges_ptp_in(cycle));
+      if (short < margin) margin = short;
+      probe.advance(0, preemption);
+    end
+    if (margin > 0) return close;
+    close--;
+  end
+endfunction
+
+// Decision cycles of a round relative to its first one, the window's end and the PTP time of the
+// first decision, to show that a later round meets the plan's cycles
+function automatic longint_queue_t edges_pattern(int port, edges_start_t starts[$], longint shift,
+                                                 longint close);
+  longint_queue_t pattern;
+  longint unsigned first = edges_decision(port, starts[0].opening + shift);
+  foreach (starts[i])
+    pattern.push_back(longint'(edges_decision(port, starts[i].opening + shift) - first));
+  pattern.push_back(longint'(edges_cycle_at(close + shift) - first));
+  pattern.push_back(edges_ptp_in(first) - starts[0].opening - shift);
+  return pattern;
+endfunction
+
+function automatic bit edges_same(longint_queue_t a, longint_queue_t b);
+  if (a.size() != b.size()) return 0;
+  foreach (a[i]) if (a[i] != b[i]) return 0;
+  return 1;
+endfunction
+
+// Guard band rounds at the boundary of the last frame of each round. Ports 0 and 2 get a window
+// in which it just fits, ports 1 and 3 one in which it just does not and a later window for it.
+// Offsets are from the first opening S of the round, which follows a 20 us entry for the arrivals.
+task automatic edges_guard_rounds(string what, bit preemption, int rounds);
+  longint base;
+  longint pre = 20_000;
+  longint cycle[4];
+  longint close[4];
+  longint late[4];
+  longint hold_from[4];
+  longint hold_to[4];
+  longint hold_advance[4];
+  longint unsigned first_cycle[4];
+  longint pattern[4][$];
+  edges_start_t plan[4][$];
+  bit [7:0] gates[4][$];
+  int ops[4][$];
+  longint intervals[4][$];
+  edges_learn();
+  for (int port = 0; port < 4; port++) port_paths(port, 8'h03, preemption);
+  pgt_model_pkg::egress_log_enable = 1;
+  base = ptp_now() + 30_000;
+  @(negedge clk);
+
+  // Plan each port's round from its own opening times
+  for (int port = 0; port < 4; port++) begin
+    bit xg = port < PGT_XG_PORTS;
+    bit fits = port % 2 == 0;
+    longint s = base + pre;
+    edges_start_t start;
+    pgt_model_pkg::pgt_guard guard;
+    string problem = "";
+    longint preempt_at[$];
+    longint express_at[$];
+    bit hold_at[$];
+    longint opening_b;
+    longint unsigned decision;
+    longint margin;
+    longint best_margin = 1 << 30;
+    int best_shift = 0;
+    int shift;
+
+    // A frame that misses its window by less than a core cycle and the selector's 1 ns of spare
+    // margin shows the fault best, so the opening of P2 is moved by 0 to 4 ns to the phase of the
+    // PTP time with the smallest miss
+    for (int attempt = 0; attempt <= 5; attempt++) begin
+      if (fits && attempt < 5) continue;
+      shift = attempt < 5 ? attempt : best_shift;
+      plan[port].delete();
+      if (what == "side_hold") begin
+        longint e1 = xg ? 600 : 1500;
+        longint e2 = xg ? 2400 : 4000;
+        longint release_at = xg ? 4400 : 6000;
+        opening_b = (xg ? 4950 : 6550) + shift;
+        hold_advance[port] = xg ? 1000 : 1500;
+        hold_from[port] = s + e2 - hold_advance[port];
+        hold_to[port] = s + release_at;
+        plan[port].push_back('{"P1", 0, 0, xg ? 1518 : 200, s, hold_from[port], 1});
+        plan[port].push_back('{"E1", 6, 1, xg ? 1000 : 200, s + e1, s + release_at, 0});
+        plan[port].push_back('{"E2", 7, 1, xg ? 500 : 100, s + e2, s + release_at, 0});
+        plan[port].push_back('{"P2", 1, 0, 64, s + opening_b, 0, 1});
+      end else begin
+        longint e = xg ? 600 : 2000;
+        longint e_close = xg ? 1800 : 6000;
+        opening_b = (xg ? 2420 : 11000) + shift;
+        hold_advance[port] = 0;
+        hold_from[port] = 0;
+        hold_to[port] = 0;
+        plan[port].push_back('{"P1", 0, 0, xg ? 1518 : 1000, s, s + e, 0});
+        plan[port].push_back('{"E", 7, 1, xg ? 1000 : 200, s + e, s + e_close, 0});
+        plan[port].push_back('{"P2", 1, 0, xg ? 1518 : 200, s + opening_b, 0, xg});
+      end
+      guard = edges_guard_run(port, plan[port], hold_from[port], hold_to[port], preemption, problem,
+                              preempt_at, express_at, hold_at);
+      decision = edges_decision(port, s + opening_b);
+      first_cycle[port] = edges_decision(port, s);
+
+      // The case under test must be reached: an express start over a projected preemptable frame
+      if (what == "side_hold" && (preempt_at[2] <= 0 || !hold_at[2]))
+        problem = "E2 is not decided with hold high over a projected preemptable frame";
+      if (what == "accept_idle" && (preempt_at[1] <= 0 || express_at[1] != 0))
+        problem = "E is not decided over a projected preemptable frame with no express frame projected";
+      if (guard.preempt_left <= guard.latency() || guard.preempt_left <= guard.express_left)
+        problem = $sformatf("P2's wire-free time does not come from the preemptable projection (%0d units, L_max %0d, express %0d)",
+                            guard.preempt_left, guard.latency(), guard.express_left);
+      if (problem != "") begin
+        $display("FAIL %s: stimulus of port %0d: %s", test_name, port, problem);
+        $finish;
+      end
+      close[port] = edges_boundary(guard, plan[port][plan[port].size()-1], preemption, fits,
+                                   decision, margin);
+      if (attempt < 5 && margin < best_margin) begin
+        best_margin = margin;
+        best_shift = shift;
+      end
+    end
+    pattern[port] = edges_pattern(port, plan[port], 0, close[port]);
+    $display("[%0t] %s: port %0d, P2 at its decision needs %0.2f ns from the preemptable projection of %0.2f ns, window %0d ns, %s",
+             $time, test_name, port,
+             real'(guard.need(0, plan[port][plan[port].size()-1].length, preemption,
+                              plan[port][plan[port].size()-1].whole)) / 15.0,
+             real'(guard.preempt_left) / 15.0, close[port] - edges_ptp_in(decision),
+             fits ? "fits with Uc 1 ns short" : "fits in no cycle");
+    $display("[%0t] %s: port %0d, %s by %0.2f ns in the closest cycle", $time, test_name, port,
+             fits ? "slack" : "miss", real'(margin) / 15.0);
+
+    // List of the round, with a filler class in every entry that would otherwise be silent
+    gates[port].delete();
+    ops[port].delete();
+    intervals[port].delete();
+    if (what == "side_hold") begin
+      longint e1 = plan[port][1].opening - s;
+      longint e2 = plan[port][2].opening - s;
+      longint release_at = hold_to[port] - s;
+      late[port] = xg ? 10_000 : 12_000;
+      gates[port] = '{8'h04, 8'h01, 8'h41, 8'hC0, 8'h04, 8'h02, 8'h04, 8'h02, 8'h04};
+      ops[port] = '{0, 0, 0, 1, 2, 0, 0, 0, 0};
+      intervals[port] = '{pre, e1, e2 - e1, release_at - e2, opening_b - release_at,
+                          close[port] - s - opening_b, s + late[port] - close[port], 4000, 2000};
+      if (!xg) intervals[port][8] = 4000;
+    end else begin
+      longint e = plan[port][1].opening - s;
+      longint e_close = xg ? 1800 : 6000;
+      late[port] = xg ? 17_000 : 16_000;
+      gates[port] = '{8'h04, 8'h01, 8'h80, 8'h04, 8'h02, xg ? 8'h00 : 8'h04, 8'h02, 8'h04};
+      ops[port] = '{0, 0, 0, 0, 0, 0, 0, 0};
+      intervals[port] = '{pre, e, e_close - e, opening_b - e_close, close[port] - s - opening_b,
+                          s + late[port] - close[port], 4000, 1000};
+      if (!xg) intervals[port][7] = 2000;
+    end
+    cycle[port] = 0;
+    foreach (intervals[port][i]) begin
+      if (intervals[port][i] < 512) begin
+        $display("FAIL %s: stimulus of port %0d: entry %0d lasts %0d ns", test_name, port, i,
+                 intervals[port][i]);
+        $finish;
+      end
+      cycle[port] += intervals[port][i];
+    end
+  end
+
+  // Commit the lists, then run the rounds
+  for (int port = 0; port < 4; port++)
+    gate_list(port, base, cycle[port], gates[port], ops[port], intervals[port], hold_advance[port]);
+  for (int round = 0; round < rounds; round++) begin
+    longint unsigned predicted[4][$];
+    longint unsigned window_end[4];
+    longint queued_at = base + round * cycle[3] + 1000;
+    wait_until(queued_at);
+    @(negedge clk);
+    for (int port = 0; port < 4; port++) begin
+      longint s = base + round * cycle[port] + pre;
+      longint shift = round * cycle[port];
+      predicted[port].delete();
+      foreach (plan[port][i]) predicted[port].push_back(edges_decision(port, plan[port][i].opening + shift));
+      window_end[port] = edges_cycle_at(close[port] + shift);
+      foreach (plan[port][i]) begin
+        edges_start_t start = plan[port][i];
+        rx_send(port ^ 1, gate_frame(port, port ^ 1, start.length, start.klass));
+      end
+      if (!edges_same(edges_pattern(port, plan[port], shift, close[port]), pattern[port]))
+        fail($sformatf("port %0d: round %0d meets other decision cycles than the plan", port,
+                       round));
+    end
+    wait_until(base + round * cycle[3] + pre + late[3] + 4500);
+
+    // Decision cycles seen by the offer monitor against the plan
+    for (int port = 0; port < 4; port++) begin
+      bit fits = port % 2 == 0;
+      int last = plan[port].size() - 1;
+      foreach (plan[port][i]) begin
+        edges_start_t start = plan[port][i];
+        longint unsigned seen = edges_offer(port, start.klass, start.express ? 0 : 1,
+                                            predicted[port][0] - 200);
+        longint offset = longint'(seen) - longint'(predicted[port][i]);
+        if (i < last || fits) begin
+          $display("[%0t] %s: round %0d port %0d: %s offered %0d cycles from its decision cycle",
+                   $time, test_name, round, port, start.name, seen == 0 ? 99999 : offset);
+          if (seen == 0) fail($sformatf("round %0d port %0d: %s never offered", round, port,
+                                        start.name));
+          else if (offset != 0)
+            fail($sformatf("round %0d port %0d: %s offered %0d cycles after the decision cycle the specification gives",
+                           round, port, start.name, offset));
+        end else begin
+          $display("[%0t] %s: round %0d port %0d: %s offered %0d cycles from its decision cycle, window ends %0d cycles after it",
+                   $time, test_name, round, port, start.name, seen == 0 ? 99999 : offset,
+                   longint'(window_end[port]) - longint'(predicted[port][i]));
+          if (seen == 0) fail($sformatf("round %0d port %0d: %s never offered", round, port,
+                                        start.name));
+          else if (seen < window_end[port])
+            fail($sformatf("round %0d port %0d: %s started %0d cycles after its decision in a window where it does not fit",
+                           round, port, start.name, offset));
+        end
+      end
+    end
+  end
+  drain(200_000);
+  check_gate_edges(8'h0F, base);
+endtask
+
+// An express start without preemption while hold is high, over a projected preemptable frame
+task automatic test_guard_side_hold();
+  edges_guard_rounds("side_hold", 0, 2);
+endtask
+
+// With preemption, an express start while no express frame is projected
+task automatic test_guard_accept_idle();
+  edges_guard_rounds("accept_idle", 1, 2);
+endtask
+
+// Steps of whole seconds between the decision of a held express frame and the arrival of its
+// header at the transmit bridge. Ports 1 and 3 open class 7 halfway through a 10 us cycle, the
+// 1G list 5 ns later, so that both frames are decided in one core cycle.
+task automatic test_release_step_second();
+  int ports[2] = '{1, 3};
+  int sources[2] = '{0, 2};
+  longint cycle = 10_000;
+  longint closed = 5000;
+  longint offsets[4] = '{64'sd1_000_000_000, 64'sd2_000_000_000, -64'sd1_000_000_000,
+                         64'sd1_999_997_000};
+  longint base;
+  int checked = 0;
+  edges_learn();
+  base = ptp_now() + 30_000;
+  foreach (ports[i])
+    gate_list(ports[i], base + 5 * i, cycle, '{8'h7F, 8'hFF}, '{0, 0}, '{closed, cycle - closed});
+  wait_until(base + 100);
+  foreach (offsets[o]) begin
+    for (int ahead = 1; ahead <= 6; ahead++) begin
+      longint start;
+      longint opening;
+      longint prior;
+      longint unsigned decision;
+      real decision_sim;
+      real strobe_sim;
+      int first_index[2];
+
+      // Queue one class 7 frame per port while the gate is closed
+      start = base + ((ptp_now() - base) / cycle + 1) * cycle;
+      if (start < ptp_now() + 2000) start += cycle;
+      opening = start + closed;
+      wait_until(start + 500);
+      foreach (ports[i]) begin
+        first_index[i] = offer_times[ports[i]].size();
+        rx_send(sources[i], gate_frame(ports[i], sources[i], 100, 7));
+      end
+
+      // Step the time a chosen number of cycles after the decision
+      wait_until(opening - 2000);
+      @(negedge clk);
+      decision = edges_decision(ports[0], opening);
+      if (decision != edges_decision(ports[1], opening + 5))
+        fail($sformatf("decision cycles of ports %0d and %0d differ", ports[0], ports[1]));
+      prior = edges_ptp_in(decision + ahead);
+      fork
+        u_tsu.step_on_cycle(decision + ahead, offsets[o]);
+      join_none
+      while (u_tsu.cycle < decision) @(negedge clk);
+      decision_sim = $realtime - CORE_PERIOD / 2.0;
+      while (u_tsu.cycle < decision + ahead) @(negedge clk);
+      strobe_sim = $realtime - CORE_PERIOD / 2.0;
+      pgt_gate_model_pkg::step_all(prior, prior + offsets[o]);
+      gate_stepped(100 * 8 * 5.0 / 3.0 + 500.0);
+      wait_ns(5000);
+
+      // Each frame is presented at once, within its start latency or the follower's catch-up
+      foreach (ports[i]) begin
+        int port = ports[i];
+        real period = port < PGT_XG_PORTS ? XG_PERIOD : GE_PERIOD;
+        real latency = 232 * CORE_PERIOD + 3 * period;
+        real limit = decision_sim + latency;
+        longint unsigned seen = edges_offer(port, 7, 0, decision - 20);
+        if (strobe_sim + 8 * period + 4 * CORE_PERIOD > limit)
+          limit = strobe_sim + 8 * period + 4 * CORE_PERIOD;
+        if (seen != decision) begin
+          $display("[%0t] %s: port %0d, step by %0d ns: offer in cycle %0d, decision cycle %0d, round not judged",
+                   $time, test_name, port, offsets[o], seen, decision);
+          if (seen == 0 || seen > decision + ahead) continue;
+        end
+        if (offer_times[port].size() <= first_index[i]) begin
+          fail($sformatf("port %0d: frame not presented within 5 us of a step by %0d ns %0d cycles after its decision",
+                         port, offsets[o], ahead));
+          continue;
+        end
+        checked++;
+        $display("[%0t] %s: port %0d, step by %0d ns %0d cycles after the decision: first beat %0.1f ns after the decision, limit %0.1f ns",
+                 $time, test_name, port, offsets[o], ahead,
+                 offer_times[port][first_index[i]] - decision_sim, limit - decision_sim);
+        if (offer_times[port][first_index[i]] > limit)
+          fail($sformatf("port %0d: frame held %0.1f ns past its limit after a step by %0d ns %0d cycles after its decision",
+                         port, offer_times[port][first_index[i]] - limit, offsets[o], ahead));
+      end
+      drain(50_000, 500);
+    end
+  end
+  $display("[%0t] %s: %0d presentations judged", $time, test_name, checked);
+  if (checked < 24) fail($sformatf("only %0d of 48 presentations judged", checked));
+  foreach (ports[i]) gate_write(ports[i], PGT_REG_GATE_CTRL, 0);
+endtask
+
+// Receive reset right behind a short frame, with the next frame starting during the reset and
+// running past its end after a number of beats in it. Ports 0 and 3 send to their partners.
+task automatic edges_short_then_tail(int port, int in_reset, bit short_first);
+  int partner = port ^ 1;
+  int tail_length = port < PGT_XG_PORTS ? 400 : 200;
+  int tail_beats = port < PGT_XG_PORTS ? tail_length / 8 : tail_length;
+  logic [31:0] frames;
+  logic [31:0] cut;
+  pgt_frame short_frame;
+  pgt_frame tail;
+  bit last;
+  int beats = 0;
+  rx_ignore_reset(port, 1);
+  if (short_first) begin
+    short_frame = gate_frame(partner, port, 64, 0);
+    rx_send(port, short_frame);
+    do begin
+      rx_edge(port);
+    end while (!(rx_beat(port, last) && last));
+  end else begin
+    rx_edge(port);
+  end
+
+  // Assert the reset for the next edge, then start the long frame inside it
+  #(0.7);
+  rx_rst_n[port] = 0;
+  tail = gate_frame(partner, port, tail_length, 0);
+  rx_send(port, tail);
+  while (beats < in_reset) begin
+    rx_edge(port);
+    if (rx_beat(port, last)) beats++;
+  end
+  rx_rst_n[port] <= 1;
+  while (rx_pending(port) != 0) rx_edge(port);
+  rx_ignore_reset(port, 0);
+  wait_ns(4000);
+
+  // The short frame is received or counted once in TRUNCATED, the long one by its tail alone
+  reg_read(counter_address(port, PGT_CNT_RX_FRAMES), frames);
+  reg_read(counter_address(port, PGT_CNT_RX_TRUNCATED), cut);
+  if (short_first && frames === pgt_model_pkg::counters[port][PGT_CNT_RX_FRAMES] - 1 &&
+      cut === pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED] + 1)
+    pgt_model_pkg::withdraw_truncated(short_frame.id, port, 64);
+  else if (frames !== pgt_model_pkg::counters[port][PGT_CNT_RX_FRAMES] ||
+           cut !== pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED]) begin
+    fail($sformatf("port %0d, %0d of %0d beats of a frame in the reset%s: RX_FRAMES %0d and TRUNCATED %0d, model %0d and %0d",
+                   port, in_reset, tail_beats, short_first ? " behind a short frame" : "",
+                   frames, cut, pgt_model_pkg::counters[port][PGT_CNT_RX_FRAMES],
+                   pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED]));
+    pgt_model_pkg::counters[port][PGT_CNT_RX_FRAMES] = frames;
+    pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED] = cut;
+  end
+  $display("[%0t] %s: port %0d, %0d of %0d beats in the reset%s: RX_FRAMES %0d, TRUNCATED %0d",
+           $time, test_name, port, in_reset, tail_beats, short_first ? " behind a short frame" : "",
+           frames, cut);
+
+  // The next frame is received whole
+  rx_send(port, gate_frame(partner, port, 100, 0));
+  drain(50_000, 500);
+endtask
+
+task automatic test_rx_reset_behind_short();
+  int ports[2] = '{0, 3};
+  edges_learn();
+  foreach (ports[p]) begin
+    int port = ports[p];
+    int tail_beats = port < PGT_XG_PORTS ? 50 : 200;
+    int spans[5] = '{1, 4, tail_beats - 2, tail_beats - 1, tail_beats};
+    foreach (spans[s]) edges_short_then_tail(port, spans[s], 1);
+    foreach (spans[s]) edges_short_then_tail(port, spans[s], 0);
+  end
+endtask
+
+// APB accesses whose access phase falls in each of the first core cycles after a port receive
+// reset or transmit reset ends, on a 10G and a 1G port. Each reads the port's counters and writes
+// and reads back its NONSTREAM_MASK.
+task automatic edges_access_after(int port, bit transmit, int delay);
+  logic [15:0] mask_address = PGT_REG_NONSTREAM_MASK + 16'(4 * port);
+  logic [31:0] mask = 32'h0000_00FF & ~(32'd1 << ((port + delay) % 8));
+  logic [31:0] value;
+  if (transmit) begin
+    pgt_model_pkg::tx_down[port] = 1;
+    #(0.2);
+    tx_rst_n[port] = 0;
+    repeat (8) tx_edge(port);
+    tx_edge(port);
+    tx_rst_n[port] <= 1;
+    pgt_model_pkg::tx_down[port] = 0;
+  end else begin
+    #(0.7);
+    rx_rst_n[port] = 0;
+    repeat (8) rx_edge(port);
+    rx_edge(port);
+    rx_rst_n[port] <= 1;
+  end
+
+  // The bus process drives the setup phase at the next core edge and the access phase after it
+  repeat (delay) @(posedge clk);
+  u_apb.check(counter_address(port, PGT_CNT_RX_FRAMES),
+              pgt_model_pkg::counters[port][PGT_CNT_RX_FRAMES], 32'hFFFF_FFFF,
+              $sformatf("RX_FRAMES of port %0d %0d cycles after a %s reset", port, delay,
+                        transmit ? "transmit" : "receive"));
+  reg_write(mask_address, mask);
+  reg_check(mask_address, mask, 32'hFF, $sformatf("NONSTREAM_MASK of port %0d after a %s reset",
+                                                   port, transmit ? "transmit" : "receive"));
+  reg_check(counter_address(port, PGT_CNT_TX_EXPRESS),
+            pgt_model_pkg::counters[port][PGT_CNT_TX_EXPRESS], 32'hFFFF_FFFF,
+            $sformatf("TX_EXPRESS of port %0d after a %s reset", port,
+                      transmit ? "transmit" : "receive"));
+endtask
+
+task automatic test_access_after_port_reset();
+  int ports[2] = '{1, 4};
+  edges_learn();
+  foreach (ports[p]) begin
+    for (int delay = 0; delay < 8; delay++) begin
+      edges_access_after(ports[p], 0, delay);
+      edges_access_after(ports[p], 1, delay);
+    end
+    $display("[%0t] %s: port %0d, access phases from the second to the ninth core cycle after 8 receive and 8 transmit resets",
+             $time, test_name, ports[p]);
+    reg_write(PGT_REG_NONSTREAM_MASK + 16'(4 * ports[p]), 32'hFF);
+  end
+
+  // Both ports still receive and send
+  foreach (ports[p]) begin
+    rx_send(ports[p], gate_frame(ports[p] ^ 1, ports[p], 100, 0));
+    rx_send(ports[p] ^ 1, gate_frame(ports[p], ports[p] ^ 1, 100, 0));
+  end
+  drain(50_000);
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_side_hold") begin
+    test_found = 1;
+    test_guard_side_hold();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_accept_idle") begin
+    test_found = 1;
+    test_guard_accept_idle();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "release_step_second") begin
+    test_found = 1;
+    test_release_step_second();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "rx_reset_behind_short") begin
+    test_found = 1;
+    test_rx_reset_behind_short();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "access_after_port_reset") begin
+    test_found = 1;
+    test_access_after_port_reset();
+    test_finished = 1;
+  end
+end

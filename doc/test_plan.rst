@@ -723,15 +723,19 @@ specification requires.
        the round, an express class 7 frame E starts over it with no express
        frame projected, and P2 (1,518 bytes whole-frame before a long silent
        run at 10G, 200 bytes relaxed at 1G) waits for an opening after E has
-       ended. The boundaries are set as in ``guard_side_hold``.
+       ended. At 10G that silent run is the next hold, so P1 also has a
+       window for its whole frame. The boundaries are set as in
+       ``guard_side_hold``.
      - As for ``guard_side_hold``
    * - ``release_step_second``
      - Ports 1 and 3 open class 7 halfway through a 10 µs cycle, the 1G list
        5 ns later so that both frames are decided in one core cycle. The time
-       steps by +1 s, +2 s, -1 s and +2 s less 3 µs, each 1 to 6 core cycles
-       after the decision, before the header reaches the transmit bridge.
-     - Each frame offered in its decision cycle and presented within
-       ``L_max`` of it, or 8 Tp and 4 Tc after the strobe if that is later
+       steps by +1 s, +2 s, -1 s and +2 s less 3 µs, from 1 core cycle before
+       to 4 cycles after the decision cycle of the Guard bands section. A step
+       that lands after the offer, which the offer monitor logs, comes before
+       the header reaches the transmit bridge.
+     - Each such frame presented within ``L_max`` of its decision cycle, or
+       8 Tp and 4 Tc after the strobe if that is later
 
 Gate scheduler testbench
 ------------------------
@@ -1181,6 +1185,34 @@ the run order, fixed after that run, and ``make formal``, ``make coverage`` and
    * - Other power tests, ``reset_mid_frame``
      - pass
      - The queued frame was offered 64 ns after the transmit reset ended
+   * - ``guard_side_hold``
+     - fail
+     - P2 fits at its decision with ``Uc`` 1 ns short (slack 0.93 ns at 10G,
+       0.33 ns at 1G) but is never offered in its window. Where P2 misses its
+       window by 0.73 and 0.33 ns it is not started. As the offer monitor
+       counts cycles, every start at an opening is offered 2 cycles before
+       the decision cycle of the Guard bands section.
+   * - ``guard_accept_idle``
+     - fail
+     - At 1G, P2 fits with 0.67 ns of slack and is never offered in its
+       window. In the run, P1 had a 600 ns window at 10G under the
+       whole-frame rule, so it was never sent and the 10G rounds did not
+       reach the boundary. The whole-frame window for P1 described above
+       has passed ``verilator --lint-only`` and has not been run.
+   * - ``release_step_second``
+     - fail
+     - In a run with steps from 1 to 6 cycles after the decision cycle, a
+       step of +2 s less 3 µs 2 cycles after the offer held both frames
+       about 3.4 µs, until the opening in the stepped timescale. A step of
+       exactly +2 s there held the 10G frame until its opening (403.5 ns,
+       inside the bound), and the transmit bridge checker's
+       ``a_release_not_early`` fired on the 1G frame presented at once. The
+       sweep from 1 cycle before the decision cycle has passed
+       ``verilator --lint-only`` and has not been run.
+   * - ``rx_reset_behind_short``, ``access_after_port_reset``
+     - pass
+     - The frame running out of a receive reset is counted once in
+       TRUNCATED, one ending inside it not at all
 
 ``make coverage`` after the ``.ci/run`` tests gives 97.0% of the RTL's lines
 and 97.9% of its branches, as Verilator counts them (one point per block and per branch

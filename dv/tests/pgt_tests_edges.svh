@@ -85,6 +85,21 @@ endfunction
 
 typedef longint longint_queue_t[$];
 
+// Core cycle of the first such start from the simulation time of the edge that took it, as a
+// check of the cycle count the monitor reads
+function automatic longint unsigned edges_offer_by_time(int port, int klass, int path,
+                                                        longint unsigned from, real zero_time,
+                                                        longint unsigned zero_cycle);
+  foreach (pgt_tb_pkg::offers_taken[i]) begin
+    pgt_tb_pkg::offer_event_t offer = pgt_tb_pkg::offers_taken[i];
+    if (offer.cycle >= from && offer.klass == klass && offer.path == path &&
+        edges_offer_port(offer.where) == port)
+      return zero_cycle + longint'((offer.at - zero_time) / CORE_PERIOD + 0.5) - 1 -
+          longint'(offer.waited);
+  end
+  return 0;
+endfunction
+
 // One start of a guard band round, at the opening of its class
 typedef struct {
   string name;
@@ -246,12 +261,16 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
         plan[port].push_back('{"P2", 1, 0, 64, s + opening_b, 0, 1});
       end else begin
         longint e = xg ? 600 : 2000;
-        longint e_close = xg ? 1800 : 6000;
+        longint p1_close = xg ? 1300 : 2000;
+        longint e_close = xg ? 2420 + shift : 6000;
         opening_b = (xg ? 2420 : 11000) + shift;
         hold_advance[port] = 0;
         hold_from[port] = 0;
         hold_to[port] = 0;
-        plan[port].push_back('{"P1", 0, 0, xg ? 1518 : 1000, s, s + e, 0});
+
+        // At 10G the next hold is the long silent run after P2's window, which flags every close
+        // for the whole-frame rule, so P1 gets a window for its whole frame
+        plan[port].push_back('{"P1", 0, 0, xg ? 1518 : 1000, s, s + p1_close, xg});
         plan[port].push_back('{"E", 7, 1, xg ? 1000 : 200, s + e, s + e_close, 0});
         plan[port].push_back('{"P2", 1, 0, xg ? 1518 : 200, s + opening_b, 0, xg});
       end
@@ -304,14 +323,17 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
                           close[port] - s - opening_b, s + late[port] - close[port], 4000, 2000};
       if (!xg) intervals[port][8] = 4000;
     end else begin
-      longint e = plan[port][1].opening - s;
-      longint e_close = xg ? 1800 : 6000;
       late[port] = xg ? 17_000 : 16_000;
-      gates[port] = '{8'h04, 8'h01, 8'h80, 8'h04, 8'h02, xg ? 8'h00 : 8'h04, 8'h02, 8'h04};
       ops[port] = '{0, 0, 0, 0, 0, 0, 0, 0};
-      intervals[port] = '{pre, e, e_close - e, opening_b - e_close, close[port] - s - opening_b,
-                          s + late[port] - close[port], 4000, 1000};
-      if (!xg) intervals[port][7] = 2000;
+      if (xg) begin
+        gates[port] = '{8'h04, 8'h01, 8'h81, 8'h80, 8'h02, 8'h00, 8'h02, 8'h04};
+        intervals[port] = '{pre, 600, 700, opening_b - 1300, close[port] - s - opening_b,
+                            s + late[port] - close[port], 4000, 1000};
+      end else begin
+        gates[port] = '{8'h04, 8'h01, 8'h80, 8'h04, 8'h02, 8'h04, 8'h02, 8'h04};
+        intervals[port] = '{pre, 2000, 4000, opening_b - 6000, close[port] - s - opening_b,
+                            s + late[port] - close[port], 4000, 2000};
+      end
     end
     cycle[port] = 0;
     foreach (intervals[port][i]) begin
@@ -331,8 +353,12 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
     longint unsigned predicted[4][$];
     longint unsigned window_end[4];
     longint queued_at = base + round * cycle[3] + 1000;
+    real zero_time;
+    longint unsigned zero_cycle;
     wait_until(queued_at);
     @(negedge clk);
+    zero_time = $realtime - CORE_PERIOD / 2.0;
+    zero_cycle = u_tsu.cycle;
     for (int port = 0; port < 4; port++) begin
       longint s = base + round * cycle[port] + pre;
       longint shift = round * cycle[port];
@@ -358,9 +384,12 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
         longint unsigned seen = edges_offer(port, start.klass, start.express ? 0 : 1,
                                             predicted[port][0] - 200);
         longint offset = longint'(seen) - longint'(predicted[port][i]);
+        longint timed = longint'(edges_offer_by_time(port, start.klass, start.express ? 0 : 1,
+                                                     predicted[port][0] - 200, zero_time,
+                                                     zero_cycle)) - longint'(predicted[port][i]);
         if (i < last || fits) begin
-          $display("[%0t] %s: round %0d port %0d: %s offered %0d cycles from its decision cycle",
-                   $time, test_name, round, port, start.name, seen == 0 ? 99999 : offset);
+          $display("[%0t] %s: round %0d port %0d: %s offered %0d cycles from its decision cycle (%0d by the edge time)",
+                   $time, test_name, round, port, start.name, seen == 0 ? 99999 : offset, timed);
           if (seen == 0) fail($sformatf("round %0d port %0d: %s never offered", round, port,
                                         start.name));
           else if (offset != 0)
@@ -393,9 +422,10 @@ task automatic test_guard_accept_idle();
   edges_guard_rounds("accept_idle", 1, 2);
 endtask
 
-// Steps of whole seconds between the decision of a held express frame and the arrival of its
-// header at the transmit bridge. Ports 1 and 3 open class 7 halfway through a 10 us cycle, the
-// 1G list 5 ns later, so that both frames are decided in one core cycle.
+// Steps of whole seconds between the offer of a held express frame and the arrival of its
+// header at the transmit bridge, from one cycle before the specification's decision cycle on.
+// Ports 1 and 3 open class 7 halfway through a 10 us cycle, the 1G list 5 ns later, so that both
+// frames are decided in one core cycle.
 task automatic test_release_step_second();
   int ports[2] = '{1, 3};
   int sources[2] = '{0, 2};
@@ -411,7 +441,7 @@ task automatic test_release_step_second();
     gate_list(ports[i], base + 5 * i, cycle, '{8'h7F, 8'hFF}, '{0, 0}, '{closed, cycle - closed});
   wait_until(base + 100);
   foreach (offsets[o]) begin
-    for (int ahead = 1; ahead <= 6; ahead++) begin
+    for (int ahead = -1; ahead <= 4; ahead++) begin
       longint start;
       longint opening;
       longint prior;
@@ -457,10 +487,10 @@ task automatic test_release_step_second();
         longint unsigned seen = edges_offer(port, 7, 0, decision - 20);
         if (strobe_sim + 8 * period + 4 * CORE_PERIOD > limit)
           limit = strobe_sim + 8 * period + 4 * CORE_PERIOD;
-        if (seen != decision) begin
-          $display("[%0t] %s: port %0d, step by %0d ns: offer in cycle %0d, decision cycle %0d, round not judged",
-                   $time, test_name, port, offsets[o], seen, decision);
-          if (seen == 0 || seen > decision + ahead) continue;
+        if (seen == 0 || seen >= decision + ahead) begin
+          $display("[%0t] %s: port %0d, step by %0d ns in cycle %0d, offer in cycle %0d, not judged",
+                   $time, test_name, port, offsets[o], decision + ahead, seen);
+          continue;
         end
         if (offer_times[port].size() <= first_index[i]) begin
           fail($sformatf("port %0d: frame not presented within 5 us of a step by %0d ns %0d cycles after its decision",
@@ -468,8 +498,8 @@ task automatic test_release_step_second();
           continue;
         end
         checked++;
-        $display("[%0t] %s: port %0d, step by %0d ns %0d cycles after the decision: first beat %0.1f ns after the decision, limit %0.1f ns",
-                 $time, test_name, port, offsets[o], ahead,
+        $display("[%0t] %s: port %0d, step by %0d ns %0d cycles after the offer: first beat %0.1f ns after the decision cycle, limit %0.1f ns",
+                 $time, test_name, port, offsets[o], decision + ahead - seen,
                  offer_times[port][first_index[i]] - decision_sim, limit - decision_sim);
         if (offer_times[port][first_index[i]] > limit)
           fail($sformatf("port %0d: frame held %0.1f ns past its limit after a step by %0d ns %0d cycles after its decision",

@@ -44,6 +44,7 @@ module pgt_offer_mon #(
       // Log every start taken with the cycle of its offer, which is the decision cycle
       event_seen.path = int'(start_path);
       event_seen.waited = offer_age;
+      event_seen.at = $realtime;
       if (start_valid === 1'b1 && start_ready === 1'b1) begin
         event_seen.cycle = pgt_tb_pkg::core_cycle - longint'(offer_age);
         event_seen.klass = int'(start_class);

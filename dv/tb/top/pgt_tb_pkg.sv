@@ -10,6 +10,7 @@ package pgt_tb_pkg;
     string where;
     int path;
     int waited;
+    real at;
   } offer_event_t;
 
   longint unsigned core_cycle = 0;

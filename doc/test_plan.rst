@@ -429,6 +429,23 @@ Tests
      - ``irq`` high in each idle gap while a record is held, each record
        read in order with stamps within 7 ns of ``ptp_time`` at the first
        beats, ``irq`` low once all are read
+   * - ``rx_reset_behind_short``
+     - On ports 0 and 3, a 64-byte frame with a receive reset asserted in the
+       cycle after its last beat, and a 400-byte (10G) or 200-byte (1G) frame
+       whose first beat arrives during that reset. The reset ends after 1, 4,
+       all but two, all but one or all of its beats. The same again without
+       the short frame, and a 100-byte frame after each reset.
+     - The short frame received or counted once in TRUNCATED. The long frame
+       counted once in TRUNCATED when it still runs in the first cycle after
+       the reset, and not at all when it ends inside it. Never forwarded. The
+       next frame received whole, every counter against the model.
+   * - ``access_after_port_reset``
+     - Eight receive resets and eight transmit resets of ports 1 and 4, each
+       followed by a counter read whose access phase falls from the second to
+       the ninth core cycle after the release, a write and read back of the
+       port's ``NONSTREAM_MASK`` and a read of TX_EXPRESS. Then a 100-byte
+       frame each way on both ports.
+     - Reads against the model, the mask written, traffic after the resets
 
 The ports return their reserve cells within 512 core cycles of the disabling
 write, in an order that the reference model does not follow. A bank that
@@ -466,6 +483,10 @@ transmit reset the MAC is ready from the first port cycle, and the next queued
 frame is timed against ``L_max``. A beat cannot transfer in that first cycle,
 because the next frame is presented only once its preload is in. ``regs``
 repeats the receive and transmit resets on every port outside traffic.
+
+``access_after_port_reset`` adds APB accesses after the port resets, on ports
+1 and 4. The port reset reaches the core through a synchronizer, so the
+accesses are swept over the first core cycles after each release.
 
 Gate, hold and LPI tests
 ------------------------
@@ -678,6 +699,38 @@ specification requires.
      - Every frame against the model, both planes carry every talker frame
        with the model's numbers, FRER counters, wire intervals, hold and LPI
        edges after the step within ``G``
+   * - ``guard_side_hold``
+     - Preemption off on ports 0 to 3. In each 36 µs (10G) or 40 µs (1G)
+       cycle a preemptable class 0 frame P1 opens the round, an express
+       class 6 frame E1 adds to its projection before hold rises, an express
+       class 7 frame E2 starts while hold is high over the projected frame,
+       and a 64-byte preemptable class 1 frame P2 waits for an opening after
+       hold falls. The reference model steps ``Ex`` and ``Pp`` through the
+       core cycles of the round and sets the close of P2's window so that P2
+       just fits at its decision with ``Uc`` 1 ns short (ports 0 and 2), or
+       fits in no cycle of the window with ``Uc`` exact (ports 1 and 3).
+       Two rounds.
+     - Every start offered in the decision cycle of its opening, seen by the
+       offer monitor. P2 offered at its decision where it fits, and not before
+       its window ends where it does not. Wire intervals, hold edges
+   * - ``guard_accept_idle``
+     - Preemption on ports 0 to 3. P1 (1,518 bytes at 10G, 1,000 at 1G) opens
+       the round, an express class 7 frame E starts over it with no express
+       frame projected, and P2 (1,518 bytes whole-frame before a long silent
+       run at 10G, 200 bytes relaxed at 1G) waits for an opening after E has
+       ended. At 10G that silent run is the next hold, so P1 also has a
+       window for its whole frame. The boundaries are set as in
+       ``guard_side_hold``.
+     - As for ``guard_side_hold``
+   * - ``release_step_second``
+     - Ports 1 and 3 open class 7 halfway through a 10 µs cycle, the 1G list
+       5 ns later so that both frames are decided in one core cycle. The time
+       steps by +1 s, +2 s, -1 s and +2 s less 3 µs, from 1 core cycle before
+       to 4 cycles after the decision cycle of the Guard bands section. A step
+       that lands after the offer, which the offer monitor logs, comes before
+       the header reaches the transmit bridge.
+     - Each such frame presented within ``L_max`` of its decision cycle, or
+       8 Tp and 4 Tc after the strobe if that is later
 
 Gate scheduler testbench
 ------------------------
@@ -1149,6 +1202,34 @@ the run order, fixed after that run, and ``make formal``, ``make coverage`` and
    * - Other power tests, ``reset_mid_frame``
      - pass
      - The queued frame was offered 64 ns after the transmit reset ended
+   * - ``guard_side_hold``
+     - fail
+     - P2 fits at its decision with ``Uc`` 1 ns short (slack 0.93 ns at 10G,
+       0.33 ns at 1G) but is never offered in its window. Where P2 misses its
+       window by 0.73 and 0.33 ns it is not started. As the offer monitor
+       counts cycles, every start at an opening is offered 2 cycles before
+       the decision cycle of the Guard bands section.
+   * - ``guard_accept_idle``
+     - fail
+     - At 1G, P2 fits with 0.67 ns of slack and is never offered in its
+       window. In the run, P1 had a 600 ns window at 10G under the
+       whole-frame rule, so it was never sent and the 10G rounds did not
+       reach the boundary. The whole-frame window for P1 described above
+       has passed ``verilator --lint-only`` and has not been run.
+   * - ``release_step_second``
+     - fail
+     - In a run with steps from 1 to 6 cycles after the decision cycle, a
+       step of +2 s less 3 µs 2 cycles after the offer held both frames
+       about 3.4 µs, until the opening in the stepped timescale. A step of
+       exactly +2 s there held the 10G frame until its opening (403.5 ns,
+       inside the bound), and the transmit bridge checker's
+       ``a_release_not_early`` fired on the 1G frame presented at once. The
+       sweep from 1 cycle before the decision cycle has passed
+       ``verilator --lint-only`` and has not been run.
+   * - ``rx_reset_behind_short``, ``access_after_port_reset``
+     - pass
+     - The frame running out of a receive reset is counted once in
+       TRUNCATED, one ending inside it not at all
 
 ``make coverage`` after the ``.ci/run`` tests gives 97.0% of the RTL's lines
 and 97.9% of its branches, as Verilator counts them (one point per block and per branch

@@ -74,7 +74,7 @@ TOP_TESTS_FRER := frer_end_to_end frer_wrap_reset frer_replica_drop frer_timeout
 TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \
   edge_gate mixed ets ets_wrap ets_step gate_regs gate_quick apb_wake cmd_reset \
   apb_work_after_access first_event_after_reset disabled_ports_sleep ets_after_reset \
-  ets_without_access
+  ets_without_access ets_late_record
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
 
 .PHONY: all check lint elab test test-units test-bench test-one mutants formal coverage model synth pnr netlist-check netlist-test clean

@@ -429,6 +429,16 @@ Tests
      - ``irq`` high in each idle gap while a record is held, each record
        read in order with stamps within 7 ns of ``ptp_time`` at the first
        beats, ``irq`` low once all are read
+   * - ``ets_late_record``
+     - Aging and the FRER tick stopped and the transmit clock of port 5 at
+       10 MHz, then six class 5 frames from port 4 to port 5, which fill the
+       register file, the crossing and the path's waiting record. Five
+       records are read in full, and the sixth only after 2 µs with no APB
+       access.
+     - All six records held, ``irq`` high in the idle gap before the last
+       record is read, each record read in order with its class, path and
+       an ingress stamp within 7 ns of ``ptp_time`` at the first beat,
+       ``irq`` low once all are read
 
 The ports return their reserve cells within 512 core cycles of the disabling
 write, in an order that the reference model does not follow. A bank that

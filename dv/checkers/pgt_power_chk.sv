@@ -141,6 +141,11 @@ module pgt_power_chk (
         (gcl_write[p] || gcl_commit[p]) && reg_en |-> gate_en)
     else $error("gate list write for port %0d with the scheduler asleep", p);
 
+    a_record_clocked :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        ets_valid[p] && ets_ready[p] |=> reg_en)
+    else $error("timestamp record of port %0d waited with the register file asleep", p);
+
     // A sleeping slice holds its outputs
     a_ingress_holds :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)

@@ -1731,3 +1731,79 @@ initial begin
     test_finished = 1;
   end
 end
+
+// A record that enters the crossing long after the reads that made room for it
+task automatic test_ets_late_record();
+  int source = 4;
+  int port = 5;
+  int klass = 5;
+  int frames = 6;
+  int path = pgt_model_pkg::path_of(port, klass);
+  logic [31:0] data[4];
+  power_learn();
+  power_ets_clear();
+
+  // Stop the aging scan and the FRER tick, whose slices would also clock the register file
+  reg_write(PGT_REG_AGE_PERIOD, 32'd0);
+  reg_write(PGT_REG_FRER_TICK, 32'd0);
+  reg_write(PGT_REG_IRQ_ENABLE, 32'h1 << port);
+
+  // Run the transmit clock of the port at 10 MHz, where the time-accuracy figures do not hold,
+  // so the egress stamps are not compared. The port side of the crossing then sees room for the
+  // waiting record three port cycles after the read that made it, well after the reads of the
+  // four records ahead of it have ended.
+  tx_period[port] = 100.0;
+  wait_ns(2000);
+
+  // Fill the register file, the crossing and the waiting record of one path
+  $display("[%0t] %s: %0d class %0d frames to port %0d, path %0d, with a 100 ns transmit clock",
+           $time, test_name, frames, klass, port, path);
+  power_rx_first[source].delete();
+  for (int p = 0; p < 2; p++) power_tx_first[port][p].delete();
+  for (int i = 0; i < frames; i++)
+    rx_send(source, power_frame(power_station(port), power_station(source), 64, klass, i));
+  drain(200_000, 3000);
+  if (power_tx_first[port][path].size() != frames)
+    fail($sformatf("%0d first beats at port %0d, %0d expected", power_tx_first[port][path].size(),
+                   port, frames));
+  if (irq !== 1'b1) fail("irq low with six records held");
+
+  // Read the records in order, the last one only after an idle gap
+  for (int i = 0; i < frames; i++) begin
+    longint ingress = -1;
+    if (power_rx_first[source].size() > i) ingress = power_rx_first[source][i] % 1_000_000_000;
+    if (i == frames - 1) begin
+      wait_ns(2000);
+      $display("[%0t] %s: last record, irq %b, register file enable %b after 2 us idle", $time,
+               test_name, irq, slice_clk_en[PGT_SLICE_REGFILE]);
+      if (irq !== 1'b1) fail("irq low 2 us after the reads, with the last record in the crossing");
+    end
+    reg_check(ets_address(port, PGT_REG_ETS_STATUS), 1, 1, $sformatf("record %0d waiting", i));
+    for (int k = 0; k < 4; k++)
+      reg_read(ets_address(port, PGT_REG_ETS_DATA0 + 16'(4 * k)), data[k]);
+    $display("[%0t] %s: record %0d, class %0d path %0d, ingress %0d ns from the first beat",
+             $time, test_name, i, data[2][18:16], data[2][19], longint'(data[3]) - ingress);
+    if (longint'(data[3]) - ingress > 7 || ingress - longint'(data[3]) > 7)
+      fail($sformatf("record %0d ingress stamp %0d, time at the first beat %0d", i, data[3],
+                     ingress));
+    if (data[2][18:16] !== 3'(klass) || data[2][19] !== 1'(path))
+      fail($sformatf("record %0d class %0d path %0d, expected %0d and %0d", i, data[2][18:16],
+                     data[2][19], klass, path));
+  end
+
+  // Nothing is left
+  wait_ns(1000);
+  if (irq !== 1'b0) fail("irq high with every record read");
+  reg_check(ets_address(port, PGT_REG_ETS_STATUS), 0, 1, "no record left");
+  tx_period[port] = GE_PERIOD;
+  wait_ns(2000);
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "ets_late_record") begin
+    test_found = 1;
+    test_ets_late_record();
+    test_finished = 1;
+  end
+end

@@ -8,6 +8,7 @@ table=$root/dv/mutants/mutants.tsv
 configs=$root/dv/mutants/eqy
 out=$root/build/eqy
 limit=600
+script_limit=3600
 
 [ $# -gt 0 ] || { echo "usage: prove.sh id ..." >&2; exit 2; }
 export TMPDIR=${TMPDIR:-/tmp}
@@ -63,7 +64,18 @@ for id in "$@"; do
       failed=1
     fi
   fi
-  [ "$ran" -eq 1 ] || { echo "prove: $id has no eqy or sby config"; failed=1; }
+  if [ -f "$configs/$id.ys" ]; then
+    ran=1
+    echo "prove: $id yosys"
+    if (cd "$root" && timeout -k 30 "$script_limit" yosys -q -l "$out/$id/yosys.log" "$configs/$id.ys") \
+      >/dev/null 2>&1; then
+      echo "prove: $id yosys PASS"
+    else
+      echo "prove: $id yosys did not pass, see $out/$id/yosys.log"
+      failed=1
+    fi
+  fi
+  [ "$ran" -eq 1 ] || { echo "prove: $id has no eqy, sby or ys config"; failed=1; }
 done
 
 exit "$failed"

@@ -51,19 +51,19 @@ module pgt_gate_align (
   input wire clk;
   input wire rst_n;
   input wire ptp_step;
-  input wire [79:0] now;
+  input wire [PGT_TIME_WIDTH-1:0] now;
 
   // Port state
   input wire [PGT_PORTS-1:0] enable;
   input wire [PGT_PORTS-1:0] active;
   input wire [PGT_PORTS-1:0] armed;
   input wire [PGT_PORTS-1:0] op_bank;
-  input wire [PGT_PORTS*80-1:0] arm_base;
-  input wire [PGT_PORTS*32-1:0] admin_cycle;
-  input wire [PGT_PORTS*32-1:0] admin_k;
-  input wire [PGT_PORTS*32-1:0] op_cycle;
-  input wire [PGT_PORTS*32-1:0] op_k;
-  input wire [PGT_PORTS*80-1:0] cycle_start;
+  input wire [PGT_PORTS*PGT_TIME_WIDTH-1:0] arm_base;
+  input wire [PGT_PORTS*PGT_NS_WIDTH-1:0] admin_cycle;
+  input wire [PGT_PORTS*PGT_NS_WIDTH-1:0] admin_k;
+  input wire [PGT_PORTS*PGT_NS_WIDTH-1:0] op_cycle;
+  input wire [PGT_PORTS*PGT_NS_WIDTH-1:0] op_k;
+  input wire [PGT_PORTS*PGT_TIME_WIDTH-1:0] cycle_start;
   input wire [PGT_PORTS*2*IW-1:0] bank_last;
 
   // Shared modulo unit
@@ -71,18 +71,18 @@ module pgt_gate_align (
   input wire modulo_taken;
   input wire modulo_done;
   input wire modulo_past;
-  input wire [31:0] modulo_residue;
-  output reg [79:0] align_now;
-  output reg [79:0] align_base;
-  output reg [31:0] align_cycle;
-  output reg [31:0] align_k;
+  input wire [PGT_NS_WIDTH-1:0] modulo_residue;
+  output reg [PGT_TIME_WIDTH-1:0] align_now;
+  output reg [PGT_TIME_WIDTH-1:0] align_base;
+  output reg [PGT_NS_WIDTH-1:0] align_cycle;
+  output reg [PGT_NS_WIDTH-1:0] align_k;
 
   // Entry offsets, read between the reader's reads
   input wire reader_read;
   output wire read;
   output wire read_want;
   output wire [GSC_RAM_ADDR_WIDTH-1:0] read_address;
-  input wire [31:0] read_offset;
+  input wire [PGT_NS_WIDTH-1:0] read_offset;
   input wire read_hold;
 
   // Engine restart
@@ -91,9 +91,9 @@ module pgt_gate_align (
   output reg load_pseudo;
   output reg load_bank;
   output reg [IW-1:0] load_index;
-  output reg [79:0] load_start;
+  output reg [PGT_TIME_WIDTH-1:0] load_start;
   output reg load_hold;
-  output reg [79:0] load_cycle_start;
+  output reg [PGT_TIME_WIDTH-1:0] load_cycle_start;
   output reg [PGT_PORTS-1:0] swap_pulse;
 
   localparam [3:0] ALIGN_IDLE = 4'd0;

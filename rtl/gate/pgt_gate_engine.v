@@ -51,7 +51,7 @@ module pgt_gate_engine (
 
   input wire clk;
   input wire rst_n;
-  input wire [79:0] now;
+  input wire [PGT_TIME_WIDTH-1:0] now;
 
   // List state from the scheduler
   input wire enable;
@@ -67,9 +67,9 @@ module pgt_gate_engine (
   input wire load_pseudo;
   input wire load_bank;
   input wire [PGT_GCL_INDEX_WIDTH-1:0] load_index;
-  input wire [79:0] load_start;
+  input wire [PGT_TIME_WIDTH-1:0] load_start;
   input wire load_hold;
-  input wire [79:0] load_cycle_start;
+  input wire [PGT_TIME_WIDTH-1:0] load_cycle_start;
   output reg realign_shown;
   output reg arm_busy;
 
@@ -77,7 +77,7 @@ module pgt_gate_engine (
   output wire request;
   output reg request_bank;
   output reg [PGT_GCL_INDEX_WIDTH-1:0] request_index;
-  output reg [79:0] request_start;
+  output reg [PGT_TIME_WIDTH-1:0] request_start;
   output reg request_swap;
   output reg request_pseudo;
   output reg request_first;
@@ -87,18 +87,18 @@ module pgt_gate_engine (
 
   // Schedule state
   output reg swap_done;
-  output reg [79:0] cycle_start;
+  output reg [PGT_TIME_WIDTH-1:0] cycle_start;
   output wire [PGT_GCL_INDEX_WIDTH-1:0] current_index;
   output reg event_valid;
-  output reg [79:0] event_start;
-  output reg [33:0] event_offset;
+  output reg [PGT_TIME_WIDTH-1:0] event_start;
+  output reg [GSC_TIME_WIDTH-1:0] event_offset;
 
   // Gates and deadlines
-  output wire [7:0] gate_open;
-  output reg [7:0] gate_open_early;
+  output wire [PGT_CLASSES-1:0] gate_open;
+  output reg [PGT_CLASSES-1:0] gate_open_early;
   output reg [PGT_RELEASE_WIDTH-1:0] gate_open_time;
-  output reg [8*PGT_UNTIL_WIDTH-1:0] until_close;
-  output reg [7:0] close_lpi;
+  output reg [PGT_CLASSES*PGT_UNTIL_WIDTH-1:0] until_close;
+  output reg [PGT_CLASSES-1:0] close_lpi;
   output reg [PGT_UNTIL_WIDTH-1:0] until_hold;
   output reg hold;
   output reg lpi;
@@ -145,7 +145,7 @@ module pgt_gate_engine (
   wire [PGT_RELEASE_WIDTH-1:0] cur_open_time = {cur[GSC_SET_END_LSB+32], cur[GSC_SET_END_LSB+:30]};
   wire [PGT_RELEASE_WIDTH-1:0] pend_open_time = {pend[GSC_SET_END_LSB+32],
                                                  pend[GSC_SET_END_LSB+:30]};
-  wire [            TW-1:0] cur_length = cur[GSC_SET_EFF_LSB+:TW];
+  wire [            TW-1:0] cur_length = cur[GSC_SET_LENGTH_LSB+:TW];
   wire [            TW-1:0] cur_open_at = cur[GSC_SET_OPEN_AT_LSB+:TW];
   wire [            TW-1:0] cur_switch_at = cur[GSC_SET_SWITCH_AT_LSB+:TW];
   wire [            TW-1:0] cur_hold_at = cur[GSC_SET_HOLD_AT_LSB+:TW];
@@ -153,7 +153,7 @@ module pgt_gate_engine (
   wire [            TW-1:0] cur_rise = cur[GSC_SET_RISE_LSB+:TW];
   wire [               7:0] cur_gates = cur[GSC_SET_GATES_LSB+:8];
   wire [               7:0] pend_gates = pend[GSC_SET_GATES_LSB+:8];
-  wire [               1:0] pend_op = pend[GSC_SET_OP_LSB+:2];
+  wire [               1:0] pend_op = pend[GSC_SET_OPERATION_LSB+:2];
   wire                      cur_pseudo = cur[GSC_SET_PSEUDO];
   wire                      cur_bank = cur[GSC_SET_BANK];
   wire [            IW-1:0] cur_index = cur[GSC_SET_INDEX_LSB+:IW];
@@ -458,8 +458,8 @@ module pgt_gate_engine (
       ($signed(elapsed) >= $signed(cur_hold_at));
   wire                      next_hold = pend_silent || pend_carried ||
       ($signed(elapsed) >= $signed(pend_hold_at));
-  wire                      cur_lpi = cur[GSC_SET_ELIG] && ($signed(elapsed) < $signed(cur_lpi_at));
-  wire                      next_lpi = pend[GSC_SET_ELIG] &&
+  wire                      cur_lpi = cur[GSC_SET_ELIGIBLE] && ($signed(elapsed) < $signed(cur_lpi_at));
+  wire                      next_lpi = pend[GSC_SET_ELIGIBLE] &&
       ($signed(elapsed) < $signed(pend_lpi_at));
 
   always @(posedge clk or negedge rst_n) begin
@@ -509,8 +509,8 @@ module pgt_gate_engine (
       end
       // Flag every close while a swap is armed. A hold chain that crosses the base
       // time would need the new list's runs, and the whole-frame rule is always safe.
-      close_lpi <= hold_carried ? (cur[GSC_SET_M_LSB+:8] | {8{cur[GSC_SET_QR] | armed}}) :
-          (cur[GSC_SET_M_UNHELD_LSB+:8] | {8{cur[GSC_SET_QR_UNHELD] | armed}});
+      close_lpi <= hold_carried ? (cur[GSC_SET_CLOSE_QUIET_LSB+:8] | {8{cur[GSC_SET_RISE_QUIET] | armed}}) :
+          (cur[GSC_SET_CLOSE_QUIET_UNHELD_LSB+:8] | {8{cur[GSC_SET_RISE_QUIET_UNHELD] | armed}});
       until_hold <= (cur_silent || hold_carried) ? {UW{1'b0}} : until_of(cur_rise, elapsed);
       hold <= next_view ? next_hold : cur_hold;
       lpi <= !stall && (next_view ? next_lpi : cur_lpi);

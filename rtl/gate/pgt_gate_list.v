@@ -37,11 +37,11 @@ module pgt_gate_list (
   input wire pass_start;
   input wire [PGT_PORT_WIDTH-1:0] pass_port;
   input wire pass_bank;
-  input wire [6:0] pass_length;
-  input wire [31:0] pass_cycle;
-  input wire [31:0] pass_hold_advance;
-  input wire [31:0] pass_wake_lead;
-  input wire [23:0] pass_min_sleep;
+  input wire [GSC_LENGTH_WIDTH-1:0] pass_length;
+  input wire [PGT_NS_WIDTH-1:0] pass_cycle;
+  input wire [PGT_NS_WIDTH-1:0] pass_hold_advance;
+  input wire [PGT_NS_WIDTH-1:0] pass_wake_lead;
+  input wire [GSC_MIN_SLEEP_WIDTH-1:0] pass_min_sleep;
   output wire pass_busy;
   output reg pass_done;
   output reg [PGT_GCL_INDEX_WIDTH-1:0] pass_last;
@@ -49,7 +49,7 @@ module pgt_gate_list (
   // Annotated entry reads, ahead of the pass
   input wire read_valid;
   input wire [GSC_RAM_ADDR_WIDTH-1:0] read_address;
-  output wire [GSC_AW_WIDTH-1:0] read_data;
+  output wire [GSC_WORD_WIDTH-1:0] read_data;
 
   localparam integer TW = GSC_TIME_WIDTH;
   localparam integer UW = PGT_UNTIL_WIDTH;
@@ -110,7 +110,7 @@ module pgt_gate_list (
   wire [GSC_RAM_ADDR_WIDTH-1:0] ann_read_address;
   reg                           ann_write;
   reg  [GSC_RAM_ADDR_WIDTH-1:0] ann_write_address;
-  reg  [      GSC_AW_WIDTH-1:0] ann_write_data;
+  reg  [      GSC_WORD_WIDTH-1:0] ann_write_data;
 
   // Forward stages
   reg                           valid_f1;
@@ -146,7 +146,7 @@ module pgt_gate_list (
   reg                           silent_f4;
   reg                           hold_f4;
   reg                           lead_silent_f4;
-  reg  [      GSC_AW_WIDTH-1:0] word_f4;
+  reg  [      GSC_WORD_WIDTH-1:0] word_f4;
   reg  [                TW-1:0] run_wrap;
   reg                           hold_wrap;
   reg                           all_silent;
@@ -158,10 +158,10 @@ module pgt_gate_list (
   reg                           valid_b3;
   reg                           valid_b4;
   reg                           valid_b5;
-  reg  [      GSC_AW_WIDTH-1:0] word_b2;
-  reg  [      GSC_AW_WIDTH-1:0] word_b3;
-  reg  [      GSC_AW_WIDTH-1:0] word_b4;
-  reg  [      GSC_AW_WIDTH-1:0] word_b5;
+  reg  [      GSC_WORD_WIDTH-1:0] word_b2;
+  reg  [      GSC_WORD_WIDTH-1:0] word_b3;
+  reg  [      GSC_WORD_WIDTH-1:0] word_b4;
+  reg  [      GSC_WORD_WIDTH-1:0] word_b5;
   reg  [                IW-1:0] index_b1;
   reg  [                IW-1:0] index_b2;
   reg  [                IW-1:0] index_b3;
@@ -205,9 +205,9 @@ module pgt_gate_list (
   wire                          quiet_unheld_b5;
   wire                          rise_quiet_unheld_b5;
 
-  wire [                   7:0] gates_b1 = read_data[GSC_AW_GATES_LSB+:8];
-  wire [                   1:0] op_b1 = read_data[GSC_AW_OP_LSB+:2];
-  wire [                  31:0] eff_b1 = read_data[GSC_AW_EFF_LSB+:32];
+  wire [                   7:0] gates_b1 = read_data[GSC_WORD_GATES_LSB+:8];
+  wire [                   1:0] op_b1 = read_data[GSC_WORD_OPERATION_LSB+:2];
+  wire [                  31:0] eff_b1 = read_data[GSC_WORD_EFFECTIVE_LSB+:32];
   wire                          silent_b1 = ~|gates_b1;
   wire [                   7:0] gates_f1 = raw_data[PGT_GCL_GATES_LSB+:8];
   wire [                   1:0] op_f1 = raw_data[PGT_GCL_OP_LSB+:2];
@@ -261,7 +261,7 @@ module pgt_gate_list (
   assign ann_read_address = read_valid ? read_address : {port_q, bank_q, issue_index};
 
   pgt_ram_1r1w #(
-      .WIDTH     (GSC_AW_WIDTH),
+      .WIDTH     (GSC_WORD_WIDTH),
       .DEPTH     (GSC_RAM_DEPTH),
       .ADDR_WIDTH(GSC_RAM_ADDR_WIDTH)
   ) u_annotated_ram (
@@ -446,13 +446,13 @@ module pgt_gate_list (
     hold_f4 <= (op_f3 == PGT_GCL_OP_SET_HOLD) ||
         ((op_f3 != PGT_GCL_OP_SET_RELEASE) && hold_state);
     lead_silent_f4 <= lead_silent_state & ~|gates_f3;
-    word_f4 <= {GSC_AW_WIDTH{1'b0}};
-    word_f4[GSC_AW_GATES_LSB+:8] <= gates_f3;
-    word_f4[GSC_AW_OP_LSB+:2] <= op_f3;
-    word_f4[GSC_AW_EFF_LSB+:32] <= eff_f3;
-    word_f4[GSC_AW_OFFSET_LSB+:32] <= offset_f3;
-    word_f4[GSC_AW_LEAD_SILENT] <= lead_silent_state & ~|gates_f3;
-    word_f4[GSC_AW_LEAD_NOOP] <= lead_noop_state & (op_f3 != PGT_GCL_OP_SET_HOLD) &
+    word_f4 <= {GSC_WORD_WIDTH{1'b0}};
+    word_f4[GSC_WORD_GATES_LSB+:8] <= gates_f3;
+    word_f4[GSC_WORD_OPERATION_LSB+:2] <= op_f3;
+    word_f4[GSC_WORD_EFFECTIVE_LSB+:32] <= eff_f3;
+    word_f4[GSC_WORD_OFFSET_LSB+:32] <= offset_f3;
+    word_f4[GSC_WORD_LEADING_SILENT] <= lead_silent_state & ~|gates_f3;
+    word_f4[GSC_WORD_LEADING_NO_HOLD] <= lead_noop_state & (op_f3 != PGT_GCL_OP_SET_HOLD) &
         (op_f3 != PGT_GCL_OP_SET_RELEASE);
 
     // Keep the state at the list end for the wrap
@@ -501,22 +501,22 @@ module pgt_gate_list (
     end
 
     word_b2 <= read_data;
-    word_b2[GSC_AW_W_LSB+:8*UW] <= close_b1;
-    word_b2[GSC_AW_SE_LSB+:TW] <= silent_end_b1;
-    word_b2[GSC_AW_NEXT_GATES_LSB+:8] <= gates_next;
+    word_b2[GSC_WORD_CLOSE_LSB+:8*UW] <= close_b1;
+    word_b2[GSC_WORD_SILENT_END_LSB+:TW] <= silent_end_b1;
+    word_b2[GSC_WORD_NEXT_GATES_LSB+:8] <= gates_next;
     index_b2 <= index_b1;
     silent_end_b2 <= silent_end_b1;
     hold_entry_b2 <= hold_entry_b1;
     silent_start_b2 <= silent_start_b1;
-    run_before_b2 <= read_data[GSC_AW_LEAD_SILENT] ?
-        sat_add(read_data[GSC_AW_RB_LSB+:TW], run_wrap) : read_data[GSC_AW_RB_LSB+:TW];
-    carried_b2 <= read_data[GSC_AW_LEAD_NOOP] ? hold_wrap : read_data[GSC_AW_HC];
+    run_before_b2 <= read_data[GSC_WORD_LEADING_SILENT] ?
+        sat_add(read_data[GSC_WORD_RUN_BEFORE_LSB+:TW], run_wrap) : read_data[GSC_WORD_RUN_BEFORE_LSB+:TW];
+    carried_b2 <= read_data[GSC_WORD_LEADING_NO_HOLD] ? hold_wrap : read_data[GSC_WORD_HOLD_CARRIED];
 
     // Backward stage 2: run length, hold rise ahead of its entry
     word_b3 <= word_b2;
-    word_b3[GSC_AW_RB_LSB+:TW] <= run_before_b2;
-    word_b3[GSC_AW_HC] <= carried_b2;
-    word_b3[GSC_AW_LE_LSB+:TW] <= (silent_end_b2 == GSC_NEVER) ? GSC_NEVER :
+    word_b3[GSC_WORD_RUN_BEFORE_LSB+:TW] <= run_before_b2;
+    word_b3[GSC_WORD_HOLD_CARRIED] <= carried_b2;
+    word_b3[GSC_WORD_LPI_END_LSB+:TW] <= (silent_end_b2 == GSC_NEVER) ? GSC_NEVER :
         silent_end_b2 - wake_lead_q;
     index_b3 <= index_b2;
     run_b3 <= sat_add(run_before_b2, silent_end_b2);
@@ -527,25 +527,25 @@ module pgt_gate_list (
     // Backward stage 3: eligible for low-power idle, first hold rise
     word_b4 <= word_b3;
     index_b4 <= index_b3;
-    eligible_b4 <= ~|word_b3[GSC_AW_GATES_LSB+:8] && ($signed(run_b3) > $signed(threshold_q));
+    eligible_b4 <= ~|word_b3[GSC_WORD_GATES_LSB+:8] && ($signed(run_b3) > $signed(threshold_q));
     rise_b4 <= ($signed(hold_rise_b3) < $signed(silent_start_b3)) ? hold_rise_b3 : silent_start_b3;
     carried_b4 <= carried_b3;
 
     // Backward stage 4: hold at the entry start, hold rising in the entry
     word_b5 <= word_b4;
-    word_b5[GSC_AW_HR_LSB+:TW] <= rise_b4;
-    word_b5[GSC_AW_ELIG] <= eligible_b4;
+    word_b5[GSC_WORD_HOLD_RISE_LSB+:TW] <= rise_b4;
+    word_b5[GSC_WORD_ELIGIBLE] <= eligible_b4;
     index_b5 <= index_b4;
     eligible_b5 <= eligible_b4;
-    held_b5 <= ~|word_b4[GSC_AW_GATES_LSB+:8] || carried_b4 || ($signed(rise_b4) <= 0);
-    rises_b5 <= ~|word_b4[GSC_AW_GATES_LSB+:8] || carried_b4 ||
-        ($signed(rise_b4) < $signed({2'd0, word_b4[GSC_AW_EFF_LSB+:32]}));
+    held_b5 <= ~|word_b4[GSC_WORD_GATES_LSB+:8] || carried_b4 || ($signed(rise_b4) <= 0);
+    rises_b5 <= ~|word_b4[GSC_WORD_GATES_LSB+:8] || carried_b4 ||
+        ($signed(rise_b4) < $signed({2'd0, word_b4[GSC_WORD_EFFECTIVE_LSB+:32]}));
 
     // Leading entries as they run in the first cycle after a swap, with no hold carried in
-    lead_noop_b5 <= word_b4[GSC_AW_LEAD_NOOP];
-    held_unheld_b5 <= ~|word_b4[GSC_AW_GATES_LSB+:8] || ($signed(rise_b4) <= 0);
-    rises_unheld_b5 <= ~|word_b4[GSC_AW_GATES_LSB+:8] ||
-        ($signed(rise_b4) < $signed({2'd0, word_b4[GSC_AW_EFF_LSB+:32]}));
+    lead_noop_b5 <= word_b4[GSC_WORD_LEADING_NO_HOLD];
+    held_unheld_b5 <= ~|word_b4[GSC_WORD_GATES_LSB+:8] || ($signed(rise_b4) <= 0);
+    rises_unheld_b5 <= ~|word_b4[GSC_WORD_GATES_LSB+:8] ||
+        ($signed(rise_b4) < $signed({2'd0, word_b4[GSC_WORD_EFFECTIVE_LSB+:32]}));
   end
 
   // Backward stage 5: closes flagged for the whole-frame rule
@@ -572,7 +572,7 @@ module pgt_gate_list (
       quiet_next <= quiet_b5;
       rise_quiet_next <= rise_quiet_b5;
       close_quiet_next <= close_quiet_b5;
-      gates_next_b5 <= word_b5[GSC_AW_GATES_LSB+:8];
+      gates_next_b5 <= word_b5[GSC_WORD_GATES_LSB+:8];
       quiet_unheld_next <= quiet_unheld_b5;
       rise_quiet_unheld_next <= rise_quiet_unheld_b5;
       close_quiet_unheld_next <= close_quiet_unheld_b5;
@@ -601,17 +601,17 @@ module pgt_gate_list (
     if (valid_f4) begin
       ann_write_address <= {port_q, bank_q, index_f4};
       ann_write_data <= word_f4;
-      ann_write_data[GSC_AW_RB_LSB+:TW] <= run_f4;
-      ann_write_data[GSC_AW_HC] <= hold_f4;
+      ann_write_data[GSC_WORD_RUN_BEFORE_LSB+:TW] <= run_f4;
+      ann_write_data[GSC_WORD_HOLD_CARRIED] <= hold_f4;
     end else begin
       ann_write_address <= {port_q, bank_q, index_b5};
       ann_write_data <= word_b5;
-      ann_write_data[GSC_AW_M_LSB+:8] <= close_quiet_b5;
-      ann_write_data[GSC_AW_QR] <= rise_quiet_b5;
-      ann_write_data[GSC_AW_QUIET] <= quiet_b5;
-      ann_write_data[GSC_AW_M_UNHELD_LSB+:8] <= close_quiet_unheld_b5;
-      ann_write_data[GSC_AW_QR_UNHELD] <= rise_quiet_unheld_b5;
-      ann_write_data[GSC_AW_QUIET_UNHELD] <= quiet_unheld_b5;
+      ann_write_data[GSC_WORD_CLOSE_QUIET_LSB+:8] <= close_quiet_b5;
+      ann_write_data[GSC_WORD_RISE_QUIET] <= rise_quiet_b5;
+      ann_write_data[GSC_WORD_QUIET] <= quiet_b5;
+      ann_write_data[GSC_WORD_CLOSE_QUIET_UNHELD_LSB+:8] <= close_quiet_unheld_b5;
+      ann_write_data[GSC_WORD_RISE_QUIET_UNHELD] <= rise_quiet_unheld_b5;
+      ann_write_data[GSC_WORD_QUIET_UNHELD] <= quiet_unheld_b5;
     end
   end
 

@@ -1,23 +1,37 @@
 // Shared bit-serial cycle position unit
 
 module pgt_gate_modulo (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire        request,
-    input  wire        request_with_k,
-    input  wire [79:0] request_now,
-    input  wire [79:0] request_base,
-    input  wire [31:0] request_cycle,
-    input  wire [31:0] request_k,
-    output wire        ready,
-    output reg         done,
-    output reg         done_past,
-    output reg  [31:0] done_residue,
-    output reg  [31:0] done_k
+    clk,
+    rst_n,
+    request,
+    request_with_k,
+    request_now,
+    request_base,
+    request_cycle,
+    request_k,
+    ready,
+    done,
+    done_past,
+    done_residue,
+    done_k
 );
 
   `include "pgt_defs.vh"
   `include "pgt_gate.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire request;
+  input wire request_with_k;
+  input wire [PGT_TIME_WIDTH-1:0] request_now;
+  input wire [PGT_TIME_WIDTH-1:0] request_base;
+  input wire [PGT_NS_WIDTH-1:0] request_cycle;
+  input wire [PGT_NS_WIDTH-1:0] request_k;
+  output wire ready;
+  output reg done;
+  output reg done_past;
+  output reg [PGT_NS_WIDTH-1:0] done_residue;
+  output reg [PGT_NS_WIDTH-1:0] done_k;
 
   localparam integer RW = 36;
   localparam [29:0] SECOND_BITS = 30'd1000000000;

@@ -32,19 +32,19 @@ module pgt_gate_reader (
   input wire [PGT_PORTS-1:0] request;
   input wire [PGT_PORTS-1:0] request_bank;
   input wire [PGT_PORTS*PGT_GCL_INDEX_WIDTH-1:0] request_index;
-  input wire [PGT_PORTS*80-1:0] request_start;
+  input wire [PGT_PORTS*PGT_TIME_WIDTH-1:0] request_start;
   input wire [PGT_PORTS-1:0] request_swap;
   input wire [PGT_PORTS-1:0] request_pseudo;
   input wire [PGT_PORTS-1:0] request_first;
-  input wire [PGT_PORTS*80-1:0] swap_base;
-  input wire [PGT_PORTS*34-1:0] swap_threshold;
-  input wire [PGT_PORTS*34-1:0] operating_threshold;
+  input wire [PGT_PORTS*PGT_TIME_WIDTH-1:0] swap_base;
+  input wire [PGT_PORTS*GSC_TIME_WIDTH-1:0] swap_threshold;
+  input wire [PGT_PORTS*GSC_TIME_WIDTH-1:0] operating_threshold;
   output wire [PGT_PORTS-1:0] grant;
 
   // Annotated entry reads
   output wire read_valid;
   output wire [GSC_RAM_ADDR_WIDTH-1:0] read_address;
-  input wire [GSC_AW_WIDTH-1:0] read_data;
+  input wire [GSC_WORD_WIDTH-1:0] read_data;
 
   // Event set of the entry, to the engine of its port
   output reg set_valid;
@@ -124,7 +124,7 @@ module pgt_gate_reader (
   reg  [              79:0] base_r2;
   reg                       swap_r2;
   reg                       pseudo_r2;
-  reg  [  GSC_AW_WIDTH-1:0] word_r2;
+  reg  [  GSC_WORD_WIDTH-1:0] word_r2;
 
   // Stage 2: first new entry in, close times from the entry start
   reg                       valid_r3;
@@ -134,8 +134,8 @@ module pgt_gate_reader (
   reg  [              79:0] base_r3;
   reg                       swap_r3;
   reg                       pseudo_r3;
-  reg  [  GSC_AW_WIDTH-1:0] word_r3;
-  reg  [  GSC_AW_WIDTH-1:0] first_r3;
+  reg  [  GSC_WORD_WIDTH-1:0] word_r3;
+  reg  [  GSC_WORD_WIDTH-1:0] first_r3;
   reg  [     8*TW-1:0] end_close_r3;
 
   // Stage 3: swap position and comparisons
@@ -147,7 +147,7 @@ module pgt_gate_reader (
   reg                       swap_r4;
   reg                       pseudo_r4;
   reg                       swap_here_r4;
-  reg  [  GSC_AW_WIDTH-1:0] word_r4;
+  reg  [  GSC_WORD_WIDTH-1:0] word_r4;
   reg  [     8*TW-1:0] end_close_r4;
   reg  [     8*TW-1:0] first_close_r4;
   reg  [                7:0] close_before_r4;
@@ -169,7 +169,7 @@ module pgt_gate_reader (
   reg  [              79:0] base_r5;
   reg                       swap_here_r5;
   reg                       pseudo_r5;
-  reg  [  GSC_AW_WIDTH-1:0] word_r5;
+  reg  [  GSC_WORD_WIDTH-1:0] word_r5;
   reg  [     8*TW-1:0] close_r5;
   reg  [            TW-1:0] rise_r5;
   reg  [            TW-1:0] lpi_end_r5;
@@ -244,7 +244,7 @@ module pgt_gate_reader (
     end else begin
       // Keep the old list's silent run up to the base time for the first cycle after the swap
       if (valid_r4 && swap_here_r4) begin
-        run_base[port_r4*TW+:TW] <= (~|word_r4[GSC_AW_GATES_LSB+:8]) ? run_to_base_r4 :
+        run_base[port_r4*TW+:TW] <= (~|word_r4[GSC_WORD_GATES_LSB+:8]) ? run_to_base_r4 :
             {TW{1'b0}};
       end
       slot_busy <= |pick;
@@ -274,7 +274,7 @@ module pgt_gate_reader (
       .rst_n    (rst_n),
       .in_valid (valid_r2),
       .in_time  (start_r2),
-      .in_delta ({2'd0, word_r2[GSC_AW_EFF_LSB+:32]}),
+      .in_delta ({2'd0, word_r2[GSC_WORD_EFFECTIVE_LSB+:32]}),
       .in_tag   (1'b0),
       .out_valid(end_valid),
       .out_time (entry_end),
@@ -303,12 +303,12 @@ module pgt_gate_reader (
     first_cycle_r2 <= first_cycle_r1;
     word_r2 <= read_data;
     if (pseudo_r1) begin
-      word_r2 <= {GSC_AW_WIDTH{1'b0}};
-      word_r2[GSC_AW_GATES_LSB+:8] <= 8'hFF;
-      word_r2[GSC_AW_EFF_LSB+:32] <= 32'hFFFFFFFF;
-      word_r2[GSC_AW_HR_LSB+:TW] <= GSC_NEVER;
-      word_r2[GSC_AW_LE_LSB+:TW] <= GSC_NEVER;
-      word_r2[GSC_AW_W_LSB+:8*UW] <= {8 * UW{1'b1}};
+      word_r2 <= {GSC_WORD_WIDTH{1'b0}};
+      word_r2[GSC_WORD_GATES_LSB+:8] <= 8'hFF;
+      word_r2[GSC_WORD_EFFECTIVE_LSB+:32] <= 32'hFFFFFFFF;
+      word_r2[GSC_WORD_HOLD_RISE_LSB+:TW] <= GSC_NEVER;
+      word_r2[GSC_WORD_LPI_END_LSB+:TW] <= GSC_NEVER;
+      word_r2[GSC_WORD_CLOSE_LSB+:8*UW] <= {8 * UW{1'b1}};
     end
 
     // Stage 2
@@ -322,10 +322,10 @@ module pgt_gate_reader (
     first_cycle_r3 <= first_cycle_r2;
     word_r3 <= word_r2;
     first_r3 <= read_data;
-    run_first_r3 <= sat_add({2'd0, word_r2[GSC_AW_OFFSET_LSB+:32]}, word_r2[GSC_AW_SE_LSB+:TW]);
+    run_first_r3 <= sat_add({2'd0, word_r2[GSC_WORD_OFFSET_LSB+:32]}, word_r2[GSC_WORD_SILENT_END_LSB+:TW]);
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
-      end_close_r3[class_index*TW+:TW] <= sat_add({2'd0, word_r2[GSC_AW_EFF_LSB+:32]},
-          close_time(word_r2[GSC_AW_W_LSB+class_index*UW+:UW]));
+      end_close_r3[class_index*TW+:TW] <= sat_add({2'd0, word_r2[GSC_WORD_EFFECTIVE_LSB+:32]},
+          close_time(word_r2[GSC_WORD_CLOSE_LSB+class_index*UW+:UW]));
     end
 
     // Stage 3
@@ -336,38 +336,38 @@ module pgt_gate_reader (
     base_r4 <= base_r3;
     swap_r4 <= swap_r3;
     pseudo_r4 <= pseudo_r3;
-    first_cycle_r4 <= first_cycle_r3 && word_r3[GSC_AW_LEAD_SILENT];
+    first_cycle_r4 <= first_cycle_r3 && word_r3[GSC_WORD_LEADING_SILENT];
     run_first_r4 <= sat_add(run_first_r3, run_base[port_r3*TW+:TW]);
     word_r4 <= word_r3;
     end_close_r4 <= end_close_r3;
     base_offset_r4 <= base_offset_r3[TW-1] ? {TW{1'b0}} : base_offset_r3;
     swap_here_r4 <= swap_r3 && ($signed(base_offset_r3) <=
-                                $signed({2'd0, word_r3[GSC_AW_EFF_LSB+:32]}));
+                                $signed({2'd0, word_r3[GSC_WORD_EFFECTIVE_LSB+:32]}));
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
       close_before_r4[class_index] <= $signed(end_close_r3[class_index*TW+:TW]) <=
           $signed(base_offset_r3);
-      first_close_r4[class_index*TW+:TW] <= first_r3[GSC_AW_GATES_LSB+class_index] ?
-          sat_add({2'd0, first_r3[GSC_AW_EFF_LSB+:32]},
-                  close_time(first_r3[GSC_AW_W_LSB+class_index*UW+:UW])) : {TW{1'b0}};
+      first_close_r4[class_index*TW+:TW] <= first_r3[GSC_WORD_GATES_LSB+class_index] ?
+          sat_add({2'd0, first_r3[GSC_WORD_EFFECTIVE_LSB+:32]},
+                  close_time(first_r3[GSC_WORD_CLOSE_LSB+class_index*UW+:UW])) : {TW{1'b0}};
     end
-    rise_before_r4 <= $signed(word_r3[GSC_AW_HR_LSB+:TW]) <= $signed(base_offset_r3);
-    carry_r4 <= $signed(word_r3[GSC_AW_HR_LSB+:TW]) < $signed(base_offset_r3);
-    run_before_r4 <= $signed(word_r3[GSC_AW_SE_LSB+:TW]) <= $signed(base_offset_r3);
-    first_rise_r4 <= first_r3[GSC_AW_HR_LSB+TW-1] ? {TW{1'b0}} : first_r3[GSC_AW_HR_LSB+:TW];
-    first_lpi_r4 <= first_r3[GSC_AW_LE_LSB+:TW];
-    first_rise_quiet_r4 <= first_r3[GSC_AW_QR] | first_r3[GSC_AW_QR_UNHELD];
-    first_r4_silent_never <= ~|first_r3[GSC_AW_GATES_LSB+:8] &&
-        (first_r3[GSC_AW_SE_LSB+:TW] == GSC_NEVER);
-    first_gates_r4 <= first_r3[GSC_AW_GATES_LSB+:8];
-    run_to_base_r4 <= sat_add(word_r3[GSC_AW_RB_LSB+:TW],
+    rise_before_r4 <= $signed(word_r3[GSC_WORD_HOLD_RISE_LSB+:TW]) <= $signed(base_offset_r3);
+    carry_r4 <= $signed(word_r3[GSC_WORD_HOLD_RISE_LSB+:TW]) < $signed(base_offset_r3);
+    run_before_r4 <= $signed(word_r3[GSC_WORD_SILENT_END_LSB+:TW]) <= $signed(base_offset_r3);
+    first_rise_r4 <= first_r3[GSC_WORD_HOLD_RISE_LSB+TW-1] ? {TW{1'b0}} : first_r3[GSC_WORD_HOLD_RISE_LSB+:TW];
+    first_lpi_r4 <= first_r3[GSC_WORD_LPI_END_LSB+:TW];
+    first_rise_quiet_r4 <= first_r3[GSC_WORD_RISE_QUIET] | first_r3[GSC_WORD_RISE_QUIET_UNHELD];
+    first_r4_silent_never <= ~|first_r3[GSC_WORD_GATES_LSB+:8] &&
+        (first_r3[GSC_WORD_SILENT_END_LSB+:TW] == GSC_NEVER);
+    first_gates_r4 <= first_r3[GSC_WORD_GATES_LSB+:8];
+    run_to_base_r4 <= sat_add(word_r3[GSC_WORD_RUN_BEFORE_LSB+:TW],
                               base_offset_r3[TW-1] ? {TW{1'b0}} : base_offset_r3);
-    run_threshold_r4 <= (|first_r3[GSC_AW_GATES_LSB+:8]) ? operating_threshold[port_r3*TW+:TW] :
-        swap_threshold[port_r3*TW+:TW] - first_r3[GSC_AW_SE_LSB+:TW];
-    old_wake_r4 <= word_r3[GSC_AW_SE_LSB+:TW] - word_r3[GSC_AW_LE_LSB+:TW];
+    run_threshold_r4 <= (|first_r3[GSC_WORD_GATES_LSB+:8]) ? operating_threshold[port_r3*TW+:TW] :
+        swap_threshold[port_r3*TW+:TW] - first_r3[GSC_WORD_SILENT_END_LSB+:TW];
+    old_wake_r4 <= word_r3[GSC_WORD_SILENT_END_LSB+:TW] - word_r3[GSC_WORD_LPI_END_LSB+:TW];
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
-      first_flags_r4[class_index] <= first_r3[GSC_AW_GATES_LSB+class_index] ?
-          (first_r3[GSC_AW_M_LSB+class_index] | first_r3[GSC_AW_M_UNHELD_LSB+class_index]) :
-          (first_r3[GSC_AW_QUIET] | first_r3[GSC_AW_QUIET_UNHELD]);
+      first_flags_r4[class_index] <= first_r3[GSC_WORD_GATES_LSB+class_index] ?
+          (first_r3[GSC_WORD_CLOSE_QUIET_LSB+class_index] | first_r3[GSC_WORD_CLOSE_QUIET_UNHELD_LSB+class_index]) :
+          (first_r3[GSC_WORD_QUIET] | first_r3[GSC_WORD_QUIET_UNHELD]);
     end
 
     // Stage 4: closes, hold rise and run end after the base time come from the new list
@@ -385,42 +385,42 @@ module pgt_gate_reader (
           end_close_r4[class_index*TW+:TW];
     end
     rise_r5 <= (swap_r4 && !rise_before_r4) ? sat_add(base_offset_r4, first_rise_r4) :
-        word_r4[GSC_AW_HR_LSB+:TW];
+        word_r4[GSC_WORD_HOLD_RISE_LSB+:TW];
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
-      word_r5[GSC_AW_M_LSB+class_index] <= (swap_r4 && !close_before_r4[class_index]) ?
-          first_flags_r4[class_index] : word_r4[GSC_AW_M_LSB+class_index];
+      word_r5[GSC_WORD_CLOSE_QUIET_LSB+class_index] <= (swap_r4 && !close_before_r4[class_index]) ?
+          first_flags_r4[class_index] : word_r4[GSC_WORD_CLOSE_QUIET_LSB+class_index];
     end
-    word_r5[GSC_AW_QR] <= (swap_r4 && !rise_before_r4) ? first_rise_quiet_r4 :
-        word_r4[GSC_AW_QR];
+    word_r5[GSC_WORD_RISE_QUIET] <= (swap_r4 && !rise_before_r4) ? first_rise_quiet_r4 :
+        word_r4[GSC_WORD_RISE_QUIET];
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
-      word_r5[GSC_AW_M_UNHELD_LSB+class_index] <= (swap_r4 && !close_before_r4[class_index]) ?
-          first_flags_r4[class_index] : word_r4[GSC_AW_M_UNHELD_LSB+class_index];
+      word_r5[GSC_WORD_CLOSE_QUIET_UNHELD_LSB+class_index] <= (swap_r4 && !close_before_r4[class_index]) ?
+          first_flags_r4[class_index] : word_r4[GSC_WORD_CLOSE_QUIET_UNHELD_LSB+class_index];
     end
-    word_r5[GSC_AW_QR_UNHELD] <= (swap_r4 && !rise_before_r4) ? first_rise_quiet_r4 :
-        word_r4[GSC_AW_QR_UNHELD];
+    word_r5[GSC_WORD_RISE_QUIET_UNHELD] <= (swap_r4 && !rise_before_r4) ? first_rise_quiet_r4 :
+        word_r4[GSC_WORD_RISE_QUIET_UNHELD];
 
     // A hold the old list raised before the base time is carried into the new list
     carry_r5 <= swap_here_r4 && carry_r4;
 
     // In the first cycle after a swap, a leading silent run has no wrapped part
     if (first_cycle_r4) begin
-      word_r5[GSC_AW_ELIG] <= $signed(run_first_r4) > $signed(swap_threshold[port_r4*TW+:TW]);
+      word_r5[GSC_WORD_ELIGIBLE] <= $signed(run_first_r4) > $signed(swap_threshold[port_r4*TW+:TW]);
     end
 
     // A silent run cut or lengthened by the swap is judged again for low-power idle. A run
     // that ends at the base time keeps the old list's threshold and wake lead.
-    if (swap_r4 && !run_before_r4 && ~|word_r4[GSC_AW_GATES_LSB+:8]) begin
-      word_r5[GSC_AW_ELIG] <= (first_r4_silent_never || $signed(run_to_base_r4) >
+    if (swap_r4 && !run_before_r4 && ~|word_r4[GSC_WORD_GATES_LSB+:8]) begin
+      word_r5[GSC_WORD_ELIGIBLE] <= (first_r4_silent_never || $signed(run_to_base_r4) >
                                $signed(run_threshold_r4));
     end
-    if (!swap_r4 || run_before_r4 || ~|word_r4[GSC_AW_SE_LSB+:TW]) begin
-      lpi_end_r5 <= word_r4[GSC_AW_LE_LSB+:TW];
+    if (!swap_r4 || run_before_r4 || ~|word_r4[GSC_WORD_SILENT_END_LSB+:TW]) begin
+      lpi_end_r5 <= word_r4[GSC_WORD_LPI_END_LSB+:TW];
     end else if (|first_gates_r4) begin
       lpi_end_r5 <= base_offset_r4 - old_wake_r4;
     end else begin
       lpi_end_r5 <= (first_lpi_r4 == GSC_NEVER) ? GSC_NEVER : base_offset_r4 + first_lpi_r4;
     end
-    length_r5 <= swap_here_r4 ? base_offset_r4 : {2'd0, word_r4[GSC_AW_EFF_LSB+:32]};
+    length_r5 <= swap_here_r4 ? base_offset_r4 : {2'd0, word_r4[GSC_WORD_EFFECTIVE_LSB+:32]};
     first_gates_r5 <= first_gates_r4;
 
     // Stage 5: leads of the port
@@ -429,7 +429,7 @@ module pgt_gate_reader (
     base_r6 <= base_r5;
     swap_here_r6 <= swap_here_r5;
     set_r6 <= {GSC_SET_WIDTH{1'b0}};
-    set_r6[GSC_SET_EFF_LSB+:TW] <= length_r5;
+    set_r6[GSC_SET_LENGTH_LSB+:TW] <= length_r5;
     if (port_r5 < XG_PORTS) begin
       set_r6[GSC_SET_OPEN_AT_LSB+:TW] <= length_r5 - OPEN_LEAD_XG;
       set_r6[GSC_SET_SWITCH_AT_LSB+:TW] <= length_r5 - SYNC_LEAD_XG;
@@ -446,20 +446,20 @@ module pgt_gate_reader (
       set_r6[GSC_SET_CLOSE_LSB+class_index*TW+:TW] <=
           less_lead(close_r5[class_index*TW+:TW], PIPE_LEAD);
     end
-    set_r6[GSC_SET_GATES_LSB+:8] <= word_r5[GSC_AW_GATES_LSB+:8];
-    set_r6[GSC_SET_OP_LSB+:2] <= word_r5[GSC_AW_OP_LSB+:2];
-    set_r6[GSC_SET_M_LSB+:8] <= word_r5[GSC_AW_M_LSB+:8];
-    set_r6[GSC_SET_ELIG] <= word_r5[GSC_AW_ELIG];
-    set_r6[GSC_SET_QR] <= word_r5[GSC_AW_QR];
-    set_r6[GSC_SET_HC] <= word_r5[GSC_AW_HC];
+    set_r6[GSC_SET_GATES_LSB+:8] <= word_r5[GSC_WORD_GATES_LSB+:8];
+    set_r6[GSC_SET_OPERATION_LSB+:2] <= word_r5[GSC_WORD_OPERATION_LSB+:2];
+    set_r6[GSC_SET_CLOSE_QUIET_LSB+:8] <= word_r5[GSC_WORD_CLOSE_QUIET_LSB+:8];
+    set_r6[GSC_SET_ELIGIBLE] <= word_r5[GSC_WORD_ELIGIBLE];
+    set_r6[GSC_SET_RISE_QUIET] <= word_r5[GSC_WORD_RISE_QUIET];
+    set_r6[GSC_SET_HOLD_CARRIED] <= word_r5[GSC_WORD_HOLD_CARRIED];
     set_r6[GSC_SET_SWAP] <= swap_here_r5;
     set_r6[GSC_SET_PSEUDO] <= pseudo_r5;
     set_r6[GSC_SET_BANK] <= bank_r5;
     set_r6[GSC_SET_INDEX_LSB+:IW] <= index_r5;
     set_r6[GSC_SET_NEXT_GATES_LSB+:8] <= swap_here_r5 ? first_gates_r5 :
-        word_r5[GSC_AW_NEXT_GATES_LSB+:8];
-    set_r6[GSC_SET_M_UNHELD_LSB+:8] <= word_r5[GSC_AW_M_UNHELD_LSB+:8];
-    set_r6[GSC_SET_QR_UNHELD] <= word_r5[GSC_AW_QR_UNHELD];
+        word_r5[GSC_WORD_NEXT_GATES_LSB+:8];
+    set_r6[GSC_SET_CLOSE_QUIET_UNHELD_LSB+:8] <= word_r5[GSC_WORD_CLOSE_QUIET_UNHELD_LSB+:8];
+    set_r6[GSC_SET_RISE_QUIET_UNHELD] <= word_r5[GSC_WORD_RISE_QUIET_UNHELD];
     set_r6[GSC_SET_CARRY] <= carry_r5;
 
     // Stage 6: the entry ends at the base time when the swap falls in it

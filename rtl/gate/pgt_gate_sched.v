@@ -1,55 +1,101 @@
 // Gate scheduler
 
 module pgt_gate_sched (
-    input  wire          clk,
-    input  wire          rst_n,
+    clk,
+    rst_n,
 
     // Time
-    input  wire [  79:0] ptp_time,
-    input  wire          ptp_step,
+    ptp_time,
+    ptp_step,
 
     // Per-port list registers
-    input  wire [   7:0] cfg_gate_enable,
-    input  wire [ 639:0] cfg_gate_base,
-    input  wire [ 255:0] cfg_gate_cycle,
-    input  wire [  55:0] cfg_gate_length,
-    input  wire [ 255:0] cfg_gate_hold_advance,
-    input  wire [ 255:0] cfg_gate_wake_lead,
-    input  wire [  23:0] cfg_min_sleep,
-    input  wire [   7:0] gcl_write,
-    input  wire [  47:0] gcl_index,
-    input  wire [ 335:0] gcl_entry,
-    input  wire [   7:0] gcl_commit,
+    cfg_gate_enable,
+    cfg_gate_base,
+    cfg_gate_cycle,
+    cfg_gate_length,
+    cfg_gate_hold_advance,
+    cfg_gate_wake_lead,
+    cfg_min_sleep,
+    gcl_write,
+    gcl_index,
+    gcl_entry,
+    gcl_commit,
 
     // Status to the register file
-    output wire [   7:0] gsc_commit_pending,
-    output wire [   7:0] gsc_swap_armed,
-    output wire [   7:0] gsc_realigning,
-    output wire [  87:0] gsc_status,
-    output wire [   7:0] gsc_swap_done,
+    gsc_commit_pending,
+    gsc_swap_armed,
+    gsc_realigning,
+    gsc_status,
+    gsc_swap_done,
 
     // Ports with a queue that is not empty
-    input  wire [   7:0] q_port_busy,
+    q_port_busy,
 
     // Gates and deadlines to egress selection, per port and class
-    output wire [  63:0] gsc_open,
-    output wire [  63:0] gsc_open_early,
-    output wire [ 247:0] gsc_open_time,
-    output wire [1535:0] gsc_until_close,
-    output wire [  63:0] gsc_close_lpi,
-    output wire [ 191:0] gsc_until_hold,
+    gsc_open,
+    gsc_open_early,
+    gsc_open_time,
+    gsc_until_close,
+    gsc_close_lpi,
+    gsc_until_hold,
 
     // Hold and low-power idle, evaluated early by their synchronizer latency
-    output wire [   7:0] gsc_hold,
-    output wire [   7:0] gsc_lpi,
+    gsc_hold,
+    gsc_lpi,
 
     // Earliest next event of all ports, for the always-on wake comparator
-    output wire          gsc_next_valid,
-    output wire [  79:0] gsc_next_event
+    gsc_next_valid,
+    gsc_next_event
 );
 
   `include "pgt_defs.vh"
   `include "pgt_gate.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // Time
+  input wire [PGT_TIME_WIDTH-1:0] ptp_time;
+  input wire ptp_step;
+
+  // Per-port list registers
+  input wire [PGT_PORTS-1:0] cfg_gate_enable;
+  input wire [PGT_PORTS*PGT_TIME_WIDTH-1:0] cfg_gate_base;
+  input wire [PGT_PORTS*PGT_NS_WIDTH-1:0] cfg_gate_cycle;
+  input wire [PGT_PORTS*GSC_LENGTH_WIDTH-1:0] cfg_gate_length;
+  input wire [PGT_PORTS*PGT_NS_WIDTH-1:0] cfg_gate_hold_advance;
+  input wire [PGT_PORTS*PGT_NS_WIDTH-1:0] cfg_gate_wake_lead;
+  input wire [GSC_MIN_SLEEP_WIDTH-1:0] cfg_min_sleep;
+  input wire [PGT_PORTS-1:0] gcl_write;
+  input wire [PGT_PORTS*PGT_GCL_INDEX_WIDTH-1:0] gcl_index;
+  input wire [PGT_PORTS*PGT_GCL_WIDTH-1:0] gcl_entry;
+  input wire [PGT_PORTS-1:0] gcl_commit;
+
+  // Status to the register file
+  output wire [PGT_PORTS-1:0] gsc_commit_pending;
+  output wire [PGT_PORTS-1:0] gsc_swap_armed;
+  output wire [PGT_PORTS-1:0] gsc_realigning;
+  output wire [PGT_PORTS*GSC_STATUS_WIDTH-1:0] gsc_status;
+  output wire [PGT_PORTS-1:0] gsc_swap_done;
+
+  // Ports with a queue that is not empty
+  input wire [PGT_PORTS-1:0] q_port_busy;
+
+  // Gates and deadlines to egress selection, per port and class
+  output wire [PGT_PORTS*PGT_CLASSES-1:0] gsc_open;
+  output wire [PGT_PORTS*PGT_CLASSES-1:0] gsc_open_early;
+  output wire [PGT_PORTS*PGT_RELEASE_WIDTH-1:0] gsc_open_time;
+  output wire [PGT_PORTS*PGT_CLASSES*PGT_UNTIL_WIDTH-1:0] gsc_until_close;
+  output wire [PGT_PORTS*PGT_CLASSES-1:0] gsc_close_lpi;
+  output wire [PGT_PORTS*PGT_UNTIL_WIDTH-1:0] gsc_until_hold;
+
+  // Hold and low-power idle, evaluated early by their synchronizer latency
+  output wire [PGT_PORTS-1:0] gsc_hold;
+  output wire [PGT_PORTS-1:0] gsc_lpi;
+
+  // Earliest next event of all ports, for the always-on wake comparator
+  output wire gsc_next_valid;
+  output wire [PGT_TIME_WIDTH-1:0] gsc_next_event;
 
   localparam integer IW = PGT_GCL_INDEX_WIDTH;
   localparam integer PW = PGT_PORT_WIDTH;
@@ -124,7 +170,7 @@ module pgt_gate_sched (
   // Entry reads
   wire                        reader_read;
   wire [GSC_RAM_ADDR_WIDTH-1:0] reader_address;
-  wire [      GSC_AW_WIDTH-1:0] list_data;
+  wire [      GSC_WORD_WIDTH-1:0] list_data;
   wire                        align_read;
   wire [GSC_RAM_ADDR_WIDTH-1:0] align_address;
   wire                        align_want_read;
@@ -514,8 +560,8 @@ module pgt_gate_sched (
       .read            (align_read),
       .read_want       (align_want_read),
       .read_address    (align_address),
-      .read_offset     (list_data[GSC_AW_OFFSET_LSB+:32]),
-      .read_hold       (list_data[GSC_AW_HC]),
+      .read_offset     (list_data[GSC_WORD_OFFSET_LSB+:32]),
+      .read_hold       (list_data[GSC_WORD_HOLD_CARRIED]),
       .freeze          (align_freeze),
       .load            (align_load),
       .load_pseudo     (load_pseudo),

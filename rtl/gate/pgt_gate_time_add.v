@@ -3,18 +3,29 @@
 module pgt_gate_time_add #(
     parameter integer TAG_WIDTH = 1
 ) (
-    input  wire                 clk,
-    input  wire                 rst_n,
-    input  wire                 in_valid,
-    input  wire [         79:0] in_time,
-    input  wire [         33:0] in_delta,
-    input  wire [TAG_WIDTH-1:0] in_tag,
-    output reg                  out_valid,
-    output wire [         79:0] out_time,
-    output reg  [TAG_WIDTH-1:0] out_tag
+    clk,
+    rst_n,
+    in_valid,
+    in_time,
+    in_delta,
+    in_tag,
+    out_valid,
+    out_time,
+    out_tag
 );
 
   `include "pgt_defs.vh"
+  `include "pgt_gate.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_valid;
+  input wire [PGT_TIME_WIDTH-1:0] in_time;
+  input wire [GSC_TIME_WIDTH-1:0] in_delta;
+  input wire [TAG_WIDTH-1:0] in_tag;
+  output reg out_valid;
+  output wire [PGT_TIME_WIDTH-1:0] out_time;
+  output reg [TAG_WIDTH-1:0] out_tag;
 
   localparam integer SUM_WIDTH = 36;
   localparam integer LOW_SEC_WIDTH = 24;

@@ -1,14 +1,19 @@
 // Difference of two PTP times in ns
 
 module pgt_gate_time_diff (
-    input  wire        clk,
-    input  wire [79:0] minuend,
-    input  wire [79:0] subtrahend,
-    output reg  [33:0] difference
+    clk,
+    minuend,
+    subtrahend,
+    difference
 );
 
   `include "pgt_defs.vh"
   `include "pgt_gate.vh"
+
+  input wire clk;
+  input wire [PGT_TIME_WIDTH-1:0] minuend;
+  input wire [PGT_TIME_WIDTH-1:0] subtrahend;
+  output reg [GSC_TIME_WIDTH-1:0] difference;
 
   localparam integer RAW_WIDTH = 36;
   localparam [15:0] LARGEST_SECONDS = 16'd8;

@@ -1,14 +1,25 @@
 // Always-on gate event comparator
 
 module pgt_gate_wake (
-    input  wire        clk,
-    input  wire        rst_n,
-    input  wire [79:0] ptp_time,
-    input  wire        ptp_step,
-    input  wire        next_valid,
-    input  wire [79:0] next_event,
-    output reg         wake
+    clk,
+    rst_n,
+    ptp_time,
+    ptp_step,
+    next_valid,
+    next_event,
+    wake
 );
+
+  `include "pgt_defs.vh"
+  `include "pgt_gate.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [PGT_TIME_WIDTH-1:0] ptp_time;
+  input wire ptp_step;
+  input wire next_valid;
+  input wire [PGT_TIME_WIDTH-1:0] next_event;
+  output reg wake;
 
   // Lead of the wake ahead of the earliest event, in ns. It covers this
   // comparator, the clock gate and the engine's output stages. A longer lead

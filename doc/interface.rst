@@ -137,8 +137,8 @@ presented until the core is out of reset.
 In the first core cycle after ``rst_n`` rises, the APB slave samples the strap
 and holds ``pready`` low. An access whose access phase falls in that cycle
 therefore completes one cycle later, with the same result it would have had
-without the wait. The address table and the FRER state RAM are cleared in the
-background after reset, in at most 600 core cycles. A command issued during the
+without the wait. The address table, the stream table and the FRER state RAM are
+cleared in the background after reset, in at most 600 core cycles. A command issued during the
 clear stays busy until the clear has ended. Everything else can be used at once.
 
 Port receive reset
@@ -564,10 +564,10 @@ Destination lookup
 The destination address (DA) and the frame's VID are looked up in both tables
 at once.
 
-#. Stream table. The valid entry with equal DA and VID and the lowest index
-   wins. On a hit, the destination mask is that entry's egress mask, and the
-   frame belongs to the entry's stream handle. The non-stream mask does not
-   apply.
+#. Stream table. A valid entry with equal DA and VID in either candidate set
+   of the key hits (see `Stream table`_). On a hit, the destination mask is
+   that entry's egress mask, and the frame belongs to the entry's stream
+   handle. The non-stream mask does not apply.
 #. Address table, when no stream entry matched. A valid way whose key equals
    ``{VID, DA}`` gives its port mask. If none does, whether the DA is unicast,
    broadcast or multicast, the frame is flooded with the mask 0xFF.
@@ -628,6 +628,33 @@ A stream entry holds a valid bit, a DA, a VID, an 8-bit egress mask and an
 the FRER state of the frame. A stream entry's egress mask is how a talker
 stream is sent to both backbone ports.
 
+The table has 512 entries in 128 sets of four ways. Each key
+``K = {VID[11:0], DA[47:0]}`` has two candidate sets, ``SA(K)`` and ``SB(K)``,
+and an entry is found only in one of them. Both are bits ``[6:0]`` of a CRC-32
+register after the 60 key bits are shifted in as for the address table (see
+`Set index`_), starting at 0xFFFFFFFF with no reflection or final XOR:
+
+======  ==========  ========================================
+Set     Polynomial  Example, VID 1 and DA 00:11:22:33:44:55
+======  ==========  ========================================
+SA      0x04C11DB7  register 0xAAF936F0, set 112 (0x70)
+SB      0x1EDC6F41  register 0xB9502E8B, set 11 (0x0B)
+======  ==========  ========================================
+
+The two sets of a key may be equal. A lookup reads set ``SA`` and then set
+``SB`` in consecutive core cycles, with no table write between the two reads,
+and compares all eight ways. When several valid ways hold the key, the lowest
+way of ``SA`` wins, then the lowest way of ``SB``.
+
+Software places every entry. It writes a key into a free way of either
+candidate set, and when both are full it makes room by moving another entry to
+that entry's other candidate set (bucketed cuckoo placement). A set of keys can
+be placed exactly when, for every ``k`` from 1 to 128, no ``k`` sets are the
+only candidates of more than ``4k`` keys. Any 256 keys fit unless they break
+that rule. To move an entry, write it to its new location first and then clear
+the old way. A lookup started at any time during a move then finds the key,
+and the two copies must carry the same data while both exist.
+
 Table access from software
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -645,25 +672,31 @@ and writes to its data registers in that time are ignored.
    * - Operation
      - Effect
    * - Read (1)
-     - The entry at the given set and way (or stream index) is loaded into
-       the data registers.
+     - The entry at the given set and way is loaded into the data registers.
    * - Write (2)
-     - The data registers are written to the given set and way (or index).
-       Software must compute the set itself, and must not write a key that
-       is present in another way of the same set.
+     - The data registers are written to the given set and way. Software
+       must compute the set itself. In the address table it must not write a
+       key that is present in another way of the same set, and in the stream
+       table it must write a key only to one of its candidate sets.
    * - Find (3)
-     - Address table only. The set is computed from the MAC and VID in
-       ``ATBL_DATA0`` and ``ATBL_DATA1``. On a hit, ``ATBL_CMD[30]`` reads 1,
-       the set and way fields give the way found, and the data registers
-       hold the entry. On a miss, bit 30 reads 0, the set field gives the
-       key's set, the way field reads 0 and the data registers read 0.
+     - The set is computed from the MAC and VID in the first two data
+       registers. On a hit, ``*_CMD[30]`` reads 1, the set and way fields
+       give the way found, and the data registers hold the entry. On a miss,
+       bit 30 reads 0, the way field reads 0 and the data registers read 0.
+       The set field then gives the key's set in the address table and
+       ``SA`` in the stream table. A stream table find also loads
+       ``STBL_FIND`` with both candidate sets and their invalid ways, on a
+       hit or a miss, so that software can place the key without reading
+       the sets.
 
 Each command is one atomic operation on one set or entry, ordered with the
 hardware operations by the order in which they enter the lookup pipeline.
 Between an APB command and a lookup, learn or aging visit of the same set the
 order is free, and each sees the other's result entirely or not at all. A
 stream table write takes effect for lookups that start after the write
-completes. A lookup in flight sees the old or the new entry, never a mix.
+completes. A lookup in flight sees the old or the new entry, never a mix, and
+it sees both of its candidate sets as they were at one instant. A stream table
+find reads both sets in the same way.
 
 Buffer and drops
 ----------------
@@ -1414,11 +1447,15 @@ Offset  Register    Access  Reset  Fields
 0x204   ATBL_DATA0  RW      0      [31:0] MAC[31:0]
 0x208   ATBL_DATA1  RW      0      [15:0] MAC[47:32], [27:16] VID
 0x20C   ATBL_DATA2  RW      0      [7:0] port mask, [8] valid, [9] static, [10] age
-0x220   STBL_CMD    RW      0      [7:0] index, [25:24] operation (1 read, 2 write),
-                                   [31] busy (read)
+0x220   STBL_CMD    RW      0      Write: [6:0] set, [17:16] way, [25:24] operation
+                                   (1 read, 2 write, 3 find). Read: [31] busy, [30]
+                                   hit, [25:24] last operation, [17:16] and [6:0]
+                                   way and set of the result
 0x224   STBL_DATA0  RW      0      [31:0] MAC[31:0]
 0x228   STBL_DATA1  RW      0      [15:0] MAC[47:32], [27:16] VID, [31] valid
 0x22C   STBL_DATA2  RW      0      [7:0] egress mask, [15:8] stream handle
+0x230   STBL_FIND   RO      0      Loaded by a find: [6:0] SA, [11:8] invalid ways
+                                   of SA, [22:16] SB, [27:24] invalid ways of SB
 0x240   FRER_CMD    RW      0      [7:0] stream handle, [19:16] counter select,
                                    [25:24] operation (1 read, 2 write configuration,
                                    3 reset recovery), [31] busy (read)
@@ -1531,7 +1568,11 @@ resource. Where it says the order is free, a model must accept either order.
        with age 0. A visit that invalidates it first makes the learn insert
        it again.
    * - Stream table write and a lookup
-     - The lookup sees the old or the new entry whole
+     - The lookup sees the old or the new entry whole, and both of its sets
+       as at one instant
+   * - Stream table move (write the new way, then clear the old) and a
+       lookup of the moved key
+     - The lookup hits, whenever it starts
    * - Two commits of one stream
      - Handled in commit order, the second seeing the state the first left
        (see `FRER ordering`_)

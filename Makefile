@@ -31,7 +31,7 @@ LOOKUP_SOURCES := -Idv/tb/lookup rtl/lib/pgt_ram_sp.v rtl/common/pgt_rr_arbiter.
   dv/checkers/pgt_ram_sp_chk.sv dv/checkers/pgt_chk_arm.sv dv/checkers/pgt_lookup_chk.sv \
   dv/tb/lookup/pgt_lookup_bind.sv dv/tb/lookup/pgt_lookup_tb.sv
 LOOKUP_TESTS := random move same_set full_set aging apb_traffic stream flood filter nonstream \
-  throughput aging_order
+  throughput aging_order stream_move
 
 BUFFER_TOP := tb_buffer
 BUFFER_SOURCES := -f rtl/lib.f $(wildcard rtl/buffer/*.v) $(LIB_CHECKERS) \

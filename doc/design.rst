@@ -119,39 +119,67 @@ stage 4 instead of the RAM. A frame needs three RAM cycles (lookup, learn read
 and learn write) of the fifteen that 38.7 Mpps leaves. After reset the unit
 clears the table for 512 cycles with its request ready low.
 
-The stream table is held as 64 rows of four entries, one row per word of a
-single-port RAM 308 bits wide (entry ``4r + c`` is column ``c`` of row ``r``).
-A rotating scan reads one row per cycle, and every search in flight compares
-the row with its own key. Six searches share 24 comparators. A lookup queues
-its key when it is issued. The oldest key joins a free search at the row the
-scan reads next, and the search ends after 64 reads, one full turn, in which it
-sees every entry once. Only one search joins per read, which keeps the results
-apart and in request order. Because a search can start at any row, it keeps
-the index of its best match and replaces it only with a lower one. The row is
-registered after the RAM and compared in the next cycle, and the lowest match
-of the row is merged into the search in the cycle after that.
+The stream table holds 128 sets of four ways. Two sets share one word of a
+single-port RAM 616 bits wide and 64 words deep, which maps to three 64x256
+macros. Set ``s`` is the half ``s[0]`` of word ``s[6:1]``, and way ``w`` is
+entry ``w`` of that half. A lookup enters the stream pipeline in the cycle in
+which its port request is granted, and its stream result follows exactly six
+cycles later:
 
-The scan runs while a search or a software command needs a row. The clear
-after reset and command writes take the RAM ahead of it. A command waits for
-the scan to read its row, and a read is answered from that word without
-costing the scan a cycle. The RAM has no write mask, so a write puts back the
-whole word with one entry replaced, and the scan pauses for that cycle. Done
-follows the RAM write, and a lookup issued after it sees the new entry. A
-search reads each entry once and sees a written entry whole, either before or
-after the write. A command takes up to 67 cycles.
+=====  ==================================================================
+Stage  Work
+=====  ==================================================================
+1      Hash the key into ``SA`` and ``SB`` with two XOR trees, one
+       ``pgt_lookup_hash`` for each polynomial
+2      Read the word of ``SA``
+3      Read the word of ``SB``, register the word of ``SA``
+4      Compare the four ways of ``SA``, register the word of ``SB``
+5      Compare the four ways of ``SB`` and keep the lowest way of ``SA``,
+       else of ``SB``
+6      Stream result to the response stage
+=====  ==================================================================
 
-At most six lookups are in flight, one per search, and the arbiter holds
-further lookups back (learns still pass) until a response leaves. The
-figures below are from the lookup testbench at 600 MHz.
+The two reads of a search always fall in consecutive cycles, so no write can
+come between them, and the search sees both sets as they were at one instant.
+A move therefore never hides its key: a search before the write of the new way
+finds the old copy, one after the clear of the old way finds the new copy, and
+one in between finds either. One word register and four comparators serve both
+sets, because each set is compared in its own cycle.
+
+Because a search needs the RAM twice, the pipeline takes an operation at most
+every other cycle. Its ready to the address table goes low for one cycle after
+each lookup, and the arbiter holds lookups back in that cycle while learns
+still pass. A pending software command goes ahead of lookups. It keeps the
+ready low until it issues in the next open cycle. A read and a find run
+through the same stages as a lookup, the read with a single read of its given
+set. The RAM has no write mask, so a write reads the word of its set in stage
+2, replaces one entry and writes the word back in stage 4. It closes issue for
+two cycles after its own, so the write-back never meets a read. A command is
+done one cycle after stage 5, seven cycles after the request when the
+pipeline is free and eight when a lookup has just issued. A lookup issued
+after the command sees its result, and one issued before has read both sets
+by the time of the write. No lookup can start while a command is pending or
+in the two cycles that a write closes.
+
+After reset the unit writes zeros to all 64 words in 64 cycles, with its ready
+low, and a command waits until the clear has ended. The address table clears
+for 512 cycles, so lookups wait for that clear in any case.
+
+The response leaves the unit seven cycles after its request is accepted,
+whatever the load. At most three lookups are in flight, and the address result
+of each waits two cycles for its stream result. The figures below are from the
+lookup testbench at 600 MHz (``make test-one BENCH=lookup TEST=throughput``).
 
 =====================================  ==================
 Item                                   Result
 =====================================  ==================
-Response after acceptance, idle        69 cycles
-Response after acceptance, worst seen  74 cycles
-Lookups with every port requesting     52.2 Mpps
-Line rate with stream writes           39.6 Mpps offered,
-                                       all served
+Response after acceptance              7 cycles
+Lookups with every port requesting     300.0 Mpps
+Lookup and learn, every port           200.0 Mpps of frames
+Line rate with aging                   40.0 Mpps offered, all served,
+                                       longest wait 1 cycle
+Line rate with stream writes           40.0 Mpps offered, all served,
+                                       longest wait 4 cycles
 =====================================  ==================
 
 The receive bridge keeps four lookups in flight, which covers this at the

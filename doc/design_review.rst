@@ -240,3 +240,15 @@ such, and it is listed among the known issues of the README.
        Specified, the cycle limit not yet built.
      - Top-level tests long_cycle_lpi, which fails and is listed, and
        all_silent.
+   * - DR-21
+     - A search reads set ``SA`` of a key that lives in ``SB``. Software then
+       moves the key, writing it into ``SA`` and clearing its way in ``SB``,
+       before the search reads ``SB``. Neither read sees the key, and the
+       frame is forwarded as a non-stream frame.
+     - high
+     - A search reads ``SA`` and ``SB`` in consecutive cycles, and the issue
+       hold keeps every table write out of that pair. Software writes the new
+       way before it clears the old one.
+     - Lookup unit test stream_move, with the stream checker's assertions
+       that no write falls between the two reads of a search and that a key
+       present throughout a lookup hits.

@@ -123,10 +123,18 @@ module pgt_switch (
   wire [         PGT_ATBL_WAY_WIDTH-1:0] atbl_rsp_way;
   wire                                   stbl_cmd_valid;
   wire [                            1:0] stbl_cmd_op;
-  wire [           PGT_STREAM_WIDTH-1:0] stbl_cmd_index;
+  wire [         PGT_STBL_SET_WIDTH-1:0] stbl_cmd_set;
+  wire [         PGT_STBL_WAY_WIDTH-1:0] stbl_cmd_way;
   wire [              PGT_STE_WIDTH-1:0] stbl_cmd_entry;
   wire                                   stbl_cmd_done;
   wire [              PGT_STE_WIDTH-1:0] stbl_rsp_entry;
+  wire                                   stbl_rsp_hit;
+  wire [         PGT_STBL_SET_WIDTH-1:0] stbl_rsp_set;
+  wire [         PGT_STBL_WAY_WIDTH-1:0] stbl_rsp_way;
+  wire [         PGT_STBL_SET_WIDTH-1:0] stbl_rsp_set_a;
+  wire [              PGT_STBL_WAYS-1:0] stbl_rsp_invalid_a;
+  wire [         PGT_STBL_SET_WIDTH-1:0] stbl_rsp_set_b;
+  wire [              PGT_STBL_WAYS-1:0] stbl_rsp_invalid_b;
   wire                                   frer_cmd_valid;
   wire [                            1:0] frer_cmd_op;
   wire [           PGT_STREAM_WIDTH-1:0] frer_cmd_handle;
@@ -341,10 +349,18 @@ module pgt_switch (
       .atbl_rsp_way         (atbl_rsp_way),
       .stbl_cmd_valid       (stbl_cmd_valid),
       .stbl_cmd_op          (stbl_cmd_op),
-      .stbl_cmd_index       (stbl_cmd_index),
+      .stbl_cmd_set         (stbl_cmd_set),
+      .stbl_cmd_way         (stbl_cmd_way),
       .stbl_cmd_entry       (stbl_cmd_entry),
       .stbl_cmd_done        (stbl_cmd_done_reg),
       .stbl_rsp_entry       (stbl_rsp_entry),
+      .stbl_rsp_hit         (stbl_rsp_hit),
+      .stbl_rsp_set         (stbl_rsp_set),
+      .stbl_rsp_way         (stbl_rsp_way),
+      .stbl_rsp_set_a       (stbl_rsp_set_a),
+      .stbl_rsp_invalid_a   (stbl_rsp_invalid_a),
+      .stbl_rsp_set_b       (stbl_rsp_set_b),
+      .stbl_rsp_invalid_b   (stbl_rsp_invalid_b),
       .frer_cmd_valid       (frer_cmd_valid),
       .frer_cmd_op          (frer_cmd_op),
       .frer_cmd_handle      (frer_cmd_handle),
@@ -519,10 +535,18 @@ module pgt_switch (
       .atbl_rsp_way      (atbl_rsp_way),
       .stbl_cmd_valid    (stbl_cmd_valid_lkp),
       .stbl_cmd_op       (stbl_cmd_op),
-      .stbl_cmd_index    (stbl_cmd_index),
+      .stbl_cmd_set      (stbl_cmd_set),
+      .stbl_cmd_way      (stbl_cmd_way),
       .stbl_cmd_entry    (stbl_cmd_entry),
       .stbl_cmd_done     (stbl_cmd_done),
       .stbl_rsp_entry    (stbl_rsp_entry),
+      .stbl_rsp_hit      (stbl_rsp_hit),
+      .stbl_rsp_set      (stbl_rsp_set),
+      .stbl_rsp_way      (stbl_rsp_way),
+      .stbl_rsp_set_a    (stbl_rsp_set_a),
+      .stbl_rsp_invalid_a(stbl_rsp_invalid_a),
+      .stbl_rsp_set_b    (stbl_rsp_set_b),
+      .stbl_rsp_invalid_b(stbl_rsp_invalid_b),
       .evt_learn_fail    (evt_learn_fail),
       .evt_flooded       (evt_flooded),
       .evt_filtered      (evt_filtered),

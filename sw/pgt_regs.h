@@ -12,6 +12,8 @@
 #define PGT_STREAMS 256u
 #define PGT_ATBL_SETS 512u
 #define PGT_ATBL_WAYS 4u
+#define PGT_STBL_SETS 128u
+#define PGT_STBL_WAYS 4u
 #define PGT_GCL_ENTRIES 64u
 #define PGT_ETS_DEPTH 16u
 #define PGT_CELLS 1024u
@@ -52,6 +54,7 @@
 #define PGT_STBL_DATA0 0x0224u
 #define PGT_STBL_DATA1 0x0228u
 #define PGT_STBL_DATA2 0x022Cu
+#define PGT_STBL_FIND 0x0230u
 
 /* FRER access */
 #define PGT_FRER_CMD 0x0240u
@@ -211,8 +214,21 @@
 #define PGT_ATBL_DATA2_AGE 0x00000400u
 
 /* STBL_CMD fields */
-#define PGT_STBL_CMD_INDEX_SHIFT 0u
-#define PGT_STBL_CMD_INDEX_MASK 0x000000FFu
+#define PGT_STBL_CMD_SET_SHIFT 0u
+#define PGT_STBL_CMD_SET_MASK 0x0000007Fu
+#define PGT_STBL_CMD_WAY_SHIFT 16u
+#define PGT_STBL_CMD_WAY_MASK 0x00030000u
+#define PGT_STBL_CMD_HIT 0x40000000u
+
+/* STBL_FIND fields, invalid ways one bit per way */
+#define PGT_STBL_FIND_SET_A_SHIFT 0u
+#define PGT_STBL_FIND_SET_A_MASK 0x0000007Fu
+#define PGT_STBL_FIND_INVALID_A_SHIFT 8u
+#define PGT_STBL_FIND_INVALID_A_MASK 0x00000F00u
+#define PGT_STBL_FIND_SET_B_SHIFT 16u
+#define PGT_STBL_FIND_SET_B_MASK 0x007F0000u
+#define PGT_STBL_FIND_INVALID_B_SHIFT 24u
+#define PGT_STBL_FIND_INVALID_B_MASK 0x0F000000u
 
 /* STBL_DATA fields */
 #define PGT_STBL_DATA1_MAC_HI_MASK 0x0000FFFFu
@@ -302,8 +318,8 @@
 #define PGT_PORT_CFG_RESET 0x01000001u
 #define PGT_QUEUE_THRESHOLD_RESET 0x00000100u
 
-/* Address table set of a VID and MAC, MAC bit 47 first on the wire */
-static inline uint32_t pgt_atbl_set(uint32_t vid, uint64_t mac)
+/* CRC register of a VID and MAC under one polynomial, MAC bit 47 first on the wire */
+static inline uint32_t pgt_key_crc(uint32_t vid, uint64_t mac, uint32_t polynomial)
 {
   uint64_t key = ((uint64_t)(vid & 0xFFFu) << 48) | (mac & 0xFFFFFFFFFFFFull);
   uint32_t crc = 0xFFFFFFFFu;
@@ -312,10 +328,27 @@ static inline uint32_t pgt_atbl_set(uint32_t vid, uint64_t mac)
   /* Shift the key in, MSB first */
   for (bit = 59; bit >= 0; bit--) {
     uint32_t feedback = (crc >> 31) ^ (uint32_t)((key >> bit) & 1u);
-    crc = (crc << 1) ^ (feedback ? 0x04C11DB7u : 0u);
+    crc = (crc << 1) ^ (feedback ? polynomial : 0u);
   }
 
-  return crc & (PGT_ATBL_SETS - 1u);
+  return crc;
+}
+
+/* Address table set of a VID and MAC */
+static inline uint32_t pgt_atbl_set(uint32_t vid, uint64_t mac)
+{
+  return pgt_key_crc(vid, mac, 0x04C11DB7u) & (PGT_ATBL_SETS - 1u);
+}
+
+/* Stream table candidate sets of a VID and DA */
+static inline uint32_t pgt_stbl_set_a(uint32_t vid, uint64_t mac)
+{
+  return pgt_key_crc(vid, mac, 0x04C11DB7u) & (PGT_STBL_SETS - 1u);
+}
+
+static inline uint32_t pgt_stbl_set_b(uint32_t vid, uint64_t mac)
+{
+  return pgt_key_crc(vid, mac, 0x1EDC6F41u) & (PGT_STBL_SETS - 1u);
 }
 
 #endif /* PGT_REGS_H */

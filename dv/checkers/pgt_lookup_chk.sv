@@ -250,7 +250,7 @@ module pgt_lookup_order_chk (
   else $error("stream result with no address result queued");
 
   a_inflight_limit :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) inflight <= 8)
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) inflight <= 3)
   else $error("%0d lookups in flight", inflight);
 
 endmodule
@@ -263,105 +263,244 @@ bind pgt_lookup pgt_lookup_chk u_lookup_chk (
 
 bind pgt_lookup pgt_lookup_order_chk u_lookup_order_chk (.*);
 
-// Check the stream table scan
+// Check the stream table
 module pgt_lookup_stream_chk #(
-    parameter SEARCHES = 6,
-    parameter ROW_WIDTH = 6
+    parameter ROW_WIDTH = 616,
+    parameter ROW_ADDR_WIDTH = 6
 ) (
     input clk,
     input rst_n,
-    input [3:0] queue_count,
-    input search_join,
-    input [SEARCHES-1:0] join_select,
-    input [SEARCHES-1:0] search_busy,
-    input [SEARCHES-1:0] apply_s3,
-    input [SEARCHES-1:0] done_s3,
-    input command_store,
-    input [ROW_WIDTH-1:0] command_row,
-    input [ROW_WIDTH-1:0] row_s2,
+    input match_valid,
+    input match_ready,
+    input [59:0] match_key,
     input clear_active,
-    input scan_read
+    input command_issue,
+    input valid_s2,
+    input [1:0] op_s2,
+    input [6:0] set_b_s2,
+    input read_b_s3,
+    input write_s4,
+    input ram_enable,
+    input ram_write,
+    input [ROW_ADDR_WIDTH-1:0] ram_address,
+    input [ROW_WIDTH-1:0] ram_write_data,
+    input stream_valid,
+    input stream_hit,
+    input [7:0] stream_mask,
+    input [7:0] stream_handle
 );
 
-  localparam int ROWS = 1 << ROW_WIDTH;
+  `include "pgt_defs.vh"
 
-  int unsigned reads_seen[SEARCHES];
+  localparam int KEY_WIDTH = PGT_VID_WIDTH + PGT_MAC_WIDTH;
+  localparam int ROWS = 1 << ROW_ADDR_WIDTH;
+  localparam int LATENCY = 6;
+
+  // One lookup between its issue and its result
+  typedef struct {
+    logic [KEY_WIDTH-1:0] key;
+    logic [6:0] set_a;
+    logic [6:0] set_b;
+    bit present_always;
+    bit absent_always;
+    bit written;
+  } search_t;
+
+  logic [ROW_WIDTH-1:0] shadow[ROWS];
+  search_t searches[$];
+  logic search_read_a;
+  logic between_reads;
+  logic [ROW_ADDR_WIDTH-1:0] row_b;
+  logic expected_hit;
+  logic kept_key_written;
+  logic [15:0] expected_payload;
   logic rst_n_seen;
+
   pgt_chk_arm u_arm (
       .clk       (clk),
       .rst_n     (rst_n),
       .reset_seen(rst_n_seen)
   );
 
-  // Count the rows each search has compared since it joined
+  // Hash a key as the specification gives it, independent of the unit's XOR trees
+  function automatic logic [6:0] key_set(input logic [KEY_WIDTH-1:0] key,
+                                         input logic [31:0] polynomial);
+    logic [31:0] crc = 32'hFFFF_FFFF;
+    for (int i = KEY_WIDTH - 1; i >= 0; i--) begin
+      crc = {crc[30:0], 1'b0} ^ ((crc[31] ^ key[i]) ? polynomial : 32'h0);
+    end
+    return crc[6:0];
+  endfunction
+
+  function automatic logic [PGT_STE_WIDTH-1:0] shadow_entry(input logic [6:0] set, input int way);
+    return shadow[set[6:1]][(set[0]*PGT_STBL_WAYS+way)*PGT_STE_WIDTH+:PGT_STE_WIDTH];
+  endfunction
+
+  function automatic bit has_key(input logic [PGT_STE_WIDTH-1:0] entry,
+                                 input logic [KEY_WIDTH-1:0] key);
+    return entry[PGT_STE_VALID] && entry[PGT_STE_MAC_LSB+:KEY_WIDTH] == key;
+  endfunction
+
+  // Look a search up in the shadow, the first set's ways first
+  function automatic logic [16:0] shadow_lookup(input search_t search);
+    logic [PGT_STE_WIDTH-1:0] entry;
+    for (int side = 0; side < 2; side++) begin
+      for (int way = 0; way < PGT_STBL_WAYS; way++) begin
+        entry = shadow_entry(side == 0 ? search.set_a : search.set_b, way);
+        if (has_key(entry, search.key)) return {1'b1, entry[PGT_STE_MASK_LSB+:16]};
+      end
+    end
+    return 17'd0;
+  endfunction
+
+  // Follow the table through the RAM writes, the clear after reset among them
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      foreach (reads_seen[s]) reads_seen[s] <= 0;
+      foreach (shadow[row]) shadow[row] <= '0;
+    end else if (ram_enable && ram_write) begin
+      shadow[ram_address] <= ram_write_data;
+    end
+  end
+
+  // Follow each lookup and whether its key stayed in the table throughout.
+  // The result checks sit here, because they need the lookup before the pop.
+  always_ff @(posedge clk or negedge rst_n) begin
+    search_t search;
+    bit present;
+    if (!rst_n) begin
+      searches.delete();
     end else begin
-      foreach (reads_seen[s]) begin
-        if (join_select[s]) reads_seen[s] <= 0;
-        else if (apply_s3[s]) reads_seen[s] <= reads_seen[s] + 1;
+      if (stream_valid && searches.size() != 0 && rst_n_seen) begin
+        search = searches[0];
+        a_kept_key_hits :
+        assert (!search.present_always || stream_hit)
+        else $error("stream key %015h missed though it stayed in sets %0d or %0d", search.key,
+                    search.set_a, search.set_b);
+        a_absent_key_misses :
+        assert (!search.absent_always || !stream_hit)
+        else $error("stream key %015h hit though it was never in sets %0d or %0d", search.key,
+                    search.set_a, search.set_b);
+        a_stable_result :
+        assert (search.written || (stream_hit == expected_hit &&
+            (!stream_hit || {stream_handle, stream_mask} == expected_payload)))
+        else $error("stream key %015h gave hit %0d payload %04h, table holds hit %0d payload %04h",
+                    search.key, stream_hit, {stream_handle, stream_mask}, expected_hit,
+                    expected_payload);
+      end
+      foreach (searches[i]) begin
+        present = shadow_lookup(searches[i]) >> 16;
+        searches[i].present_always = searches[i].present_always && present;
+        searches[i].absent_always = searches[i].absent_always && !present;
+        searches[i].written = searches[i].written || (ram_enable && ram_write);
+      end
+      if (stream_valid && searches.size() != 0) void'(searches.pop_front());
+      if (match_valid) begin
+        search.key = match_key;
+        search.set_a = key_set(match_key, 32'h04C1_1DB7);
+        search.set_b = key_set(match_key, 32'h1EDC_6F41);
+        present = shadow_lookup(search) >> 16;
+        search.present_always = present;
+        search.absent_always = !present;
+        search.written = ram_enable && ram_write;
+        searches.push_back(search);
       end
     end
   end
 
-  a_queue_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) queue_count <= 8)
-  else $error("stream search queue holds %0d keys", queue_count);
+  always_comb begin
+    {expected_hit, expected_payload} = (searches.size() != 0) ? shadow_lookup(searches[0]) : 17'd0;
+    kept_key_written = stream_valid && (searches.size() != 0) && searches[0].present_always &&
+        searches[0].written;
+  end
 
-  a_join_with_key :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) search_join |-> queue_count != 0)
-  else $error("stream search joined from an empty queue");
+  // Track the cycles between the two reads of a search
+  assign search_read_a = valid_s2 && ((op_s2 == 2'd0) || (op_s2 == PGT_TBL_OP_FIND));
 
-  a_join_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-      $onehot0(join_select) && (join_select & search_busy) == '0)
-  else $error("stream search joined into a busy slot: %b busy %b", join_select, search_busy);
-
-  a_one_done :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) $onehot0(done_s3))
-  else $error("several stream searches finished at once: %b", done_s3);
-
-  genvar s;
-  generate
-    for (s = 0; s < SEARCHES; s++) begin : g_search
-      a_full_turn :
-      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-          done_s3[s] |-> reads_seen[s] == ROWS - 1)
-      else $error("stream search %0d finished after %0d rows", s, reads_seen[s] + 1);
-
-      a_apply_busy :
-      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-          apply_s3[s] |-> search_busy[s])
-      else $error("row compared for idle stream search %0d", s);
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      between_reads <= 1'b0;
+    end else begin
+      between_reads <= search_read_a || (between_reads && !read_b_s3);
+      if (search_read_a) row_b <= set_b_s2[6:1];
     end
-  endgenerate
+  end
 
-  a_store_row :
+  // Check issue
+  a_match_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) match_valid |-> match_ready)
+  else $error("stream lookup issued while the table was not ready");
+
+  a_quiet_in_clear :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-      command_store |-> row_s2 == command_row && !clear_active && !scan_read)
-  else $error("stream write of row %0d from the word of row %0d", command_row, row_s2);
+      clear_active |-> !match_valid && !command_issue)
+  else $error("stream operation issued during the clear");
 
-  c_write_in_search :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) command_store && (|search_busy));
+  a_one_issue :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) !(match_valid && command_issue))
+  else $error("stream lookup and command issued together");
+
+  a_fixed_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) match_valid |-> ##LATENCY stream_valid)
+  else $error("stream result not %0d cycles after its lookup", LATENCY);
+
+  a_result_requested :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) stream_valid |-> searches.size() != 0)
+  else $error("stream result without a lookup");
+
+  // Check the RAM schedule
+  a_one_ram_user :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      $onehot0({clear_active, write_s4, read_b_s3, valid_s2}))
+  else $error("two users of the stream table RAM in one cycle");
+
+  a_second_read_next :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      search_read_a |=> read_b_s3 && ram_enable && !ram_write && ram_address == row_b)
+  else $error("second set of a search not read in the cycle after the first");
+
+  a_no_write_between_reads :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      between_reads && !read_b_s3 |-> !(ram_enable && ram_write))
+  else $error("stream table write between the two reads of a search");
+
+  a_no_write_in_second_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) read_b_s3 |-> !ram_write)
+  else $error("stream table write in the cycle of a search's second read");
+
+  // Cover writes next to a search
+  c_write_before_search :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) write_s4 ##1 search_read_a);
+
+  c_write_after_search :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) read_b_s3 ##1 write_s4);
+
+  c_kept_key_written :
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) kept_key_written);
 
 endmodule
 
 bind pgt_lookup_stream pgt_lookup_stream_chk #(
-    .SEARCHES (SEARCHES),
-    .ROW_WIDTH(ROW_WIDTH)
+    .ROW_WIDTH     (ROW_WIDTH),
+    .ROW_ADDR_WIDTH(ROW_ADDR_WIDTH)
 ) u_stream_chk (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .queue_count  (queue_count),
-    .search_join  (search_join),
-    .join_select  (join_select),
-    .search_busy  (search_busy),
-    .apply_s3     (apply_s3),
-    .done_s3      (done_s3),
-    .command_store(command_store),
-    .command_row  (command_row),
-    .row_s2       (row_s2),
-    .clear_active (clear_active),
-    .scan_read    (scan_read)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .match_valid   (match_valid),
+    .match_ready   (match_ready),
+    .match_key     (match_key),
+    .clear_active  (clear_active),
+    .command_issue (command_issue),
+    .valid_s2      (valid_s2),
+    .op_s2         (op_s2),
+    .set_b_s2      (set_b_s2),
+    .read_b_s3     (read_b_s3),
+    .write_s4      (write_s4),
+    .ram_enable    (ram_enable),
+    .ram_write     (ram_write),
+    .ram_address   (ram_address),
+    .ram_write_data(ram_write_data),
+    .stream_valid  (stream_valid),
+    .stream_hit    (stream_hit),
+    .stream_mask   (stream_mask),
+    .stream_handle (stream_handle)
 );

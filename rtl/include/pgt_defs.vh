@@ -93,6 +93,10 @@ localparam integer PGT_ATBL_WAYS = 4;
 localparam integer PGT_ATBL_WAY_WIDTH = 2;
 localparam integer PGT_STREAMS = 256;
 localparam integer PGT_STREAM_WIDTH = 8;
+localparam integer PGT_STBL_SETS = 128;
+localparam integer PGT_STBL_SET_WIDTH = 7;
+localparam integer PGT_STBL_WAYS = 4;
+localparam integer PGT_STBL_WAY_WIDTH = 2;
 localparam integer PGT_SEQ_WIDTH = 16;
 localparam integer PGT_LKP_OUTSTANDING = 4;
 

@@ -48,6 +48,7 @@ localparam [15:0] PGT_REG_STBL_CMD = 16'h0220;
 localparam [15:0] PGT_REG_STBL_DATA0 = 16'h0224;
 localparam [15:0] PGT_REG_STBL_DATA1 = 16'h0228;
 localparam [15:0] PGT_REG_STBL_DATA2 = 16'h022C;
+localparam [15:0] PGT_REG_STBL_FIND = 16'h0230;
 
 // FRER stream configuration and counters
 localparam [15:0] PGT_REG_FRER_CMD = 16'h0240;

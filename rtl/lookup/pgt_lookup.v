@@ -28,10 +28,18 @@ module pgt_lookup (
     atbl_rsp_way,
     stbl_cmd_valid,
     stbl_cmd_op,
-    stbl_cmd_index,
+    stbl_cmd_set,
+    stbl_cmd_way,
     stbl_cmd_entry,
     stbl_cmd_done,
     stbl_rsp_entry,
+    stbl_rsp_hit,
+    stbl_rsp_set,
+    stbl_rsp_way,
+    stbl_rsp_set_a,
+    stbl_rsp_invalid_a,
+    stbl_rsp_set_b,
+    stbl_rsp_invalid_b,
     evt_learn_fail,
     evt_flooded,
     evt_filtered,
@@ -45,11 +53,9 @@ module pgt_lookup (
   localparam integer SLICE_WIDTH = 128;
   localparam integer SLICES = (ROW_WIDTH + SLICE_WIDTH - 1) / SLICE_WIDTH;
   localparam integer PAD_WIDTH = SLICES * SLICE_WIDTH - ROW_WIDTH;
-  localparam integer INFLIGHT_LIMIT = 6;
   localparam integer INFLIGHT_WIDTH = 3;
   localparam integer RESULT_DEPTH = 1 << INFLIGHT_WIDTH;
   localparam integer RESULT_WIDTH = PGT_PORT_WIDTH + 2 + PGT_PORTS;
-  localparam [INFLIGHT_WIDTH:0] INFLIGHT_FULL = INFLIGHT_LIMIT[INFLIGHT_WIDTH:0];
 
   input wire clk;
   input wire rst_n;
@@ -78,10 +84,18 @@ module pgt_lookup (
   output wire [PGT_ATBL_WAY_WIDTH-1:0] atbl_rsp_way;
   input wire stbl_cmd_valid;
   input wire [1:0] stbl_cmd_op;
-  input wire [PGT_STREAM_WIDTH-1:0] stbl_cmd_index;
+  input wire [PGT_STBL_SET_WIDTH-1:0] stbl_cmd_set;
+  input wire [PGT_STBL_WAY_WIDTH-1:0] stbl_cmd_way;
   input wire [PGT_STE_WIDTH-1:0] stbl_cmd_entry;
   output wire stbl_cmd_done;
   output wire [PGT_STE_WIDTH-1:0] stbl_rsp_entry;
+  output wire stbl_rsp_hit;
+  output wire [PGT_STBL_SET_WIDTH-1:0] stbl_rsp_set;
+  output wire [PGT_STBL_WAY_WIDTH-1:0] stbl_rsp_way;
+  output wire [PGT_STBL_SET_WIDTH-1:0] stbl_rsp_set_a;
+  output wire [PGT_STBL_WAYS-1:0] stbl_rsp_invalid_a;
+  output wire [PGT_STBL_SET_WIDTH-1:0] stbl_rsp_set_b;
+  output wire [PGT_STBL_WAYS-1:0] stbl_rsp_invalid_b;
   output wire evt_learn_fail;
   output reg [PGT_PORTS-1:0] evt_flooded;
   output reg [PGT_PORTS-1:0] evt_filtered;
@@ -95,6 +109,7 @@ module pgt_lookup (
   wire                          stream_hit;
   wire [         PGT_PORTS-1:0] stream_mask;
   wire [  PGT_STREAM_WIDTH-1:0] stream_handle;
+  wire                          stream_busy;
   reg  [      INFLIGHT_WIDTH:0] inflight;
 
   // Address table result
@@ -179,31 +194,36 @@ module pgt_lookup (
   );
 
   pgt_lookup_stream u_stream (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .match_valid     (match_valid),
-      .match_key       (match_key),
-      .stbl_cmd_valid  (stbl_cmd_valid),
-      .stbl_cmd_op     (stbl_cmd_op),
-      .stbl_cmd_index  (stbl_cmd_index),
-      .stbl_cmd_entry  (stbl_cmd_entry),
-      .stbl_cmd_done   (stbl_cmd_done),
-      .stbl_rsp_entry  (stbl_rsp_entry),
-      .stream_valid    (stream_valid),
-      .stream_hit      (stream_hit),
-      .stream_mask     (stream_mask),
-      .stream_handle   (stream_handle)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .match_valid       (match_valid),
+      .match_ready       (match_ready),
+      .match_key         (match_key),
+      .stbl_cmd_valid    (stbl_cmd_valid),
+      .stbl_cmd_op       (stbl_cmd_op),
+      .stbl_cmd_set      (stbl_cmd_set),
+      .stbl_cmd_way      (stbl_cmd_way),
+      .stbl_cmd_entry    (stbl_cmd_entry),
+      .stbl_cmd_done     (stbl_cmd_done),
+      .stbl_rsp_entry    (stbl_rsp_entry),
+      .stbl_rsp_hit      (stbl_rsp_hit),
+      .stbl_rsp_set      (stbl_rsp_set),
+      .stbl_rsp_way      (stbl_rsp_way),
+      .stbl_rsp_set_a    (stbl_rsp_set_a),
+      .stbl_rsp_invalid_a(stbl_rsp_invalid_a),
+      .stbl_rsp_set_b    (stbl_rsp_set_b),
+      .stbl_rsp_invalid_b(stbl_rsp_invalid_b),
+      .stream_valid      (stream_valid),
+      .stream_hit        (stream_hit),
+      .stream_mask       (stream_mask),
+      .stream_handle     (stream_handle),
+      .stream_busy       (stream_busy)
   );
 
-  // Count lookups from issue to response
-  //
-  // The limit bounds the search queue and the result FIFO below. It equals
-  // the number of stream searches, so a lookup never waits for a search to
-  // finish before its own starts. A stream search takes longer than the
-  // address pipeline, so the address result of a lookup is always queued
-  // before its stream result arrives.
-  assign match_ready = (inflight != INFLIGHT_FULL);
-
+  // Count lookups from issue to response. The stream result follows its
+  // lookup by a fixed six cycles and lookups issue at most every other
+  // cycle, so no more than three are in flight, and the address result is
+  // always queued two cycles before its stream result.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       inflight <= {(INFLIGHT_WIDTH + 1) {1'b0}};
@@ -313,6 +333,7 @@ module pgt_lookup (
   assign lkp_rsp_handle     = {PGT_PORTS{response_handle}};
 
   // Report work in flight for the clock enable
-  assign lkp_busy = table_busy | (|inflight) | (|response_valid) | (|evt_flooded) | (|evt_filtered);
+  assign lkp_busy = table_busy | stream_busy | (|inflight) | (|response_valid) | (|evt_flooded) |
+      (|evt_filtered);
 
 endmodule

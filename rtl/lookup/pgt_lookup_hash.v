@@ -1,4 +1,4 @@
-// Address table set hash
+// Table set hash
 
 module pgt_lookup_hash (
     key,
@@ -7,12 +7,14 @@ module pgt_lookup_hash (
 
   `include "pgt_defs.vh"
 
+  parameter [31:0] POLYNOMIAL = 32'h04C11DB7;
+  parameter integer SET_WIDTH = PGT_ATBL_SET_WIDTH;
+
   localparam integer KEY_WIDTH = PGT_VID_WIDTH + PGT_MAC_WIDTH;
-  localparam [31:0] CRC_POLY = 32'h04C11DB7;
   localparam [31:0] CRC_SEED = 32'hFFFFFFFF;
 
   input wire [KEY_WIDTH-1:0] key;
-  output wire [PGT_ATBL_SET_WIDTH-1:0] set;
+  output wire [SET_WIDTH-1:0] set;
 
   // Shift a key through the CRC register, most significant bit first
   function automatic [31:0] key_crc;
@@ -23,7 +25,7 @@ module pgt_lookup_hash (
     begin
       crc = start;
       for (i = KEY_WIDTH - 1; i >= 0; i = i - 1) begin
-        crc = {crc[30:0], 1'b0} ^ ((crc[31] ^ value[i]) ? CRC_POLY : 32'd0);
+        crc = {crc[30:0], 1'b0} ^ ((crc[31] ^ value[i]) ? POLYNOMIAL : 32'd0);
       end
       key_crc = crc;
     end
@@ -48,7 +50,7 @@ module pgt_lookup_hash (
   // Reduce each set bit as one XOR tree, because the CRC is linear in the key
   genvar set_bit;
   generate
-    for (set_bit = 0; set_bit < PGT_ATBL_SET_WIDTH; set_bit = set_bit + 1) begin : g_set_bit
+    for (set_bit = 0; set_bit < SET_WIDTH; set_bit = set_bit + 1) begin : g_set_bit
       localparam [KEY_WIDTH-1:0] TAPS = crc_taps(set_bit);
       assign set[set_bit] = ZERO_KEY_CRC[set_bit] ^ (^(key & TAPS));
     end

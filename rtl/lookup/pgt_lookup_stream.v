@@ -4,306 +4,336 @@ module pgt_lookup_stream (
     clk,
     rst_n,
     match_valid,
+    match_ready,
     match_key,
     stbl_cmd_valid,
     stbl_cmd_op,
-    stbl_cmd_index,
+    stbl_cmd_set,
+    stbl_cmd_way,
     stbl_cmd_entry,
     stbl_cmd_done,
     stbl_rsp_entry,
+    stbl_rsp_hit,
+    stbl_rsp_set,
+    stbl_rsp_way,
+    stbl_rsp_set_a,
+    stbl_rsp_invalid_a,
+    stbl_rsp_set_b,
+    stbl_rsp_invalid_b,
     stream_valid,
     stream_hit,
     stream_mask,
-    stream_handle
+    stream_handle,
+    stream_busy
 );
 
   `include "pgt_defs.vh"
 
   localparam integer KEY_WIDTH = PGT_VID_WIDTH + PGT_MAC_WIDTH;
-  localparam integer COLUMN_WIDTH = 2;
-  localparam integer COLUMNS = 1 << COLUMN_WIDTH;
-  localparam integer ROW_WIDTH = PGT_STREAM_WIDTH - COLUMN_WIDTH;
-  localparam integer ROWS = 1 << ROW_WIDTH;
-  localparam integer WORD_WIDTH = COLUMNS * PGT_STE_WIDTH;
-  localparam integer SEARCHES = 6;
-  localparam integer QUEUE_DEPTH = 8;
-  localparam integer QUEUE_WIDTH = 3;
+  localparam [31:0] POLYNOMIAL_A = 32'h04C11DB7;
+  localparam [31:0] POLYNOMIAL_B = 32'h1EDC6F41;
+  localparam integer SET_WORD_WIDTH = PGT_STBL_WAYS * PGT_STE_WIDTH;
+  localparam integer ROW_SETS = 2;
+  localparam integer ROW_WIDTH = ROW_SETS * SET_WORD_WIDTH;
+  localparam integer ROW_ADDR_WIDTH = PGT_STBL_SET_WIDTH - 1;
+  localparam integer ROWS = PGT_STBL_SETS / ROW_SETS;
+  localparam [ROW_ADDR_WIDTH-1:0] LAST_ROW = {ROW_ADDR_WIDTH{1'b1}};
   localparam integer PAYLOAD_LSB = PGT_STE_MASK_LSB;
   localparam integer PAYLOAD_WIDTH = PGT_PORTS + PGT_STREAM_WIDTH;
-  localparam [ROW_WIDTH-1:0] LAST_ROW = {ROW_WIDTH{1'b1}};
+  localparam integer HOLD_WIDTH = 2;
+
+  // Lookups share the operation field with the command codes
+  localparam [1:0] OP_LOOKUP = 2'd0;
+
+  // Cycles closed to issue after an operation. A search needs the RAM in
+  // its second and third cycles, a write in its second and fourth.
+  localparam [HOLD_WIDTH-1:0] HOLD_SEARCH = 2'd1;
+  localparam [HOLD_WIDTH-1:0] HOLD_WRITE = 2'd2;
 
   input wire clk;
   input wire rst_n;
   input wire match_valid;
+  output wire match_ready;
   input wire [KEY_WIDTH-1:0] match_key;
   input wire stbl_cmd_valid;
   input wire [1:0] stbl_cmd_op;
-  input wire [PGT_STREAM_WIDTH-1:0] stbl_cmd_index;
+  input wire [PGT_STBL_SET_WIDTH-1:0] stbl_cmd_set;
+  input wire [PGT_STBL_WAY_WIDTH-1:0] stbl_cmd_way;
   input wire [PGT_STE_WIDTH-1:0] stbl_cmd_entry;
   output reg stbl_cmd_done;
   output reg [PGT_STE_WIDTH-1:0] stbl_rsp_entry;
+  output reg stbl_rsp_hit;
+  output reg [PGT_STBL_SET_WIDTH-1:0] stbl_rsp_set;
+  output reg [PGT_STBL_WAY_WIDTH-1:0] stbl_rsp_way;
+  output reg [PGT_STBL_SET_WIDTH-1:0] stbl_rsp_set_a;
+  output reg [PGT_STBL_WAYS-1:0] stbl_rsp_invalid_a;
+  output reg [PGT_STBL_SET_WIDTH-1:0] stbl_rsp_set_b;
+  output reg [PGT_STBL_WAYS-1:0] stbl_rsp_invalid_b;
   output reg stream_valid;
   output reg stream_hit;
   output wire [PGT_PORTS-1:0] stream_mask;
   output wire [PGT_STREAM_WIDTH-1:0] stream_handle;
+  output wire stream_busy;
 
-  // Keep the lowest set bit
-  function automatic [SEARCHES-1:0] lowest_search;
-    input [SEARCHES-1:0] bits;
+  // Encode the lowest set bit of a way vector
+  function automatic [PGT_STBL_WAY_WIDTH-1:0] first_way;
+    input [PGT_STBL_WAYS-1:0] ways;
     integer i;
-    reg below;
     begin
-      lowest_search = {SEARCHES{1'b0}};
-      below = 1'b0;
-      for (i = 0; i < SEARCHES; i = i + 1) begin
-        lowest_search[i] = bits[i] & ~below;
-        below = below | bits[i];
+      first_way = {PGT_STBL_WAY_WIDTH{1'b0}};
+      for (i = PGT_STBL_WAYS - 1; i >= 0; i = i - 1) begin
+        if (ways[i]) begin
+          first_way = i[PGT_STBL_WAY_WIDTH-1:0];
+        end
       end
     end
   endfunction
 
+  // Pick one set out of a RAM row
+  function automatic [SET_WORD_WIDTH-1:0] set_word;
+    input [ROW_WIDTH-1:0] row;
+    input half;
+    begin
+      set_word = half ? row[SET_WORD_WIDTH+:SET_WORD_WIDTH] : row[0+:SET_WORD_WIDTH];
+    end
+  endfunction
+
   // Clear after reset
-  reg                                clear_active;
-  reg  [              ROW_WIDTH-1:0] clear_row;
+  reg                           clear_active;
+  reg  [    ROW_ADDR_WIDTH-1:0] clear_row;
 
-  // Software command
-  reg                                command_pending;
-  reg                                command_issued;
-  reg                                command_write;
-  reg  [       PGT_STREAM_WIDTH-1:0] command_index;
-  reg  [          PGT_STE_WIDTH-1:0] command_entry;
-  wire [           COLUMN_WIDTH-1:0] command_column;
-  wire [              ROW_WIDTH-1:0] command_row;
-  wire                               command_read;
-  wire                               command_store;
-  reg  [             WORD_WIDTH-1:0] command_word;
+  // Held software command
+  reg                           command_pending;
+  reg  [                   1:0] command_op;
+  reg  [PGT_STBL_SET_WIDTH-1:0] command_set;
+  reg  [PGT_STBL_WAY_WIDTH-1:0] command_way;
+  reg  [     PGT_STE_WIDTH-1:0] command_entry;
 
-  // Search queue
-  reg  [              KEY_WIDTH-1:0] queue_key          [0:QUEUE_DEPTH-1];
-  reg  [            QUEUE_WIDTH-1:0] queue_write_index;
-  reg  [            QUEUE_WIDTH-1:0] queue_read_index;
-  reg  [              QUEUE_WIDTH:0] queue_count;
-  wire                               queue_ready;
+  // Issue
+  reg  [        HOLD_WIDTH-1:0] issue_hold;
+  wire                          issue_open;
+  wire                          command_issue;
+  wire                          issue_valid;
 
-  // Searches in flight
-  reg  [               SEARCHES-1:0] search_busy;
-  reg  [               SEARCHES-1:0] search_issuing;
-  reg  [     SEARCHES*KEY_WIDTH-1:0] search_key;
-  reg  [     SEARCHES*ROW_WIDTH-1:0] search_last_row;
-  reg  [               SEARCHES-1:0] search_found;
-  reg  [SEARCHES*PGT_STREAM_WIDTH-1:0] search_index;
-  reg  [ SEARCHES*PAYLOAD_WIDTH-1:0] search_payload;
-  wire                               search_join;
-  wire [               SEARCHES-1:0] join_select;
-  wire [               SEARCHES-1:0] issue_last;
+  // Stage 1, hash
+  reg                           valid_s1;
+  reg  [                   1:0] op_s1;
+  reg  [         KEY_WIDTH-1:0] key_s1;
+  wire                          search_s1;
+  wire [PGT_STBL_SET_WIDTH-1:0] hash_a_s1;
+  wire [PGT_STBL_SET_WIDTH-1:0] hash_b_s1;
 
-  // Rotating row scan
-  reg  [              ROW_WIDTH-1:0] scan_row;
-  wire                               ram_free;
-  wire                               scan_read;
+  // Stage 2, read the first set
+  reg                           valid_s2;
+  reg  [                   1:0] op_s2;
+  reg  [         KEY_WIDTH-1:0] key_s2;
+  reg  [PGT_STBL_SET_WIDTH-1:0] set_a_s2;
+  reg  [PGT_STBL_SET_WIDTH-1:0] set_b_s2;
+
+  // Stage 3, read the second set
+  reg                           valid_s3;
+  reg  [                   1:0] op_s3;
+  reg  [         KEY_WIDTH-1:0] key_s3;
+  reg  [PGT_STBL_SET_WIDTH-1:0] set_a_s3;
+  reg  [PGT_STBL_SET_WIDTH-1:0] set_b_s3;
+  wire                          read_b_s3;
+
+  // Stage 4, compare the first set or write the row back
+  reg                           valid_s4;
+  reg  [                   1:0] op_s4;
+  reg  [         KEY_WIDTH-1:0] key_s4;
+  reg  [PGT_STBL_SET_WIDTH-1:0] set_a_s4;
+  reg  [PGT_STBL_SET_WIDTH-1:0] set_b_s4;
+  wire                          write_s4;
+  wire [    SET_WORD_WIDTH-1:0] word_a_s4;
+  wire [     PGT_STBL_WAYS-1:0] match_a_s4;
+  wire [     PGT_STBL_WAYS-1:0] invalid_a_s4;
+  wire [PGT_STBL_WAY_WIDTH-1:0] way_a_s4;
+  reg  [         ROW_WIDTH-1:0] new_row_s4;
+
+  // Stage 5, compare the second set and merge
+  reg                           valid_s5;
+  reg  [                   1:0] op_s5;
+  reg  [         KEY_WIDTH-1:0] key_s5;
+  reg  [PGT_STBL_SET_WIDTH-1:0] set_a_s5;
+  reg  [PGT_STBL_SET_WIDTH-1:0] set_b_s5;
+  reg                           hit_a_s5;
+  reg  [PGT_STBL_WAY_WIDTH-1:0] way_a_s5;
+  reg  [     PGT_STE_WIDTH-1:0] entry_a_s5;
+  reg  [     PGT_STBL_WAYS-1:0] invalid_a_s5;
+  wire                          search_s5;
+  wire [    SET_WORD_WIDTH-1:0] word_b_s5;
+  wire [     PGT_STBL_WAYS-1:0] match_b_s5;
+  wire [     PGT_STBL_WAYS-1:0] invalid_b_s5;
+  wire [PGT_STBL_WAY_WIDTH-1:0] way_b_s5;
+  wire                          hit_b_s5;
+  wire [     PGT_STE_WIDTH-1:0] entry_b_s5;
+  wire                          hit_s5;
+  wire [     PGT_STE_WIDTH-1:0] entry_s5;
+  wire [PGT_STBL_SET_WIDTH-1:0] set_s5;
+  wire [PGT_STBL_WAY_WIDTH-1:0] way_s5;
+  wire                          lookup_done_s5;
+  wire                          command_done_s5;
+  reg  [     PAYLOAD_WIDTH-1:0] stream_payload;
 
   // Table RAM
-  wire                               ram_enable;
-  wire                               ram_write;
-  wire [              ROW_WIDTH-1:0] ram_address;
-  wire [             WORD_WIDTH-1:0] ram_write_data;
-  wire [             WORD_WIDTH-1:0] ram_read_data;
+  wire                          ram_enable;
+  wire                          ram_write;
+  wire [    ROW_ADDR_WIDTH-1:0] ram_address;
+  wire [         ROW_WIDTH-1:0] ram_write_data;
+  wire [         ROW_WIDTH-1:0] ram_read_data;
+  reg                           row_loaded;
+  reg  [         ROW_WIDTH-1:0] row_q;
 
-  // Stage 1, RAM read
-  reg                                valid_s1;
-  reg                                command_s1;
-  reg  [              ROW_WIDTH-1:0] row_s1;
-  reg  [               SEARCHES-1:0] apply_s1;
-  reg  [               SEARCHES-1:0] last_s1;
-
-  // Stage 2, row word
-  reg                                valid_s2;
-  reg                                command_s2;
-  reg  [              ROW_WIDTH-1:0] row_s2;
-  reg  [               SEARCHES-1:0] apply_s2;
-  reg  [               SEARCHES-1:0] last_s2;
-  reg  [             WORD_WIDTH-1:0] word_s2;
-  wire [       SEARCHES*COLUMNS-1:0] match_s2;
-  wire [  COLUMNS*PAYLOAD_WIDTH-1:0] payload_s2;
-
-  // Stage 3, match bits and the running results
-  reg  [              ROW_WIDTH-1:0] row_s3;
-  reg  [               SEARCHES-1:0] apply_s3;
-  reg  [               SEARCHES-1:0] last_s3;
-  reg  [       SEARCHES*COLUMNS-1:0] match_s3;
-  reg  [  COLUMNS*PAYLOAD_WIDTH-1:0] payload_s3;
-  wire [               SEARCHES-1:0] take_s3;
-  wire [               SEARCHES-1:0] done_s3;
-  wire [               SEARCHES-1:0] result_hit_s3;
-  wire [ SEARCHES*PAYLOAD_WIDTH-1:0] result_payload_s3;
-  wire [SEARCHES*PGT_STREAM_WIDTH-1:0] candidate_s3;
-  wire [ SEARCHES*PAYLOAD_WIDTH-1:0] candidate_payload_s3;
-  reg                                done_hit_s3;
-  reg  [          PAYLOAD_WIDTH-1:0] done_payload_s3;
-  reg  [          PAYLOAD_WIDTH-1:0] stream_payload;
-
-  genvar search;
-  genvar column;
+  genvar way;
 
   // Clear every row once after reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       clear_active <= 1'b1;
-      clear_row    <= {ROW_WIDTH{1'b0}};
+      clear_row    <= {ROW_ADDR_WIDTH{1'b0}};
     end else if (clear_active) begin
       clear_active <= (clear_row != LAST_ROW);
       clear_row    <= clear_row + 1'b1;
     end
   end
 
-  // Hold a command until the scan brings its row
+  // Hold a software command until it issues
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       command_pending <= 1'b0;
-      command_issued  <= 1'b0;
     end else if (stbl_cmd_valid) begin
       command_pending <= 1'b1;
-      command_issued  <= 1'b0;
-    end else if (command_s2) begin
+    end else if (command_issue) begin
       command_pending <= 1'b0;
-      command_issued  <= 1'b0;
-    end else if (command_read) begin
-      command_issued <= 1'b1;
     end
   end
 
+  // Keep the command fields until done, because no new command starts before it
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      command_write <= 1'b0;
-      command_index <= {PGT_STREAM_WIDTH{1'b0}};
+      command_op    <= OP_LOOKUP;
+      command_set   <= {PGT_STBL_SET_WIDTH{1'b0}};
+      command_way   <= {PGT_STBL_WAY_WIDTH{1'b0}};
       command_entry <= {PGT_STE_WIDTH{1'b0}};
     end else if (stbl_cmd_valid) begin
-      command_write <= (stbl_cmd_op == PGT_TBL_OP_WRITE);
-      command_index <= stbl_cmd_index;
+      command_op    <= stbl_cmd_op;
+      command_set   <= stbl_cmd_set;
+      command_way   <= stbl_cmd_way;
       command_entry <= stbl_cmd_entry;
     end
   end
 
-  assign command_column = command_index[COLUMN_WIDTH-1:0];
-  assign command_row    = command_index[PGT_STREAM_WIDTH-1:COLUMN_WIDTH];
+  // Issue one operation at a time into the fixed RAM schedule. A pending
+  // command goes first and closes the lookup side until it has issued.
+  assign issue_open = !clear_active && (issue_hold == {HOLD_WIDTH{1'b0}});
+  assign command_issue = issue_open && command_pending;
+  assign match_ready = issue_open && !command_pending;
+  assign issue_valid = command_issue || match_valid;
 
-  // Take the command row from a scan read issued after the command arrived.
-  // The RAM has no write mask, so a write puts back the whole word with one
-  // entry replaced, and it costs the scan a single cycle.
-  assign command_read = scan_read && command_pending && !command_issued &&
-      (scan_row == command_row);
-  assign command_store = command_s2 && command_write;
-
-  always @(*) begin : merge_entry
-    integer column_index;
-    command_word = word_s2;
-    for (column_index = 0; column_index < COLUMNS; column_index = column_index + 1) begin
-      if (command_column == column_index[COLUMN_WIDTH-1:0]) begin
-        command_word[column_index*PGT_STE_WIDTH+:PGT_STE_WIDTH] = command_entry;
-      end
-    end
-  end
-
-  // Answer the command once its word is back
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stbl_cmd_done  <= 1'b0;
-      stbl_rsp_entry <= {PGT_STE_WIDTH{1'b0}};
-    end else begin
-      stbl_cmd_done <= command_s2;
-      if (command_s2) begin
-        stbl_rsp_entry <= command_write ? command_entry :
-            word_s2[command_column*PGT_STE_WIDTH+:PGT_STE_WIDTH];
-      end
+      issue_hold <= {HOLD_WIDTH{1'b0}};
+    end else if (command_issue) begin
+      issue_hold <= (command_op == PGT_TBL_OP_WRITE) ? HOLD_WRITE : HOLD_SEARCH;
+    end else if (match_valid) begin
+      issue_hold <= HOLD_SEARCH;
+    end else if (issue_hold != {HOLD_WIDTH{1'b0}}) begin
+      issue_hold <= issue_hold - 1'b1;
     end
   end
 
-  // Queue search keys in request order
+  // Stage 1
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      valid_s1 <= 1'b0;
+      op_s1    <= OP_LOOKUP;
+    end else begin
+      valid_s1 <= issue_valid;
+      op_s1    <= command_issue ? command_op : OP_LOOKUP;
+    end
+  end
+
   always @(posedge clk) begin
-    if (match_valid) begin
-      queue_key[queue_write_index] <= match_key;
+    if (issue_valid) begin
+      key_s1 <= command_issue ? command_entry[PGT_STE_MAC_LSB+:KEY_WIDTH] : match_key;
     end
   end
 
+  // Hash both candidate sets
+  pgt_lookup_hash #(
+      .POLYNOMIAL(POLYNOMIAL_A),
+      .SET_WIDTH (PGT_STBL_SET_WIDTH)
+  ) u_hash_a (
+      .key(key_s1),
+      .set(hash_a_s1)
+  );
+
+  pgt_lookup_hash #(
+      .POLYNOMIAL(POLYNOMIAL_B),
+      .SET_WIDTH (PGT_STBL_SET_WIDTH)
+  ) u_hash_b (
+      .key(key_s1),
+      .set(hash_b_s1)
+  );
+
+  assign search_s1 = (op_s1 == OP_LOOKUP) || (op_s1 == PGT_TBL_OP_FIND);
+
+  // Stage 2
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_write_index <= {QUEUE_WIDTH{1'b0}};
-      queue_read_index  <= {QUEUE_WIDTH{1'b0}};
-      queue_count       <= {(QUEUE_WIDTH + 1) {1'b0}};
+      valid_s2 <= 1'b0;
+      op_s2    <= OP_LOOKUP;
     end else begin
-      if (match_valid) begin
-        queue_write_index <= queue_write_index + 1'b1;
-      end
-      if (search_join) begin
-        queue_read_index <= queue_read_index + 1'b1;
-      end
-      queue_count <= queue_count + {{QUEUE_WIDTH{1'b0}}, match_valid} -
-          {{QUEUE_WIDTH{1'b0}}, search_join};
+      valid_s2 <= valid_s1;
+      op_s2    <= op_s1;
     end
   end
 
-  // Scan while a search or command needs rows, yielding to the clear and to
-  // command writes
-  assign ram_free = !clear_active && !command_store;
-  assign queue_ready = (queue_count != {(QUEUE_WIDTH + 1) {1'b0}}) && !(&search_busy);
-  assign scan_read = ram_free &&
-      ((|search_issuing) || queue_ready || (command_pending && !command_issued));
+  always @(posedge clk) begin
+    if (valid_s1) begin
+      key_s2   <= key_s1;
+      set_a_s2 <= search_s1 ? hash_a_s1 : command_set;
+      set_b_s2 <= hash_b_s1;
+    end
+  end
 
+  // Stage 3
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_row <= {ROW_WIDTH{1'b0}};
-    end else if (scan_read) begin
-      scan_row <= scan_row + 1'b1;
+      valid_s3 <= 1'b0;
+      op_s3    <= OP_LOOKUP;
+    end else begin
+      valid_s3 <= valid_s2;
+      op_s3    <= op_s2;
     end
   end
 
-  // Start the oldest key in a free search at the current row. Only one search
-  // starts per read, so at most one finishes per cycle.
-  assign search_join = scan_read && queue_ready;
-  assign join_select = lowest_search(~search_busy) & {SEARCHES{search_join}};
-
-  generate
-    for (search = 0; search < SEARCHES; search = search + 1) begin : g_search
-      assign issue_last[search] = search_issuing[search] &&
-          (scan_row == search_last_row[search*ROW_WIDTH+:ROW_WIDTH]);
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          search_busy[search]    <= 1'b0;
-          search_issuing[search] <= 1'b0;
-        end else begin
-          if (join_select[search]) begin
-            search_busy[search] <= 1'b1;
-          end else if (done_s3[search]) begin
-            search_busy[search] <= 1'b0;
-          end
-          if (join_select[search]) begin
-            search_issuing[search] <= 1'b1;
-          end else if (scan_read && issue_last[search]) begin
-            search_issuing[search] <= 1'b0;
-          end
-        end
-      end
-
-      always @(posedge clk) begin
-        if (join_select[search]) begin
-          search_key[search*KEY_WIDTH+:KEY_WIDTH] <= queue_key[queue_read_index];
-          search_last_row[search*ROW_WIDTH+:ROW_WIDTH] <= scan_row - 1'b1;
-        end
-      end
+  always @(posedge clk) begin
+    if (valid_s2) begin
+      key_s3   <= key_s2;
+      set_a_s3 <= set_a_s2;
+      set_b_s3 <= set_b_s2;
     end
-  endgenerate
+  end
 
-  // Share the RAM between clear, command write and scan
-  assign ram_enable = clear_active || command_store || scan_read;
-  assign ram_write = clear_active || command_store;
-  assign ram_address = clear_active ? clear_row : (command_store ? command_row : scan_row);
-  assign ram_write_data = clear_active ? {WORD_WIDTH{1'b0}} : command_word;
+  assign read_b_s3 = valid_s3 && ((op_s3 == OP_LOOKUP) || (op_s3 == PGT_TBL_OP_FIND));
+
+  // Share the RAM between the clear, the write-back and the two set reads.
+  // The issue hold keeps them in separate cycles, and it keeps every write
+  // out of the cycle between the two reads of a search.
+  assign write_s4 = valid_s4 && (op_s4 == PGT_TBL_OP_WRITE);
+  assign ram_enable = clear_active || write_s4 || read_b_s3 || valid_s2;
+  assign ram_write = clear_active || write_s4;
+  assign ram_address = clear_active ? clear_row :
+      write_s4 ? set_a_s4[PGT_STBL_SET_WIDTH-1:1] :
+      read_b_s3 ? set_b_s3[PGT_STBL_SET_WIDTH-1:1] : set_a_s2[PGT_STBL_SET_WIDTH-1:1];
+  assign ram_write_data = clear_active ? {ROW_WIDTH{1'b0}} : new_row_s4;
 
   pgt_ram_sp #(
-      .WIDTH     (WORD_WIDTH),
+      .WIDTH     (ROW_WIDTH),
       .DEPTH     (ROWS),
-      .ADDR_WIDTH(ROW_WIDTH)
+      .ADDR_WIDTH(ROW_ADDR_WIDTH)
   ) u_ram (
       .clk       (clk),
       .enable    (ram_enable),
@@ -314,166 +344,173 @@ module pgt_lookup_stream (
       .sleep     (1'b0)
   );
 
-  // Stage 1
+  // Register each row read so that the compare starts from flops
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s1   <= 1'b0;
-      command_s1 <= 1'b0;
-      apply_s1   <= {SEARCHES{1'b0}};
-      last_s1    <= {SEARCHES{1'b0}};
+      row_loaded <= 1'b0;
     end else begin
-      valid_s1   <= scan_read;
-      command_s1 <= command_read;
-      apply_s1   <= scan_read ? (search_issuing | join_select) : {SEARCHES{1'b0}};
-      last_s1    <= scan_read ? issue_last : {SEARCHES{1'b0}};
+      row_loaded <= ram_enable && !ram_write;
     end
   end
 
   always @(posedge clk) begin
-    if (scan_read) begin
-      row_s1 <= scan_row;
+    if (row_loaded) begin
+      row_q <= ram_read_data;
     end
   end
 
-  // Stage 2, register the word so that the compare starts from flops
+  // Stage 4
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s2   <= 1'b0;
-      command_s2 <= 1'b0;
-      apply_s2   <= {SEARCHES{1'b0}};
-      last_s2    <= {SEARCHES{1'b0}};
+      valid_s4 <= 1'b0;
+      op_s4    <= OP_LOOKUP;
     end else begin
-      valid_s2   <= valid_s1;
-      command_s2 <= command_s1;
-      apply_s2   <= apply_s1;
-      last_s2    <= last_s1;
+      valid_s4 <= valid_s3;
+      op_s4    <= op_s3;
     end
   end
 
   always @(posedge clk) begin
-    if (valid_s1) begin
-      row_s2  <= row_s1;
-      word_s2 <= ram_read_data;
+    if (valid_s3) begin
+      key_s4   <= key_s3;
+      set_a_s4 <= set_a_s3;
+      set_b_s4 <= set_b_s3;
     end
   end
 
-  // Compare every entry of the row with every search key
+  // Compare the first set
+  assign word_a_s4 = set_word(row_q, set_a_s4[0]);
+
   generate
-    for (column = 0; column < COLUMNS; column = column + 1) begin : g_column
+    for (way = 0; way < PGT_STBL_WAYS; way = way + 1) begin : g_way_a
       wire [PGT_STE_WIDTH-1:0] entry;
 
-      assign entry = word_s2[column*PGT_STE_WIDTH+:PGT_STE_WIDTH];
-      assign payload_s2[column*PAYLOAD_WIDTH+:PAYLOAD_WIDTH] = entry[PAYLOAD_LSB+:PAYLOAD_WIDTH];
-
-      for (search = 0; search < SEARCHES; search = search + 1) begin : g_compare
-        assign match_s2[search*COLUMNS+column] = entry[PGT_STE_VALID] &&
-            (entry[PGT_STE_MAC_LSB+:KEY_WIDTH] == search_key[search*KEY_WIDTH+:KEY_WIDTH]);
-      end
+      assign entry = word_a_s4[way*PGT_STE_WIDTH+:PGT_STE_WIDTH];
+      assign match_a_s4[way] = entry[PGT_STE_VALID] && (entry[PGT_STE_MAC_LSB+:KEY_WIDTH] == key_s4);
+      assign invalid_a_s4[way] = !entry[PGT_STE_VALID];
     end
   endgenerate
 
-  // Stage 3
+  assign way_a_s4 = (op_s4 == PGT_TBL_OP_READ) ? command_way : first_way(match_a_s4);
+
+  // Replace one entry of the row for a write
+  always @(*) begin : build_row
+    integer entry_index;
+    new_row_s4 = row_q;
+    for (
+        entry_index = 0; entry_index < ROW_SETS * PGT_STBL_WAYS; entry_index = entry_index + 1
+    ) begin
+      if ({set_a_s4[0], command_way} == entry_index[PGT_STBL_WAY_WIDTH:0]) begin
+        new_row_s4[entry_index*PGT_STE_WIDTH+:PGT_STE_WIDTH] = command_entry;
+      end
+    end
+  end
+
+  // Stage 5
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      apply_s3 <= {SEARCHES{1'b0}};
-      last_s3  <= {SEARCHES{1'b0}};
+      valid_s5 <= 1'b0;
+      op_s5    <= OP_LOOKUP;
     end else begin
-      apply_s3 <= valid_s2 ? apply_s2 : {SEARCHES{1'b0}};
-      last_s3  <= valid_s2 ? last_s2 : {SEARCHES{1'b0}};
+      valid_s5 <= valid_s4;
+      op_s5    <= op_s4;
     end
   end
 
   always @(posedge clk) begin
-    if (valid_s2) begin
-      row_s3     <= row_s2;
-      match_s3   <= match_s2;
-      payload_s3 <= payload_s2;
+    if (valid_s4) begin
+      key_s5       <= key_s4;
+      set_a_s5     <= set_a_s4;
+      set_b_s5     <= set_b_s4;
+      hit_a_s5     <= |match_a_s4;
+      way_a_s5     <= way_a_s4;
+      entry_a_s5   <= word_a_s4[way_a_s4*PGT_STE_WIDTH+:PGT_STE_WIDTH];
+      invalid_a_s5 <= invalid_a_s4;
     end
   end
 
-  // Keep the lowest matching index of each search. The scan starts a search
-  // at any row and wraps, so the index is compared rather than the order.
+  // Compare the second set, which the row register now holds
+  assign search_s5 = (op_s5 == OP_LOOKUP) || (op_s5 == PGT_TBL_OP_FIND);
+  assign word_b_s5 = set_word(row_q, set_b_s5[0]);
+
   generate
-    for (search = 0; search < SEARCHES; search = search + 1) begin : g_result
-      wire [      COLUMNS-1:0] match;
-      reg  [ COLUMN_WIDTH-1:0] first;
-      wire [PGT_STREAM_WIDTH-1:0] index;
+    for (way = 0; way < PGT_STBL_WAYS; way = way + 1) begin : g_way_b
+      wire [PGT_STE_WIDTH-1:0] entry;
 
-      assign match = match_s3[search*COLUMNS+:COLUMNS];
-      assign index = search_index[search*PGT_STREAM_WIDTH+:PGT_STREAM_WIDTH];
-
-      always @(*) begin : select_column
-        integer column_index;
-        first = {COLUMN_WIDTH{1'b0}};
-        for (column_index = COLUMNS - 1; column_index >= 0; column_index = column_index - 1) begin
-          if (match[column_index]) begin
-            first = column_index[COLUMN_WIDTH-1:0];
-          end
-        end
-      end
-
-      assign candidate_s3[search*PGT_STREAM_WIDTH+:PGT_STREAM_WIDTH] = {row_s3, first};
-      assign candidate_payload_s3[search*PAYLOAD_WIDTH+:PAYLOAD_WIDTH] =
-          payload_s3[first*PAYLOAD_WIDTH+:PAYLOAD_WIDTH];
-      assign take_s3[search] = apply_s3[search] && (|match) &&
-          (!search_found[search] || ({row_s3, first} < index));
-      assign done_s3[search] = apply_s3[search] && last_s3[search];
-      assign result_hit_s3[search] = search_found[search] || take_s3[search];
-      assign result_payload_s3[search*PAYLOAD_WIDTH+:PAYLOAD_WIDTH] = take_s3[search] ?
-          candidate_payload_s3[search*PAYLOAD_WIDTH+:PAYLOAD_WIDTH] :
-          search_payload[search*PAYLOAD_WIDTH+:PAYLOAD_WIDTH];
-
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          search_found[search] <= 1'b0;
-        end else if (join_select[search]) begin
-          search_found[search] <= 1'b0;
-        end else if (take_s3[search]) begin
-          search_found[search] <= 1'b1;
-        end
-      end
-
-      always @(posedge clk) begin
-        if (take_s3[search]) begin
-          search_index[search*PGT_STREAM_WIDTH+:PGT_STREAM_WIDTH] <=
-              candidate_s3[search*PGT_STREAM_WIDTH+:PGT_STREAM_WIDTH];
-          search_payload[search*PAYLOAD_WIDTH+:PAYLOAD_WIDTH] <=
-              candidate_payload_s3[search*PAYLOAD_WIDTH+:PAYLOAD_WIDTH];
-        end
-      end
+      assign entry = word_b_s5[way*PGT_STE_WIDTH+:PGT_STE_WIDTH];
+      assign match_b_s5[way] = entry[PGT_STE_VALID] && (entry[PGT_STE_MAC_LSB+:KEY_WIDTH] == key_s5);
+      assign invalid_b_s5[way] = !entry[PGT_STE_VALID];
     end
   endgenerate
 
-  // Pick the search that finished, at most one per cycle
-  always @(*) begin : select_done
-    integer i;
-    done_hit_s3     = 1'b0;
-    done_payload_s3 = {PAYLOAD_WIDTH{1'b0}};
-    for (i = 0; i < SEARCHES; i = i + 1) begin
-      done_hit_s3 = done_hit_s3 | (done_s3[i] & result_hit_s3[i]);
-      done_payload_s3 = done_payload_s3 |
-          ({PAYLOAD_WIDTH{done_s3[i]}} & result_payload_s3[i*PAYLOAD_WIDTH+:PAYLOAD_WIDTH]);
-    end
-  end
+  assign way_b_s5 = first_way(match_b_s5);
+  assign hit_b_s5 = |match_b_s5;
+  assign entry_b_s5 = word_b_s5[way_b_s5*PGT_STE_WIDTH+:PGT_STE_WIDTH];
 
-  // Return the result
+  // Let the first set win, then the lower way
+  assign hit_s5 = search_s5 && (hit_a_s5 || hit_b_s5);
+  assign entry_s5 = !search_s5 ? entry_a_s5 :
+      hit_a_s5 ? entry_a_s5 : (hit_b_s5 ? entry_b_s5 : {PGT_STE_WIDTH{1'b0}});
+  assign set_s5 = (search_s5 && !hit_a_s5 && hit_b_s5) ? set_b_s5 : set_a_s5;
+  assign way_s5 = !search_s5 ? way_a_s5 :
+      hit_a_s5 ? way_a_s5 : (hit_b_s5 ? way_b_s5 : {PGT_STBL_WAY_WIDTH{1'b0}});
+
+  assign lookup_done_s5 = valid_s5 && (op_s5 == OP_LOOKUP);
+  assign command_done_s5 = valid_s5 && (op_s5 != OP_LOOKUP);
+
+  // Return the lookup result
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       stream_valid <= 1'b0;
       stream_hit   <= 1'b0;
     end else begin
-      stream_valid <= |done_s3;
-      stream_hit   <= done_hit_s3;
+      stream_valid <= lookup_done_s5;
+      stream_hit   <= lookup_done_s5 && hit_s5;
     end
   end
 
   always @(posedge clk) begin
-    if (|done_s3) begin
-      stream_payload <= done_payload_s3;
+    if (lookup_done_s5) begin
+      stream_payload <= entry_s5[PAYLOAD_LSB+:PAYLOAD_WIDTH];
     end
   end
 
   assign stream_mask   = stream_payload[0+:PGT_PORTS];
   assign stream_handle = stream_payload[PGT_PORTS+:PGT_STREAM_WIDTH];
+
+  // Answer the command
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stbl_cmd_done <= 1'b0;
+    end else begin
+      stbl_cmd_done <= command_done_s5;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      stbl_rsp_entry     <= {PGT_STE_WIDTH{1'b0}};
+      stbl_rsp_hit       <= 1'b0;
+      stbl_rsp_set       <= {PGT_STBL_SET_WIDTH{1'b0}};
+      stbl_rsp_way       <= {PGT_STBL_WAY_WIDTH{1'b0}};
+      stbl_rsp_set_a     <= {PGT_STBL_SET_WIDTH{1'b0}};
+      stbl_rsp_invalid_a <= {PGT_STBL_WAYS{1'b0}};
+      stbl_rsp_set_b     <= {PGT_STBL_SET_WIDTH{1'b0}};
+      stbl_rsp_invalid_b <= {PGT_STBL_WAYS{1'b0}};
+    end else if (command_done_s5) begin
+      stbl_rsp_entry     <= entry_s5;
+      stbl_rsp_hit       <= hit_s5;
+      stbl_rsp_set       <= set_s5;
+      stbl_rsp_way       <= way_s5;
+      stbl_rsp_set_a     <= set_a_s5;
+      stbl_rsp_invalid_a <= invalid_a_s5;
+      stbl_rsp_set_b     <= set_b_s5;
+      stbl_rsp_invalid_b <= invalid_b_s5;
+    end
+  end
+
+  // Report work in flight for the clock enable
+  assign stream_busy = clear_active | command_pending | valid_s1 | valid_s2 | valid_s3 | valid_s4 |
+      valid_s5 | stream_valid | stbl_cmd_done;
 
 endmodule

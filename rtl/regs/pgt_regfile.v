@@ -52,10 +52,18 @@ module pgt_regfile (
     // Stream table access
     output reg          stbl_cmd_valid,
     output reg  [  1:0] stbl_cmd_op,
-    output reg  [  7:0] stbl_cmd_index,
+    output reg  [  6:0] stbl_cmd_set,
+    output reg  [  1:0] stbl_cmd_way,
     output wire [ 76:0] stbl_cmd_entry,
     input  wire         stbl_cmd_done,
     input  wire [ 76:0] stbl_rsp_entry,
+    input  wire         stbl_rsp_hit,
+    input  wire [  6:0] stbl_rsp_set,
+    input  wire [  1:0] stbl_rsp_way,
+    input  wire [  6:0] stbl_rsp_set_a,
+    input  wire [  3:0] stbl_rsp_invalid_a,
+    input  wire [  6:0] stbl_rsp_set_b,
+    input  wire [  3:0] stbl_rsp_invalid_b,
 
     // FRER access
     output reg          frer_cmd_valid,
@@ -153,8 +161,8 @@ module pgt_regfile (
       PGT_REG_BANK_TIMING, PGT_REG_BANK_STATUS, PGT_REG_FRER_TICK, PGT_REG_FRER_LATENT,
       PGT_REG_FREE_CELLS, PGT_REG_FREE_DESC, PGT_REG_MIN_SLEEP, PGT_REG_ATBL_CMD,
       PGT_REG_ATBL_DATA0, PGT_REG_ATBL_DATA1, PGT_REG_ATBL_DATA2, PGT_REG_STBL_CMD,
-      PGT_REG_STBL_DATA0, PGT_REG_STBL_DATA1, PGT_REG_STBL_DATA2, PGT_REG_FRER_CMD,
-      PGT_REG_FRER_CFG, PGT_REG_FRER_STATE, PGT_REG_FRER_COUNT:
+      PGT_REG_STBL_DATA0, PGT_REG_STBL_DATA1, PGT_REG_STBL_DATA2, PGT_REG_STBL_FIND,
+      PGT_REG_FRER_CMD, PGT_REG_FRER_CFG, PGT_REG_FRER_STATE, PGT_REG_FRER_COUNT:
       global_hit = 1'b1;
       default: global_hit = 1'b0;
     endcase
@@ -201,6 +209,8 @@ module pgt_regfile (
   reg [31:0] stbl_data1_q;
   reg [31:0] stbl_data2_q;
   reg        atbl_hit_q;
+  reg        stbl_hit_q;
+  reg [31:0] stbl_find_q;
   reg [31:0] frer_cfg_q;
   reg [31:0] frer_state_q;
   reg [31:0] frer_count_q;
@@ -308,7 +318,7 @@ module pgt_regfile (
 
   wire atbl_cmd_write = write_strobe && (word_address == PGT_REG_ATBL_CMD) && (pwdata[25:24] != 2'd0);
   wire stbl_cmd_write = write_strobe && (word_address == PGT_REG_STBL_CMD) &&
-      ((pwdata[25:24] == PGT_TBL_OP_READ) || (pwdata[25:24] == PGT_TBL_OP_WRITE));
+      (pwdata[25:24] != 2'd0);
   wire frer_cmd_write = write_strobe && (word_address == PGT_REG_FRER_CMD) && (pwdata[25:24] != 2'd0);
 
   always @(posedge clk or negedge rst_n) begin
@@ -359,8 +369,11 @@ module pgt_regfile (
     if (!rst_n) begin
       stbl_cmd_valid <= 1'b0;
       stbl_cmd_op <= 2'd0;
-      stbl_cmd_index <= 8'd0;
+      stbl_cmd_set <= 7'd0;
+      stbl_cmd_way <= 2'd0;
       stbl_busy_q <= 1'b0;
+      stbl_hit_q <= 1'b0;
+      stbl_find_q <= 32'd0;
       stbl_data0_q <= 32'd0;
       stbl_data1_q <= 32'd0;
       stbl_data2_q <= 32'd0;
@@ -370,14 +383,24 @@ module pgt_regfile (
       // Start a command
       if (stbl_cmd_write) begin
         stbl_cmd_op <= pwdata[25:24];
-        stbl_cmd_index <= pwdata[7:0];
+        stbl_cmd_set <= pwdata[6:0];
+        stbl_cmd_way <= pwdata[17:16];
         stbl_busy_q <= 1'b1;
       end
 
       // Take the response
       if (stbl_cmd_done) begin
         stbl_busy_q <= 1'b0;
-        if (stbl_cmd_op == PGT_TBL_OP_READ) begin
+        if (stbl_cmd_op == PGT_TBL_OP_FIND) begin
+          stbl_find_q <= {
+            4'd0, stbl_rsp_invalid_b, 1'b0, stbl_rsp_set_b, 4'd0, stbl_rsp_invalid_a, 1'b0,
+            stbl_rsp_set_a
+          };
+        end
+        if (stbl_cmd_op != PGT_TBL_OP_WRITE) begin
+          stbl_hit_q <= stbl_rsp_hit;
+          stbl_cmd_set <= stbl_rsp_set;
+          stbl_cmd_way <= stbl_rsp_way;
           stbl_data0_q <= stbl_rsp_entry[31:0];
           stbl_data1_q <= {stbl_rsp_entry[76], 3'd0, stbl_rsp_entry[59:48], stbl_rsp_entry[47:32]};
           stbl_data2_q <= {16'd0, stbl_rsp_entry[75:68], stbl_rsp_entry[67:60]};
@@ -593,10 +616,12 @@ module pgt_regfile (
         PGT_REG_ATBL_DATA0: read_mux = atbl_data0_q;
         PGT_REG_ATBL_DATA1: read_mux = atbl_data1_q;
         PGT_REG_ATBL_DATA2: read_mux = atbl_data2_q;
-        PGT_REG_STBL_CMD: read_mux = {stbl_busy_q, 5'd0, stbl_cmd_op, 16'd0, stbl_cmd_index};
+        PGT_REG_STBL_CMD:
+        read_mux = {stbl_busy_q, stbl_hit_q, 4'd0, stbl_cmd_op, 6'd0, stbl_cmd_way, 9'd0, stbl_cmd_set};
         PGT_REG_STBL_DATA0: read_mux = stbl_data0_q;
         PGT_REG_STBL_DATA1: read_mux = stbl_data1_q;
         PGT_REG_STBL_DATA2: read_mux = stbl_data2_q;
+        PGT_REG_STBL_FIND: read_mux = stbl_find_q;
         PGT_REG_FRER_CMD:
         read_mux = {
           frer_busy_q, 5'd0, frer_cmd_op, 4'd0, frer_cmd_counter, 8'd0, frer_cmd_handle

@@ -13,8 +13,8 @@ typedef struct packed {
 } outcome_t;
 
 address_entry_t model_table[PGT_ATBL_SETS][PGT_ATBL_WAYS];
-stream_entry_t model_stream[PGT_STREAMS];
-stream_entry_t model_stream_next[PGT_STREAMS];
+stream_entry_t model_stream[PGT_STBL_SETS][PGT_STBL_WAYS];
+stream_entry_t model_stream_next[PGT_STBL_SETS][PGT_STBL_WAYS];
 bit [7:0] model_nonstream[PGT_PORTS];
 int model_learn_fails;
 int model_age_set;
@@ -32,6 +32,28 @@ function automatic bit [8:0] model_hash(bit [11:0] vid, bit [47:0] mac);
     crc = {crc[30:0], 1'b0} ^ (feedback ? 32'h04C1_1DB7 : 32'h0);
   end
   return crc[8:0];
+endfunction
+
+// Hash a key into one of its stream table sets, with the polynomial of that set
+function automatic bit [6:0] model_stream_hash(bit [11:0] vid, bit [47:0] mac,
+                                               bit [31:0] polynomial);
+  /* verilator no_inline_task */
+  bit [59:0] key = {vid, mac};
+  bit [31:0] crc = 32'hFFFF_FFFF;
+  bit        feedback;
+  for (int i = 59; i >= 0; i--) begin
+    feedback = crc[31] ^ key[i];
+    crc = {crc[30:0], 1'b0} ^ (feedback ? polynomial : 32'h0);
+  end
+  return crc[6:0];
+endfunction
+
+function automatic bit [6:0] model_set_a(bit [11:0] vid, bit [47:0] mac);
+  return model_stream_hash(vid, mac, 32'h04C1_1DB7);
+endfunction
+
+function automatic bit [6:0] model_set_b(bit [11:0] vid, bit [47:0] mac);
+  return model_stream_hash(vid, mac, 32'h1EDC_6F41);
 endfunction
 
 // Build table entries from their fields
@@ -68,9 +90,9 @@ endfunction
 // Clear everything, as a core reset does
 function automatic void model_reset();
   foreach (model_table[set, way]) model_table[set][way] = '0;
-  foreach (model_stream[index]) begin
-    model_stream[index] = '0;
-    model_stream_next[index] = '0;
+  foreach (model_stream[set, way]) begin
+    model_stream[set][way] = '0;
+    model_stream_next[set][way] = '0;
   end
   model_learn_fails = 0;
   model_age_set = 0;
@@ -115,21 +137,71 @@ function automatic void model_age_visit(int set);
   end
 endfunction
 
+// Outcome of a stream table find
+typedef struct packed {
+  bit            hit;
+  bit [6:0]      set;
+  bit [1:0]      way;
+  stream_entry_t entry;
+  bit [6:0]      set_a;
+  bit [3:0]      invalid_a;
+  bit [6:0]      set_b;
+  bit [3:0]      invalid_b;
+} stream_find_t;
+
+function automatic bit stream_has_key(stream_entry_t entry, bit [47:0] mac, bit [11:0] vid);
+  /* verilator no_inline_task */
+  return entry[PGT_STE_VALID] && entry[PGT_STE_MAC_LSB+:48] == mac && entry[PGT_STE_VID_LSB+:12] == vid;
+endfunction
+
+// Search both candidate sets, the first set's ways before the second's
+function automatic stream_find_t model_stream_find_with(bit [47:0] mac, bit [11:0] vid,
+                                                        bit use_next);
+  stream_find_t  found = '0;
+  stream_entry_t entry;
+  bit      [6:0] sets  [2];
+  found.set_a = model_set_a(vid, mac);
+  found.set_b = model_set_b(vid, mac);
+  found.set = found.set_a;
+  sets[0] = found.set_a;
+  sets[1] = found.set_b;
+  for (int way = 0; way < PGT_STBL_WAYS; way++) begin
+    entry = use_next ? model_stream_next[sets[0]][way] : model_stream[sets[0]][way];
+    found.invalid_a[way] = !entry[PGT_STE_VALID];
+    entry = use_next ? model_stream_next[sets[1]][way] : model_stream[sets[1]][way];
+    found.invalid_b[way] = !entry[PGT_STE_VALID];
+  end
+  for (int side = 0; side < 2; side++) begin
+    for (int way = 0; way < PGT_STBL_WAYS; way++) begin
+      entry = use_next ? model_stream_next[sets[side]][way] : model_stream[sets[side]][way];
+      if (stream_has_key(entry, mac, vid)) begin
+        found.hit = 1'b1;
+        found.set = sets[side];
+        found.way = 2'(way);
+        found.entry = entry;
+        return found;
+      end
+    end
+  end
+  return found;
+endfunction
+
+function automatic stream_find_t model_stream_find(bit [47:0] mac, bit [11:0] vid);
+  return model_stream_find_with(mac, vid, 1'b0);
+endfunction
+
 // Look up a destination against one version of the stream table
 function automatic outcome_t model_lookup_with(int port, bit [47:0] mac, bit [11:0] vid,
                                                bit use_next);
   outcome_t outcome = '0;
   bit [7:0] ingress = 8'(1 << port);
-  stream_entry_t stream;
+  stream_find_t stream = model_stream_find_with(mac, vid, use_next);
   int way;
-  for (int index = 0; index < PGT_STREAMS; index++) begin
-    stream = use_next ? model_stream_next[index] : model_stream[index];
-    if (stream[PGT_STE_VALID] && stream[PGT_STE_MAC_LSB+:48] == mac && stream[PGT_STE_VID_LSB+:12] == vid) begin
-      outcome.mask = stream[PGT_STE_MASK_LSB+:8];
-      outcome.stream_hit = 1'b1;
-      outcome.handle = stream[PGT_STE_HANDLE_LSB+:8];
-      return outcome;
-    end
+  if (stream.hit) begin
+    outcome.mask = stream.entry[PGT_STE_MASK_LSB+:8];
+    outcome.stream_hit = 1'b1;
+    outcome.handle = stream.entry[PGT_STE_HANDLE_LSB+:8];
+    return outcome;
   end
   way = model_find_way(mac, vid);
   if (way < 0) begin

@@ -60,10 +60,18 @@ module pgt_lookup_tb;
   logic        [        PGT_ATBL_WAY_WIDTH-1:0] atbl_rsp_way;
   logic                                         stbl_cmd_valid;
   logic        [                           1:0] stbl_cmd_op;
-  logic        [          PGT_STREAM_WIDTH-1:0] stbl_cmd_index;
+  logic        [        PGT_STBL_SET_WIDTH-1:0] stbl_cmd_set;
+  logic        [        PGT_STBL_WAY_WIDTH-1:0] stbl_cmd_way;
   logic        [             PGT_STE_WIDTH-1:0] stbl_cmd_entry;
   logic                                         stbl_cmd_done;
   logic        [             PGT_STE_WIDTH-1:0] stbl_rsp_entry;
+  logic                                         stbl_rsp_hit;
+  logic        [        PGT_STBL_SET_WIDTH-1:0] stbl_rsp_set;
+  logic        [        PGT_STBL_WAY_WIDTH-1:0] stbl_rsp_way;
+  logic        [        PGT_STBL_SET_WIDTH-1:0] stbl_rsp_set_a;
+  logic        [             PGT_STBL_WAYS-1:0] stbl_rsp_invalid_a;
+  logic        [        PGT_STBL_SET_WIDTH-1:0] stbl_rsp_set_b;
+  logic        [             PGT_STBL_WAYS-1:0] stbl_rsp_invalid_b;
   logic                                         evt_learn_fail;
   logic        [                 PGT_PORTS-1:0] evt_flooded;
   logic        [                 PGT_PORTS-1:0] evt_filtered;
@@ -98,6 +106,10 @@ module pgt_lookup_tb;
   int                                           model_age_timer;
   logic                                         age_tick;
   int                                           age_count;
+  longint                                       command_cycle;
+  bit                                           tracking;
+  key_t                                         tracked;
+  longint                                       tracked_accepts      [$];
 
   pgt_lookup dut (
       .clk               (clk),
@@ -127,10 +139,18 @@ module pgt_lookup_tb;
       .atbl_rsp_way      (atbl_rsp_way),
       .stbl_cmd_valid    (stbl_cmd_valid),
       .stbl_cmd_op       (stbl_cmd_op),
-      .stbl_cmd_index    (stbl_cmd_index),
+      .stbl_cmd_set      (stbl_cmd_set),
+      .stbl_cmd_way      (stbl_cmd_way),
       .stbl_cmd_entry    (stbl_cmd_entry),
       .stbl_cmd_done     (stbl_cmd_done),
       .stbl_rsp_entry    (stbl_rsp_entry),
+      .stbl_rsp_hit      (stbl_rsp_hit),
+      .stbl_rsp_set      (stbl_rsp_set),
+      .stbl_rsp_way      (stbl_rsp_way),
+      .stbl_rsp_set_a    (stbl_rsp_set_a),
+      .stbl_rsp_invalid_a(stbl_rsp_invalid_a),
+      .stbl_rsp_set_b    (stbl_rsp_set_b),
+      .stbl_rsp_invalid_b(stbl_rsp_invalid_b),
       .evt_learn_fail    (evt_learn_fail),
       .evt_flooded       (evt_flooded),
       .evt_filtered      (evt_filtered),
@@ -242,6 +262,8 @@ module pgt_lookup_tb;
     prediction.mac = request.mac;
     prediction.vid = request.vid;
     expected[port].push_back(prediction);
+    if (tracking && request.mac == tracked.mac && request.vid == tracked.vid)
+      tracked_accepts.push_back(cycle);
   endfunction
 
   // Drive requests, feed the model and check responses every cycle
@@ -436,22 +458,31 @@ module pgt_lookup_tb;
   endtask
 
   // Issue one stream table command and wait for its done
-  task automatic stbl_command(input bit [1:0] op, input bit [7:0] index, input stream_entry_t entry,
-                              output stream_entry_t rsp_entry);
+  task automatic stbl_command(input bit [1:0] op, input bit [6:0] set, input bit [1:0] way,
+                              input stream_entry_t entry, output stream_find_t response);
     stbl_cmd_valid <= 1'b1;
     stbl_cmd_op    <= op;
-    stbl_cmd_index <= index;
+    stbl_cmd_set   <= set;
+    stbl_cmd_way   <= way;
     stbl_cmd_entry <= entry;
+    command_cycle = cycle + 1;
     @(posedge clk);
     stbl_cmd_valid <= 1'b0;
     do @(posedge clk); while (!stbl_cmd_done);
-    rsp_entry = stbl_rsp_entry;
+    response.hit       = stbl_rsp_hit;
+    response.set       = stbl_rsp_set;
+    response.way       = stbl_rsp_way;
+    response.entry     = stbl_rsp_entry;
+    response.set_a     = stbl_rsp_set_a;
+    response.invalid_a = stbl_rsp_invalid_a;
+    response.set_b     = stbl_rsp_set_b;
+    response.invalid_b = stbl_rsp_invalid_b;
   endtask
 
   // Write a stream entry. Lookups in flight may see either version.
-  task automatic stbl_write(bit [7:0] index, stream_entry_t entry);
-    stream_entry_t rsp_entry;
-    model_stream_next[index] = entry;
+  task automatic stbl_write(bit [6:0] set, bit [1:0] way, stream_entry_t entry);
+    stream_find_t response;
+    model_stream_next[set][way] = entry;
     foreach (expected[port, position]) begin
       if (expected[port][position].count < OUTCOMES) begin
         expected[port][position].allowed[expected[port][position].count] = model_lookup_with(
@@ -460,18 +491,85 @@ module pgt_lookup_tb;
       end
     end
     stream_window = 1'b1;
-    stbl_command(PGT_TBL_OP_WRITE, index, entry, rsp_entry);
+    stbl_command(PGT_TBL_OP_WRITE, set, way, entry, response);
     stream_window = 1'b0;
-    model_stream[index] = entry;
+    model_stream[set][way] = entry;
   endtask
 
-  task automatic stbl_check(bit [7:0] index);
-    stream_entry_t rsp_entry;
-    stbl_command(PGT_TBL_OP_READ, index, '0, rsp_entry);
-    if (rsp_entry != model_stream[index]) begin
+  // Read one way back and compare it with the model
+  task automatic stbl_check(bit [6:0] set, bit [1:0] way);
+    stream_find_t response;
+    stbl_command(PGT_TBL_OP_READ, set, way, '0, response);
+    if (response.set != set || response.way != way) begin
       fail($sformatf(
-           "stream entry %0d reads %020h, model has %020h", index, rsp_entry, model_stream[index]));
+           "stream read of set %0d way %0d answered for set %0d way %0d",
+           set,
+           way,
+           response.set,
+           response.way
+           ));
     end
+    if (response.entry != model_stream[set][way]) begin
+      fail($sformatf(
+           "stream set %0d way %0d reads %020h, model has %020h",
+           set,
+           way,
+           response.entry,
+           model_stream[set][way]
+           ));
+    end
+  endtask
+
+  // Find a key in the stream table and compare every field with the model
+  task automatic stbl_check_find(key_t key);
+    stream_find_t response;
+    stream_find_t prediction = model_stream_find(key.mac, key.vid);
+    stream_entry_t probe = make_stream_entry(key.mac, key.vid, 8'h00, 8'h00, 1'b0);
+    stbl_command(PGT_TBL_OP_FIND, 7'd0, 2'd0, probe, response);
+    if (response != prediction) begin
+      fail($sformatf(
+           "stream find of %012h vid %0d: hit %0d set %0d way %0d entry %020h sets %0d/%h %0d/%h, model hit %0d set %0d way %0d entry %020h sets %0d/%h %0d/%h",
+           key.mac,
+           key.vid,
+           response.hit,
+           response.set,
+           response.way,
+           response.entry,
+           response.set_a,
+           response.invalid_a,
+           response.set_b,
+           response.invalid_b,
+           prediction.hit,
+           prediction.set,
+           prediction.way,
+           prediction.entry,
+           prediction.set_a,
+           prediction.invalid_a,
+           prediction.set_b,
+           prediction.invalid_b
+           ));
+    end
+  endtask
+
+  // Place a key as software does, in the lowest free way of its first set
+  // and else of its second
+  task automatic stbl_place(key_t key, bit [7:0] mask, bit [7:0] handle, bit valid);
+    stream_find_t  free = model_stream_find(key.mac, key.vid);
+    stream_entry_t entry = make_stream_entry(key.mac, key.vid, mask, handle, valid);
+    for (int way = 0; way < PGT_STBL_WAYS; way++) begin
+      if (free.invalid_a[way]) begin
+        stbl_write(free.set_a, 2'(way), entry);
+        return;
+      end
+    end
+    for (int way = 0; way < PGT_STBL_WAYS; way++) begin
+      if (free.invalid_b[way]) begin
+        stbl_write(free.set_b, 2'(way), entry);
+        return;
+      end
+    end
+    fail($sformatf(
+         "no free way for stream key %012h in sets %0d and %0d", key.mac, free.set_a, free.set_b));
   endtask
 
   // Set the non-stream masks of all ports
@@ -547,10 +645,14 @@ module pgt_lookup_tb;
     pool.push_back(make_key(48'h0100_5E00_0001, 12'd1));
     for (int port = 0; port < PGT_PORTS; port++) masks[port] = 8'($urandom) | 8'h0F;
     set_nonstream(masks);
-    stbl_write(8'd3, make_stream_entry(pool[0].mac, pool[0].vid, 8'hC0, 8'h21, 1'b1));
-    stbl_write(8'd77, make_stream_entry(pool[7].mac, pool[7].vid, 8'h18, 8'h22, 1'b1));
-    stbl_write(8'd200, make_stream_entry(pool[7].mac, pool[7].vid, 8'h03, 8'h23, 1'b1));
-    stbl_write(8'd5, make_stream_entry(pool[13].mac, pool[13].vid, 8'h01, 8'h24, 1'b0));
+    stbl_write(model_set_a(pool[0].vid, pool[0].mac), 2'd3, make_stream_entry(
+               pool[0].mac, pool[0].vid, 8'hC0, 8'h21, 1'b1));
+    stbl_write(model_set_b(pool[7].vid, pool[7].mac), 2'd0, make_stream_entry(
+               pool[7].mac, pool[7].vid, 8'h18, 8'h22, 1'b1));
+    stbl_write(model_set_a(pool[7].vid, pool[7].mac), 2'd1, make_stream_entry(
+               pool[7].mac, pool[7].vid, 8'h03, 8'h23, 1'b1));
+    stbl_write(model_set_a(pool[13].vid, pool[13].mac), 2'd2, make_stream_entry(
+               pool[13].mac, pool[13].vid, 8'h01, 8'h24, 1'b0));
     note($sformatf(
          "hot sets %0d %0d %0d, %0d keys", hot_sets[0], hot_sets[1], hot_sets[2], pool.size()));
 
@@ -565,6 +667,7 @@ module pgt_lookup_tb;
     note("traffic done, reading back the touched sets");
     foreach (sets_to_check[i]) atbl_check_set(9'(sets_to_check[i]));
     foreach (pool[i]) atbl_check_find(pool[i]);
+    foreach (pool[i]) stbl_check_find(pool[i]);
   endtask
 
   // One key learned from two ports in consecutive cycles
@@ -761,43 +864,185 @@ module pgt_lookup_tb;
     drain();
   endtask
 
-  // Stream entries override the address table, lowest index first
+  // Draw a key whose two candidate sets differ
+  function automatic key_t split_key(bit [11:0] vid);
+    key_t key = random_key(vid);
+    while (model_set_a(key.vid, key.mac) == model_set_b(key.vid, key.mac)) key = random_key(vid);
+    return key;
+  endfunction
+
+  // Draw a key that has a given set as one of its candidates
+  function automatic key_t key_for_stream_set(bit [6:0] set, bit [11:0] vid);
+    key_t key = random_key(vid);
+    while (model_set_a(key.vid, key.mac) != set && model_set_b(key.vid, key.mac) != set)
+      key = random_key(vid);
+    return key;
+  endfunction
+
+  // Stream entries override the address table, the first set's ways first
   task automatic test_stream();
-    key_t key = random_key(12'd9);
-    key_t other = random_key(12'd9);
+    key_t key = split_key(12'd9);
+    key_t other = split_key(12'd9);
+    key_t same;
+    key_t filler;
+    bit [6:0] set_a = model_set_a(key.vid, key.mac);
+    bit [6:0] set_b = model_set_b(key.vid, key.mac);
+    bit [6:0] other_set = model_set_a(other.vid, other.mac);
+    bit [6:0] same_set;
     bit [7:0] masks[PGT_PORTS];
     foreach (masks[port]) masks[port] = 8'h0F;
     set_nonstream(masks);
     push_request(2, 1'b1, key);
     drain();
-    stbl_write(8'd9, make_stream_entry(key.mac, key.vid, 8'h30, 8'h5A, 1'b1));
-    stbl_write(8'd200, make_stream_entry(key.mac, key.vid, 8'h0F, 8'h11, 1'b1));
-    stbl_write(8'd0, make_stream_entry(key.mac, 12'd10, 8'hFF, 8'h01, 1'b1));
-    stbl_write(8'd1, make_stream_entry(key.mac, key.vid, 8'hAA, 8'h02, 1'b0));
+    note($sformatf("key %012h vid %0d has sets %0d and %0d", key.mac, key.vid, set_a, set_b));
+    stbl_check_find(key);
+
+    // Several ways hold the key
+    stbl_write(set_b, 2'd0, make_stream_entry(key.mac, key.vid, 8'h30, 8'h5A, 1'b1));
+    lookup_now(1, key);
+    stbl_check_find(key);
+    stbl_write(set_a, 2'd2, make_stream_entry(key.mac, key.vid, 8'h0F, 8'h11, 1'b1));
+    stbl_write(set_a, 2'd0, make_stream_entry(key.mac, 12'd10, 8'hFF, 8'h01, 1'b1));
+    stbl_write(set_a, 2'd1, make_stream_entry(key.mac, key.vid, 8'hAA, 8'h02, 1'b0));
     lookup_now(1, key);
     lookup_now(2, key);
-    stbl_check(8'd9);
-    stbl_check(8'd200);
-    note("index 9 wins over index 200");
-    stbl_write(8'd9, make_stream_entry(key.mac, key.vid, 8'h30, 8'h5A, 1'b0));
+    stbl_check(set_a, 2'd2);
+    stbl_check(set_b, 2'd0);
+    stbl_check(set_a, 2'd1);
+    stbl_check_find(key);
+    note("way 2 of the first set wins over way 0 of the second");
+    stbl_write(set_a, 2'd2, make_stream_entry(key.mac, key.vid, 8'h0F, 8'h11, 1'b0));
     lookup_now(1, key);
-    stbl_write(8'd200, '0);
+    stbl_check_find(key);
+    stbl_write(set_b, 2'd0, '0);
     lookup_now(1, key);
+    stbl_check_find(key);
     note("address table answers once both are invalid");
 
+    // Both candidate sets of one key are the same set
+    same = random_key(12'd9);
+    while (model_set_a(same.vid, same.mac) != model_set_b(same.vid, same.mac))
+      same = random_key(12'd9);
+    same_set = model_set_a(same.vid, same.mac);
+    stbl_write(same_set, 2'd3, make_stream_entry(same.mac, same.vid, 8'h42, 8'h33, 1'b1));
+    stbl_write(same_set, 2'd1, make_stream_entry(same.mac, same.vid, 8'h24, 8'h34, 1'b1));
+    lookup_now(4, same);
+    stbl_check_find(same);
+    note($sformatf("key with both sets %0d answered by its lower way", same_set));
+
+    // Fill the key's sets and report their invalid ways
+    for (int way = 0; way < PGT_STBL_WAYS; way++) begin
+      if (way != 1) begin
+        filler = key_for_stream_set(set_a, 12'd11);
+        stbl_write(set_a, 2'(way), make_stream_entry(filler.mac, filler.vid, 8'h01, 8'(way), 1'b1));
+      end
+      if (way >= 2) begin
+        filler = key_for_stream_set(set_b, 12'd11);
+        stbl_write(set_b, 2'(way), make_stream_entry(filler.mac, filler.vid, 8'h02, 8'(way), 1'b1));
+      end
+    end
+    stbl_check_find(key);
+    stbl_place(key, 8'h66, 8'h77, 1'b1);
+    stbl_check_find(key);
+    lookup_now(0, key);
+    note("find gave the invalid ways of both sets, and the key went to the free one");
+
     // Rewrite an entry while lookups stream in from every port
-    stbl_write(8'd40, make_stream_entry(other.mac, other.vid, 8'h81, 8'h40, 1'b1));
+    stbl_write(other_set, 2'd1, make_stream_entry(other.mac, other.vid, 8'h81, 8'h40, 1'b1));
     for (int port = 0; port < PGT_PORTS; port++) begin
       for (int n = 0; n < 200; n++) push_request(port, 1'b0, other);
     end
     for (int n = 0; n < 60; n++) begin
       repeat ($urandom_range(8)) @(posedge clk);
-      stbl_write(8'd40, make_stream_entry(
+      stbl_write(other_set, 2'd1, make_stream_entry(
                  other.mac, other.vid, 8'($urandom), 8'($urandom), $urandom_range(3) != 0));
+      if (n % 10 == 0) stbl_check_find(other);
     end
     drain();
     note("60 rewrites under traffic, every lookup saw one whole entry");
-    stbl_check(8'd40);
+    stbl_check(other_set, 2'd1);
+  endtask
+
+  // Move keys between their two sets, with lookups of the key starting in
+  // every free cycle around the move
+  task automatic test_stream_move();
+    localparam int ROUNDS = 64;
+    localparam int WINDOW_BEFORE = 12;
+    localparam int WINDOW_AFTER = 32;
+    int write_offsets[int];
+    int clear_offsets[int];
+    key_t key;
+    key_t noise[$];
+    bit [6:0] from_set;
+    bit [6:0] to_set;
+    bit [1:0] from_way;
+    bit [1:0] to_way;
+    stream_entry_t entry;
+    longint write_cycle;
+    longint clear_cycle;
+    string missing;
+    for (int k = 0; k < 16; k++) noise.push_back(random_key(12'd3));
+    for (int round = 0; round < ROUNDS; round++) begin
+      key = split_key(12'(100 + round));
+      entry = make_stream_entry(key.mac, key.vid, 8'($urandom) | 8'h01, 8'(round), 1'b1);
+      from_set = round[0] ? model_set_b(key.vid, key.mac) : model_set_a(key.vid, key.mac);
+      to_set = round[0] ? model_set_a(key.vid, key.mac) : model_set_b(key.vid, key.mac);
+      from_way = 2'(round);
+      to_way = 2'(round >> 2);
+      stbl_write(from_set, from_way, entry);
+      drain();
+
+      // Look the key up back to back from two ports, and learn on the others
+      tracked = key;
+      tracked_accepts.delete();
+      tracking = 1'b1;
+      for (int n = 0; n < 30; n++) begin
+        push_request(0, 1'b0, key);
+        push_request(1, 1'b0, key);
+      end
+      for (int port = 2; port < PGT_PORTS; port++) begin
+        for (int n = 0; n < 8; n++)
+        push_request(port, 1'b1, noise[$urandom_range(noise.size() - 1)], $urandom_range(24));
+      end
+      repeat (WINDOW_BEFORE + round % 8) @(posedge clk);
+
+      // Write the new way, then clear the old one
+      stbl_write(to_set, to_way, entry);
+      write_cycle = command_cycle;
+      stbl_write(from_set, from_way, '0);
+      clear_cycle = command_cycle;
+      drain();
+      tracking = 1'b0;
+      foreach (tracked_accepts[i]) begin
+        write_offsets[int'(tracked_accepts[i] - write_cycle)]++;
+        clear_offsets[int'(tracked_accepts[i] - clear_cycle)]++;
+      end
+      stbl_check_find(key);
+      if (round % 8 == 7) note($sformatf("%0d moves under lookups", round + 1));
+    end
+
+    // Report the cycles around the move in which no lookup of the key started
+    missing = "";
+    for (int offset = -WINDOW_BEFORE; offset <= WINDOW_AFTER; offset++) begin
+      if (!write_offsets.exists(offset)) begin
+        missing = {missing, $sformatf(" %0d", offset)};
+        if (offset < 0) fail($sformatf("no lookup started %0d cycles before the move", -offset));
+      end
+    end
+    note($sformatf(
+         "lookups started from %0d to %0d cycles around the new-way write, none at%s",
+         -WINDOW_BEFORE,
+         WINDOW_AFTER,
+         missing
+         ));
+    missing = "";
+    for (int offset = -WINDOW_BEFORE; offset <= WINDOW_AFTER; offset++) begin
+      if (!clear_offsets.exists(offset)) begin
+        missing = {missing, $sformatf(" %0d", offset)};
+        if (offset > 4) fail($sformatf("no lookup started %0d cycles after the clear", offset));
+      end
+    end
+    note($sformatf("around the old-way clear, none at%s", missing));
   endtask
 
   // Broadcast, multicast and unknown unicast are flooded
@@ -858,7 +1103,7 @@ module pgt_lookup_tb;
     set_nonstream(masks);
     push_request(0, 1'b1, station);
     drain();
-    stbl_write(8'd17, make_stream_entry(talker.mac, talker.vid, 8'h03, 8'h17, 1'b1));
+    stbl_place(talker, 8'h03, 8'h17, 1'b1);
     for (int port = 0; port < PGT_PORTS; port++) begin
       push_request(port, 1'b0, station);
       push_request(port, 1'b0, talker);
@@ -890,8 +1135,8 @@ module pgt_lookup_tb;
     set_nonstream(masks);
     for (int k = 0; k < 64; k++) keys.push_back(random_key(12'd1));
 
-    // Lookups only, every port requesting every cycle. The stream search
-    // limits this to one lookup per row scan.
+    // Lookups only, every port requesting every cycle. The stream table
+    // limits this to one lookup every other cycle.
     for (int port = 0; port < PGT_PORTS; port++) begin
       for (int n = 0; n < WINDOW / PGT_PORTS + 200; n++)
       push_request(port, 1'b0, keys[$urandom_range(63)]);
@@ -988,7 +1233,10 @@ module pgt_lookup_tb;
     writes = 0;
     while (!ports_idle()) begin
       key_t stream_key = keys[$urandom_range(63)];
-      stbl_write(8'($urandom), make_stream_entry(
+      bit [6:0] set_a = model_set_a(stream_key.vid, stream_key.mac);
+      bit [6:0] set_b = model_set_b(stream_key.vid, stream_key.mac);
+      bit [6:0] stream_set = $urandom_range(1) ? set_b : set_a;
+      stbl_write(stream_set, 2'($urandom), make_stream_entry(
                  stream_key.mac, stream_key.vid, 8'($urandom), 8'($urandom), 1'($urandom)));
       writes++;
     end
@@ -1043,7 +1291,9 @@ module pgt_lookup_tb;
     atbl_cmd_entry = '0;
     stbl_cmd_valid = 1'b0;
     stbl_cmd_op = '0;
-    stbl_cmd_index = '0;
+    stbl_cmd_set = '0;
+    stbl_cmd_way = '0;
+    tracking = 1'b0;
     stbl_cmd_entry = '0;
     foreach (masks[port]) masks[port] = 8'hFF;
     foreach (masks[port]) model_nonstream[port] = masks[port];
@@ -1064,6 +1314,7 @@ module pgt_lookup_tb;
       "aging_order": test_aging_order();
       "apb_traffic": test_apb_traffic();
       "stream": test_stream();
+      "stream_move": test_stream_move();
       "flood": test_flood();
       "filter": test_filter();
       "nonstream": test_nonstream();

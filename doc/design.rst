@@ -158,8 +158,9 @@ two cycles after its own, so the write-back never meets a read. A command is
 done one cycle after stage 5, seven cycles after the request when the
 pipeline is free and eight when a lookup has just issued. A lookup issued
 after the command sees its result, and one issued before has read both sets
-by the time of the write. No lookup can start while a command is pending or
-in the two cycles that a write closes.
+by the time of the write. No lookup can start while a command is pending, in
+the cycle after a read or find issues, or in the two cycles after a write
+issues.
 
 After reset the unit writes zeros to all 64 words in 64 cycles, with its ready
 low, and a command waits until the clear has ended. The address table clears

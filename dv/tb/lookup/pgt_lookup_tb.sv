@@ -26,6 +26,7 @@ module pgt_lookup_tb;
     int        count;
     bit [47:0] mac;
     bit [11:0] vid;
+    longint    accepted;
   } expected_t;
 
   typedef struct {
@@ -110,6 +111,8 @@ module pgt_lookup_tb;
   bit                                           tracking;
   key_t                                         tracked;
   longint                                       tracked_accepts      [$];
+  longint                                       latency_low;
+  longint                                       latency_high;
 
   pgt_lookup dut (
       .clk               (clk),
@@ -220,6 +223,8 @@ module pgt_lookup_tb;
       return;
     end
     prediction = expected[port].pop_front();
+    if (cycle - prediction.accepted < latency_low) latency_low = cycle - prediction.accepted;
+    if (cycle - prediction.accepted > latency_high) latency_high = cycle - prediction.accepted;
     actual.mask = lkp_rsp_mask[port*8+:8];
     actual.stream_hit = lkp_rsp_stream_hit[port];
     actual.handle = actual.stream_hit ? lkp_rsp_handle[port*8+:8] : 8'h00;
@@ -261,6 +266,7 @@ module pgt_lookup_tb;
     prediction.count = stream_window ? 2 : 1;
     prediction.mac = request.mac;
     prediction.vid = request.vid;
+    prediction.accepted = cycle;
     expected[port].push_back(prediction);
     if (tracking && request.mac == tracked.mac && request.vid == tracked.vid)
       tracked_accepts.push_back(cycle);
@@ -1243,6 +1249,8 @@ module pgt_lookup_tb;
     measuring  = 1'b0;
     frame_rate = CLOCK_MHZ * measure_learns / measure_cycles;
     note($sformatf(
+         "responses %0d to %0d cycles after acceptance in all phases", latency_low, latency_high));
+    note($sformatf(
          "line rate with %0d stream writes: %0d frames in %0d cycles (%.1f Mpps), longest request wait %0d cycles",
          writes,
          measure_learns,
@@ -1279,6 +1287,8 @@ module pgt_lookup_tb;
     measure_learns = 0;
     measure_stall_cycles = 0;
     longest_wait = 0;
+    latency_low = WATCHDOG_CYCLES;
+    latency_high = 0;
     model_aging = 1'b0;
     model_age_timer = 0;
     model_reset();

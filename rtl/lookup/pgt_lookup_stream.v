@@ -56,7 +56,7 @@ module pgt_lookup_stream (
   output wire match_ready;
   input wire [KEY_WIDTH-1:0] match_key;
   input wire stbl_cmd_valid;
-  input wire [1:0] stbl_cmd_op;
+  input wire [PGT_TBL_OP_WIDTH-1:0] stbl_cmd_op;
   input wire [PGT_STBL_SET_WIDTH-1:0] stbl_cmd_set;
   input wire [PGT_STBL_WAY_WIDTH-1:0] stbl_cmd_way;
   input wire [PGT_STE_WIDTH-1:0] stbl_cmd_entry;

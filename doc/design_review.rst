@@ -192,7 +192,8 @@ such, and it is listed among the known issues of the README.
        before the next silent run long enough for LPI. The commit-time pass
        marks those entries.
      - Top-level test hold_before_silence, and the gate unit test random,
-       which checks the flag after a swap.   * - R20
+       which checks the flag after a swap.
+   * - R20
      - A 1G port enters an 800 µs silent run of the old list, and a swap is
        armed 15 µs later whose entry 0 opens a queued class. The old run is
        judged long enough for LPI, the PHY sleeps, and the frame due at the

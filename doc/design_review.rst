@@ -192,7 +192,8 @@ such, and it is listed among the known issues of the README.
        before the next silent run long enough for LPI. The commit-time pass
        marks those entries.
      - Top-level test hold_before_silence, and the gate unit test random,
-       which checks the flag after a swap.   * - R20
+       which checks the flag after a swap.
+   * - R20
      - A 1G port enters an 800 µs silent run of the old list, and a swap is
        armed 15 µs later whose entry 0 opens a queued class. The old run is
        judged long enough for LPI, the PHY sleeps, and the frame due at the
@@ -240,3 +241,15 @@ such, and it is listed among the known issues of the README.
        Specified, the cycle limit not yet built.
      - Top-level tests long_cycle_lpi, which fails and is listed, and
        all_silent.
+   * - DR-21
+     - A search reads set ``SA`` of a key that lives in ``SB``. Software then
+       moves the key, writing it into ``SA`` and clearing its way in ``SB``,
+       before the search reads ``SB``. Neither read sees the key, and the
+       frame is forwarded as a non-stream frame.
+     - high
+     - A search reads ``SA`` and ``SB`` in consecutive cycles, and the issue
+       hold keeps every table write out of that pair. Software writes the new
+       way before it clears the old one.
+     - Lookup unit test stream_move, with the stream checker's assertions
+       that no write falls between the two reads of a search and that a key
+       present throughout a lookup hits.

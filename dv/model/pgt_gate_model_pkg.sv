@@ -594,6 +594,45 @@ package pgt_gate_model_pkg;
       return 0;
     endfunction
 
+    // Classes that may start at a time, all at once, for the interface checker
+    function bit [7:0] starts(longint now);
+      pgt_gate_slot slot;
+      bit [7:0] result = 0;
+      longint nearest = NEVER;
+      if (!enabled) return 8'hFF;
+      slot = slot_near(now);
+      for (int c = 0; c < 8; c++)
+        if (!slot.gates[c] && slot.open_at[c] < nearest) nearest = slot.open_at[c];
+      for (int c = 0; c < 8; c++)
+        result[c] = slot.gates[c] || (slot.open_at[c] != NEVER && slot.open_at[c] == nearest &&
+                                      real'(slot.open_at[c] - now) <= lead_ns);
+      return result;
+    endfunction
+
+    // Unsaturated distance to each class's close, NEVER when it never closes
+    function void close_distances(longint now, output longint distance[8]);
+      pgt_gate_slot slot;
+      if (!enabled) begin
+        foreach (distance[c]) distance[c] = NEVER;
+        return;
+      end
+      slot = slot_near(now);
+      for (int c = 0; c < 8; c++) begin
+        longint close = slot.gates[c] ? slot.close_at[c] : slot.reopen_close[c];
+        distance[c] = close == NEVER ? NEVER : close > now ? close - now : 0;
+      end
+    endfunction
+
+    // Unsaturated distance to the next hold rise, 0 while hold is high
+    function longint hold_distance(longint now);
+      int i;
+      if (!enabled) return NEVER;
+      ensure(now);
+      i = span_index(holds, now);
+      if (i < 0 || holds[i].start == NEVER) return NEVER;
+      return holds[i].start > now ? holds[i].start - now : 0;
+    endfunction
+
     // Next edge of any output after now, for the wake comparator
     function longint next_edge(longint now);
       longint best = NEVER;

@@ -489,3 +489,23 @@ module pgt_tb_top;
   end
 
 endmodule
+
+// Scheduler outputs against the schedule model, in this bench only
+bind pgt_switch pgt_gate_close_chk #(
+    .UNTIL_WIDTH(PGT_UNTIL_WIDTH)
+) u_gate_close_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .ptp_time          (ptp_time),
+    .ptp_step          (ptp_step),
+    .cfg_gate_enable   (u_gate_sched.cfg_gate_enable),
+    .gcl_commit        (u_gate_sched.gcl_commit),
+    .gsc_commit_pending(u_gate_sched.gsc_commit_pending),
+    .gsc_realigning    (u_gate_sched.gsc_realigning),
+    .q_port_busy       (u_gate_sched.q_port_busy),
+    .gsc_open          (u_gate_sched.gsc_open),
+    .gsc_until_close   (u_gate_sched.gsc_until_close),
+    .gsc_until_hold    (u_gate_sched.gsc_until_hold),
+    .gsc_hold          (u_gate_sched.gsc_hold),
+    .gsc_lpi           (u_gate_sched.gsc_lpi)
+);

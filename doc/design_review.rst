@@ -240,3 +240,54 @@ such, and it is listed among the known issues of the README.
        Specified, the cycle limit not yet built.
      - Top-level tests long_cycle_lpi, which fails and is listed, and
        all_silent.
+   * - DR-19
+     - The gate scheduler slice sleeps while the switch is idle. An engine
+       that computes close times from the time base keeps the values of its
+       last clocked cycle, so a 1,518-byte frame queued 10 µs into a 15 µs
+       class 7 window of a 1G port starts and ends after the close. The same
+       happens after a step that realigns 12 µs into the entry, and after a
+       swap armed inside the entry whose new entry 0 closes the class.
+     - high
+     - Close times are 0 while every queue is empty and until the elapsed
+       time has been computed again after a queue fills. After a realignment
+       or an arming they come from the new position or the armed list before
+       any start is offered.
+     - Top-level test dr19_sleep_queue, and the gate close checker in every
+       top-level test.
+   * - DR-20
+     - With 14-bit close distances a class open for 300 µs reads the
+       saturated value for most of its window. Taken as unlimited, it lets a
+       full-size frame cross the close. Saturated once at the entry start and
+       never counted down, it stops frames about 16 µs early.
+     - high
+     - A saturated distance is taken as that many nanoseconds and counts down
+       only once the close is nearer. The largest value, 16,383 ns, exceeds
+       ``L_max + D + G`` of the longest 1G frame (12,858.7 ns).
+     - Top-level test dr20_long_window, and the gate close checker.
+   * - DR-22
+     - A 10G opening comes 700 µs after its class closed, far beyond a 14-bit
+       distance. An engine that places the opening's lead point from the
+       saturated distance evaluates the opening late, and the waiting frame
+       reaches the client more than ``G`` after the opening.
+     - medium
+     - Opening lead points are taken from the entry end in PTP time, and only
+       close and hold distances saturate.
+     - Top-level test dr22_long_closed.
+   * - DR-23
+     - After a step, an all-silent list or a silent run entered in its middle
+       is realigned from its entry. If the run's end is measured from the
+       realignment, or the all-silent list is taken as a run with an end,
+       ``lpi_req`` stays low or falls early for the rest of the run.
+     - medium
+     - Realignment takes the silent end stored with the entry, measured from
+       the entry start, and never for an all-silent list, so ``lpi_req``
+       returns when the realignment ends.
+     - Top-level test dr23_all_silent.
+   * - DR-24
+     - A list of set-gates entries has one silent entry. Silent hold rises at
+       the run's start, and with no set-and-release entry in the list nothing
+       lowers it, so no preemptable frame starts again.
+     - high
+     - Silent hold is kept apart from programmed hold and falls at the end of
+       the run, as the list outputs of the interface specification define.
+     - Top-level tests dr24_silent_hold and silent_hold.

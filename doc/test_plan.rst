@@ -683,6 +683,72 @@ specification requires.
      - Every frame against the model, both planes carry every talker frame
        with the model's numbers, FRER counters, wire intervals, hold and LPI
        edges after the step within ``G``
+   * - ``dr19_sleep_queue``
+     - 1G port 3 opens class 7 for 15 µs in a 40 µs cycle on an otherwise
+       idle switch. A 1,518-byte frame is queued 10 µs into the window. A
+       second is queued in the closed entry and the time steps 17 µs forward
+       to 12 µs into the next window. A third is queued 2 µs into a later
+       window, after a swap was armed there whose base time 10 µs into the
+       window closes class 7 for 6 µs.
+     - Each frame held for the next opening and presented within ``G`` of
+       it, no wire interval across a close
+   * - ``dr20_long_window``
+     - 1G port 5 opens class 7 for 300 µs in a 320 µs cycle, with 1,518-byte
+       express frames offered at line rate for two cycles
+     - Frame starts at most ``2 D`` apart through each window, the last frame
+       ending less than ``D`` before the close and not after it
+   * - ``dr22_long_closed``
+     - 10G port 0 keeps class 7 closed for 700 µs and opens it for 10 µs, two
+       cycles, with a 64-byte express frame waiting for each opening
+     - Both openings measured, each within ``G``
+   * - ``dr23_all_silent``
+     - 1G port 4 runs an all-silent list and 1G port 6 a list silent for 70%
+       of a 100 µs cycle, ``WAKE_LEAD`` 5 µs, ``MIN_SLEEP`` 10 µs. The time
+       steps by -393 ns and by 2,100 ns, each 35 µs into a silent run of
+       port 6, which has an express and a preemptable frame waiting for
+       every opening.
+     - LPI over 90% of three cycles on port 4 and of each silent run on port
+       6, measured in simulation time so that a run cut by a step counts as
+       it ran, openings and LPI edges within ``G``
+   * - ``dr24_silent_hold``
+     - 1G port 7 runs five set-gates entries, the third silent for 5 µs and
+       the other four open for preemptable class 0, with a 1,518-byte stream
+       of class 0
+     - A preemptable frame ends in the 20 µs open stretch after every silent
+       entry, hold edges within ``G``
+   * - ``idle_express``
+     - 64-byte express frames are queued, four each for 10G port 0 and 1G
+       port 3, into an idle switch whose class 7 gate is open, at least 6 µs
+       apart. The queue fill time is taken from the class 7 queue's
+       non-empty flag.
+     - Target 40 Tc + 3 Tp from the fill to the first beat at the client
+       (85.9 ns at 10G, 90.7 ns at 1G), no tolerance
+   * - ``wrap_silent_lpi``
+     - 1G port 2 runs a 100 µs cycle whose first (30 µs) and last (40 µs)
+       entries are silent, around a 30 µs entry with classes 7 and 0 open,
+       ``WAKE_LEAD`` 5 µs, ``MIN_SLEEP`` 10 µs, and an express and a
+       preemptable frame waiting for every opening
+     - LPI over 90% of each joined 70 µs run, openings and LPI edges within
+       ``G``
+
+The gate close checker (``dv/checkers/pgt_gate_close_chk.sv``) is bound to
+the switch in the top-level bench only. In every core cycle it takes the
+schedule model's view of each port at ``ptp_time`` and compares it with what
+the gate scheduler gives egress selection:
+
+* an open gate where the model lets the class start, counting an opening
+  from ``L_max`` before it and holding one opening at a time,
+* ``Uc`` and ``Uh`` at most 1 ns below the exact distance and never above it,
+  saturated at the largest value of their field,
+* hold and LPI evaluated two port cycles early.
+
+A value is judged only where the model holds it for 3 ns either way, and a
+port is left alone for 16 cycles after a step, a realignment, a commit or an
+enable change. A close time of 0 is accepted while the scheduler may force it
+(from the fourth idle cycle of the switch and for 10 cycles after a queue
+fills again), and ``Uh`` is not judged then. Each property reports the cycle
+in which a value first goes wrong, and the checker prints its counts at the
+end of the simulation.
 
 Gate scheduler testbench
 ------------------------

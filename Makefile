@@ -69,7 +69,7 @@ TOP_TESTS_GATE := gate_all_open guard_paused swap_close swap_wake silent_hold ho
   express_latency_mixed lpi_coverage swap_in_silence swap_hold_entry base_time_lead \
   swap_near_entry_xg step_in_commit long_cycle_lpi all_silent withdrawn_offer guard_wait_limit \
   mix_random_1 mix_random_2 dr19_sleep_queue dr20_long_window dr22_long_closed dr23_all_silent \
-  dr24_silent_hold idle_express wrap_silent_lpi
+  dr24_silent_hold idle_express wrap_silent_lpi step_back_lpi
 TOP_TESTS_FRER := frer_end_to_end frer_wrap_reset frer_replica_drop frer_timeout frer_latent \
   bad_status_then_good_twin frer_tick_bound
 TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \

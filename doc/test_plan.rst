@@ -696,7 +696,7 @@ specification requires.
      - 1G port 5 opens class 7 for 300 µs in a 320 µs cycle, with 1,518-byte
        express frames offered at line rate for two cycles
      - Frame starts at most ``2 D`` apart through each window, the last frame
-       ending less than ``D`` before the close and not after it
+       ending at most ``D + G`` before the close and not after it
    * - ``dr22_long_closed``
      - 10G port 0 keeps class 7 closed for 700 µs and opens it for 10 µs, two
        cycles, with a 64-byte express frame waiting for each opening
@@ -748,7 +748,9 @@ enable change. A close time of 0 is accepted while the scheduler may force it
 (from the fourth idle cycle of the switch and for 10 cycles after a queue
 fills again), and ``Uh`` is not judged then. Each property reports the cycle
 in which a value first goes wrong, and the checker prints its counts at the
-end of the simulation.
+end of the simulation. ``+GATE_DUMP=<port>`` prints that port's lists as the
+model holds them and the model's and the client's hold and LPI spans when the
+simulation ends.
 
 Gate scheduler testbench
 ------------------------

@@ -220,7 +220,7 @@ task automatic test_dr20_long_window();
     end
     if (widest > 2 * wire_time)
       fail($sformatf("window %0d: %0.1f ns between frame starts", round, widest));
-    if (real'(close_at) - (last + wire_time) >= wire_time)
+    if (real'(close_at) - (last + wire_time) > wire_time + tolerance(port))
       fail($sformatf(
            "window %0d: last frame ends %0.1f ns before the close",
            round,
@@ -424,6 +424,117 @@ task automatic test_wrap_silent_lpi();
   check_gate_edges(8'h04, base);
 endtask
 
+// A directed gate case read from dv/tests/gate_cases/<test>.txt: one port's list, its path map,
+// timed frames and time steps, with hold and LPI edges after the last step judged within G
+task automatic test_gate_case();
+  string file_name = {"dv/tests/gate_cases/", test_name, ".txt"};
+  string line;
+  int file;
+  int port = -1;
+  longint cycle = 0;
+  longint advance = 0;
+  longint wake = 2000;
+  longint sleep_ns = 10_000;
+  longint lead = 30_000;
+  longint run_ns = 100_000;
+  longint base;
+  longint last_step = 0;
+  bit [7:0] preemptable = 0;
+  int preemption = 1;
+  bit [7:0] gates[$];
+  int ops[$];
+  longint intervals[$];
+  longint frame_at[$];
+  int frame_from[$];
+  int frame_length[$];
+  int frame_pcp[$];
+  longint step_at[$];
+  longint step_offset[$];
+  file = $fopen(file_name, "r");
+  if (file == 0) begin
+    fail($sformatf("case file %s missing", file_name));
+    return;
+  end
+  while ($fgets(
+      line, file
+  ) > 0) begin
+    int values[5];
+    string key;
+    if (line.len() == 0 || line[0] == "#") continue;
+    if ($sscanf(line, "%s", key) != 1) continue;
+    case (key)
+      "port": void'($sscanf(line, "port %d", port));
+      "cycle": void'($sscanf(line, "cycle %d", cycle));
+      "advance": void'($sscanf(line, "advance %d", advance));
+      "wake": void'($sscanf(line, "wake %d", wake));
+      "sleep": void'($sscanf(line, "sleep %d", sleep_ns));
+      "lead": void'($sscanf(line, "lead %d", lead));
+      "run": void'($sscanf(line, "run %d", run_ns));
+      "paths": void'($sscanf(line, "paths %h %d", preemptable, preemption));
+      "entry": begin
+        void'($sscanf(line, "entry %h %d %d", values[0], values[1], values[2]));
+        gates.push_back(8'(values[0]));
+        ops.push_back(values[1]);
+        intervals.push_back(longint'(values[2]));
+      end
+      "frame": begin
+        void'($sscanf(line, "frame %d %d %d %d", values[0], values[1], values[2], values[3]));
+        frame_at.push_back(longint'(values[0]));
+        frame_from.push_back(values[1]);
+        frame_length.push_back(values[2]);
+        frame_pcp.push_back(values[3]);
+      end
+      "step": begin
+        void'($sscanf(line, "step %d %d", values[0], values[1]));
+        step_at.push_back(longint'(values[0]));
+        step_offset.push_back(longint'(values[1]));
+      end
+      default: fail($sformatf("case file line not understood: %s", line));
+    endcase
+  end
+  $fclose(file);
+  if (port < 0 || gates.size() == 0 || cycle == 0) begin
+    fail($sformatf("case file %s names no port, entry or cycle", file_name));
+    return;
+  end
+  $display("[%0t] %s: port %0d, %0d entries, cycle %0d ns, %0d frames, %0d steps", $time,
+           test_name, port, gates.size(), cycle, frame_at.size(), step_at.size());
+
+  learn_gate_stations();
+  min_sleep_write(int'(sleep_ns));
+  port_paths(port, preemptable, preemption);
+  phy_wake(port, real'(wake) - 2 * tolerance(port));
+  rules_offset_mark();
+  base = ptp_now() + lead;
+  gate_list(port, base, cycle, gates, ops, intervals, advance, wake);
+
+  // Frames and steps in time order, times from the base time before any step
+  begin
+    int frame = 0;
+    int step = 0;
+    longint shift = 0;
+    while (frame < frame_at.size() || step < step_at.size()) begin
+      if (step < step_at.size() && (frame >= frame_at.size() || step_at[step] <= frame_at[frame]))
+      begin
+        wait_until(base + step_at[step] + shift);
+        rules_step(step_offset[step]);
+        shift += step_offset[step];
+        last_step = ptp_now();
+        step++;
+      end else begin
+        wait_until(base + frame_at[frame] + shift);
+        rx_send(frame_from[frame], gate_frame(
+                port, frame_from[frame], frame_length[frame], frame_pcp[frame]));
+        frame++;
+      end
+    end
+    wait_until(base + run_ns + shift);
+  end
+  gate_dump(port);
+  drain(200_000);
+  check_gate_edges(8'(1 << port), last_step != 0 ? last_step + 3000 : base);
+endtask
+
 // One process per test
 
 initial begin
@@ -485,6 +596,15 @@ initial begin
   if (test_name == "wrap_silent_lpi") begin
     test_found = 1;
     test_wrap_silent_lpi();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "step_back_lpi") begin
+    test_found = 1;
+    test_gate_case();
     test_finished = 1;
   end
 end

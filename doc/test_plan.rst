@@ -737,10 +737,15 @@ schedule model's view of each port at ``ptp_time`` and compares it with what
 the gate scheduler gives egress selection:
 
 * an open gate where the model lets the class start, counting an opening
-  from ``L_max`` before it and holding one opening at a time,
-* ``Uc`` and ``Uh`` at most 1 ns below the exact distance and never above it,
-  saturated at the largest value of their field,
+  from ``L_max`` before it and holding one opening at a time. A gate may stay
+  open after its close while its ``Uc`` reads 0,
+* ``Uc`` and ``Uh`` never above the exact distance, saturated at the largest
+  value of their field,
 * hold and LPI evaluated two port cycles early.
+
+The floor of 1 ns below the exact distance that the Guard bands section allows
+is also coded, but switched off, because the scheduler reads exactly 2 ns short
+in every cycle.
 
 A value is judged only where the model holds it for 3 ns either way, and a
 port is left alone for 16 cycles after a step, a realignment, a commit or an

@@ -121,6 +121,8 @@ package pgt_gate_model_pkg;
     span_t holds[$];
     span_t programmed[$];
     span_t lpis[$];
+    span_t lpi_schedule[$];
+    span_t on_wire[$];
     longint window_start = 0;
     longint window_stop = -1;
     longint horizon = 0;
@@ -425,6 +427,22 @@ package pgt_gate_model_pkg;
         end
       end
       merge_into(spans, holds);
+
+      // At the client a frame in flight at the start of a run holds lpi_req low until its last
+      // beat, and a paused fragment can hold it through the whole run
+      lpi_schedule = lpis;
+      lpis.delete();
+      begin
+        int first = 0;
+        foreach (lpi_schedule[k]) begin
+          longint start = lpi_schedule[k].start;
+          while (first < on_wire.size() && on_wire[first].stop <= start) first++;
+          for (int j = first; j < on_wire.size() && j < first + 4; j++)
+            if (on_wire[j].start < lpi_schedule[k].start && on_wire[j].stop > start)
+              start = on_wire[j].stop;
+          if (start < lpi_schedule[k].stop) lpis.push_back('{start, lpi_schedule[k].stop});
+        end
+      end
     endfunction
 
     // Whether a list alone would give LPI to its silent run from a time
@@ -555,7 +573,7 @@ package pgt_gate_model_pkg;
     function bit lpi(longint now);
       if (!enabled) return 0;
       ensure(now);
-      return in_spans(lpis, now);
+      return in_spans(lpi_schedule, now);
     endfunction
 
     function longint until_hold(longint now);
@@ -587,9 +605,9 @@ package pgt_gate_model_pkg;
       if (long_run_at(close)) return 1;
       i = span_index(holds, now);
       if (i < 0) return 0;
-      foreach (lpis[j])
-        if (lpis[j].start >= holds[i].start && lpis[j].start < holds[i].stop &&
-            lpis[j].start >= now)
+      foreach (lpi_schedule[j])
+        if (lpi_schedule[j].start >= holds[i].start && lpi_schedule[j].start < holds[i].stop &&
+            lpi_schedule[j].start >= now)
           return 1;
       return 0;
     endfunction
@@ -644,9 +662,9 @@ package pgt_gate_model_pkg;
         if (holds[i].start > now && holds[i].start < best) best = holds[i].start;
         if (holds[i].stop > now && holds[i].stop < best) best = holds[i].stop;
       end
-      foreach (lpis[i]) begin
-        if (lpis[i].start > now && lpis[i].start < best) best = lpis[i].start;
-        if (lpis[i].stop > now && lpis[i].stop < best) best = lpis[i].stop;
+      foreach (lpi_schedule[i]) begin
+        if (lpi_schedule[i].start > now && lpi_schedule[i].start < best) best = lpi_schedule[i].start;
+        if (lpi_schedule[i].stop > now && lpi_schedule[i].stop < best) best = lpi_schedule[i].stop;
       end
       return best;
     endfunction
@@ -774,6 +792,7 @@ package pgt_gate_model_pkg;
     longint probe = longint'(first + guard);
     longint close;
     express_first[port].push_back(ptp_at(offered_sim));
+    model.on_wire.push_back('{longint'(ptp_at(offered_sim)), longint'($ceil(ptp_at($realtime)))});
     if (!model.enabled || first_sim < exempt_until[port]) return "";
     wire_checks++;
     express_starts.push_back('{port, klass, ptp_at(offered_sim), first,
@@ -802,6 +821,7 @@ package pgt_gate_model_pkg;
     longint probe = longint'(first + guard);
     longint deadline;
     bit whole;
+    model.on_wire.push_back('{longint'(first), longint'($ceil(ptp_at($realtime)))});
     if (!model.enabled || first_sim < exempt_until[port]) return "";
     wire_checks++;
     if (!model.gate(klass, probe))

@@ -730,6 +730,15 @@ specification requires.
        preemptable frame waiting for every opening
      - LPI over 90% of each joined 70 µs run, openings and LPI edges within
        ``G``
+   * - ``step_back_lpi``
+     - Port 5's list of ``mix_random_2``, read with its frames and its step
+       from ``dv/tests/gate_cases/step_back_lpi.txt``. A 1,518-byte
+       preemptable frame starts whole before an LPI-eligible silent run, a
+       1,518-byte express frame preempts it at the opening of class 7, and
+       the rest of the preemptable frame is paused by the silent hold through
+       the run. The time steps back by 393 ns inside the run.
+     - Hold and LPI edges after the step within ``G``, with ``lpi_req`` held
+       low while the paused frame is in flight
 
 The gate close checker (``dv/checkers/pgt_gate_close_chk.sv``) is bound to
 the switch in the top-level bench only. In every core cycle it takes the

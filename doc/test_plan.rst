@@ -492,7 +492,10 @@ judged. Violations count as client rule violations, so they fail any test.
 
 At the end of each gate test, every hold and LPI edge at the clients is
 compared with the model's schedule, and the first express frame waiting for each
-opening is timed from the opening. The test prints one line with the worst
+opening is timed from the opening. The model's LPI at the clients rises only
+after the last beat of a frame that was on either client at the start of the
+run, because such a frame keeps ``lpi_req`` low, and a paused fragment can keep
+it low through a whole run. The test prints one line with the worst
 figures. The gate tests take their frames from the ``gate`` list that
 ``gen_frames.py`` builds with scapy. Phase 0 of the list teaches the stations,
 phase 1 holds a pool of tagged frames (VID 1) for every source, destination,

@@ -75,7 +75,10 @@ TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge
   edge_gate mixed ets ets_wrap ets_step gate_regs gate_quick apb_wake cmd_reset \
   apb_work_after_access first_event_after_reset disabled_ports_sleep ets_after_reset \
   ets_without_access
-TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER)
+TOP_TESTS_STREAM := stream_fill stream_move_traffic stream_capacity stream_reset_cmd \
+  stream_move_offsets stream_rate
+TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER) \
+  $(TOP_TESTS_STREAM)
 
 .PHONY: all check lint elab test test-units test-bench test-one mutants formal coverage model synth pnr netlist-check netlist-test clean
 all: check

@@ -429,6 +429,61 @@ Tests
      - ``irq`` high in each idle gap while a record is held, each record
        read in order with stamps within 7 ns of ``ptp_time`` at the first
        beats, ``irq`` low once all are read
+   * - ``stream_fill``
+     - 256 random keys with random masks and handles placed by the stream
+       table driver, which computes both candidate sets, finds the key and
+       reads ``STBL_FIND``, writes a free way of the emptier set and, when
+       both are full, moves entries to their other set (bucketed cuckoo
+       placement, at most 4 moves and 64 sets searched, each move written
+       to its new way before the old way is cleared). Every non-stream mask
+       is 0, so a frame that misses the stream table is dropped. One
+       tagged frame per key from ports 2 to 5.
+     - Every find and every read (command word, data, ``STBL_FIND``) equal
+       to the model's table, all 512 ways read back, each frame forwarded
+       by its entry's mask
+   * - ``stream_move_traffic``
+     - 64-byte frames at line rate for 60 µs (``+STREAM_TRAFFIC_NS``) on
+       ports 0 and 1 (three keys each) and 2 to 4 (two keys each), each
+       egress port fed by one sender, while the driver moves every key to
+       its other set and back in turn. Port 1 sends R-tagged frames to a
+       recovering handle with every eighth number repeated, and ports 2 and
+       3 send to generating handles.
+     - No frame misses its key: each reaches its mask with the R-tag and
+       number of its handle, duplicates are discarded, and the FRER
+       counters of the five handles match the model
+   * - ``stream_capacity``
+     - 150 background keys, then keys found by searching the CRCs whose
+       both sets lie in set 17, in sets 40 and 41, and in sets 90 to 92,
+       one more than four per set
+     - The driver places a key exactly when the capacity rule allows it
+       over every subset of the chosen sets, reports no room otherwise and
+       writes nothing then. The table reads back as the model's, every
+       placed key is found and forwarded, and frames to refused keys are
+       dropped.
+   * - ``stream_reset_cmd``
+     - Three rounds of 42 keys placed, then a write, a find or a read cut
+       by a core reset 0, 1 or 3 cycles after it, with a find or a read
+       whose access phase falls in the first core cycle after the release.
+       The find looks for the all-zero key (the reset clears the data
+       registers), and the read targets a key whose set A is set 127, both
+       placed before the reset.
+     - The first command stays busy until the background clear has ended,
+       then misses or reads zeros, with ``STBL_FIND`` giving every way
+       free. All 512 ways read zero after each reset, new keys placed
+       after it are forwarded, and keys from before it are dropped.
+   * - ``stream_move_offsets``
+     - A key with two distinct sets moved from one to the other and back,
+       with a 64-byte frame to it from port 0 whose first beat lies 40 core
+       cycles before to 120 cycles after (``+STREAM_OFFSET_LAST``) the
+       start of each move, in steps of one core cycle, so that the frame's
+       lookup meets every cycle around the write and the clear
+     - Every frame forwarded to port 1 with its generated number
+   * - ``stream_rate``
+     - The ``rate`` test, with 48 stream keys of unrelated VIDs moved,
+       removed and placed again by the driver throughout the measurement
+       window
+     - As for ``rate``, at least 38.7 Mpps with every offered frame
+       forwarded, and at least one stream table write in the window
 
 The ports return their reserve cells within 512 core cycles of the disabling
 write, in an order that the reference model does not follow. A bank that

@@ -23,6 +23,12 @@ package pgt_model_pkg;
     bit        valid;
   } stream_entry_t;
 
+  // Stream table shape and the polynomials of its two candidate sets
+  localparam int STREAM_SETS = 128;
+  localparam int STREAM_WAYS = 4;
+  localparam bit [31:0] STREAM_POLY_A = 32'h04C1_1DB7;
+  localparam bit [31:0] STREAM_POLY_B = 32'h1EDC_6F41;
+
   typedef struct {
     bit        generate_seq;
     bit        recover;
@@ -93,7 +99,7 @@ package pgt_model_pkg;
 
   // Tables and state
   address_entry_t atbl[512][4];
-  stream_entry_t stbl[256];
+  stream_entry_t stbl[STREAM_SETS][STREAM_WAYS];
   frer_state_t frer[256];
   bit [31:0] learn_fail;
   bit [31:0] counters[8][PGT_CNT_PER_PORT];
@@ -168,6 +174,58 @@ package pgt_model_pkg;
     return int'(crc[8:0]);
   endfunction
 
+  // Stream table candidate sets, the same CRC steps with either polynomial
+  function automatic bit [31:0] stream_crc(bit [11:0] vid, bit [47:0] mac, bit [31:0] poly);
+    bit [59:0] key = {vid, mac};
+    bit [31:0] crc = 32'hFFFF_FFFF;
+    for (int k = 59; k >= 0; k--) begin
+      bit feedback = crc[31] ^ key[k];
+      crc = {crc[30:0], 1'b0} ^ (feedback ? poly : 32'h0);
+    end
+    return crc;
+  endfunction
+
+  function automatic int stream_set_a(bit [11:0] vid, bit [47:0] mac);
+    bit [31:0] crc = stream_crc(vid, mac, STREAM_POLY_A);
+    return int'(crc[6:0]);
+  endfunction
+
+  function automatic int stream_set_b(bit [11:0] vid, bit [47:0] mac);
+    bit [31:0] crc = stream_crc(vid, mac, STREAM_POLY_B);
+    return int'(crc[6:0]);
+  endfunction
+
+  // Winning way of a key, lowest way of SA and then of SB, as set * 4 + way or -1
+  function automatic int stream_search(bit [11:0] vid, bit [47:0] mac);
+    int sets[2];
+    sets[0] = stream_set_a(vid, mac);
+    sets[1] = stream_set_b(vid, mac);
+    foreach (sets[i])
+      for (int w = 0; w < STREAM_WAYS; w++) begin
+        stream_entry_t entry = stbl[sets[i]][w];
+        if (entry.valid && entry.mac == mac && entry.vid == vid) return sets[i] * STREAM_WAYS + w;
+      end
+    return -1;
+  endfunction
+
+  function automatic stream_entry_t stream_at(int location);
+    return stbl[location/STREAM_WAYS][location%STREAM_WAYS];
+  endfunction
+
+  // Invalid ways of one set, bit w for way w
+  function automatic bit [3:0] stream_free_ways(int set);
+    bit [3:0] free = 0;
+    for (int w = 0; w < STREAM_WAYS; w++) free[w] = !stbl[set][w].valid;
+    return free;
+  endfunction
+
+  // Self-check of both candidate sets against the worked example
+  function automatic bit stream_selftest();
+    return stream_crc(12'd1, 48'h0011_2233_4455, STREAM_POLY_A) == 32'hAAF9_36F0 &&
+        stream_crc(12'd1, 48'h0011_2233_4455, STREAM_POLY_B) == 32'hB950_2E8B &&
+        stream_set_a(12'd1, 48'h0011_2233_4455) == 112 && stream_set_b(12'd1, 48'h0011_2233_4455) == 11;
+  endfunction
+
   // Reset values at core reset
   function automatic void core_reset(bit [1:0] new_strap);
     bit zone = new_strap[1];
@@ -200,10 +258,8 @@ package pgt_model_pkg;
       queued[q].delete();
     end
     for (int s = 0; s < 512; s++) for (int w = 0; w < 4; w++) atbl[s][w] = '{default: 0};
-    for (int i = 0; i < 256; i++) begin
-      stbl[i] = '{default: 0};
-      frer[i] = frer_reset_state();
-    end
+    for (int s = 0; s < STREAM_SETS; s++) for (int w = 0; w < STREAM_WAYS; w++) stbl[s][w] = '{default: 0};
+    for (int i = 0; i < 256; i++) frer[i] = frer_reset_state();
     free_cells = PGT_CELLS;
     free_desc = PGT_DESCRIPTORS;
   endfunction
@@ -270,7 +326,7 @@ package pgt_model_pkg;
       entry.valid = stbl_data[1][31];
       entry.mask = stbl_data[2][7:0];
       entry.handle = stbl_data[2][15:8];
-      stbl[value[7:0]] = entry;
+      stbl[value[6:0]][value[17:16]] = entry;
     end else if (address == PGT_REG_FRER_CMD) begin
       int handle = int'(value[7:0]);
       if (value[25:24] == 2'd2) frer_configure(frer[handle], frer_cfg_reg);
@@ -477,13 +533,8 @@ package pgt_model_pkg;
   // Destination lookup, returns the mask and the stream entry found
   function automatic bit [7:0] lookup(int port, bit [11:0] vid, bit [47:0] mac, output int stream);
     int set;
-    stream = -1;
-    for (int i = 0; i < 256; i++) begin
-      if (stbl[i].valid && stbl[i].mac == mac && stbl[i].vid == vid) begin
-        stream = i;
-        return stbl[i].mask;
-      end
-    end
+    stream = stream_search(vid, mac);
+    if (stream >= 0) return stream_at(stream).mask;
     set = set_index(vid, mac);
     for (int w = 0; w < 4; w++) begin
       if (atbl[set][w].valid && atbl[set][w].mac == mac && atbl[set][w].vid == vid) begin
@@ -598,7 +649,7 @@ package pgt_model_pkg;
     offset = rtag_offset(frame);
     if (offset >= 0) seq = half_at(frame, offset + 4);
     if (stream >= 0) begin
-      int handle = stbl[stream].handle;
+      int handle = stream_at(stream).handle;
       frer_verdict_t verdict = frer_commit(frer[handle], offset >= 0, seq);
       if (trace && verdict != FRER_BYPASS)
         $display("[%0t] model: frame %0d handle %0d number %0d %s", $time, frame.id, handle, seq,

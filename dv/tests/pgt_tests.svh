@@ -227,19 +227,11 @@ task automatic all_backpressure(int percent);
   for (int port = 0; port < 8; port++) tx_backpressure(port, percent);
 endtask
 
-// Program one stream entry
-task automatic stream_write(int index, bit [47:0] mac, bit [11:0] vid, bit [7:0] mask,
-                            bit [7:0] handle);
-  logic [31:0] value;
-  reg_write(PGT_REG_STBL_DATA0, mac[31:0]);
-  reg_write(PGT_REG_STBL_DATA1, {1'b1, 3'd0, vid, mac[47:32]});
-  reg_write(PGT_REG_STBL_DATA2, {16'd0, handle, mask});
-  reg_write(PGT_REG_STBL_CMD, {6'd0, PGT_TBL_OP_WRITE, 16'd0, 8'(index)});
-  for (int i = 0; i < 100; i++) begin
-    reg_read(PGT_REG_STBL_CMD, value);
-    if (!value[31]) break;
-  end
-  if (value[31]) fail("stream table write stays busy");
+// Place one stream entry through the stream table driver
+task automatic stream_write(bit [47:0] mac, bit [11:0] vid, bit [7:0] mask, bit [7:0] handle);
+  bit placed;
+  stream_place(mac, vid, mask, handle, placed);
+  if (!placed) fail($sformatf("no room in the stream table for DA %012x VID %0d", mac, vid));
 endtask
 
 task automatic frer_command(int handle, int operation, int select, output logic [31:0] count);
@@ -797,8 +789,8 @@ task automatic test_rtag();
   learn_stations();
 
   // Talker stream to both planes, listener stream from them
-  stream_write(0, 48'h0180_C200_1000, 12'd10, 8'h03, 8'd1);
-  stream_write(1, 48'h0180_C200_1001, 12'd10, 8'h20, 8'd2);
+  stream_write(48'h0180_C200_1000, 12'd10, 8'h03, 8'd1);
+  stream_write(48'h0180_C200_1001, 12'd10, 8'h20, 8'd2);
   reg_write(PGT_REG_FRER_CFG, 32'h0000_0001);
   frer_command(1, 2, 0, value);
   reg_write(PGT_REG_FRER_CFG, {16'd0, 3'd0, 5'd7, 6'd0, 2'b10});
@@ -1070,6 +1062,8 @@ endtask
 // Table and FRER commands through their data registers
 task automatic check_commands();
   logic [31:0] value;
+  int stream_location;
+  bit stream_removed;
   int set = pgt_model_pkg::set_index(12'd7, 48'h0200_0000_7777);
   $display("[%0t] %s: table and FRER commands", $time, test_name);
 
@@ -1103,17 +1097,18 @@ task automatic check_commands();
   for (int i = 0; i < 3; i++)
     reg_check(PGT_REG_ATBL_DATA0 + 16'(4 * i), 32'h0, 32'hFFFF_FFFF, "ATBL data after a miss");
 
-  // Stream table write and read
-  stream_write(200, 48'h0180_C200_3000, 12'd30, 8'hA5, 8'd77);
+  // Stream table placement, a read of the way found and the removal
+  stream_write(48'h0180_C200_3000, 12'd30, 8'hA5, 8'd77);
+  stream_location = pgt_model_pkg::stream_search(12'd30, 48'h0180_C200_3000);
   for (int i = 0; i < 3; i++) reg_write(PGT_REG_STBL_DATA0 + 16'(4 * i), 32'h0);
-  reg_write(PGT_REG_STBL_CMD, {6'd0, PGT_TBL_OP_READ, 16'd0, 8'd200});
+  reg_write(PGT_REG_STBL_CMD, stream_command_word(PGT_TBL_OP_READ, stream_location / 4,
+                                                  stream_location % 4));
   wait_command(PGT_REG_STBL_CMD);
   reg_check(PGT_REG_STBL_DATA0, 32'hC200_3000, 32'hFFFF_FFFF, "STBL_DATA0 read");
   reg_check(PGT_REG_STBL_DATA1, {1'b1, 3'd0, 12'd30, 16'h0180}, 32'hFFFF_FFFF, "STBL_DATA1 read");
   reg_check(PGT_REG_STBL_DATA2, {16'd0, 8'd77, 8'hA5}, 32'hFFFF_FFFF, "STBL_DATA2 read");
-  for (int i = 0; i < 3; i++) reg_write(PGT_REG_STBL_DATA0 + 16'(4 * i), 32'h0);
-  reg_write(PGT_REG_STBL_CMD, {6'd0, PGT_TBL_OP_WRITE, 16'd0, 8'd200});
-  wait_command(PGT_REG_STBL_CMD);
+  stream_remove(48'h0180_C200_3000, 12'd30, stream_removed);
+  if (!stream_removed) fail("stream entry missing at its removal");
 
   // FRER configuration, state and the counter selects
   reg_write(PGT_REG_FRER_CFG, 32'h1234_1703);

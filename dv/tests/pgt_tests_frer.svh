@@ -40,13 +40,13 @@ endtask
 
 // Talker stream from edge port 2 to both planes with generation
 task automatic setup_talker();
-  stream_write(0, FRER_TALKER_DA, FRER_VID, 8'h03, 8'(FRER_TALKER));
+  stream_write(FRER_TALKER_DA, FRER_VID, 8'h03, 8'(FRER_TALKER));
   frer_configure(FRER_TALKER, 1, 0);
 endtask
 
 // Listener stream from both planes to edge port 5 with recovery
 task automatic setup_listener(int history = 8, int timeout = 0);
-  stream_write(0, FRER_TALKER_DA, FRER_VID, 8'(1 << FRER_EDGE), 8'(FRER_LISTENER));
+  stream_write(FRER_TALKER_DA, FRER_VID, 8'(1 << FRER_EDGE), 8'(FRER_LISTENER));
   frer_configure(FRER_LISTENER, 0, 1, history, timeout);
 endtask
 

@@ -1282,6 +1282,8 @@ task automatic test_apb_work_after_access();
   int gaps[5] = '{2, 7, 30, 200, 1000};
   logic [31:0] value;
   int set = pgt_model_pkg::set_index(12'd9, 48'h0200_0000_5A5A);
+  logic [31:0] stream_write_command = stream_command_word(
+      PGT_TBL_OP_WRITE, pgt_model_pkg::stream_set_a(12'd40, 48'h0180_C200_4000), 3);
 
   // Nothing pending: no traffic has run, so no timestamp record waits
   reg_check(PGT_REG_IRQ_STATUS, 32'h0, 32'hFF, "no timestamp record waiting");
@@ -1334,10 +1336,11 @@ task automatic test_apb_work_after_access();
   reg_write(PGT_REG_STBL_DATA0, 32'hC200_4000);
   reg_write(PGT_REG_STBL_DATA1, {1'b1, 3'd0, 12'd40, 16'h0180});
   reg_write(PGT_REG_STBL_DATA2, {16'd0, 8'd12, 8'h30});
-  reg_write(PGT_REG_STBL_CMD, {6'd0, PGT_TBL_OP_WRITE, 16'd0, 8'd250});
+  reg_write(PGT_REG_STBL_CMD, stream_write_command);
   power_regfile_idle(1000, "a stream table write");
   for (int i = 0; i < 3; i++) reg_write(PGT_REG_STBL_DATA0 + 16'(4 * i), 32'h0);
-  reg_write(PGT_REG_STBL_CMD, {6'd0, PGT_TBL_OP_READ, 16'd0, 8'd250});
+  reg_write(PGT_REG_STBL_CMD, {stream_write_command[31:26], PGT_TBL_OP_READ,
+                               stream_write_command[23:0]});
   power_regfile_idle(1000, "a stream table read");
   reg_check(PGT_REG_STBL_DATA1, {1'b1, 3'd0, 12'd40, 16'h0180}, 32'hFFFF_FFFF,
             "STBL_DATA1 loaded by the read");
@@ -1346,7 +1349,7 @@ task automatic test_apb_work_after_access();
 
   // Remove the stream entry again
   for (int i = 0; i < 3; i++) reg_write(PGT_REG_STBL_DATA0 + 16'(4 * i), 32'h0);
-  reg_write(PGT_REG_STBL_CMD, {6'd0, PGT_TBL_OP_WRITE, 16'd0, 8'd250});
+  reg_write(PGT_REG_STBL_CMD, stream_write_command);
   power_command_wait(PGT_REG_STBL_CMD, "stream table clear");
   power_apb_watch = 0;
   $display("[%0t] %s: %0d setup and %0d access cycles found the register file enable low", $time,

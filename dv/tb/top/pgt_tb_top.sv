@@ -476,6 +476,7 @@ module pgt_tb_top;
   `include "pgt_tests_gate.svh"
   `include "pgt_tests_frer.svh"
   `include "pgt_tests_power.svh"
+  `include "pgt_tests_stream.svh"
 
   initial begin
     int seed;

@@ -1,6 +1,5 @@
 // Top-level tests: stream table
 
-localparam bit [15:0] STREAM_FIND_REG = 16'h0230;
 localparam int STREAM_POLL_LIMIT = 1000;
 localparam int STREAM_MAX_MOVES = 4;
 localparam int STREAM_MAX_SETS = 64;
@@ -108,7 +107,7 @@ task automatic stream_find(bit [11:0] vid, bit [47:0] mac, output stream_found_t
   found.set = int'(value[6:0]);
   found.way = int'(value[17:16]);
   stream_unload(found.entry);
-  reg_read(STREAM_FIND_REG, sets);
+  reg_read(PGT_REG_STBL_FIND, sets);
   found.set_a = int'(sets[6:0]);
   found.free_a = sets[11:8];
   found.set_b = int'(sets[22:16]);
@@ -716,7 +715,7 @@ task automatic test_stream_reset_cmd();
       stream_unload(entry);
       if (!stream_same(entry, '{default: 0}))
         fail($sformatf("first find after the reset loads %s", stream_entry_text(entry)));
-      reg_read(STREAM_FIND_REG, sets);
+      reg_read(PGT_REG_STBL_FIND, sets);
       if (sets !== {4'd0, 4'hF, 1'b0, 7'(zero_set_b), 4'd0, 4'hF, 1'b0, 7'(zero_set)})
         fail($sformatf("STBL_FIND reads %08x after the first find, expected every way free",
                        sets));

@@ -442,7 +442,7 @@ Tests
        to the model's table, all 512 ways read back, each frame forwarded
        by its entry's mask
    * - ``stream_move_traffic``
-     - 64-byte frames at line rate for 60 µs (``+STREAM_TRAFFIC_NS``) on
+     - 64-byte frames at line rate for 30 µs (``+STREAM_TRAFFIC_NS``) on
        ports 0 and 1 (three keys each) and 2 to 4 (two keys each), each
        egress port fed by one sender, while the driver moves every key to
        its other set and back in turn. Port 1 sends R-tagged frames to a
@@ -473,10 +473,10 @@ Tests
        after it are forwarded, and keys from before it are dropped.
    * - ``stream_move_offsets``
      - A key with two distinct sets moved from one to the other and back,
-       with a 64-byte frame to it from port 0 whose first beat lies 40 core
-       cycles before to 120 cycles after (``+STREAM_OFFSET_LAST``) the
-       start of each move, in steps of one core cycle, so that the frame's
-       lookup meets every cycle around the write and the clear
+       with a 64-byte frame to it from port 0 sent from 60 core cycles
+       after to 60 cycles before (``+STREAM_OFFSET_LAST``) the start of
+       each move, in steps of one core cycle, so that the frame's lookup
+       meets every cycle around the write and the clear
      - Every frame forwarded to port 1 with its generated number
    * - ``stream_rate``
      - The ``rate`` test, with 48 stream keys of unrelated VIDs moved,

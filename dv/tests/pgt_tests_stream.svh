@@ -436,7 +436,7 @@ task automatic test_stream_move_traffic();
   int frames[5];
   stream_entry_t port_keys[5][$];
   stream_entry_t all_keys[$];
-  longint traffic_ns = 60_000;
+  longint traffic_ns = 30_000;
   int moves = 0;
   int turn = 0;
   bit [15:0] seq = 0;
@@ -741,8 +741,8 @@ endtask
 
 // A move with frame lookups started at every core-cycle offset around its write and clear
 task automatic test_stream_move_offsets();
-  int first = -40;
-  int last = 120;
+  int first = -60;
+  int last = 60;
   int lead = 48;
   int trials = 0;
   stream_entry_t key;

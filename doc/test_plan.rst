@@ -1187,6 +1187,15 @@ the run order, fixed after that run, and ``make formal``, ``make coverage`` and
    * - Other power tests, ``reset_mid_frame``
      - pass
      - The queued frame was offered 64 ns after the transmit reset ended
+   * - Stream table tests
+     - pass
+     - Seed 1 with the hashed stream table. ``stream_capacity`` refused
+       exactly one key per group and lost none of 174, ``stream_move_offsets``
+       forwarded all 242 frames around its moves, ``stream_move_traffic``
+       made 233 moves under 1,013 frames, and the first command after each
+       reset of ``stream_reset_cmd`` completed 73 cycles after the release.
+       ``stream_rate`` forwarded 38.710 Mpps with 376 table writes during
+       its traffic.
 
 ``make coverage`` after the ``.ci/run`` tests gives 97.0% of the RTL's lines
 and 97.9% of its branches, as Verilator counts them (one point per block and per branch

@@ -456,6 +456,61 @@ Tests
        record is read, each record read in order with its class, path and
        an ingress stamp within 7 ns of ``ptp_time`` at the first beat,
        ``irq`` low once all are read
+   * - ``stream_fill``
+     - 256 random keys with random masks and handles placed by the stream
+       table driver, which computes both candidate sets, finds the key and
+       reads ``STBL_FIND``, writes a free way of the emptier set and, when
+       both are full, moves entries to their other set (bucketed cuckoo
+       placement, at most 4 moves and 64 sets searched, each move written
+       to its new way before the old way is cleared). Every non-stream mask
+       is 0, so a frame that misses the stream table is dropped. One
+       tagged frame per key from ports 2 to 5.
+     - Every find and every read (command word, data, ``STBL_FIND``) equal
+       to the model's table, all 512 ways read back, each frame forwarded
+       by its entry's mask
+   * - ``stream_move_traffic``
+     - 64-byte frames at line rate for 30 µs (``+STREAM_TRAFFIC_NS``) on
+       ports 0 and 1 (three keys each) and 2 to 4 (two keys each), each
+       egress port fed by one sender, while the driver moves every key to
+       its other set and back in turn. Port 1 sends R-tagged frames to a
+       recovering handle with every eighth number repeated, and ports 2 and
+       3 send to generating handles.
+     - No frame misses its key: each reaches its mask with the R-tag and
+       number of its handle, duplicates are discarded, and the FRER
+       counters of the five handles match the model
+   * - ``stream_capacity``
+     - 150 background keys, then keys found by searching the CRCs whose
+       both sets lie in set 17, in sets 40 and 41, and in sets 90 to 92,
+       one more than four per set
+     - The driver places a key exactly when the capacity rule allows it
+       over every subset of the chosen sets, reports no room otherwise and
+       writes nothing then. The table reads back as the model's, every
+       placed key is found and forwarded, and frames to refused keys are
+       dropped.
+   * - ``stream_reset_cmd``
+     - Three rounds of 42 keys placed, then a write, a find or a read cut
+       by a core reset 0, 1 or 3 cycles after it, with a find or a read
+       whose access phase falls in the first core cycle after the release.
+       The find looks for the all-zero key (the reset clears the data
+       registers), and the read targets a key whose set A is set 127, both
+       placed before the reset.
+     - The first command stays busy until the background clear has ended,
+       then misses or reads zeros, with ``STBL_FIND`` giving every way
+       free. All 512 ways read zero after each reset, new keys placed
+       after it are forwarded, and keys from before it are dropped.
+   * - ``stream_move_offsets``
+     - A key with two distinct sets moved from one to the other and back,
+       with a 64-byte frame to it from port 0 sent from 60 core cycles
+       after to 60 cycles before (``+STREAM_OFFSET_LAST``) the start of
+       each move, in steps of one core cycle, so that the frame's lookup
+       meets every cycle around the write and the clear
+     - Every frame forwarded to port 1 with its generated number
+   * - ``stream_rate``
+     - The ``rate`` test, with 48 stream keys of unrelated VIDs moved,
+       removed and placed again by the driver throughout the measurement
+       window
+     - As for ``rate``, at least 38.7 Mpps with every offered frame
+       forwarded, and at least one stream table write in the window
 
 The ports return their reserve cells within 512 core cycles of the disabling
 write, in an order that the reference model does not follow. A bank that
@@ -1325,6 +1380,15 @@ the run order, fixed after that run, and ``make formal``, ``make coverage`` and
      - pass
      - The frame running out of a receive reset is counted once in
        TRUNCATED, one ending inside it not at all
+   * - Stream table tests
+     - pass
+     - Seed 1 with the hashed stream table. ``stream_capacity`` refused
+       exactly one key per group and lost none of 174, ``stream_move_offsets``
+       forwarded all 242 frames around its moves, ``stream_move_traffic``
+       made 233 moves under 1,013 frames, and the first command after each
+       reset of ``stream_reset_cmd`` completed 73 cycles after the release.
+       ``stream_rate`` forwarded 38.710 Mpps with 376 table writes during
+       its traffic.
 
 ``make coverage`` after the ``.ci/run`` tests gives 97.0% of the RTL's lines
 and 97.9% of its branches, as Verilator counts them (one point per block and per branch

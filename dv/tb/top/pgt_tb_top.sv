@@ -478,6 +478,7 @@ module pgt_tb_top;
   `include "pgt_tests_power.svh"
   `include "pgt_tests_edges.svh"
   `include "pgt_tests_gate_rules.svh"
+  `include "pgt_tests_stream.svh"
 
   initial begin
     int seed;

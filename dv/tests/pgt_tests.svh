@@ -962,7 +962,7 @@ function automatic void mapped_registers(ref bit [15:0] addresses[$]);
   for (int a = 'h40; a < 'h80; a += 4) addresses.push_back(16'(a));
   for (int q = 0; q < 64; q++) addresses.push_back(PGT_REG_QUEUE_THRESHOLD + 16'(4 * q));
   for (int a = 'h200; a <= 'h20C; a += 4) addresses.push_back(16'(a));
-  for (int a = 'h220; a <= 'h22C; a += 4) addresses.push_back(16'(a));
+  for (int a = 'h220; a <= 'h230; a += 4) addresses.push_back(16'(a));
   for (int a = 'h240; a <= 'h24C; a += 4) addresses.push_back(16'(a));
   for (int p = 0; p < 8; p++) begin
     for (int a = 0; a <= 'h10; a += 4) addresses.push_back(PGT_REG_ETS + 16'(p * 'h20 + a));
@@ -1142,7 +1142,7 @@ endtask
 // Error responses without effect
 task automatic check_errors();
   logic [31:0] value;
-  bit [15:0] unmapped[$] = '{16'h0080, 16'h00FC, 16'h0210, 16'h021C, 16'h0230, 16'h023C,
+  bit [15:0] unmapped[$] = '{16'h0080, 16'h00FC, 16'h0210, 16'h021C, 16'h0234, 16'h023C,
       16'h0250, 16'h0300, 16'h07FC, 16'h0814, 16'h0818, 16'h081C, 16'h08F4, 16'h0900,
       16'h0C30, 16'h0C3C, 16'h0DF0, 16'h0E00, 16'h103C, 16'h11FC, 16'h1200, 16'h4000,
       16'h8000, 16'hFFFC};

@@ -36,9 +36,10 @@ Verilator.
   sized for the port rate, a start-of-frame timestamp from a per-port time follower, and parsing of the VLAN tag, PCP and
   the IEEE 802.1CB R-tag.
 - Lookup: a 2,048-entry four-way hashed address table with learning, station moves, aging and
-  static entries, a 256-entry exact-match stream table in RAM searched by a rotating row scan
-  shared by six searches in flight, flooding, filtering and a per-ingress mask for non-stream
-  frames.
+  static entries, a 256-entry exact-match stream table of 128 sets of four ways in RAM, where
+  two CRC hashes give each key two candidate sets read in consecutive cycles and software
+  places entries with a find command, flooding, filtering and a per-ingress mask for
+  non-stream frames.
 - FRER on the commit path: sequence generation for talker streams, vector recovery with a
   history of 1 to 32 (a new history length restarts recovery), the reset timeout scan, latent error detection and the nine 802.1CB
   counters per stream, in a seven-stage read-modify-write pipeline over 1R1W RAMs.
@@ -126,6 +127,21 @@ listed test that passes. `make mutants` does the same for a surviving mutant nam
 
 Failing checks:
 
+- Test `top/guard_side_hold`: a preemptable frame whose tail fits before its hold rise with
+  less than about 1 ns to spare is never started. The selector's decision margin keeps 1 ns for
+  scheduler times that are several cycles old, and the offer monitor also counts every start at
+  an opening 2 core cycles before the decision cycle of the Guard bands section.
+- Test `top/guard_accept_idle`: at 1G a preemptable frame that fits its window with 0.67 ns to
+  spare after an express start is never started, for the same margin.
+- Test `top/release_step_second`: a step of +2 s less 3 µs two core cycles after an offer held
+  the frame about 3.4 µs instead of presenting it at once, and `a_release_not_early` fired on a
+  frame presented at once after a +2 s step, on the design before the release carried its
+  seconds from the offer cycle.
+- Test `top/ets_late_record`: with port 5's transmit clock at 10 MHz, far below its specified
+  125 MHz, TX_EXPRESS reads 12 after 13 good frames. The last frame's count reaches the core after
+  the egress and register file slices have gone to sleep, and no slice work term covers a count
+  still in the crossing. At the specified clocks the crossing is shorter than the slice hold, by
+  reading.
 - Test `top/base_time_lead`: the gate scheduler keeps a base time that lies within the 8 µs
   commit lead of the specification, and an armed swap whose base time falls within the lead
   after a forward step waits for its base time instead of swapping at the realignment.
@@ -140,31 +156,9 @@ Failing checks:
   within the specification's bound of `100 * (p + 1)` core cycles.
 - Test `top/long_cycle_lpi`: the scheduler takes a `CYCLE` of 3 s as written instead of as
   2^31 - 1 ns, so LPI covers about half of the simulated silent run.
-- Test `top/withdrawn_offer`: no offer waited for `start_ready` in eight openings with eight
-  timed express starts, four of them with a broadcast from every port committed around the
-  evaluation, so no step could withdraw one. The monitor also counted no wait in `smoke`,
-  `reset_mid_frame`, `reset_mid_frame_xg`, `guard_wait_limit`, `disabled_ports_sleep` and
-  both `mix_random` tests. Whether the buffer can refuse a start at all was not found.
-- Test `top/mix_random_2`: after a backward step of 393 ns, one LPI edge of port 5 lies 33.2 µs
-  from the model. Every frame, both planes, the FRER counters and the wire intervals matched.
-  Not analysed further.
-- The model does not count a frame whose first beat arrives during a receive reset and which is
-  still running when the reset ends, which the Port receive reset section counts once in
-  TRUNCATED. No test sends such a frame since `reset_rx_port` queues its frame after the last
-  reset edge.
-- Coverage is below its target for cover points while `c_withdrawn` (an offer withdrawn by egress
-  selection) is not hit. `withdrawn_offer` counts withdrawals with a monitor bound beside the
-  egress checker and fails when it sees none. No exclusion is used.
-- The buffer checker's `a_start_held` forbids dropping a start that waits for
-  `egr_start_ready`, while the Start latency section lets the selector withdraw an offer whose
-  gate closes. A run that reaches `c_withdrawn` would therefore also fail `a_start_held`. The
-  checker was read, not changed.
 - The receive FIFO of a 10G port overflows only with the core clock below about 234 MHz, so
   `rx_overflow` exercises the truncation at 100 MHz, where the other timing figures of the
   specification do not hold. No 1G port truncates at 600 MHz.
-- Mutant M33: with the gate engine's `event_valid` reset to 1, every gate test still passes. Its
-  only expected effect is one early wake after reset. A proof needs the scheduler around the
-  engine and was not finished.
 - Mutant M43: with `psel` and `ets_waiting` dropped from the register file work term while
   `psel` is low, `ets_without_access` and every other top-level test still pass. The register
   file enable also follows the buffer slice, which takes `psel` as work and holds it 16 cycles,
@@ -172,7 +166,9 @@ Failing checks:
   the core about 20 ns after its first beat, while the words of the frame keep its port's
   egress slice clocked. No stimulus that leaves `ets_waiting` as the only work was found. The term is
   not redundant in `pgt_power_ctrl` alone, so a proof would need the transmit bridge and the
-  other slice enables, and none was made.
+  other slice enables, and none was made. The power checker's `a_record_clocked` fires under the
+  mutant in `ets_late_record`, whose 10 MHz transmit clock leaves a waiting record as the only
+  work, but that test fails on the design itself (see above), so it is no kill.
 - Mutant M36: the top bit of the switch slot of `ahead_times` is never written. eqy proves 477
   of the 478 partitions of `pgt_gate_engine`, and a bounded miter reached only step 8, which is
   too short to count.

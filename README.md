@@ -99,15 +99,16 @@ the bridges. Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
 |---|---|---|---|
-| Lookup pipeline, requests from every port | 52.2 M lookups/s, with or without a learn per frame | 38.7 Mpps | `make test`, lookup/throughput |
-| Lookup at line rate with 263 stream-table writes during traffic | 39.6 Mpps, longest request wait 1 cycle | 38.7 Mpps | `make test`, lookup/throughput |
+| Lookup pipeline, requests from every port | 300.0 M lookups/s, and 200.0 M frames/s with a learn per frame | 38.7 Mpps | `make test`, lookup/throughput |
+| Lookup at line rate with 1,245 stream-table writes during traffic | 40.0 Mpps, longest request wait 4 cycles | 38.7 Mpps | `make test`, lookup/throughput |
+| Minimum-size frames on all eight ports while 376 stream-table writes move and replace entries | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/stream_rate |
 | Minimum-size frames on all eight ports at line rate (500 ppm fast clocks) | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/rate |
 | Express frame at an opening gate, with 1,518-byte preemptable frames saturating a 10G port | worst 4.3 ns after the opening over 1,250 openings at random phases | 40 core cycles plus 3 port cycles (85.9 ns) | `make test`, top/express_latency_1 to _4 and _mixed |
 | Gate edges at the clients, worst over the passing tests that check them | openings 9.7 ns over 23 tests, hold 5.6 ns and LPI 13.3 ns over 25 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed | at least 90% | `make test`, top/lpi_coverage |
 | Slice clock enables with all ports idle and lists running, 1.2 ms | gate scheduler 3.467%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
-| Core clock after synthesis, slow corner | worst setup slack −1,625.8 ps at 1.667 ns (earlier design, see the known issues) | 600 MHz | `make synth` |
-| Cells after synthesis | 1,087,563 cells, 193,729 flops, 184 RAM macros (before the bridge sizing) | under 120,000 flops | `make synth` |
+| Core clock after synthesis, slow corner | worst setup slack −1,482.0 ps at 1.667 ns, on the design before this change set (see the known issues) | 600 MHz | `make synth` |
+| Cells after synthesis | 911,358 cells, 155,823 flops, 184 RAM macros, on the design before this change set | under 120,000 flops | `make synth` |
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
 | Layout of a 1G egress selection | 13,603 cells in 1,867.1 µm², every net routed, no DRC violation, setup +269.3 ps (WC) and +559.1 ps (BC), hold +33.6 ps (WC) and +24.8 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control and the 1G egress selection | every control output known | `make netlist-check` |
@@ -175,35 +176,51 @@ Failing checks:
 
 Missed or unmeasured targets:
 
-- The gate scheduler misses its budgets after two attempts. It holds about 41,000 flops (15,000
-  budgeted) and its lists take 64 RAM macros (16 budgeted), because each engine holds two event
-  sets of 684 bits and the lists sit in 1R1W register files one word per row. Two reworks put
-  the lists and their annotations in one single-port RAM of eight 256x256 macros with 14-bit
-  close distances. The second also kept the close times as short distances after the entry end
-  and registered the list RAM inputs with an address copy per macro row, and its best figure is
-  30,810 flops and 8 macros (a Yosys count of `pgt_gate_sched` alone with `read_slang`,
-  `synth -run begin:fine`, `techmap` and `stat`, no make target). Both passed the gate unit
-  bench but failed `gate_random` (a preemptable class 4 frame of 601 bytes under the whole-frame
-  rule ended 2,866.6 ns after its deadline) and `step_at_offer` (four preemptable frames never
-  sent), which pass on this scheduler, and neither is part of this design. Neither held a
-  single 80-bit time per engine, which is where most of the remaining flops are.
-- 600 MHz is not met after synthesis, after two attempts, and this design has no synthesis
-  figures. A third `make synth`, on this design, was stopped in ABC mapping after 82 minutes at
-  a load average near 40, with the bridges, the register file and the lookup still to map, so
-  neither the gate scheduler paths below nor any other path has been timed again. The best figure is a worst setup slack of −166 ps at the slow corner on `clk`,
-  from the first run, on the design without the gate scheduler, FRER and power control. The
-  second run, of the full design, gives −1,625.8 ps, of which 1,806 ps is one unbuffered cell
-  that drives the address pins of the 64 gate list macros, and the next worst path, from the gate
-  scheduler's realignment state to the list's issue index, is −37.5 ps over 37 levels. The
-  constraints now give every port the minimum and maximum delays of the port timing table in the
-  interface specification, and leave hold to place and route.
-- The flop budget of 120,000 is unmeasured. The last synthesis gave 193,729 flops and 184 RAM
-  macros before the bridges were sized for their port rates. A Yosys count of the bridges alone
-  (`read_slang`, `proc`, `opt`, `memory -nomap`, `stat`, no make target) gives 42,028 flop bits
-  for the eight transmit bridges (63,472 before) and 29,516 for the eight receive bridges
-  (44,422 before).
-- Only power control and the 1G egress selection are laid out and pass `make pnr`. Under the
-  machine's load the egress selection (11,151 cells after synthesis) took 98 minutes, so the
+- The gate scheduler misses its budgets after three attempts. In this design it holds 42,065
+  flops (15,000 budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth` of the
+  design before this change set, whose scheduler differs only in names. The third attempt goes
+  in steps. Its first step (whole-word field names, named port widths) is in this design. Its
+  second and third steps (each entry with its annotations in one word of single-port RAM, and
+  14-bit saturating close distances) gave 44,002 flops and 16 macros by
+  `make synth SYNTH_UNIT=pgt_gate_sched`, and passed the gate unit bench and every passing
+  top-level gate test but `mix_random_1` (after a forward step of 1,922 ns, port 2 offers a
+  frame while its PHY sleeps). The cause was not found, so they are not part of this design.
+  The lean engine (one 80-bit time per port, close times computed from the time base) was not
+  started, and the earlier reworks' figure of 30,810 flops and 8 macros came from a Yosys count
+  outside any make target.
+- 600 MHz is not met after synthesis. `make synth` of the design before this change set (the
+  gate scheduler as above, the old stream table and release path) gives a worst setup slack on
+  `clk` of −1,482.0 ps at the slow corner and +250.9 ps at the fast one. The −1,482.0 ps path
+  is one unbuffered stage of 1,806 ps from the gate scheduler's realignment state to the address
+  pins of the 64 list macros. The next is −84.3 ps over 28 levels from `psel` to the gate
+  scheduler's event adder, and every other core path has +34.4 ps or more. Every port clock and
+  crossing has positive setup slack at both corners, and hold (−10.1 ps at the fast corner) is
+  left to place and route. The single-port list of the third gate attempt cuts the fan-out to 16
+  macros, and `make synth SYNTH_UNIT=pgt_gate_sched` of it gives −249.6 ps at the slow corner
+  from the unit's `raw_write` input over 36 levels to the list RAM slices. This design has not
+  been synthesized, and this is the third attempt at the clock.
+- The flop budget of 120,000 is missed. `make synth` of the design before this change set gives
+  911,358 cells, 155,823 flops and 184 RAM macros:
+
+  | Unit | Instances | Cells | Flops | Macros |
+  |---|---|---|---|---|
+  | `pgt_gate_sched` | 1 | 262,988 | 42,065 | 64 |
+  | `pgt_tx_bridge` | 8 | 229,234 | 41,804 | 0 |
+  | `pgt_rx_bridge` | 8 | 151,272 | 30,307 | 0 |
+  | `pgt_buffer` | 1 | 98,904 | 14,074 | 96 |
+  | `pgt_egress_select` | 8 | 87,836 | 13,446 | 0 |
+  | `pgt_regfile` | 1 | 33,792 | 6,000 | 2 |
+  | `pgt_frer` | 1 | 19,658 | 4,103 | 14 |
+  | `pgt_lookup_stream` | 1 | 12,761 | 2,008 | 2 |
+  | `pgt_lookup_table` | 1 | 7,453 | 741 | 0 |
+  | `pgt_switch` (own cells) | 1 | 5,324 | 885 | 0 |
+  | `pgt_ram_sp` | 3 | 2,136 | 390 | 6 |
+
+  This design adds the release seconds to the egress offers and the 16 read contexts (about
+  1,130 flops by counting declared widths) and rebuilds the stream table in three 64x256 macros,
+  and it has not been synthesized.
+- Only power control and the 1G egress selection are laid out and pass `make pnr`, on an earlier
+  design, and no layout was run on this one. Under the machine's load the egress selection (11,151 cells after synthesis) took 98 minutes, so the
   register file, the 10G egress selection, the bridges, the buffer sub-units, the lookup and FRER
   were not laid out on this design. FRER's first run (19,597 cells and 14 macros, 40%
   utilization, 2 µm macro halo) was stopped in detailed routing after about three hours with
@@ -243,13 +260,16 @@ Checks not run or not in CI:
 
 Weaknesses:
 
-- The egress selector's preemptable projection `egr_preempt_left` counts one core cycle (25 units
-  of 1/15 ns) further than the Guard bands section of the specification allows in two cases: the
-  side add of an express start made without preemption adds the wire time less one cycle even when
-  hold is high in that cycle (found by the guard band induction), and with preemption active an
-  express start taken while no express frame is projected lets it count down in the accept cycle
-  (by reading). The decision margin leaves 15 units above `G`, so a few such cycles ahead of a
-  tight preemptable decision could break the guard. No trace of that was found.
+- The gate scheduler gives the time until close (`Uc`) and until the hold rise (`Uh`) 2 ns below
+  the distance at `ptp_time` in every cycle, where the Guard bands section allows 1 ns, so a
+  frame that fits by less than that is held back. The gate close checker's two properties for
+  that floor are switched off.
+- An express frame can preempt a preemptable frame that was started whole before a silent run
+  long enough for LPI, and the silent hold then pauses the rest of it through the run, so
+  `lpi_req` stays low for that run (`step_back_lpi`). The guard band rules allow it.
+- The power checker's `evt_port` input is 64 bits wide where the design's bus is 120, so its
+  assertion that every port event arrives while its slices are clocked sees only ports 0 to 3
+  and part of port 4.
 - The free walker's ports are 10 bits wide while its queue entries are sized from
   `PGT_CELL_WIDTH`, so a build with fewer cells drops the cell count of each entry. Its proof
   therefore runs at the product cell width. Its harness builds frames one cell per cycle, so the
@@ -270,15 +290,16 @@ Weaknesses:
   back that start. This relies on the gate slice staying clocked for 7 cycles after the last
   queue empties, which the power checker asserts.
 - The backward pass of the gate scheduler adds the wrapped silent run twice to the silent
-  entries at the start of a list (found by reading, not tested).
-- The wait of an offer for `start_ready` is a row of `L_max` (at most 2 core cycles). The bound
-  comes from reading the buffer's start condition, and the egress checker asserts it in every
-  top-level test.
-- The transmit bridge places a release in whole seconds with the core time at which the
-  frame's header arrives, a few core cycles after the release was chosen. A time step of a
-  second or more in those cycles places it in the wrong second, so the frame can wait up to
-  4,096 ns where the specification's Time steps section asks for at once (by reading, not
-  tested).
+  entries at the start of a list (found by reading). `wrap_silent_lpi`, a list whose first and
+  last entries are silent, and a gate unit run of such a list did not show it.
+- The buffer takes every start offer in the cycle it is made while the port is enabled and not
+  aborting (`pgt_start_ready.sby`, k-induction at depth 3), which rests on one assumption about
+  the transmit bridge (a cycle with the port disabled raises its abort in the next cycle). The
+  2 Tc wait row of `L_max` is kept as an unused allowance.
+- Egress selection places a release in whole seconds with the core time of its offer cycle. An
+  offer made after `ptp_step` but before the scheduler closes the gates for realignment can
+  carry an opening of the old time, which a step of a second or more then places in the wrong
+  second (by reading, not tested).
 - The gate scheduler slice is held 38 cycles after its work, a sum of pipeline stages that is an
   upper bound found by reasoning. The holds of the ingress, egress, lookup, FRER and buffer
   slices (12 to 16 cycles) are not derived from their pipelines. The wake lead of the gate
@@ -289,9 +310,10 @@ Weaknesses:
 - The per-port counters keep their low bits in flops and their high bits in RAM, updated by a
   sweep that must finish (240 cycles) before a low part can carry twice (1,024 cycles). Only a
   bound assertion checks this.
-- The stream table is searched by a rotating scan of its 64 rows, so a lookup takes 69 to 74
-  cycles, at most six lookups are in flight, and a table command can wait 67 cycles. Lookups
-  from every port run at 52.2 Mpps.
+- The stream table issues a lookup at most every other cycle, because each lookup reads two
+  sets in consecutive cycles, and a pending table command goes ahead of lookups and holds them
+  for 7 to 8 cycles. A write reads its set's word and writes it back, because the RAM has no
+  write mask.
 - The write arbiter takes at most one word per bridge every 3 cycles, and a word whose bank was
   read in the previous cycle waits one cycle more.
 - Aging has the lowest priority in the lookup pipeline. Under lookups in every cycle it falls

@@ -93,9 +93,9 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 
 ## Measured results
 
-Figures from the tests on seed 1 in the `.ci/run` of this design, and from the last synthesis
-run, which predates the later gate scheduler, FRER and power control changes and the sizing of
-the bridges. Each row names the make target that measured it.
+Figures from the tests on seed 1 in the `.ci/run` of this design, from the synthesis of the
+design before this change set (before the hashed stream table and the release seconds), and
+from layouts of an earlier design. Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
 |---|---|---|---|
@@ -104,19 +104,20 @@ the bridges. Each row names the make target that measured it.
 | Minimum-size frames on all eight ports while 376 stream-table writes move and replace entries | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/stream_rate |
 | Minimum-size frames on all eight ports at line rate (500 ppm fast clocks) | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/rate |
 | Express frame at an opening gate, with 1,518-byte preemptable frames saturating a 10G port | worst 4.3 ns after the opening over 1,250 openings at random phases | 40 core cycles plus 3 port cycles (85.9 ns) | `make test`, top/express_latency_1 to _4 and _mixed |
-| Gate edges at the clients, worst over the passing tests that check them | openings 9.7 ns over 23 tests, hold 5.6 ns and LPI 13.3 ns over 25 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
-| LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed | at least 90% | `make test`, top/lpi_coverage |
+| Express frame into an idle switch whose gate is open | worst 58.2 ns at 10G and 63.3 ns at 1G after it is queued, over 4 frames each | 40 core cycles plus 3 port cycles (85.9 ns at 10G, 90.7 ns at 1G) | `make test`, top/idle_express |
+| Gate edges at the clients, worst over the passing tests that check them | openings 9.7 ns over 27 tests, hold 5.6 ns and LPI 13.3 ns over 35 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
+| LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage and top/dr23_all_silent |
 | Slice clock enables with all ports idle and lists running, 1.2 ms | gate scheduler 3.467%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
 | Core clock after synthesis, slow corner | worst setup slack −1,482.0 ps at 1.667 ns, on the design before this change set (see the known issues) | 600 MHz | `make synth` |
 | Cells after synthesis | 911,358 cells, 155,823 flops, 184 RAM macros, on the design before this change set | under 120,000 flops | `make synth` |
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
 | Layout of a 1G egress selection | 13,603 cells in 1,867.1 µm², every net routed, no DRC violation, setup +269.3 ps (WC) and +559.1 ps (BC), hold +33.6 ps (WC) and +24.8 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control and the 1G egress selection | every control output known | `make netlist-check` |
-| Line and branch coverage of the RTL | 97.0% of lines, 98.0% of branches, 40 of 41 cover points | 90%, every cover point | `make coverage` |
-| Formal proofs | 9 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for five, the free walker and read grant at depth 1), the egress guard band bounded at 21 steps, 9 covers and the same properties as SVA in two simulations. `make formal JOBS=2` on its own on a shared machine (load about 30 on 8 cores): 21 passed, 0 failed in 317 s | | `make formal` |
-| CI run from a clean clone, eight cores | 27 minutes 13 seconds with the mutants ending last. The top-level build took 733 s, the top-level tests 533 s after it, the unit benches 1,482 s and formal 159 s beside them | under 30 minutes | `.ci/run` |
+| Line and branch coverage of the RTL | 97.2% of lines, 98.1% of branches, 41 of 42 cover points | 90%, every cover point | `make coverage` |
+| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 23 passed, 0 failed in 728 s, of which the guard band proof took 726 s | | `make formal` |
+| CI run from a clean clone, eight cores | 58 minutes 47 seconds. The top-level build took 2,195 s and the top-level tests 1,328 s after it, with the unit benches (1,833 s), formal (728 s) and the mutants (2,423 s) beside them | under 30 minutes | `.ci/run` |
 
-`gate_random` and `mix_random_1` print worst openings of 1,501.6 ns and 1,772.6 ns, from
+`gate_random` and `mix_random_1` print worst openings of 1,461.6 ns and 340.3 ns, from
 openings at which a frame of another class was still on the wire. They check hold and LPI edges
 but no opening edge, and their openings are not counted above.
 
@@ -134,10 +135,12 @@ Failing checks:
   an opening 2 core cycles before the decision cycle of the Guard bands section.
 - Test `top/guard_accept_idle`: at 1G a preemptable frame that fits its window with 0.67 ns to
   spare after an express start is never started, for the same margin.
-- Test `top/release_step_second`: a step of +2 s less 3 µs two core cycles after an offer held
-  the frame about 3.4 µs instead of presenting it at once, and `a_release_not_early` fired on a
-  frame presented at once after a +2 s step, on the design before the release carried its
-  seconds from the offer cycle.
+- Test `top/release_step_second`: on this design the test runs until the cycle watchdog
+  (4,000,000 core cycles) with every frame matched, so it waits for an event that never comes.
+  Not analysed further. On the design before the release carried its seconds from the offer
+  cycle, a step of +2 s less 3 µs two core cycles after an offer held the frame about 3.4 µs
+  instead of presenting it at once, and `a_release_not_early` fired on a frame presented at
+  once after a +2 s step.
 - Test `top/ets_late_record`: with port 5's transmit clock at 10 MHz, far below its specified
   125 MHz, TX_EXPRESS reads 12 after 13 good frames. The last frame's count reaches the core after
   the egress and register file slices have gone to sleep, and no slice work term covers a count
@@ -157,6 +160,11 @@ Failing checks:
   within the specification's bound of `100 * (p + 1)` core cycles.
 - Test `top/long_cycle_lpi`: the scheduler takes a `CYCLE` of 3 s as written instead of as
   2^31 - 1 ns, so LPI covers about half of the simulated silent run.
+- Coverage is below its target for cover points while `c_write_after_search` (a stream table
+  write in the cycle after a search's second read) is not hit. By reading of the issue schedule
+  (a search takes the RAM in its second and third cycles, a write in its second and fourth) no
+  write can land there, so the cover point is unreachable as written and its window should
+  follow the earliest write the schedule allows. No exclusion is used.
 - The receive FIFO of a 10G port overflows only with the core clock below about 234 MHz, so
   `rx_overflow` exercises the truncation at 100 MHz, where the other timing figures of the
   specification do not hold. No 1G port truncates at 600 MHz.
@@ -241,22 +249,29 @@ Checks not run or not in CI:
 - `make netlist-test` has not run a test to the end. With power control's synthesized netlist
   (`NETLIST_UNIT=power_ctrl NETLIST_TOP=pgt_power_ctrl NETLIST_TEST=smoke`) Verilator accepts
   the netlist and the cell models, and the build was stopped while compiling C++.
-- In the last `.ci/run` every step passed: lint, elab, formal (21 passed, 0 failed), 131 tests
-  passed and the 8 listed above failed, coverage with `c_withdrawn` listed, and the mutants (37
-  of 40 killed, M33, M36 and M43 listed).
+- The `.ci/run` of this design, from a clone with an empty HOME on eight cores shared with
+  nothing but a Yosys equivalence proof, took 58 minutes 47 seconds, far over its 30-minute
+  target, and failed one step: coverage, on `c_write_after_search` before that cover point was
+  listed here. Lint, elab, formal (23 passed, 0 failed), the tests (150 passed, the 10 listed
+  here failed) and the mutants (37 of 39 killed, M36 and M43 listed) passed. The top-level
+  bench took 36.6 minutes to build, because the test code of the new top-level tests lands in a
+  few generated C++ files that gcc compiles for about 30 minutes each at `-O2`. It was not run
+  again after the coverage listing.
 - `make formal` proves the FIFO, the round-robin arbiter, the commit order, the
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
-  the cell allocator (64 cells), the free walker (frames of up to 4 cells from 4) and the read
-  grant bound behind `L_max` (all 16 contexts) without a bound. The egress guard band is
-  checked only up to 21 steps after reset, which reach two starts (one 10G port, three classes,
-  four frame lengths). k-induction at depth 12 closes on it except where the selector's
-  preemptable projection falls below the specification's rule (see Weaknesses).
+  the cell allocator (64 cells), the free walker (frames of up to 4 cells from 4), the read
+  grant bound behind `L_max` (all 16 contexts), the egress guard band (one 10G port, three
+  classes, four frame lengths) and the start handshake between one selector and the read engine
+  without a bound.
 - Mutant M18 is proved equivalent by k-induction on a lockstep miter of the time follower, which
   assumes the nanoseconds field of `ptp_time` below 10^9, as specified. It is run by
   `dv/mutants/eqy/prove.sh M18`, not by `make formal`. M49 is proved equivalent by eqy, M50 by
   k-induction on a lockstep miter of the transmit bridge, and M51 by k-induction on a lockstep
   miter of the frame editor, which assumes that the read engine sends no word of a path between
-  the last word of a frame and the next header. They are run by `dv/mutants/eqy/prove.sh`.
+  the last word of a frame and the next header. M33 is proved equivalent at the gate
+  scheduler's outputs by Yosys `equiv_simple` and `equiv_induct` at depth 6, with the list RAMs
+  cut out and their read data shared, on this design (24 minutes on a loaded machine). They are
+  run by `dv/mutants/eqy/prove.sh`.
 
 Weaknesses:
 

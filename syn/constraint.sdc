@@ -146,6 +146,17 @@ foreach port [all_outputs] {
 }
 set_port_delays clk $ports
 
+# Drive every data input from a BUFx2 cell and load every output with 3.9 fF,
+# the assumptions of the port timing table. Clock inputs stay ideal.
+set data_inputs {}
+foreach port [all_inputs] {
+  if {[get_full_name $port] ni $clock_ports} {
+    lappend data_inputs $port
+  }
+}
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 3.9 [all_outputs]
+
 # Declare every clock asynchronous to every other. OpenSTA drops all
 # exceptions on paths between asynchronous groups, so -allow_paths keeps those
 # paths timed and the crossing bounds below take effect. A crossing that is

@@ -56,6 +56,12 @@ def parse(path):
                 listing = None
     if not modules:
         raise StatError("no module sections")
+
+    # A unit without kept submodules has one section and no hierarchy total
+    if total is None and len(modules) == 1:
+        (only,) = modules.values()
+        if not only["submodules"]:
+            total = sum(only["cells"].values())
     if total is None:
         raise StatError("no design hierarchy total")
     return modules, total

@@ -56,9 +56,9 @@ TOP_TOP := pgt_tb_top
 # Optimize the per-cycle code only. The one-time set-up code holds every coverage point in one
 # function, which takes gcc many minutes at -O2 and runs once.
 TOP_OPT ?= -O2
-# Generated C++ files are compiled in Verilator's default groups, one per build job, which takes
-# the least compile time. TOP_GROUPS=0 compiles each file on its own, which takes less memory.
-TOP_GROUPS ?=
+# Generated C++ files are compiled each on its own, so that dv/tb/top/pgt_tb_opt.mk can give
+# the test bodies their own optimization level.
+TOP_GROUPS ?= 0
 TOP_SOURCES := -f $(RTL_LIST) $(wildcard dv/checkers/*.sv) -f dv/tb/top/pgt_tb.f
 TOP_TESTS_BASE := smoke flood xg vlan_pcp errors limits descriptors replicate order reset_core \
   reset_rx reset_tx reset_mid_frame reset_mid_frame_xg audit rtag rate regs reset_xg rx_reset_after_short \
@@ -154,8 +154,8 @@ build/gate/obj/V$(GATE_TOP): $(filter-out -f rtl/lib.f,$(GATE_SOURCES)) $(wildca
 build/top/obj/V$(TOP_TOP): $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* dv/model/* dv/tests/*.sv*)
 	@echo "build: top bench"
 	@mkdir -p build/top
-	verilator $(SIM_FLAGS) -MAKEFLAGS OPT_FAST=$(TOP_OPT) --output-split-cfuncs 5000 \
-	  $(if $(TOP_GROUPS),--output-groups $(TOP_GROUPS)) $(TOP_SOURCES) \
+	verilator $(SIM_FLAGS) -MAKEFLAGS "OPT_FAST=$(TOP_OPT) -f $(CURDIR)/dv/tb/top/pgt_tb_opt.mk" \
+	  --output-split-cfuncs 5000 $(if $(TOP_GROUPS),--output-groups $(TOP_GROUPS)) $(TOP_SOURCES) \
 	  --top-module $(TOP_TOP) -Mdir build/top/obj -o V$(TOP_TOP) >build/top/build.log 2>&1 || (tail -20 build/top/build.log; false)
 
 # Tests

@@ -92,8 +92,8 @@ picoseconds from the rising edge of that clock at the block's boundary. An
 input must be stable from the time in the "Input settles" column until the
 next edge, and must not change for the "Input holds" time after an edge. An
 output is stable from the "Output settles" time until the next edge, and keeps
-its previous value for the "Output holds" time after an edge. The resets follow
-the input figures of their own clock. The figures hold with every input driven
+its previous value for the "Output holds" time after an edge. The release of
+each reset follows the input figures of its own clock. The figures hold with every input driven
 by a ``BUFx2_ASAP7_75t_R`` cell and every output loaded with 3.9 fF.
 
 =================================  ======  =======  ======  =======  ======
@@ -108,8 +108,8 @@ Clock                              Period  Input    Input   Output   Output
 Resets
 ------
 
-Each clock domain has its own active-low reset. A reset is asserted
-asynchronously and must be released synchronously to its own clock. The core
+Each clock domain has its own active-low reset. A reset may be asserted at
+any moment. Its release follows the input figures of its own clock. The core
 reset covers the core and the APB slave. Each port has a receive reset and a
 transmit reset that cover that port's client logic in that domain. A reset of
 one domain is carried to the other side of each bridge as a level, so the two
@@ -524,10 +524,11 @@ Bits     Field
 Forwarding
 ----------
 
-Every received frame is looked up at header time to find its destination
-ports. A good frame is also used at its end to learn its source address. Both
+Every received frame, whatever its length, is looked up at header time to
+find its destination ports. A good frame is also used at its end to learn its source address. Both
 use a four-way set-associative address table of 512 sets (2,048 entries) and,
-for the destination, a stream table of 256 exact-match entries.
+for the destination, a stream table of 512 ways in 128 sets of four, which
+hold any 256 keys placed by the rule below.
 
 Address table entries
 ~~~~~~~~~~~~~~~~~~~~~
@@ -629,7 +630,7 @@ A stream entry holds a valid bit, a DA, a VID, an 8-bit egress mask and an
 the FRER state of the frame. A stream entry's egress mask is how a talker
 stream is sent to both backbone ports.
 
-The table has 512 entries in 128 sets of four ways. Each key
+Each key
 ``K = {VID[11:0], DA[47:0]}`` has two candidate sets, ``SA(K)`` and ``SB(K)``,
 and an entry is found only in one of them. Both are bits ``[6:0]`` of a CRC-32
 register after the 60 key bits are shifted in as for the address table (see
@@ -684,6 +685,7 @@ and writes to its data registers in that time are ignored.
        registers. On a hit, ``*_CMD[30]`` reads 1, the set and way fields
        give the way found, and the data registers hold the entry. On a miss,
        bit 30 reads 0, the way field reads 0 and the data registers read 0.
+       After a read bit 30 reads 0, and a write leaves it as it was.
        The set field then gives the key's set in the address table and
        ``SA`` in the stream table. A stream table find also loads
        ``STBL_FIND`` with both candidate sets and their invalid ways, on a
@@ -706,13 +708,17 @@ The buffer holds 8,192 words of 128 bits (1 Mbit) in eight banks. It is
 allocated in cells of 128 bytes, 1,024 cells in all, and a stored frame takes
 ``ceil((length + 16) / 128)`` cells, at most 13. A frame is queued once per
 destination port, as a replica. Replicas share the stored frame and take one of
-2,048 descriptors each. The receive bridge of every enabled port keeps one free
+2,048 descriptors each, which a replica returns to ``FREE_DESC`` when its frame
+is started or flushed. The receive bridge of every enabled port keeps one free
 cell in reserve for its next frame, and a disabled port keeps none (see
 `Port enable`_). ``FREE_CELLS`` therefore reads 1,024 less the number of enabled
 ports when the switch is idle, 1,016 with all ports enabled. Each port has eight
 queues, one per traffic class (queue ``q = port * 8 + class``). Frames leave a
 queue in the order they were committed to it. Frames from one ingress port to
-one queue keep their arrival order.
+one queue keep their arrival order. Frames of different ingress ports are
+committed in the order of their last beats when those beats are at least 60
+core cycles (100 ns) apart and no cell request of either frame waits for a
+waking bank (see `Buffer bank sleep`_). Closer than that, their order is free.
 
 Commit
 ~~~~~~
@@ -1121,8 +1127,8 @@ A model checks these invariants at the clients, each within ``G``:
 
 * An express frame occupies the wire (from its preamble to the end of its
   inter-frame gap) only while its class gate is open.
-* A preemptable frame starts only while its class gate is open and hold is
-  low. Under the relaxed rule its first ``min(D, Np)`` of wire time ends
+* A preemptable frame is presented on its client only while its class gate is
+  open and hold is low. Under the relaxed rule its first ``min(D, Np)`` of wire time ends
   before its class closes and before hold rises. Under the whole-frame rule
   the whole frame does.
 * A paused preemptable fragment resumes only after hold falls. This may be in
@@ -1191,9 +1197,10 @@ Edges at the clients
 ~~~~~~~~~~~~~~~~~~~~
 
 Openings are evaluated ``L_max`` early in the core. A frame started for an
-opening is preloaded and then presented at the port clock edge nearest to the
-opening time by the port's follower, so its first beat falls within ``G = 2 Tp``
-of the opening. A frame started under a gate that is already open is presented
+opening is preloaded and then presented, so that its first beat is first
+sampled with ``valid`` high at the port clock edge nearest to the opening time
+by the port's follower. Its first beat therefore falls within ``G = 2 Tp`` of
+the opening. A frame started under a gate that is already open is presented
 once its preload is in. Hold and LPI edges are evaluated early by their own
 synchronizer latency and reach the client within ``G`` of the schedule. Closes
 are enforced by the guard band.
@@ -1269,8 +1276,9 @@ in the cycle, ``(now - B) mod C``, is recomputed by one shared serial unit, one
 port after another from port 0. While a port is realigning (CTRL bit 3 reads
 1), all its gates are closed and its ``lpi_req`` is low, ``hold`` keeps its
 value, and frames already started finish. Port ``p`` completes its realignment
-within ``100 * (p + 1)`` core cycles of the strobe, so all ports are realigned
-within 1.33 µs, whatever the list length. Then gates, hold and LPI take the
+within ``100 * (p + 1)`` core cycles of the strobe or, for a port whose commit
+was running at the strobe, of the end of the commit. Without a commit all ports
+are therefore realigned within 1.33 µs, whatever the list length. Then gates, hold and LPI take the
 values the schedule has at the new time.
 
 Edges that a step jumps over are not replayed, and edges that time passes
@@ -1318,7 +1326,8 @@ core reset all banks are awake and usable.
   is never kept awake for a port that is not in use.
 
 The high mark must be at least the low mark. With the reset marks (64 and 192),
-an idle buffer keeps two banks awake. After reset these are banks 0 and 1.
+an idle buffer keeps two banks awake, and each further bank that holds a
+reserve cell. After reset these are banks 0 and 1.
 After traffic they are the banks that emptied last, because an emptied bank
 sleeps as soon as the marks allow.
 
@@ -1326,8 +1335,8 @@ Disabling ports returns their reserve cells one at a time, in an order that is
 not specified, within the bound of `Port enable`_. Which banks stay awake once
 every cell is free therefore depends on that order, and only their number is
 defined. They are among the banks awake before the write, and there are
-``ceil(high / 128)`` of them (two at the reset marks), or every bank that was
-awake if fewer were.
+``ceil(high / 128)`` of them (two at the reset marks), and each further bank
+that holds a reserve cell, or every bank that was awake if fewer were.
 
 Slice clock enables
 ~~~~~~~~~~~~~~~~~~~
@@ -1361,12 +1370,15 @@ When the first beat of a frame transfers on either transmit client of port
 ``p``, a record is queued for that port. It holds the egress stamp (80 bits),
 the nanoseconds field of the ingress stamp, the class and the path. Each port
 holds up to 7 records (four in the crossing, one per path waiting for it, and
-one in the register file). A record that finds them full is dropped, and the
+one in the register file), six when every record comes from one path. A record that finds them full is dropped, and the
 older records are kept. Bit 0 of ``ETS(p)`` STATUS, and ``IRQ_STATUS[p]``, are high
 while a record is waiting. DATA0 to DATA3 show the oldest
 record, and reading DATA3 removes it. Reading DATA3 with no record waiting
 returns 0 and removes nothing. A push and a pop in the same cycle both take
-effect.
+effect. Records are queued in the order of their first beats, and when the
+first beats of both paths transfer in the same port cycle the express record
+comes first. A disable or a transmit reset of the port clears the records that
+have not reached the register file.
 
 Register map
 ------------

@@ -15,7 +15,7 @@
 #define PGT_STBL_SETS 128u
 #define PGT_STBL_WAYS 4u
 #define PGT_GCL_ENTRIES 64u
-#define PGT_ETS_DEPTH 16u
+#define PGT_ETS_DEPTH 7u
 #define PGT_CELLS 1024u
 #define PGT_DESCRIPTORS 2048u
 

@@ -93,8 +93,9 @@ input must be stable from the time in the "Input settles" column until the
 next edge, and must not change for the "Input holds" time after an edge. An
 output is stable from the "Output settles" time until the next edge, and keeps
 its previous value for the "Output holds" time after an edge. The release of
-each reset follows the input figures of its own clock. The figures hold with every input driven
-by a ``BUFx2_ASAP7_75t_R`` cell and every output loaded with 3.9 fF.
+each reset follows the input figures of its own clock. The figures hold with every input but the
+clocks and resets driven by a ``BUFx2_ASAP7_75t_R`` cell, and every output
+loaded with 3.9 fF.
 
 =================================  ======  =======  ======  =======  ======
 Clock                              Period  Input    Input   Output   Output

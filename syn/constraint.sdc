@@ -147,10 +147,12 @@ foreach port [all_outputs] {
 set_port_delays clk $ports
 
 # Drive every data input from a BUFx2 cell and load every output with 3.9 fF,
-# the assumptions of the port timing table. Clock inputs stay ideal.
+# the assumptions of the port timing table. Clocks and resets stay ideal,
+# because they reach thousands of pins and are buffered only in placement.
 set data_inputs {}
 foreach port [all_inputs] {
-  if {[get_full_name $port] ni $clock_ports} {
+  set name [get_full_name $port]
+  if {$name ni $clock_ports && ![string match *rst_n* $name]} {
     lappend data_inputs $port
   }
 }

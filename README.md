@@ -94,8 +94,8 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 ## Measured results
 
 Figures from the tests on seed 1 in the `.ci/run` of this design, from the synthesis of the
-design before this change set (before the hashed stream table and the release seconds), and
-from layouts of an earlier design. Each row names the make target that measured it.
+design before this change set (with the hashed stream table and the release seconds, and the
+port loads of the current constraints), and from layouts of an earlier design. Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
 |---|---|---|---|
@@ -108,8 +108,9 @@ from layouts of an earlier design. Each row names the make target that measured 
 | Gate edges at the clients, worst over the passing tests that check them | openings 9.7 ns over 27 tests, hold 5.6 ns and LPI 13.3 ns over 35 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage and top/dr23_all_silent |
 | Slice clock enables with all ports idle and lists running, 1.2 ms | gate scheduler 3.467%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
-| Core clock after synthesis, slow corner | worst setup slack −1,482.0 ps at 1.667 ns, on the design before this change set (see the known issues) | 600 MHz | `make synth` |
-| Cells after synthesis | 911,358 cells, 155,823 flops, 184 RAM macros, on the design before this change set | under 120,000 flops | `make synth` |
+| Core clock after synthesis, slow corner | worst setup slack −1,473.3 ps at 1.667 ns, on the design before this change set (see the known issues) | 600 MHz | `make synth` |
+| Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,164.5 ps on the port clocks and +1,267.7 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner, on the design before this change set | no negative slack at WC and BC | `make synth` |
+| Cells after synthesis | 915,396 cells, 157,059 flops, 185 RAM macros, on the design before this change set | under 120,000 flops | `make synth` |
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
 | Layout of a 1G egress selection | 13,603 cells in 1,867.1 µm², every net routed, no DRC violation, setup +269.3 ps (WC) and +559.1 ps (BC), hold +33.6 ps (WC) and +24.8 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control and the 1G egress selection | every control output known | `make netlist-check` |
@@ -184,9 +185,9 @@ Failing checks:
 
 Missed or unmeasured targets:
 
-- The gate scheduler misses its budgets after three attempts. In this design it holds 42,065
-  flops (15,000 budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth` of the
-  design before this change set, whose scheduler differs only in names. The third attempt goes
+- The gate scheduler misses its budgets after three attempts. It holds 42,065 flops (15,000
+  budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth` of the design
+  before this change set. The third attempt goes
   in steps. Its first step (whole-word field names, named port widths) is in this design. Its
   second and third steps (each entry with its annotations in one word of single-port RAM, and
   14-bit saturating close distances) gave 44,002 flops and 16 macros by
@@ -196,37 +197,36 @@ Missed or unmeasured targets:
   The lean engine (one 80-bit time per port, close times computed from the time base) was not
   started, and the earlier reworks' figure of 30,810 flops and 8 macros came from a Yosys count
   outside any make target.
-- 600 MHz is not met after synthesis. `make synth` of the design before this change set (the
-  gate scheduler as above, the old stream table and release path) gives a worst setup slack on
-  `clk` of −1,482.0 ps at the slow corner and +250.9 ps at the fast one. The −1,482.0 ps path
-  is one unbuffered stage of 1,806 ps from the gate scheduler's realignment state to the address
-  pins of the 64 list macros. The next is −84.3 ps over 28 levels from `psel` to the gate
-  scheduler's event adder, and every other core path has +34.4 ps or more. Every port clock and
-  crossing has positive setup slack at both corners, and hold (−10.1 ps at the fast corner) is
-  left to place and route. The single-port list of the third gate attempt cuts the fan-out to 16
+- 600 MHz is not met after synthesis. `make synth` of the design before this change set, with
+  every data input driven by a BUFx2 cell and every output loaded with 3.9 fF, gives a worst
+  setup slack on `clk` of −1,473.3 ps at the slow corner and +254.2 ps at the fast one. The
+  −1,473.3 ps path is one unbuffered stage of 1,806 ps from the gate scheduler's realignment
+  state to the address pins of the 64 list macros. The next are −121.9 ps over 28 levels from
+  `psel` to the gate scheduler's event adder and −57.2 ps over 35 levels from the buffer's
+  commit pipeline to the read contexts' credit. Every port clock and crossing has positive
+  setup slack at both corners (+3,164.5 ps or more on the port clocks), and hold (−1.2 ps at
+  the fast corner on the 1G transmit clocks) is left to place and route. The single-port list of the third gate attempt cuts the fan-out to 16
   macros, and `make synth SYNTH_UNIT=pgt_gate_sched` of it gives −249.6 ps at the slow corner
-  from the unit's `raw_write` input over 36 levels to the list RAM slices. This design has not
-  been synthesized, and this is the third attempt at the clock.
+  from the unit's `raw_write` input over 36 levels to the list RAM slices. This change set has
+  not been synthesized, and this is the third attempt at the clock.
 - The flop budget of 120,000 is missed. `make synth` of the design before this change set gives
-  911,358 cells, 155,823 flops and 184 RAM macros:
+  915,396 cells, 157,059 flops and 185 RAM macros:
 
   | Unit | Instances | Cells | Flops | Macros |
   |---|---|---|---|---|
-  | `pgt_gate_sched` | 1 | 262,988 | 42,065 | 64 |
-  | `pgt_tx_bridge` | 8 | 229,234 | 41,804 | 0 |
-  | `pgt_rx_bridge` | 8 | 151,272 | 30,307 | 0 |
-  | `pgt_buffer` | 1 | 98,904 | 14,074 | 96 |
-  | `pgt_egress_select` | 8 | 87,836 | 13,446 | 0 |
-  | `pgt_regfile` | 1 | 33,792 | 6,000 | 2 |
-  | `pgt_frer` | 1 | 19,658 | 4,103 | 14 |
-  | `pgt_lookup_stream` | 1 | 12,761 | 2,008 | 2 |
-  | `pgt_lookup_table` | 1 | 7,453 | 741 | 0 |
-  | `pgt_switch` (own cells) | 1 | 5,324 | 885 | 0 |
+  | `pgt_gate_sched` | 1 | 258,486 | 42,065 | 64 |
+  | `pgt_tx_bridge` | 8 | 226,087 | 41,788 | 0 |
+  | `pgt_rx_bridge` | 8 | 151,440 | 30,307 | 0 |
+  | `pgt_buffer` | 1 | 103,081 | 14,873 | 96 |
+  | `pgt_egress_select` | 8 | 95,063 | 13,968 | 0 |
+  | `pgt_regfile` | 1 | 33,738 | 6,024 | 2 |
+  | `pgt_frer` | 1 | 19,724 | 4,103 | 14 |
+  | `pgt_lookup_stream` | 1 | 12,924 | 1,915 | 3 |
+  | `pgt_lookup_table` | 1 | 7,226 | 741 | 0 |
+  | `pgt_switch` (own cells) | 1 | 5,491 | 885 | 0 |
   | `pgt_ram_sp` | 3 | 2,136 | 390 | 6 |
 
-  This design adds the release seconds to the egress offers and the 16 read contexts (about
-  1,130 flops by counting declared widths) and rebuilds the stream table in three 64x256 macros,
-  and it has not been synthesized.
+  This change set has not been synthesized.
 - Only power control and the 1G egress selection are laid out and pass `make pnr`, on an earlier
   design, and no layout was run on this one. Under the machine's load the egress selection (11,151 cells after synthesis) took 98 minutes, so the
   register file, the 10G egress selection, the bridges, the buffer sub-units, the lookup and FRER

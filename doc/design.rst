@@ -753,11 +753,12 @@ Entry reader and event sets
 
 Each engine asks for one entry at a time: the current one after a swap or a
 realignment, otherwise the next one. The reader picks a port round robin every
-second cycle. It reads the entry and entry 0 of the other bank, and seven
-cycles later it hands the engine an event set with the entry start and end
-(PTP format) and these offsets from the start: entry length, opening lead
-point, hold and LPI view switch, hold rise, LPI end and one close time per
-class. With the minimum interval of 512 ns the next set arrives long before
+second cycle. It reads the entry and, when the request carries a swap, entry 0
+of the other bank in the next cycle. Without a swap that bank may be under a
+commit pass, which can write the same word in that cycle. Seven cycles later
+it hands the engine an event set with the entry start and end (PTP format) and
+these offsets from the start: entry length, opening lead point, hold and LPI
+view switch, hold rise, LPI end and one close time per class. With the minimum interval of 512 ns the next set arrives long before
 the ``L_max`` lead of the following entry begins, even when all ports step at
 once.
 

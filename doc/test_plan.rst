@@ -894,20 +894,22 @@ whole-frame rule must be flagged. Spare flags are counted but not failed. The
 earliest next event must not be later than the next model edge. Run one test
 with ``make test-one BENCH=gate TEST=<name>``.
 
-===============  =================================================================
-Test             Stimulus
-===============  =================================================================
-``annotate``     40 entries on all ports: class 7 open over 20 short entries, 12
-                 silent entries of 600 ns, a hold advance of 3 µs over 600 ns entries
-``silent_hold``  An open and a silent entry without any release entry
-``lpi_runs``     Silent runs at, below and above ``WAKE_LEAD + MIN_SLEEP``, one
-                 across the cycle wrap, on three wake leads
-``swap_future``  All ports swap at one future base time inside an old hold window
-``swap_past``    A base time 107 µs in the past moves to the next cycle start
-``step``         Steps forward and back across a close, and seven cycles forward
-``random``       Three rounds of random lists on all ports, one time step
-``disable``      Clearing the enable cancels an armed swap and opens all gates
-===============  =================================================================
+===================  =================================================================
+Test                 Stimulus
+===================  =================================================================
+``annotate``         40 entries on all ports: class 7 open over 20 short entries, 12
+                     silent entries of 600 ns, a hold advance of 3 µs over 600 ns entries
+``silent_hold``      An open and a silent entry without any release entry
+``lpi_runs``         Silent runs at, below and above ``WAKE_LEAD + MIN_SLEEP``, one
+                     across the cycle wrap, on three wake leads
+``swap_future``      All ports swap at one future base time inside an old hold window
+``swap_past``        A base time 107 µs in the past moves to the next cycle start
+``step``             Steps forward and back across a close, and seven cycles forward
+``random``           Three rounds of random lists on all ports, one time step
+``disable``          Clearing the enable cancels an armed swap and opens all gates
+``commit_fetch``     36 commits, one core cycle apart, across the fetch of the next
+                     entry, so that the pass writes entry 0 while the entry is read
+===================  =================================================================
 
 FRER unit testbench
 -------------------

@@ -226,7 +226,9 @@ module pgt_gate_reader (
   assign start_pick = request_start[pick_port*80+:80];
   assign base_pick = swap_base[pick_port*80+:80];
 
-  assign read_valid = (|pick) || valid_r1;
+  // Read the new list's entry 0 only for a swap. Its bank may be under a commit pass
+  // otherwise, and the pass can write that word in this cycle.
+  assign read_valid = (|pick) || (valid_r1 && swap_r1);
   assign read_address = valid_r1 ? {port_r1, ~bank_r1, {IW{1'b0}}} :
       {pick_port, request_bank[pick_port], index_pick};
 

@@ -698,6 +698,37 @@ module pgt_gate_tb;
     if (swaps_seen[1] != 1) fail($sformatf("port 1 swapped %0d times", swaps_seen[1]));
   endtask
 
+  // Commits placed one core cycle apart across an entry fetch, so that one of them has its
+  // pass write the admin entry 0 in the cycle the fetch would read it. The list cycle is a
+  // whole number of 5 ns, so every entry start keeps its phase against the core clock.
+  task automatic test_commit_fetch();
+    pgt_gate_list list = new_list(now_ns() + 12_000, 2, 0, 1000);
+    int port = 4;
+    longint boundary;
+    set_entry(list, 0, 8'h33, 0, 1500);
+    set_entry(list, 1, 8'hCC, 0, 2500);
+    close_cycle(list);
+    enable(port, 1);
+    write_list(port, list);
+    commit(port);
+    run_ns(14_000);
+
+    // Step the commit write back by one cycle in each round
+    for (int round = 0; round < 36; round++) begin
+      boundary = list.base + 1500 +
+          ((now_ns() + 1000 - list.base) / list.cycle + 1) * list.cycle;
+      while (now_ns() < boundary - 60) @(posedge clk);
+      cycles(round);
+      list.base += ((now_ns() + 10_000 - list.base) / list.cycle + 1) * list.cycle;
+      write_list(port, list);
+      commit(port);
+      while (now_ns() < expected_base[port] + 500) @(posedge clk);
+      if (round % 12 == 11) note($sformatf("%0d commits placed", round + 1));
+    end
+    if (swaps_seen[port] != 37)
+      fail($sformatf("port %0d swapped %0d times", port, swaps_seen[port]));
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -756,6 +787,7 @@ module pgt_gate_tb;
       "random": test_random();
       "disable": test_disable();
       "swap_long": test_swap_long();
+      "commit_fetch": test_commit_fetch();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -1259,7 +1259,8 @@ After the swap, the admin bank holds the previous operating
 list, so you must write every entry again before the next commit. While CTRL
 bit 1 or bit 2 reads 1, a write to INTERVAL stores nothing in the list, and a
 further commit is ignored. Clearing CTRL bit 0 stops the list and cancels an armed
-swap, and all gates open.
+swap or a realignment. All gates open and CTRL bit 3 reads 0 from the same core
+cycle.
 
 Time steps
 ~~~~~~~~~~

@@ -909,6 +909,7 @@ Test                 Stimulus
 ``disable``          Clearing the enable cancels an armed swap and opens all gates
 ``commit_fetch``     36 commits, one core cycle apart, across the fetch of the next
                      entry, so that the pass writes entry 0 while the entry is read
+``disable_realign``  Clearing the enable of port 7 while it realigns after a step
 ===================  =================================================================
 
 FRER unit testbench

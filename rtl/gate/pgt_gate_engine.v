@@ -70,7 +70,7 @@ module pgt_gate_engine (
   input wire [PGT_TIME_WIDTH-1:0] load_start;
   input wire load_hold;
   input wire [PGT_TIME_WIDTH-1:0] load_cycle_start;
-  output reg realign_shown;
+  output wire realign_shown;
   output reg arm_busy;
 
   // Entry reader
@@ -436,9 +436,11 @@ module pgt_gate_engine (
   end
 
   reg  [               7:0] open_q;
+  reg                       shown_realigning;
 
-  // Every gate opens as soon as the port is disabled
+  // Every gate opens and realignment ends as soon as the port is disabled
   assign gate_open = open_q | {8{~enable}};
+  assign realign_shown = shown_realigning && enable;
 
   // Outputs of the current view
   wire                      stall = ended && !pend_ready;
@@ -472,9 +474,9 @@ module pgt_gate_engine (
       until_hold <= {UW{1'b1}};
       hold <= 1'b0;
       lpi <= 1'b0;
-      realign_shown <= 1'b0;
+      shown_realigning <= 1'b0;
     end else if (!enable || (!cur_valid && !realigning)) begin
-      realign_shown <= 1'b0;
+      shown_realigning <= 1'b0;
       // No list: every gate open, nothing scheduled
       open_q <= 8'hFF;
       gate_open_early <= 8'd0;
@@ -485,7 +487,7 @@ module pgt_gate_engine (
       lpi <= 1'b0;
     end else if (realigning) begin
       // Gates closed and no low-power idle while realigning, hold kept
-      realign_shown <= 1'b1;
+      shown_realigning <= 1'b1;
       open_q <= 8'd0;
       gate_open_early <= 8'd0;
       until_close <= {8 * UW{1'b0}};
@@ -493,7 +495,7 @@ module pgt_gate_engine (
       until_hold <= {UW{1'b0}};
       lpi <= 1'b0;
     end else if (running) begin
-      realign_shown <= 1'b0;
+      shown_realigning <= 1'b0;
       open_q <= stall ? 8'd0 : (cur_gates | early_gates);
       gate_open_early <= stall ? 8'd0 : early_gates;
       gate_open_time <= (far_gates != 8'd0) ? pend_open_time : cur_open_time;

@@ -729,6 +729,36 @@ module pgt_gate_tb;
       fail($sformatf("port %0d swapped %0d times", port, swaps_seen[port]));
   endtask
 
+  // Clearing the enable of a port while it realigns after a step
+  task automatic test_disable_realign();
+    pgt_gate_list list = new_list(now_ns() + 10_000, 3, 800, 1000);
+    int waited = 0;
+    set_entry(list, 0, 8'h80, 1, 2000);
+    set_entry(list, 1, 8'h7F, 2, 3000);
+    set_entry(list, 2, 8'h00, 0, 5000);
+    close_cycle(list);
+    min_sleep = 1000;
+    for (int p = 0; p < 8; p++) begin
+      enable(p, 1);
+      write_list(p, list);
+      commit(p);
+    end
+    run_ns(20_000);
+
+    // Disable port 7, the last to realign, as soon as it shows the realignment
+    step_to(now_ns() + 2345);
+    while (!gsc_realigning[7] && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!gsc_realigning[7]) fail("port 7 never showed realignment after the step");
+    enable(7, 0);
+    note($sformatf("port 7 disabled %0d cycles after the step", cycle - step_cycle));
+    check_realigned();
+    run_ns(15_000);
+    if (gsc_realigning[7] || gsc_open[7*8+:8] != 8'hFF) fail("port 7 not idle after the disable");
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -788,6 +818,7 @@ module pgt_gate_tb;
       "disable": test_disable();
       "swap_long": test_swap_long();
       "commit_fetch": test_commit_fetch();
+      "disable_realign": test_disable_realign();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

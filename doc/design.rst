@@ -762,19 +762,21 @@ view switch, hold rise, LPI end and one close time per class. With the minimum i
 the ``L_max`` lead of the following entry begins, even when all ports step at
 once.
 
-While a swap is armed, the reader caps every set with the new list. If the
-base time falls inside the entry, the entry ends there and its next gates are
-those of the new entry 0. A close, hold rise or silent run end after the base
-time is replaced by the base time plus the value of the new entry 0. A silent
-run cut or lengthened by the swap is judged again for low-power idle, and so
-is a leading silent run in the first cycle after a swap, which has no wrapped
-part yet. Such a run is judged with the part of the old list's silent run that
-ends at the base time, which the reader keeps per port from the entry that the
-swap cuts. The same entry is marked when the old list has raised its hold
-before the base time, so that the engine carries that hold into the new list.
-The close flags of the new entry 0 are taken with and without a carried hold
-together, because the reader does not know which applies. No modulo is used on
-the swap path.
+While a swap is armed, the reader caps every set with the new list. If the base
+time falls inside the entry, the entry ends there and its next gates are those
+of the new entry 0. A close, hold rise or silent run end after the base time is
+replaced by the base time plus the value of the new entry 0. The hold rise of a
+set-and-hold entry 0 is negative, so hold rises its advance before the base
+time. The advance of a later set-and-hold entry is cut at the base time. A
+silent run cut or lengthened by the swap is judged again for low-power idle,
+and so is a leading silent run in the first cycle after a swap, which has no
+wrapped part yet. Such a run is judged with the part of the old list's silent
+run that ends at the base time, which the reader keeps per port from the entry
+that the swap cuts. The same entry is marked when the old list has raised its
+hold before the base time, so that the engine carries that hold into the new
+list. The close flags of the new entry 0 are taken with and without a carried
+hold together, because the reader does not know which applies. No modulo is
+used on the swap path.
 
 Port engine
 ~~~~~~~~~~~
@@ -844,12 +846,13 @@ Commit, swap and realignment
 
 After the pass, the modulo unit computes ``1 s mod C`` for the list and, for a
 base time that is not in the future, ``(now - B) mod C``. The base time then
-moves to ``now + C - position`` (or ``now`` when the position is 0). CTRL bit
-1 stays set until the engine holds a set capped by the armed list, which is
-some 20 cycles after the pass. A port without a list runs an open pseudo entry
-up to the base time, so frames started before the first swap already fit the
-new list's closes. At the base time the engine steps into entry 0 of the new
-bank, pulses ``gsc_swap_done`` and the bank flips.
+moves to ``now + C - position`` (or ``now`` when the position is 0). CTRL bit 1
+stays set until the engine holds a set capped by the armed list, which is some
+20 cycles after the pass. A port without a list runs an open pseudo entry up to
+the base time, so frames started before the first swap already fit the new
+list's closes and hold rises ahead of a set-and-hold entry 0. At the base time
+the engine steps into entry 0 of the new bank, pulses ``gsc_swap_done`` and the
+bank flips.
 
 A time step freezes every port with an operating list or an armed swap (gates
 closed, LPI low, hold kept) and realigns them one after another from port 0.

@@ -1133,8 +1133,11 @@ Gate scheduler
 
 Each port can run a gate control list of up to 64 entries against
 ``ptp_time``. While a port's scheduler is disabled (``GATE(p)`` CTRL bit 0 = 0),
-or enabled but with no list swapped in yet, all its gates are open, ``Uc`` and
-``Uh`` are unlimited, and ``hold`` and ``lpi_req`` stay low.
+or enabled with no list swapped in or armed, all its gates are open, ``Uc`` and
+``Uh`` are unlimited, and ``hold`` and ``lpi_req`` stay low. An armed first list
+already applies its closes and hold rises after the base time, as for any swap
+(see `Commit and swap`_), so ``hold`` rises ``HOLD_ADVANCE`` before the base time
+of a first list whose entry 0 is a set-and-hold entry.
 
 List format and schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1253,7 +1256,7 @@ that it is no longer longer than ``WAKE_LEAD + MIN_SLEEP`` drops ``lpi_req`` at
 once, and a longer one drops it ``WAKE_LEAD`` before the base time. When new
 entry 0 is a set-and-hold entry, ``hold`` rises ``HOLD_ADVANCE`` before the
 base time, or when the swap is armed if that is later, even while the old
-list's entry is still in force.
+list's entry, or the open state before a first list, is still in force.
 
 After the swap, the admin bank holds the previous operating
 list, so you must write every entry again before the next commit. While CTRL

@@ -910,6 +910,8 @@ Test                 Stimulus
 ``commit_fetch``     36 commits, one core cycle apart, across the fetch of the next
                      entry, so that the pass writes entry 0 while the entry is read
 ``disable_realign``  Clearing the enable of port 7 while it realigns after a step
+``hold_entry``       A set-and-hold entry 0 with a 2 µs hold advance, at a swap and as
+                     the first list of a port
 ===================  =================================================================
 
 FRER unit testbench

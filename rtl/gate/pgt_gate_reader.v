@@ -202,6 +202,11 @@ module pgt_gate_reader (
   wire [              79:0] start_pick;
   wire [              79:0] base_pick;
 
+  // Time from the entry start to a rise of the new list. Only a set-and-hold entry 0 rises
+  // before the base time, by its hold advance, and a later entry's advance is cut there.
+  wire [TW-1:0] rise_after_base = first_rise_r4[TW-1] ? base_offset_r4 + first_rise_r4 :
+      sat_add(base_offset_r4, first_rise_r4);
+
   // Pick a port every second cycle, one read for the entry and one for the new list
   pgt_rr_arbiter u_arbiter (
       .clk    (clk),
@@ -355,7 +360,9 @@ module pgt_gate_reader (
     rise_before_r4 <= $signed(word_r3[GSC_WORD_HOLD_RISE_LSB+:TW]) <= $signed(base_offset_r3);
     carry_r4 <= $signed(word_r3[GSC_WORD_HOLD_RISE_LSB+:TW]) < $signed(base_offset_r3);
     run_before_r4 <= $signed(word_r3[GSC_WORD_SILENT_END_LSB+:TW]) <= $signed(base_offset_r3);
-    first_rise_r4 <= first_r3[GSC_WORD_HOLD_RISE_LSB+TW-1] ? {TW{1'b0}} : first_r3[GSC_WORD_HOLD_RISE_LSB+:TW];
+    first_rise_r4 <= (first_r3[GSC_WORD_HOLD_RISE_LSB+TW-1] &&
+                      first_r3[GSC_WORD_OPERATION_LSB+:2] != PGT_GCL_OP_SET_HOLD) ? {TW{1'b0}} :
+        first_r3[GSC_WORD_HOLD_RISE_LSB+:TW];
     first_lpi_r4 <= first_r3[GSC_WORD_LPI_END_LSB+:TW];
     first_rise_quiet_r4 <= first_r3[GSC_WORD_RISE_QUIET] | first_r3[GSC_WORD_RISE_QUIET_UNHELD];
     first_r4_silent_never <= ~|first_r3[GSC_WORD_GATES_LSB+:8] &&
@@ -386,7 +393,7 @@ module pgt_gate_reader (
           sat_add(base_offset_r4, first_close_r4[class_index*TW+:TW]) :
           end_close_r4[class_index*TW+:TW];
     end
-    rise_r5 <= (swap_r4 && !rise_before_r4) ? sat_add(base_offset_r4, first_rise_r4) :
+    rise_r5 <= (swap_r4 && !rise_before_r4) ? rise_after_base :
         word_r4[GSC_WORD_HOLD_RISE_LSB+:TW];
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
       word_r5[GSC_WORD_CLOSE_QUIET_LSB+class_index] <= (swap_r4 && !close_before_r4[class_index]) ?

@@ -759,6 +759,53 @@ module pgt_gate_tb;
     if (gsc_realigning[7] || gsc_open[7*8+:8] != 8'hFF) fail("port 7 not idle after the disable");
   endtask
 
+  // A set-and-hold entry 0 raises hold one hold advance before the base time, at a swap on
+  // port 2 and for the first list of port 3
+  task automatic test_hold_entry();
+    pgt_gate_list old_list = new_list(now_ns() + 10_000, 2, 0, 1000);
+    pgt_gate_list list;
+    longint base;
+    longint expected[2];
+    longint rise[2] = '{-1, -1};
+    set_entry(old_list, 0, 8'h0F, 0, 3000);
+    set_entry(old_list, 1, 8'h01, 0, 2000);
+    close_cycle(old_list);
+    enable(2, 1);
+    write_list(2, old_list);
+    commit(2);
+    run_ns(12_000);
+
+    // Arm both lists
+    base = now_ns() + 30_000;
+    list = new_list(base, 2, 2000, 1000);
+    set_entry(list, 0, 8'hF0, 1, 4000);
+    set_entry(list, 1, 8'hFF, 2, 4000);
+    close_cycle(list);
+    write_list(2, list);
+    commit(2);
+    enable(3, 1);
+    list.base = base + 5000;
+    write_list(3, list);
+    commit(3);
+
+    // Take the first rise of each port
+    expected[0] = base - list.hold_advance;
+    expected[1] = base + 5000 - list.hold_advance;
+    while (now_ns() < base + 5000 + 100) begin
+      @(posedge clk);
+      if (rise[0] < 0 && gsc_hold[2]) rise[0] = now_ns();
+      if (rise[1] < 0 && gsc_hold[3]) rise[1] = now_ns();
+    end
+    for (int i = 0; i < 2; i++) begin
+      note($sformatf("port %0d hold rose %0d ns before its base time", i + 2,
+                     expected[i] + list.hold_advance - rise[i]));
+      if (rise[i] < expected[i] - 60 || rise[i] > expected[i] + 20)
+        fail($sformatf("port %0d hold rose %0d ns after the hold advance point", i + 2,
+                       rise[i] - expected[i]));
+    end
+    run_ns(3 * list.cycle);
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -819,6 +866,7 @@ module pgt_gate_tb;
       "swap_long": test_swap_long();
       "commit_fetch": test_commit_fetch();
       "disable_realign": test_disable_realign();
+      "hold_entry": test_hold_entry();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

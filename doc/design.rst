@@ -772,11 +772,13 @@ silent run cut or lengthened by the swap is judged again for low-power idle,
 and so is a leading silent run in the first cycle after a swap, which has no
 wrapped part yet. Such a run is judged with the part of the old list's silent
 run that ends at the base time, which the reader keeps per port from the entry
-that the swap cuts. The same entry is marked when the old list has raised its
-hold before the base time, so that the engine carries that hold into the new
-list. The close flags of the new entry 0 are taken with and without a carried
-hold together, because the reader does not know which applies. No modulo is
-used on the swap path.
+that the swap cuts. An entry of that first cycle that a later commit reads
+again is judged the same way, with the threshold of its own list. The entry
+that the swap cuts is also marked when the old list has raised its hold before
+the base time, so that the engine carries that hold into the new list. The
+close flags of the new entry 0 are taken with and without a carried hold
+together, because the reader does not know which applies. No modulo is used on
+the swap path.
 
 Port engine
 ~~~~~~~~~~~

@@ -912,6 +912,9 @@ Test                 Stimulus
 ``disable_realign``  Clearing the enable of port 7 while it realigns after a step
 ``hold_entry``       A set-and-hold entry 0 with a 2 µs hold advance, at a swap and as
                      the first list of a port
+``silent_commit``    A commit 100 µs ahead 500 ns after a swap that continues an
+                     endless silent run into a silent entry 0, with a minimum sleep
+                     longer than the run
 ===================  =================================================================
 
 FRER unit testbench

@@ -339,7 +339,7 @@ module pgt_gate_engine (
         request_start <= cur_start;
         request_swap <= 1'b1;
         request_pseudo <= cur_pseudo;
-        request_first <= first_cycle && (cur_index != {IW{1'b0}});
+        request_first <= first_cycle;
         if (outstanding && !set_valid) begin
           discard <= 1'b1;
         end

@@ -13,6 +13,7 @@ module pgt_gate_reader (
     swap_base,
     swap_threshold,
     operating_threshold,
+    operating_bank,
     grant,
     read_valid,
     read_address,
@@ -39,6 +40,7 @@ module pgt_gate_reader (
   input wire [PGT_PORTS*PGT_TIME_WIDTH-1:0] swap_base;
   input wire [PGT_PORTS*GSC_TIME_WIDTH-1:0] swap_threshold;
   input wire [PGT_PORTS*GSC_TIME_WIDTH-1:0] operating_threshold;
+  input wire [PGT_PORTS-1:0] operating_bank;
   output wire [PGT_PORTS-1:0] grant;
 
   // Annotated entry reads
@@ -114,6 +116,7 @@ module pgt_gate_reader (
   reg                       first_cycle_r4;
   reg  [            TW-1:0] run_first_r3;
   reg  [            TW-1:0] run_first_r4;
+  reg  [            TW-1:0] first_threshold_r4;
   reg  [  PGT_PORTS*TW-1:0] run_base;
 
   // Stage 1: entry in, first entry of the new list read
@@ -345,6 +348,8 @@ module pgt_gate_reader (
     pseudo_r4 <= pseudo_r3;
     first_cycle_r4 <= first_cycle_r3 && word_r3[GSC_WORD_LEADING_SILENT];
     run_first_r4 <= sat_add(run_first_r3, run_base[port_r3*TW+:TW]);
+    first_threshold_r4 <= (bank_r3 == operating_bank[port_r3]) ?
+        operating_threshold[port_r3*TW+:TW] : swap_threshold[port_r3*TW+:TW];
     word_r4 <= word_r3;
     end_close_r4 <= end_close_r3;
     base_offset_r4 <= base_offset_r3[TW-1] ? {TW{1'b0}} : base_offset_r3;
@@ -411,9 +416,10 @@ module pgt_gate_reader (
     // A hold the old list raised before the base time is carried into the new list
     carry_r5 <= swap_here_r4 && carry_r4;
 
-    // In the first cycle after a swap, a leading silent run has no wrapped part
+    // In the first cycle after a swap, a leading silent run has no wrapped part. An entry
+    // read again for a later commit is judged with the threshold of its own list.
     if (first_cycle_r4) begin
-      word_r5[GSC_WORD_ELIGIBLE] <= $signed(run_first_r4) > $signed(swap_threshold[port_r4*TW+:TW]);
+      word_r5[GSC_WORD_ELIGIBLE] <= $signed(run_first_r4) > $signed(first_threshold_r4);
     end
 
     // A silent run cut or lengthened by the swap is judged again for low-power idle. A run

@@ -587,6 +587,7 @@ module pgt_gate_sched (
       .swap_base          (swap_base),
       .swap_threshold     (swap_threshold),
       .operating_threshold(operating_threshold),
+      .operating_bank     (op_bank),
       .grant              (reader_grant),
       .read_valid         (reader_read),
       .read_address       (reader_address),

@@ -806,6 +806,55 @@ module pgt_gate_tb;
     run_ns(3 * list.cycle);
   endtask
 
+  // A commit far ahead while a silent run of an endless silent list continues into a silent
+  // entry 0 after the swap. The third list's minimum sleep is long enough to make the run
+  // short by its threshold.
+  task automatic test_silent_commit();
+    pgt_gate_list silent_list = new_list(now_ns() + 10_000, 1, 0, 1000);
+    pgt_gate_list run_list;
+    pgt_gate_list far_list;
+    int port = 5;
+    longint wake;
+    longint last_lpi = -1;
+    set_entry(silent_list, 0, 8'h00, 0, 6000);
+    close_cycle(silent_list);
+    min_sleep = 5000;
+    enable(port, 1);
+    write_list(port, silent_list);
+    commit(port);
+    run_ns(12_000);
+
+    // Continue the run by 5 us of silence, then open class 0
+    run_list = new_list(now_ns() + 15_000, 2, 0, 1200);
+    set_entry(run_list, 0, 8'h00, 0, 5000);
+    set_entry(run_list, 1, 8'h01, 0, 20_000);
+    close_cycle(run_list);
+    write_list(port, run_list);
+    commit(port);
+    while (swaps_seen[port] < 2 && now_ns() < run_list.base + 1000) @(posedge clk);
+    if (swaps_seen[port] < 2) fail("the second list never swapped in");
+
+    // Commit a third list 500 ns into the run's tail
+    run_ns(500);
+    far_list = new_list(now_ns() + 100_000, 1, 0, 1500);
+    set_entry(far_list, 0, 8'h01, 0, 4000);
+    close_cycle(far_list);
+    min_sleep = 200_000;
+    write_list(port, far_list);
+    commit(port);
+
+    // Low-power idle lasts until the wake lead before the run ends
+    wake = run_list.base + 5000 - run_list.wake_lead;
+    while (now_ns() < wake + 1000) begin
+      @(posedge clk);
+      if (gsc_lpi[port]) last_lpi = now_ns();
+    end
+    note($sformatf("LPI fell %0d ns before the wake point", wake - last_lpi));
+    if (last_lpi < wake - 60 || last_lpi > wake + 20)
+      fail($sformatf("LPI fell %0d ns from the wake point", last_lpi - wake));
+    run_ns(2 * run_list.cycle);
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -867,6 +916,7 @@ module pgt_gate_tb;
       "commit_fetch": test_commit_fetch();
       "disable_realign": test_disable_realign();
       "hold_entry": test_hold_entry();
+      "silent_commit": test_silent_commit();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -304,6 +304,12 @@ def gate():
     for port in ports:
         pool.add((port + 1) % 8, port, 7, [1000] if port < 2 else [200, 201], variants=1)
 
+    # Steps into entries begun in the previous second, and preemption before a silent run
+    pool.add(4, 0, 1, [64])
+    pool.add(6, 3, 1, [64])
+    pool.add(3, 2, 1, [720, 800, 880])
+    pool.add(4, 2, 6, [1200, 1300, 1400])
+
     # Random traffic in file order, the gap being the wait after the frame in ns
     for index in range(60):
         source = rng.randrange(8)

@@ -374,13 +374,12 @@ package pgt_gate_model_pkg;
           open_rise = NEVER;
           carried = 0;
         end
-        // A set-and-hold entry 0 at a swap from an operating list rises ahead of the base time,
-        // once armed. Before the first list of a port, hold stays low.
+        // A set-and-hold entry 0 of a swap rises ahead of the base time once armed, the first
+        // list of a port included
         if (slot.op == OP_HOLD && open_rise == NEVER) begin
           longint rise = slot.start - slot.hold_advance;
           longint phase_start = phases[slot.phase].start;
-          if (crossing && slot.start == phase_start && phases[slot.phase].armed_at < phase_start &&
-              phases[slots[i-1].phase].list != null)
+          if (crossing && slot.start == phase_start && phases[slot.phase].armed_at < phase_start)
             phase_start = phases[slot.phase].armed_at;
           open_rise = rise > phase_start ? rise : phase_start;
         end

@@ -1077,14 +1077,24 @@ projections per port:
   then. When preemption is not active, an express start adds its wire time to
   a ``Pp`` that lies in the future, because the MAC may send the express frame
   first. ``Rp(t) = max(Pp - t, 0)`` is the preemptable wire time still unsent.
+* ``Kp``, the limit of the preemptable frames started under the whole-frame
+  rule. Each such start sets ``Kp`` to the earlier of ``Kp`` and its own
+  ``t + min(Uc, Uh)``. ``Kp`` is unset at reset and again whenever ``Rp``
+  reaches zero.
 
 An express frame of class ``c`` passes when::
 
     Wx = max(t + L_max, Ex) + min(Rp(t), Np)   if preemption is active
     Wx = max(t + L_max, Ex, Pp)                 otherwise
     Wx + D + G <= t + Uc
+    Wx + D + Rp(t) + G <= Kp                    if preemption is active and Kp is set
 
-It then sets ``Ex = Wx + D``.
+It then sets ``Ex = Wx + D``. The last test keeps an express frame from
+pushing the rest of a whole-frame preemptable frame past the close or hold
+that frame was admitted against. A fragment paused there would stay paused
+through the silent run that follows and keep the port out of low-power idle.
+An express frame that fails only this test waits, at most until ``Rp`` is
+zero.
 
 For a frame that waits for an opening, ``t`` is fixed as follows. A gate that
 opens at ``O`` counts as open for selection from the first core cycle in which
@@ -1124,7 +1134,8 @@ A model checks these invariants at the clients, each within ``G``:
 * A preemptable frame starts only while its class gate is open and hold is
   low. Under the relaxed rule its first ``min(D, Np)`` of wire time ends
   before its class closes and before hold rises. Under the whole-frame rule
-  the whole frame does.
+  the whole frame does, counting the wire time of every express frame that
+  preempts it.
 * A paused preemptable fragment resumes only after hold falls. This may be in
   another class's window, which is normal preemption.
 

@@ -761,6 +761,9 @@ package pgt_gate_model_pkg;
   edge_span_t lpi_seen[8][$];
   int violations = 0;
   int wire_checks = 0;
+
+  // Wire spans of the express frames, for the preemptable frames they preempt
+  edge_span_t express_wire[8][$];
   real worst_close_margin = 1.0e9;
 
   function automatic real ptp_at(real sim_ns);
@@ -791,6 +794,7 @@ package pgt_gate_model_pkg;
     longint probe = longint'(first + guard);
     longint close;
     express_first[port].push_back(ptp_at(offered_sim));
+    express_wire[port].push_back('{first, stop});
     model.on_wire.push_back('{longint'(ptp_at(offered_sim)), longint'($ceil(ptp_at($realtime)))});
     if (!model.enabled || first_sim < exempt_until[port]) return "";
     wire_checks++;
@@ -837,6 +841,19 @@ package pgt_gate_model_pkg;
       return $sformatf("preemptable class %0d frame of %0d bytes (%s rule) ends %0.1f ns after its deadline",
                        klass, length, whole ? "whole-frame" : "relaxed",
                        first + guarded - real'(deadline));
+
+    // Under the whole-frame rule the express frames that preempt it count as well
+    while (express_wire[port].size() != 0 && express_wire[port][0].stop < first - 1.0e6)
+      void'(express_wire[port].pop_front());
+    if (whole && deadline != NEVER) begin
+      real projected = first + wire_time;
+      foreach (express_wire[port][i])
+      if (express_wire[port][i].start >= first && express_wire[port][i].start < projected)
+        projected += express_wire[port][i].stop - express_wire[port][i].start;
+      if (projected > real'(deadline) + guard)
+        return $sformatf("preemptable class %0d frame of %0d bytes (whole-frame rule) ends %0.1f ns after its deadline with the express frames that preempt it",
+                         klass, length, projected - real'(deadline));
+    end
     return "";
   endfunction
 

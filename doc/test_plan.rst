@@ -855,6 +855,24 @@ specification requires.
        the run. The time steps back by 393 ns inside the run.
      - Hold and LPI edges after the step within ``G``, with ``lpi_req`` held
        low while the paused frame is in flight
+   * - ``step_second_silent``
+     - 10G port 0 and 1G port 3 run 20 µs open and 100 µs silent, class 1
+       preemptable, ``WAKE_LEAD`` 1 µs. The time steps 50 µs into the silent
+       run, to 30 µs after a second, so that the run began in the previous
+       second. A class 0 and a class 1 frame of 64 bytes follow in entry 0.
+     - LPI over 90% of the run after the realignment, STATUS entry 0 and hold
+       low after the run, both frames sent in entry 0, edges within ``G``
+   * - ``step_second_open``
+     - The same list. Three 64-byte class 0 frames wait in the silent run, and
+       the time steps to 5 µs after a second, 10 µs into an entry 0 that
+       began in the previous second.
+     - STATUS entry 0 and hold low after the realignment, the three frames
+       sent in the rest of entry 0
+   * - ``step_second_swap``
+     - The same list, with a swap armed whose base time is 5 µs before a
+       second. The time steps to 5 µs after that second, 10 µs into the new
+       entry 0, with a class 7 frame waiting for it.
+     - Swap at the realignment, STATUS entry 0, the frame sent in new entry 0
 
 The gate close checker (``dv/checkers/pgt_gate_close_chk.sv``) is bound to
 the switch in the top-level bench only. In every core cycle it takes the

@@ -479,6 +479,7 @@ module pgt_tb_top;
   `include "pgt_tests_edges.svh"
   `include "pgt_tests_gate_rules.svh"
   `include "pgt_tests_stream.svh"
+  `include "pgt_tests_schedule.svh"
 
   initial begin
     int seed;

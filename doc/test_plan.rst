@@ -873,6 +873,36 @@ specification requires.
        second. The time steps to 5 µs after that second, 10 µs into the new
        entry 0, with a class 7 frame waiting for it.
      - Swap at the realignment, STATUS entry 0, the frame sent in new entry 0
+   * - ``commit_lead_past``
+     - 1G port 4 runs a cycle of 8 µs. Six commits with base times 200 µs and
+       37 µs before the commit write, at it, and 2, 3.2 and 6 µs after it
+     - Swap at the first cycle start at or after the write plus the 8 µs
+       commit lead, within 16 ns
+   * - ``hold_entry_first``
+     - 1G port 6 is enabled, then commits a first list of a set-and-hold entry
+       0 (classes 4 to 7, 4 µs) and a set-and-release entry 1 with a 2 µs
+       advance. Two swaps to the same list with 1.5 and 2.5 µs advances follow
+       from an open list without hold.
+     - Hold rising ``HOLD_ADVANCE`` before every base time, the first list's
+       included, within ``G``
+   * - ``commit_carried_run``
+     - 1G port 5 runs a one-entry silent list, swaps to 4 or 5.5 µs of silence
+       and 20 µs of class 7, and 500 ns after that swap commits the silent list
+       again with its base time 100 µs ahead, twice
+     - ``lpi_req`` falling ``WAKE_LEAD`` before the continued run ends, within
+       ``G``
+   * - ``step_early_commit``
+     - 1G port 3 runs two entries of 20 µs. A list of 8 to 31 entries with its
+       base time 300 µs ahead is committed 2 to 4 µs into an entry, and the
+       time steps 50 to 140 µs past that base time 3, 8, 42 or 47 core cycles
+       after the commit write.
+     - Swap at the realignment after the commit, STATUS entry as the model
+       says
+   * - ``long_cycle_entry``
+     - 1G port 2 with ``CYCLE`` 3 s, class 7 open for 20 µs and the rest
+       silent. A class 7 frame waits, and the time steps to 5 µs past
+       2^31 - 1 ns after the base time.
+     - STATUS entry 0 after the realignment, the frame sent in entry 0
 
 The gate close checker (``dv/checkers/pgt_gate_close_chk.sv``) is bound to
 the switch in the top-level bench only. In every core cycle it takes the

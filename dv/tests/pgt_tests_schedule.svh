@@ -237,6 +237,279 @@ task automatic test_step_second_swap();
   check_gate_edges(8'h09, target + 3000);
 endtask
 
+// Base times from 200 us before the commit write to 6 us after it, with a cycle of 8 us
+task automatic test_commit_lead_past();
+  longint cycle = 8000;
+  longint leads[6] = '{-200_000, -37_013, 0, 2000, 3204, 6000};
+  longint start;
+  bit [7:0] gates[$];
+  int ops[$] = '{0, 0};
+  longint intervals[$] = '{4000, 4000};
+  int port = 4;
+  learn_gate_stations();
+  port_paths(port, 8'h01, 1);
+  start = ptp_now() + 20_000;
+  gate_list(port, start, cycle, '{8'h81, 8'h01}, '{0, 0}, '{4000, 4000});
+  wait_until(start + cycle);
+  foreach (leads[round]) begin
+    pgt_gate_model_pkg::pgt_gate_port model = pgt_gate_model_pkg::port_model(port);
+    longint base;
+    longint write_ns;
+    longint started;
+    longint commit_at;
+    longint want;
+    longint earliest;
+    longint latest;
+    longint low;
+    longint high;
+    gates.delete();
+    gates.push_back(round % 2 == 0 ? 8'h01 : 8'h81);
+    gates.push_back(round % 2 == 0 ? 8'h81 : 8'h01);
+    gate_entries(port, cycle, gates, ops, intervals, 0, 2000);
+
+    // Base registers, then the commit write
+    started = ptp_now();
+    gate_write(port, PGT_REG_GATE_BASE_SEC_HI, 32'd0);
+    write_ns = ptp_now() - started;
+    base = ptp_now() + 3 * write_ns + leads[round];
+    gate_write(port, PGT_REG_GATE_BASE_NS, 32'(base % SCHEDULE_SECOND));
+    gate_write(port, PGT_REG_GATE_BASE_SEC_LO, 32'(base / SCHEDULE_SECOND));
+    started = ptp_now();
+    gate_write(port, PGT_REG_GATE_CTRL, 32'h3);
+    commit_at = ptp_now();
+    want = model.armed_base();
+    earliest = start_at_or_after(base, cycle, started + pgt_gate_model_pkg::COMMIT_LEAD);
+    latest = start_at_or_after(base, cycle, commit_at + pgt_gate_model_pkg::COMMIT_LEAD);
+    bank_flip(port, commit_at + 4 * cycle + 20_000, low, high);
+    $display("[%0t] %s: round %0d, base %0d ns after the commit write, swap wanted %0d ns after it, bank flip %0d to %0d ns",
+             $time, test_name, round, base - commit_at, want - commit_at, low - commit_at,
+             high - commit_at);
+    if (low < 0) fail($sformatf("round %0d: no swap seen", round));
+    else if (earliest != latest) begin
+      $display("[%0t] %s: round %0d, lead ends within the write, not judged", $time, test_name,
+               round);
+      model.rebase(high < latest - cycle / 2 ? earliest : latest);
+    end else if (high < want - 16 || low > want + 16)
+      fail($sformatf("round %0d: swap %0d to %0d ns after the commit write, first cycle start after the lead %0d ns",
+                     round, low - commit_at, high - commit_at, want - commit_at));
+    rx_send((port + 1) % 8, gate_frame(port, (port + 1) % 8, 64, 7));
+    wait_until(ptp_now() + 2 * cycle);
+  end
+  wait_until(ptp_now() + 10_000);
+  drain(100_000);
+  check_gate_edges(8'h10, start);
+endtask
+
+// A set-and-hold entry 0 raises hold one hold advance before the base time, for the first list
+// of a port and for a swap from a list without hold
+task automatic test_hold_entry_first();
+  longint cycle = 8000;
+  longint advances[3] = '{2000, 1500, 2500};
+  longint first_base = 0;
+  int port = 6;
+  learn_gate_stations();
+  port_paths(port, 8'h0F, 1);
+  gate_write(port, PGT_REG_GATE_CTRL, 32'h1);
+  core_cycles(20);
+  gate_opening_check = 1;
+  foreach (advances[round]) begin
+    longint base = ptp_now() + (round == 0 ? 20_000 : 30_000);
+    longint neutral;
+    real rise = -1.0;
+    if (round == 0) first_base = base;
+    gate_list(port, base, cycle, '{8'hF0, 8'hFF}, '{1, 2}, '{4000, 4000}, advances[round]);
+    wait_until(base - 5000);
+    rx_send(7, gate_frame(port, 7, 300, 7));
+    wait_until(base + 1000);
+    foreach (pgt_gate_model_pkg::hold_seen[port][i])
+    if (rise < 0 && pgt_gate_model_pkg::hold_seen[port][i].start >= real'(base - 10_000))
+      rise = pgt_gate_model_pkg::hold_seen[port][i].start;
+    $display("[%0t] %s: round %0d (%s), hold rose %0.1f ns before the base time, advance %0d ns",
+             $time, test_name, round, round == 0 ? "first list" : "swap", real'(base) - rise,
+             advances[round]);
+    if (rise < 0 || rise - real'(base - advances[round]) > tolerance(port) ||
+        real'(base - advances[round]) - rise > tolerance(port))
+      fail($sformatf("round %0d: hold rose %0.1f ns before the base time, %0d ns expected",
+                     round, real'(base) - rise, advances[round]));
+
+    // Back to an open list without hold, swapped in inside entry 1
+    if (round + 1 < 3) begin
+      neutral = next_start(base, cycle, 10_000) + 5000;
+      gate_list(port, neutral, cycle, '{8'hFF}, '{2}, '{8000});
+      wait_until(neutral + 2000);
+    end
+  end
+  wait_until(ptp_now() + 3 * cycle);
+  drain(100_000);
+  check_gate_edges(8'h40, first_base - 5000);
+endtask
+
+// A commit 500 ns after a swap that continued a silent run into new entry 0, with its base time
+// 100 us ahead
+task automatic test_commit_carried_run();
+  longint silent_cycle = 20_000;
+  longint widths[2] = '{4000, 5500};
+  longint wakes[2] = '{1000, 1500};
+  longint first_base;
+  longint silent_base;
+  int port = 5;
+  learn_gate_stations();
+  min_sleep_write(2000);
+  port_paths(port, 8'h00, 1);
+  phy_wake(port, 1000.0 - 2 * tolerance(port));
+  first_base = ptp_now() + 20_000;
+  silent_base = first_base;
+  gate_list(port, silent_base, silent_cycle, '{8'h00}, '{0}, '{silent_cycle}, 0, wakes[0]);
+  gate_opening_check = 1;
+  foreach (widths[round]) begin
+    longint base;
+    longint wake_at;
+    real fall = -1.0;
+    wait_until(silent_base + 30_000);
+    base = ptp_now() + 30_000;
+    gate_list(port, base, widths[round] + 20_000, '{8'h00, 8'h81}, '{0, 0},
+              '{widths[round], 20_000}, 0, wakes[round]);
+    wait_until(base - 3000);
+    rx_send(6, gate_frame(port, 6, 64, 7));
+
+    // The third list, armed far ahead
+    wait_until(base + 500);
+    silent_base = ptp_now() + 100_000;
+    gate_list(port, silent_base, silent_cycle, '{8'h00}, '{0}, '{silent_cycle}, 0,
+              wakes[(round+1)%2]);
+    wake_at = base + widths[round] - wakes[round];
+    wait_until(base + widths[round] + 1000);
+    foreach (pgt_gate_model_pkg::lpi_seen[port][i])
+    if (pgt_gate_model_pkg::lpi_seen[port][i].start <= real'(base + 300) &&
+        pgt_gate_model_pkg::lpi_seen[port][i].stop > real'(base + 300))
+      fall = pgt_gate_model_pkg::lpi_seen[port][i].stop;
+    $display("[%0t] %s: round %0d, lpi_req fell %0.1f ns after the swap, wake at %0d ns", $time,
+             test_name, round, fall - real'(base), wake_at - base);
+    if (fall < 0) fail($sformatf("round %0d: lpi_req low 300 ns after the swap", round));
+    else if (fall - real'(wake_at) > tolerance(port) || real'(wake_at) - fall > tolerance(port))
+      fail($sformatf("round %0d: lpi_req fell %0.1f ns from the wake of the continued run",
+                     round, fall - real'(wake_at)));
+  end
+  wait_until(silent_base + 30_000);
+  drain(100_000);
+  check_gate_edges(8'h20, first_base + 25_000);
+endtask
+
+// Steps past the base time of a list 0 to 9 and 40 to 49 core cycles after its commit write
+task automatic test_step_early_commit();
+  int port = 3;
+  int delays[4] = '{3, 8, 42, 47};
+  int counts[4] = '{8, 16, 24, 31};
+  longint list_base;
+  longint last_target = 0;
+  real realign_ns = 100 * 8 * 5.0 / 3.0 + 500.0;
+  learn_gate_stations();
+  port_paths(port, 8'h01, 1);
+  list_base = ptp_now() + 20_000;
+  gate_list(port, list_base, 40_000, '{8'h81, 8'h01}, '{0, 0}, '{20_000, 20_000});
+  foreach (delays[round]) begin
+    bit [7:0] gates[$];
+    int ops[$];
+    longint intervals[$];
+    longint cycle = 0;
+    longint base;
+    longint target;
+    longint prior;
+    longint write_cycle;
+    logic [31:0] value;
+    logic bank;
+    if (round > 0) begin
+      list_base = ptp_now() + 12_000;
+      gate_list(port, list_base, 40_000, '{8'h81, 8'h01}, '{0, 0}, '{20_000, 20_000});
+    end
+    wait_until(list_base + 1000);
+    for (int k = 0; k < counts[round]; k++) begin
+      gates.push_back(k % 2 == 0 ? 8'h81 : 8'h01);
+      ops.push_back(0);
+      intervals.push_back(600 + (k * 743 + round * 311) % 2001);
+      cycle += intervals[k];
+    end
+    gate_entries(port, cycle, gates, ops, intervals, 0, 2000);
+    reg_read(gate_address(port, PGT_REG_GATE_STATUS), value);
+    bank = value[8];
+
+    // Commit 2 to 4 us into an entry of the running list, then step past the new base time
+    wait_until(next_start(list_base, 20_000, 1000) + 2000 + 500 * round);
+    base = ptp_now() + 300_000;
+    gate_write(port, PGT_REG_GATE_BASE_NS, 32'(base % SCHEDULE_SECOND));
+    gate_write(port, PGT_REG_GATE_BASE_SEC_LO, 32'(base / SCHEDULE_SECOND));
+    gate_write(port, PGT_REG_GATE_CTRL, 32'h3);
+    write_cycle = u_tsu.cycle;
+    target = base + 50_000 + 30_000 * round;
+    prior = ptp_now();
+    gate_stepped(realign_ns + real'(pgt_gate_model_pkg::COMMIT_CYCLES) * 5.0 / 3.0);
+    u_tsu.step_on_cycle(write_cycle + delays[round],
+                        target - prior - longint'(delays[round] * 5.0 / 3.0));
+    pgt_gate_model_pkg::step_all(prior, ptp_now());
+    rules_offset_mark();
+    last_target = ptp_now();
+    $display("[%0t] %s: round %0d, %0d-entry commit, time stepped %0d ns past its base time %0d core cycles after the write",
+             $time, test_name, round, counts[round], ptp_now() - base, delays[round]);
+
+    // The commit ends, the port realigns and the swap happens there
+    for (int i = 0; i < 400; i++) begin
+      reg_read(gate_address(port, PGT_REG_GATE_CTRL), value);
+      if (!value[1] && !value[3]) break;
+    end
+    $display("[%0t] %s: round %0d, CTRL reads %h %0d core cycles after the commit write", $time,
+             test_name, round, value, u_tsu.cycle - write_cycle);
+    if (value[1] || value[3])
+      fail($sformatf("round %0d: commit or realignment still running", round));
+    if (value[2]) begin
+      fail($sformatf("round %0d: swap still armed after the commit and the realignment", round));
+      gate_write(port, PGT_REG_GATE_CTRL, 32'h0);
+      continue;
+    end
+    reg_read(gate_address(port, PGT_REG_GATE_STATUS), value);
+    if (value[8] == bank) fail($sformatf("round %0d: operating bank not flipped", round));
+    entry_check(port, 0, $sformatf("round %0d after the realignment", round));
+    rx_send(4, gate_frame(port, 4, 64, 7));
+    wait_until(ptp_now() + 10_000);
+  end
+  wait_until(ptp_now() + 20_000);
+  drain(100_000);
+  check_gate_edges(8'h08, last_target + 6000);
+endtask
+
+// A step to 5 us past 2^31 - 1 ns after the base time of a list whose CYCLE reads 3 s
+task automatic test_long_cycle_entry();
+  longint cycle = 64'd3_000_000_000;
+  longint used = pgt_gate_model_pkg::CYCLE_LIMIT;
+  longint base;
+  longint target;
+  int port = 2;
+  int sent;
+  learn_gate_stations();
+  min_sleep_write(10_000);
+  port_paths(port, 8'h00, 1);
+  phy_wake(port, 2000.0 - 2 * tolerance(port));
+  rules_offset_mark();
+  base = ptp_now() + 20_000;
+  gate_list(port, base, cycle, '{8'h80, 8'h00}, '{0, 0}, '{20_000, 64'hFFFF_FFFF}, 0, 2000);
+  pgt_model_pkg::egress_log_enable = 1;
+  wait_until(base + 25_000);
+  rx_send(3, gate_frame(port, 3, 64, 7));
+  wait_until(base + 30_000);
+  schedule_step_to(base + used + 5000);
+  target = ptp_now();
+  realign_check(port);
+  entry_check(port, 0, "5 us into the second cycle");
+  wait_until(base + used + 16_000);
+  sent = frames_sent_between(port, 0, longint'(schedule_sim(target)),
+                             longint'(schedule_sim(base + used + 20_000)));
+  $display("[%0t] %s: %0d of 1 waiting class 7 frame sent in entry 0 of the second cycle", $time,
+           test_name, sent);
+  if (sent != 1) fail("the waiting class 7 frame not sent in entry 0 of the second cycle");
+  wait_until(base + used + 40_000);
+  drain(100_000);
+  check_gate_edges(8'h04, target + 3000);
+endtask
+
 // One process per test
 
 initial begin
@@ -262,6 +535,51 @@ initial begin
   if (test_name == "step_second_swap") begin
     test_found = 1;
     test_step_second_swap();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "commit_lead_past") begin
+    test_found = 1;
+    test_commit_lead_past();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "hold_entry_first") begin
+    test_found = 1;
+    test_hold_entry_first();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "commit_carried_run") begin
+    test_found = 1;
+    test_commit_carried_run();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "step_early_commit") begin
+    test_found = 1;
+    test_step_early_commit();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "long_cycle_entry") begin
+    test_found = 1;
+    test_long_cycle_entry();
     test_finished = 1;
   end
 end

@@ -81,7 +81,8 @@ TOP_TESTS_EDGES := guard_side_hold guard_accept_idle release_step_second rx_rese
 TOP_TESTS_STREAM := stream_fill stream_move_traffic stream_capacity stream_reset_cmd \
   stream_move_offsets stream_rate
 TOP_TESTS_SCHEDULE := step_second_silent step_second_open step_second_swap commit_lead_past \
-  hold_entry_first commit_carried_run step_early_commit long_cycle_entry
+  hold_entry_first commit_carried_run step_early_commit long_cycle_entry commit_read_write \
+  stop_in_realign
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER) \
   $(TOP_TESTS_EDGES) $(TOP_TESTS_STREAM) $(TOP_TESTS_SCHEDULE)
 

@@ -903,6 +903,18 @@ specification requires.
        silent. A class 7 frame waits, and the time steps to 5 µs past
        2^31 - 1 ns after the base time.
      - STATUS entry 0 after the realignment, the frame sent in entry 0
+   * - ``commit_read_write``
+     - Every port runs 1.5 µs of gates 0x33 and 2.5 µs of 0xCC. A one-entry
+       silent list is committed on each port from 60 ns to a few ns before
+       entry 1 starts, three times. Then the time steps 64 core cycles into a
+       24-entry commit of port 7.
+     - No list RAM word read and written in one cycle, edges within ``G``
+   * - ``stop_in_realign``
+     - 1G ports 6 and 7 run two entries of 10 µs. CTRL bit 0 is cleared while
+       they realign after a backward step of 3 or 20 µs, and the list is then
+       committed again.
+     - No realigning indication with gates open, CTRL 0 after the stop,
+       frames and edges within ``G`` after the restart
 
 The gate close checker (``dv/checkers/pgt_gate_close_chk.sv``) is bound to
 the switch in the top-level bench only. In every core cycle it takes the

@@ -510,6 +510,119 @@ task automatic test_long_cycle_entry();
   check_gate_edges(8'h04, target + 3000);
 endtask
 
+// Commits of a one-entry silent list on every port from 60 ns to a few ns before an entry
+// starts, and a step 64 core cycles into a 24-entry commit. The list RAM checker judges.
+task automatic test_commit_read_write();
+  longint cycle = 4000;
+  longint base;
+  longint ahead[3] = '{60, 45, 52};
+  bit [7:0] gates[$];
+  int ops[$];
+  longint intervals[$];
+  longint prior;
+  longint write_cycle;
+  longint swap_base;
+  learn_gate_stations();
+  min_sleep_write(2000);
+  for (int port = 0; port < 8; port++) phy_wake(port, 2000.0 - 2 * tolerance(port));
+  base = ptp_now() + 20_000;
+  for (int port = 0; port < 8; port++)
+    gate_list(port, base, cycle, '{8'h33, 8'hCC}, '{0, 0}, '{1500, 2500});
+  wait_until(base + cycle);
+  foreach (ahead[round]) begin
+    longint entry = next_start(base, cycle, 6000) + 1500;
+    longint silent_base = entry + 10_000;
+    longint offsets[8];
+    for (int port = 0; port < 8; port++) begin
+      gate_write(port, PGT_REG_GATE_BASE_NS, 32'(silent_base % SCHEDULE_SECOND));
+      gate_write(port, PGT_REG_GATE_BASE_SEC_LO, 32'(silent_base / SCHEDULE_SECOND));
+      gate_entries(port, 5000, '{8'h00}, '{0}, '{5000}, 0, 2000);
+    end
+    wait_until(entry - ahead[round]);
+    for (int port = 0; port < 8; port++) begin
+      gate_write(port, PGT_REG_GATE_CTRL, 32'h3);
+      offsets[port] = entry - ptp_now();
+    end
+    $display("[%0t] %s: round %0d, commit writes %0d to %0d ns before entry 1 starts", $time,
+             test_name, round, offsets[7], offsets[0]);
+    wait_until(silent_base + 2000);
+    base = ptp_now() + 20_000;
+    for (int port = 0; port < 8; port++)
+      gate_list(port, base, cycle, '{8'h33, 8'hCC}, '{0, 0}, '{1500, 2500});
+    wait_until(base + cycle);
+  end
+
+  // A step 64 core cycles into a 24-entry commit of port 7
+  for (int k = 0; k < 24; k++) begin
+    gates.push_back(k % 2 == 0 ? 8'h81 : 8'h01);
+    ops.push_back(0);
+    intervals.push_back(600);
+  end
+  swap_base = ptp_now() + 100_000;
+  gate_write(7, PGT_REG_GATE_BASE_NS, 32'(swap_base % SCHEDULE_SECOND));
+  gate_write(7, PGT_REG_GATE_BASE_SEC_LO, 32'(swap_base / SCHEDULE_SECOND));
+  gate_entries(7, 24 * 600, gates, ops, intervals, 0, 2000);
+  gate_write(7, PGT_REG_GATE_CTRL, 32'h3);
+  write_cycle = u_tsu.cycle;
+  prior = ptp_now();
+  gate_stepped(100 * 8 * 5.0 / 3.0 + 500.0 + real'(pgt_gate_model_pkg::COMMIT_CYCLES) * 5.0 / 3.0);
+  u_tsu.step_on_cycle(write_cycle + 64, 3000);
+  pgt_gate_model_pkg::step_all(prior, ptp_now());
+  rules_offset_mark();
+  $display("[%0t] %s: time stepped by 3,000 ns 64 core cycles into the commit of port 7", $time,
+           test_name);
+  wait_until(swap_base + 20_000);
+  for (int port = 0; port < 8; port++)
+    rx_send((port + 1) % 8, gate_frame(port, (port + 1) % 8, 64, 7));
+  wait_until(ptp_now() + 20_000);
+  drain(100_000);
+  check_gate_edges(8'hFF, swap_base + 3000);
+endtask
+
+// The list stopped while its port realigns after a backward step, then started again
+task automatic test_stop_in_realign();
+  longint cycle = 20_000;
+  longint steps[2] = '{-3000, -20_000};
+  longint base;
+  int ports[2] = '{7, 6};
+  learn_gate_stations();
+  base = ptp_now() + 20_000;
+  foreach (ports[i])
+    gate_list(ports[i], base, cycle, '{8'h81, 8'h01}, '{0, 0}, '{10_000, 10_000});
+  foreach (steps[round]) begin
+    wait_until(ptp_now() + 15_000);
+    rules_step(steps[round]);
+    foreach (ports[i]) begin
+      logic [31:0] value;
+      reg_read(gate_address(ports[i], PGT_REG_GATE_CTRL), value);
+      gate_write(ports[i], PGT_REG_GATE_CTRL, 32'h0);
+      $display("[%0t] %s: round %0d, port %0d stopped with CTRL reading %h", $time, test_name,
+               round, ports[i], value);
+      if (!value[3])
+        fail($sformatf("round %0d port %0d: realignment over before the list was stopped", round,
+                       ports[i]));
+    end
+    core_cycles(900);
+    foreach (ports[i]) begin
+      logic [31:0] value;
+      reg_read(gate_address(ports[i], PGT_REG_GATE_CTRL), value);
+      if (value[3:0] != 4'd0)
+        fail($sformatf("round %0d port %0d: CTRL reads %h after the stop", round, ports[i], value));
+    end
+
+    // Start again and send through entry 0
+    base = ptp_now() + 20_000;
+    foreach (ports[i])
+      gate_list(ports[i], base, cycle, '{8'h81, 8'h01}, '{0, 0}, '{10_000, 10_000});
+    wait_until(base + 2000);
+    foreach (ports[i])
+      rx_send((ports[i] + 1) % 8, gate_frame(ports[i], (ports[i] + 1) % 8, 64, 7));
+  end
+  wait_until(ptp_now() + 2 * cycle);
+  drain(100_000);
+  check_gate_edges(8'hC0, base);
+endtask
+
 // One process per test
 
 initial begin
@@ -580,6 +693,24 @@ initial begin
   if (test_name == "long_cycle_entry") begin
     test_found = 1;
     test_long_cycle_entry();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "commit_read_write") begin
+    test_found = 1;
+    test_commit_read_write();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "stop_in_realign") begin
+    test_found = 1;
+    test_stop_in_realign();
     test_finished = 1;
   end
 end

@@ -82,7 +82,7 @@ TOP_TESTS_STREAM := stream_fill stream_move_traffic stream_capacity stream_reset
   stream_move_offsets stream_rate
 TOP_TESTS_SCHEDULE := step_second_silent step_second_open step_second_swap commit_lead_past \
   hold_entry_first commit_carried_run step_early_commit long_cycle_entry commit_read_write \
-  stop_in_realign
+  stop_in_realign preempt_lpi_run
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER) \
   $(TOP_TESTS_EDGES) $(TOP_TESTS_STREAM) $(TOP_TESTS_SCHEDULE)
 

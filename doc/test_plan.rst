@@ -915,6 +915,12 @@ specification requires.
        committed again.
      - No realigning indication with gates open, CTRL 0 after the stop,
        frames and edges within ``G`` after the restart
+   * - ``preempt_lpi_run``
+     - 1G port 2 runs 15 µs open and 35 µs silent, classes 0 to 3
+       preemptable, ``WAKE_LEAD`` 2 µs, ``MIN_SLEEP`` 5 µs. In each of five
+       cycles a 720 to 880-byte class 1 frame waits for the opening, and a
+       1,200 to 1,400-byte class 6 frame is queued 1.3 µs after it.
+     - LPI over 90% of every silent run, edges within ``G``
 
 The gate close checker (``dv/checkers/pgt_gate_close_chk.sv``) is bound to
 the switch in the top-level bench only. In every core cycle it takes the

@@ -623,6 +623,38 @@ task automatic test_stop_in_realign();
   check_gate_edges(8'hC0, base);
 endtask
 
+// An express frame queued 1.3 us after an opening preempts a preemptable frame presented at it,
+// on a 1G port silent for 70% of its cycle
+task automatic test_preempt_lpi_run();
+  longint cycle = 50_000;
+  longint base;
+  int port = 2;
+  int runs;
+  real worst;
+  learn_gate_stations();
+  min_sleep_write(5000);
+  port_paths(port, 8'h0F, 1);
+  phy_wake(port, 2000.0 - 2 * tolerance(port));
+  rules_offset_mark();
+  base = ptp_now() + 30_000;
+  gate_list(port, base, cycle, '{8'hFF, 8'h00}, '{0, 0}, '{15_000, 35_000}, 0, 2000);
+  for (int round = 0; round < 5; round++) begin
+    longint opening = base + (round + 1) * cycle;
+    wait_until(opening - 11_000);
+    rx_send(3, gate_frame_in(port, 3, 1, 720, 880));
+    rules_queue_at(port, 4, 1200 + 100 * (round % 3), 6, opening + 1300);
+    $display("[%0t] %s: round %0d, preemptable and express frames queued for the opening", $time,
+             test_name, round);
+  end
+  wait_until(base + 6 * cycle + 20_000);
+  worst = rules_lpi_coverage(port, base + cycle, base + 6 * cycle, runs);
+  $display("[%0t] %s: LPI covers at least %0.1f%% of each of %0d silent runs, target 90%%", $time,
+           test_name, worst, runs);
+  if (runs < 5 || worst < 90.0) fail($sformatf("LPI coverage %0.1f%% over %0d runs", worst, runs));
+  drain(200_000);
+  check_gate_edges(8'h04, base);
+endtask
+
 // One process per test
 
 initial begin
@@ -711,6 +743,15 @@ initial begin
   if (test_name == "stop_in_realign") begin
     test_found = 1;
     test_stop_in_realign();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "preempt_lpi_run") begin
+    test_found = 1;
+    test_preempt_lpi_run();
     test_finished = 1;
   end
 end

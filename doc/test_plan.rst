@@ -911,7 +911,7 @@ specification requires.
      - No list RAM word read and written in one cycle, edges within ``G``
    * - ``stop_in_realign``
      - 1G ports 6 and 7 run two entries of 10 µs. CTRL bit 0 is cleared while
-       they realign after a backward step of 3 or 20 µs, and the list is then
+       they realign after a backward step of 3 or 10 µs, and the list is then
        committed again.
      - No realigning indication with gates open, CTRL 0 after the stop,
        frames and edges within ``G`` after the restart

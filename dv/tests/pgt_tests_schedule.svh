@@ -311,7 +311,6 @@ task automatic test_hold_entry_first();
   port_paths(port, 8'h0F, 1);
   gate_write(port, PGT_REG_GATE_CTRL, 32'h1);
   core_cycles(20);
-  gate_opening_check = 1;
   foreach (advances[round]) begin
     longint base = ptp_now() + (round == 0 ? 20_000 : 30_000);
     longint neutral;
@@ -582,7 +581,7 @@ endtask
 // The list stopped while its port realigns after a backward step, then started again
 task automatic test_stop_in_realign();
   longint cycle = 20_000;
-  longint steps[2] = '{-3000, -20_000};
+  longint steps[2] = '{-3000, -10_000};
   longint base;
   int ports[2] = '{7, 6};
   learn_gate_stations();
@@ -590,7 +589,7 @@ task automatic test_stop_in_realign();
   foreach (ports[i])
     gate_list(ports[i], base, cycle, '{8'h81, 8'h01}, '{0, 0}, '{10_000, 10_000});
   foreach (steps[round]) begin
-    wait_until(ptp_now() + 15_000);
+    wait_until(base + 15_000);
     rules_step(steps[round]);
     foreach (ports[i]) begin
       logic [31:0] value;

@@ -855,6 +855,72 @@ specification requires.
        the run. The time steps back by 393 ns inside the run.
      - Hold and LPI edges after the step within ``G``, with ``lpi_req`` held
        low while the paused frame is in flight
+   * - ``step_second_silent``
+     - 10G port 0 and 1G port 3 run 20 µs open and 100 µs silent, class 1
+       preemptable, ``WAKE_LEAD`` 1 µs. The time steps 50 µs into the silent
+       run, to 30 µs after a second, so that the run began in the previous
+       second. A class 0 and a class 1 frame of 64 bytes follow in entry 0.
+     - LPI over 90% of the run after the realignment, STATUS entry 0 and hold
+       low after the run, both frames sent in entry 0, edges within ``G``
+   * - ``step_second_open``
+     - The same list. Three 64-byte class 0 frames wait in the silent run, and
+       the time steps to 5 µs after a second, 10 µs into an entry 0 that
+       began in the previous second.
+     - STATUS entry 0 and hold low after the realignment, the three frames
+       sent in the rest of entry 0
+   * - ``step_second_swap``
+     - The same list, with a swap armed whose base time is 5 µs before a
+       second. The time steps to 5 µs after that second, 10 µs into the new
+       entry 0, with a class 7 frame waiting for it.
+     - Swap at the realignment, STATUS entry 0, the frame sent in new entry 0
+   * - ``commit_lead_past``
+     - 1G port 4 runs a cycle of 8 µs. Six commits with base times 200 µs and
+       37 µs before the commit write, at it, and 2, 3.2 and 6 µs after it
+     - Swap at the first cycle start at or after the write plus the 8 µs
+       commit lead, within 16 ns
+   * - ``hold_entry_first``
+     - 1G port 6 is enabled, then commits a first list of a set-and-hold entry
+       0 (classes 4 to 7, 4 µs) and a set-and-release entry 1 with a 2 µs
+       advance. Two swaps to the same list with 1.5 and 2.5 µs advances follow
+       from an open list without hold.
+     - Hold rising ``HOLD_ADVANCE`` before every base time, the first list's
+       included, within ``G``
+   * - ``commit_carried_run``
+     - 1G port 5 runs a one-entry silent list, swaps to 4 or 5.5 µs of silence
+       and 20 µs of class 7, and 500 ns after that swap commits the silent list
+       again with its base time 100 µs ahead, twice
+     - ``lpi_req`` falling ``WAKE_LEAD`` before the continued run ends, within
+       ``G``
+   * - ``step_early_commit``
+     - 1G port 3 runs two entries of 20 µs. A list of 8 to 31 entries with its
+       base time 300 µs ahead is committed 2 to 4 µs into an entry, and the
+       time steps 50 to 140 µs past that base time 3, 8, 42 or 47 core cycles
+       after the commit write.
+     - Swap at the realignment after the commit, STATUS entry as the model
+       says
+   * - ``long_cycle_entry``
+     - 1G port 2 with ``CYCLE`` 3 s, class 7 open for 20 µs and the rest
+       silent. A class 7 frame waits, and the time steps to 5 µs past
+       2^31 - 1 ns after the base time.
+     - STATUS entry 0 after the realignment, the frame sent in entry 0
+   * - ``commit_read_write``
+     - Every port runs 1.5 µs of gates 0x33 and 2.5 µs of 0xCC. A one-entry
+       silent list is committed on each port from 60 ns to a few ns before
+       entry 1 starts, three times. Then the time steps 64 core cycles into a
+       24-entry commit of port 7.
+     - No list RAM word read and written in one cycle, edges within ``G``
+   * - ``stop_in_realign``
+     - 1G ports 6 and 7 run two entries of 10 µs. CTRL bit 0 is cleared while
+       they realign after a backward step of 3 or 10 µs, and the list is then
+       committed again.
+     - No realigning indication with gates open, CTRL 0 after the stop,
+       frames and edges within ``G`` after the restart
+   * - ``preempt_lpi_run``
+     - 1G port 2 runs 15 µs open and 35 µs silent, classes 0 to 3
+       preemptable, ``WAKE_LEAD`` 2 µs, ``MIN_SLEEP`` 5 µs. In each of five
+       cycles a 720 to 880-byte class 1 frame waits for the opening, and a
+       1,200 to 1,400-byte class 6 frame is queued 1.3 µs after it.
+     - LPI over 90% of every silent run, edges within ``G``
 
 The gate close checker (``dv/checkers/pgt_gate_close_chk.sv``) is bound to
 the switch in the top-level bench only. In every core cycle it takes the

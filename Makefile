@@ -50,7 +50,8 @@ FRER_TESTS := pass_through untagged_discard generate_numbers generate_wrap back_
 GATE_TOP := pgt_gate_tb
 GATE_SOURCES := -f rtl/lib.f $(wildcard rtl/common/*.v rtl/gate/*.v) $(LIB_CHECKERS) \
   $(wildcard dv/checkers/pgt_gate_chk.sv) dv/model/pgt_gate_model_pkg.sv dv/tb/gate/pgt_gate_tb.sv
-GATE_TESTS := annotate silent_hold lpi_runs swap_future swap_past step random disable swap_long
+GATE_TESTS := annotate silent_hold lpi_runs swap_future swap_past step random disable swap_long \
+  commit_fetch disable_realign hold_entry silent_commit
 
 TOP_TOP := pgt_tb_top
 # Optimize the per-cycle code only. The one-time set-up code holds every coverage point in one
@@ -80,8 +81,11 @@ TOP_TESTS_EDGES := guard_side_hold guard_accept_idle release_step_second rx_rese
   access_after_port_reset
 TOP_TESTS_STREAM := stream_fill stream_move_traffic stream_capacity stream_reset_cmd \
   stream_move_offsets stream_rate
+TOP_TESTS_SCHEDULE := step_second_silent step_second_open step_second_swap commit_lead_past \
+  hold_entry_first commit_carried_run step_early_commit long_cycle_entry commit_read_write \
+  stop_in_realign preempt_lpi_run
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER) \
-  $(TOP_TESTS_EDGES) $(TOP_TESTS_STREAM)
+  $(TOP_TESTS_EDGES) $(TOP_TESTS_STREAM) $(TOP_TESTS_SCHEDULE)
 
 .PHONY: all check lint elab test test-units test-bench test-one mutants formal coverage model synth pnr netlist-check netlist-test clean
 all: check

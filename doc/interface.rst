@@ -1084,14 +1084,24 @@ projections per port:
   then. When preemption is not active, an express start adds its wire time to
   a ``Pp`` that lies in the future, because the MAC may send the express frame
   first. ``Rp(t) = max(Pp - t, 0)`` is the preemptable wire time still unsent.
+* ``Kp``, the limit of the preemptable frames started under the whole-frame
+  rule. Each such start sets ``Kp`` to the earlier of ``Kp`` and its own
+  ``t + min(Uc, Uh)``. ``Kp`` is unset at reset and again whenever ``Rp``
+  reaches zero.
 
 An express frame of class ``c`` passes when::
 
     Wx = max(t + L_max, Ex) + min(Rp(t), Np)   if preemption is active
     Wx = max(t + L_max, Ex, Pp)                 otherwise
     Wx + D + G <= t + Uc
+    Wx + D + Rp(t) + G <= Kp                    if preemption is active and Kp is set
 
-It then sets ``Ex = Wx + D``.
+It then sets ``Ex = Wx + D``. The last test keeps an express frame from
+pushing the rest of a whole-frame preemptable frame past the close or hold
+that frame was admitted against. A fragment paused there would stay paused
+through the silent run that follows and keep the port out of low-power idle.
+An express frame that fails only this test waits, at most until ``Rp`` is
+zero.
 
 For a frame that waits for an opening, ``t`` is fixed as follows. A gate that
 opens at ``O`` counts as open for selection from the first core cycle in which
@@ -1131,7 +1141,8 @@ A model checks these invariants at the clients, each within ``G``:
 * A preemptable frame is presented on its client only while its class gate is
   open and hold is low. Under the relaxed rule its first ``min(D, Np)`` of wire time ends
   before its class closes and before hold rises. Under the whole-frame rule
-  the whole frame does.
+  the whole frame does, counting the wire time of every express frame that
+  preempts it.
 * A paused preemptable fragment resumes only after hold falls. This may be in
   another class's window, which is normal preemption.
 
@@ -1140,8 +1151,11 @@ Gate scheduler
 
 Each port can run a gate control list of up to 64 entries against
 ``ptp_time``. While a port's scheduler is disabled (``GATE(p)`` CTRL bit 0 = 0),
-or enabled but with no list swapped in yet, all its gates are open, ``Uc`` and
-``Uh`` are unlimited, and ``hold`` and ``lpi_req`` stay low.
+or enabled with no list swapped in or armed, all its gates are open, ``Uc`` and
+``Uh`` are unlimited, and ``hold`` and ``lpi_req`` stay low. An armed first list
+already applies its closes and hold rises after the base time, as for any swap
+(see `Commit and swap`_), so ``hold`` rises ``HOLD_ADVANCE`` before the base time
+of a first list whose entry 0 is a set-and-hold entry.
 
 List format and schedule
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1261,13 +1275,14 @@ that it is no longer longer than ``WAKE_LEAD + MIN_SLEEP`` drops ``lpi_req`` at
 once, and a longer one drops it ``WAKE_LEAD`` before the base time. When new
 entry 0 is a set-and-hold entry, ``hold`` rises ``HOLD_ADVANCE`` before the
 base time, or when the swap is armed if that is later, even while the old
-list's entry is still in force.
+list's entry, or the open state before a first list, is still in force.
 
 After the swap, the admin bank holds the previous operating
 list, so you must write every entry again before the next commit. While CTRL
 bit 1 or bit 2 reads 1, a write to INTERVAL stores nothing in the list, and a
 further commit is ignored. Clearing CTRL bit 0 stops the list and cancels an armed
-swap, and all gates open.
+swap or a realignment. All gates open and CTRL bit 3 reads 0 from the same core
+cycle.
 
 Time steps
 ~~~~~~~~~~

@@ -13,6 +13,7 @@ module pgt_gate_reader (
     swap_base,
     swap_threshold,
     operating_threshold,
+    operating_bank,
     grant,
     read_valid,
     read_address,
@@ -39,6 +40,7 @@ module pgt_gate_reader (
   input wire [PGT_PORTS*PGT_TIME_WIDTH-1:0] swap_base;
   input wire [PGT_PORTS*GSC_TIME_WIDTH-1:0] swap_threshold;
   input wire [PGT_PORTS*GSC_TIME_WIDTH-1:0] operating_threshold;
+  input wire [PGT_PORTS-1:0] operating_bank;
   output wire [PGT_PORTS-1:0] grant;
 
   // Annotated entry reads
@@ -114,6 +116,7 @@ module pgt_gate_reader (
   reg                       first_cycle_r4;
   reg  [            TW-1:0] run_first_r3;
   reg  [            TW-1:0] run_first_r4;
+  reg  [            TW-1:0] first_threshold_r4;
   reg  [  PGT_PORTS*TW-1:0] run_base;
 
   // Stage 1: entry in, first entry of the new list read
@@ -202,6 +205,11 @@ module pgt_gate_reader (
   wire [              79:0] start_pick;
   wire [              79:0] base_pick;
 
+  // Time from the entry start to a rise of the new list. Only a set-and-hold entry 0 rises
+  // before the base time, by its hold advance, and a later entry's advance is cut there.
+  wire [TW-1:0] rise_after_base = first_rise_r4[TW-1] ? base_offset_r4 + first_rise_r4 :
+      sat_add(base_offset_r4, first_rise_r4);
+
   // Pick a port every second cycle, one read for the entry and one for the new list
   pgt_rr_arbiter u_arbiter (
       .clk    (clk),
@@ -226,7 +234,9 @@ module pgt_gate_reader (
   assign start_pick = request_start[pick_port*80+:80];
   assign base_pick = swap_base[pick_port*80+:80];
 
-  assign read_valid = (|pick) || valid_r1;
+  // Read the new list's entry 0 only for a swap. Its bank may be under a commit pass
+  // otherwise, and the pass can write that word in this cycle.
+  assign read_valid = (|pick) || (valid_r1 && swap_r1);
   assign read_address = valid_r1 ? {port_r1, ~bank_r1, {IW{1'b0}}} :
       {pick_port, request_bank[pick_port], index_pick};
 
@@ -338,6 +348,8 @@ module pgt_gate_reader (
     pseudo_r4 <= pseudo_r3;
     first_cycle_r4 <= first_cycle_r3 && word_r3[GSC_WORD_LEADING_SILENT];
     run_first_r4 <= sat_add(run_first_r3, run_base[port_r3*TW+:TW]);
+    first_threshold_r4 <= (bank_r3 == operating_bank[port_r3]) ?
+        operating_threshold[port_r3*TW+:TW] : swap_threshold[port_r3*TW+:TW];
     word_r4 <= word_r3;
     end_close_r4 <= end_close_r3;
     base_offset_r4 <= base_offset_r3[TW-1] ? {TW{1'b0}} : base_offset_r3;
@@ -353,7 +365,9 @@ module pgt_gate_reader (
     rise_before_r4 <= $signed(word_r3[GSC_WORD_HOLD_RISE_LSB+:TW]) <= $signed(base_offset_r3);
     carry_r4 <= $signed(word_r3[GSC_WORD_HOLD_RISE_LSB+:TW]) < $signed(base_offset_r3);
     run_before_r4 <= $signed(word_r3[GSC_WORD_SILENT_END_LSB+:TW]) <= $signed(base_offset_r3);
-    first_rise_r4 <= first_r3[GSC_WORD_HOLD_RISE_LSB+TW-1] ? {TW{1'b0}} : first_r3[GSC_WORD_HOLD_RISE_LSB+:TW];
+    first_rise_r4 <= (first_r3[GSC_WORD_HOLD_RISE_LSB+TW-1] &&
+                      first_r3[GSC_WORD_OPERATION_LSB+:2] != PGT_GCL_OP_SET_HOLD) ? {TW{1'b0}} :
+        first_r3[GSC_WORD_HOLD_RISE_LSB+:TW];
     first_lpi_r4 <= first_r3[GSC_WORD_LPI_END_LSB+:TW];
     first_rise_quiet_r4 <= first_r3[GSC_WORD_RISE_QUIET] | first_r3[GSC_WORD_RISE_QUIET_UNHELD];
     first_r4_silent_never <= ~|first_r3[GSC_WORD_GATES_LSB+:8] &&
@@ -384,7 +398,7 @@ module pgt_gate_reader (
           sat_add(base_offset_r4, first_close_r4[class_index*TW+:TW]) :
           end_close_r4[class_index*TW+:TW];
     end
-    rise_r5 <= (swap_r4 && !rise_before_r4) ? sat_add(base_offset_r4, first_rise_r4) :
+    rise_r5 <= (swap_r4 && !rise_before_r4) ? rise_after_base :
         word_r4[GSC_WORD_HOLD_RISE_LSB+:TW];
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
       word_r5[GSC_WORD_CLOSE_QUIET_LSB+class_index] <= (swap_r4 && !close_before_r4[class_index]) ?
@@ -402,9 +416,10 @@ module pgt_gate_reader (
     // A hold the old list raised before the base time is carried into the new list
     carry_r5 <= swap_here_r4 && carry_r4;
 
-    // In the first cycle after a swap, a leading silent run has no wrapped part
+    // In the first cycle after a swap, a leading silent run has no wrapped part. An entry
+    // read again for a later commit is judged with the threshold of its own list.
     if (first_cycle_r4) begin
-      word_r5[GSC_WORD_ELIGIBLE] <= $signed(run_first_r4) > $signed(swap_threshold[port_r4*TW+:TW]);
+      word_r5[GSC_WORD_ELIGIBLE] <= $signed(run_first_r4) > $signed(first_threshold_r4);
     end
 
     // A silent run cut or lengthened by the swap is judged again for low-power idle. A run

@@ -698,6 +698,163 @@ module pgt_gate_tb;
     if (swaps_seen[1] != 1) fail($sformatf("port 1 swapped %0d times", swaps_seen[1]));
   endtask
 
+  // Commits placed one core cycle apart across an entry fetch, so that one of them has its
+  // pass write the admin entry 0 in the cycle the fetch would read it. The list cycle is a
+  // whole number of 5 ns, so every entry start keeps its phase against the core clock.
+  task automatic test_commit_fetch();
+    pgt_gate_list list = new_list(now_ns() + 12_000, 2, 0, 1000);
+    int port = 4;
+    longint boundary;
+    set_entry(list, 0, 8'h33, 0, 1500);
+    set_entry(list, 1, 8'hCC, 0, 2500);
+    close_cycle(list);
+    enable(port, 1);
+    write_list(port, list);
+    commit(port);
+    run_ns(14_000);
+
+    // Step the commit write back by one cycle in each round
+    for (int round = 0; round < 36; round++) begin
+      boundary = list.base + 1500 +
+          ((now_ns() + 1000 - list.base) / list.cycle + 1) * list.cycle;
+      while (now_ns() < boundary - 60) @(posedge clk);
+      cycles(round);
+      list.base += ((now_ns() + 10_000 - list.base) / list.cycle + 1) * list.cycle;
+      write_list(port, list);
+      commit(port);
+      while (now_ns() < expected_base[port] + 500) @(posedge clk);
+      if (round % 12 == 11) note($sformatf("%0d commits placed", round + 1));
+    end
+    if (swaps_seen[port] != 37)
+      fail($sformatf("port %0d swapped %0d times", port, swaps_seen[port]));
+  endtask
+
+  // Clearing the enable of a port while it realigns after a step
+  task automatic test_disable_realign();
+    pgt_gate_list list = new_list(now_ns() + 10_000, 3, 800, 1000);
+    int waited = 0;
+    set_entry(list, 0, 8'h80, 1, 2000);
+    set_entry(list, 1, 8'h7F, 2, 3000);
+    set_entry(list, 2, 8'h00, 0, 5000);
+    close_cycle(list);
+    min_sleep = 1000;
+    for (int p = 0; p < 8; p++) begin
+      enable(p, 1);
+      write_list(p, list);
+      commit(p);
+    end
+    run_ns(20_000);
+
+    // Disable port 7, the last to realign, as soon as it shows the realignment
+    step_to(now_ns() + 2345);
+    while (!gsc_realigning[7] && waited < 200) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!gsc_realigning[7]) fail("port 7 never showed realignment after the step");
+    enable(7, 0);
+    note($sformatf("port 7 disabled %0d cycles after the step", cycle - step_cycle));
+    check_realigned();
+    run_ns(15_000);
+    if (gsc_realigning[7] || gsc_open[7*8+:8] != 8'hFF) fail("port 7 not idle after the disable");
+  endtask
+
+  // A set-and-hold entry 0 raises hold one hold advance before the base time, at a swap on
+  // port 2 and for the first list of port 3
+  task automatic test_hold_entry();
+    pgt_gate_list old_list = new_list(now_ns() + 10_000, 2, 0, 1000);
+    pgt_gate_list list;
+    longint base;
+    longint expected[2];
+    longint rise[2] = '{-1, -1};
+    set_entry(old_list, 0, 8'h0F, 0, 3000);
+    set_entry(old_list, 1, 8'h01, 0, 2000);
+    close_cycle(old_list);
+    enable(2, 1);
+    write_list(2, old_list);
+    commit(2);
+    run_ns(12_000);
+
+    // Arm both lists
+    base = now_ns() + 30_000;
+    list = new_list(base, 2, 2000, 1000);
+    set_entry(list, 0, 8'hF0, 1, 4000);
+    set_entry(list, 1, 8'hFF, 2, 4000);
+    close_cycle(list);
+    write_list(2, list);
+    commit(2);
+    enable(3, 1);
+    list.base = base + 5000;
+    write_list(3, list);
+    commit(3);
+
+    // Take the first rise of each port
+    expected[0] = base - list.hold_advance;
+    expected[1] = base + 5000 - list.hold_advance;
+    while (now_ns() < base + 5000 + 100) begin
+      @(posedge clk);
+      if (rise[0] < 0 && gsc_hold[2]) rise[0] = now_ns();
+      if (rise[1] < 0 && gsc_hold[3]) rise[1] = now_ns();
+    end
+    for (int i = 0; i < 2; i++) begin
+      note($sformatf("port %0d hold rose %0d ns before its base time", i + 2,
+                     expected[i] + list.hold_advance - rise[i]));
+      if (rise[i] < expected[i] - 60 || rise[i] > expected[i] + 20)
+        fail($sformatf("port %0d hold rose %0d ns after the hold advance point", i + 2,
+                       rise[i] - expected[i]));
+    end
+    run_ns(3 * list.cycle);
+  endtask
+
+  // A commit far ahead while a silent run of an endless silent list continues into a silent
+  // entry 0 after the swap. The third list's minimum sleep is long enough to make the run
+  // short by its threshold.
+  task automatic test_silent_commit();
+    pgt_gate_list silent_list = new_list(now_ns() + 10_000, 1, 0, 1000);
+    pgt_gate_list run_list;
+    pgt_gate_list far_list;
+    int port = 5;
+    longint wake;
+    longint last_lpi = -1;
+    set_entry(silent_list, 0, 8'h00, 0, 6000);
+    close_cycle(silent_list);
+    min_sleep = 5000;
+    enable(port, 1);
+    write_list(port, silent_list);
+    commit(port);
+    run_ns(12_000);
+
+    // Continue the run by 5 us of silence, then open class 0
+    run_list = new_list(now_ns() + 15_000, 2, 0, 1200);
+    set_entry(run_list, 0, 8'h00, 0, 5000);
+    set_entry(run_list, 1, 8'h01, 0, 20_000);
+    close_cycle(run_list);
+    write_list(port, run_list);
+    commit(port);
+    while (swaps_seen[port] < 2 && now_ns() < run_list.base + 1000) @(posedge clk);
+    if (swaps_seen[port] < 2) fail("the second list never swapped in");
+
+    // Commit a third list 500 ns into the run's tail
+    run_ns(500);
+    far_list = new_list(now_ns() + 100_000, 1, 0, 1500);
+    set_entry(far_list, 0, 8'h01, 0, 4000);
+    close_cycle(far_list);
+    min_sleep = 200_000;
+    write_list(port, far_list);
+    commit(port);
+
+    // Low-power idle lasts until the wake lead before the run ends
+    wake = run_list.base + 5000 - run_list.wake_lead;
+    while (now_ns() < wake + 1000) begin
+      @(posedge clk);
+      if (gsc_lpi[port]) last_lpi = now_ns();
+    end
+    note($sformatf("LPI fell %0d ns before the wake point", wake - last_lpi));
+    if (last_lpi < wake - 60 || last_lpi > wake + 20)
+      fail($sformatf("LPI fell %0d ns from the wake point", last_lpi - wake));
+    run_ns(2 * run_list.cycle);
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -756,6 +913,10 @@ module pgt_gate_tb;
       "random": test_random();
       "disable": test_disable();
       "swap_long": test_swap_long();
+      "commit_fetch": test_commit_fetch();
+      "disable_realign": test_disable_realign();
+      "hold_entry": test_hold_entry();
+      "silent_commit": test_silent_commit();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -303,7 +303,8 @@ Tests
 
    * - ``idle``
      - One broadcast from every port, then every port enabled and idle with
-       a two-entry list of 10 µs intervals on every port, learning and aging
+       a two-entry list of 10 µs intervals on every port, the ports' base
+       times 1,253 ns apart so that their entry edges fall apart, learning and aging
        on, and one handle with recovery and a timeout of 2 ticks. The
        enables are counted over 1.2 ms with no APB traffic, and the duty of
        every slice is printed.

@@ -290,15 +290,16 @@ task automatic test_idle();
   power_learn();
   power_ets_clear();
 
-  // Run a two-entry list of 10 us intervals on every port
+  // Run a two-entry list of 10 us intervals on every port, each on its own base. The bases
+  // are 1,253 ns apart so that no two ports share an entry edge or a core cycle phase.
   start_ns = u_tsu.now_ns() + 20_000;
   for (int port = 0; port < 8; port++)
-    power_gate_list(port, '{8'hFF, 8'h0F}, '{0, 0}, '{10_000, 10_000}, start_ns);
+    power_gate_list(port, '{8'hFF, 8'h0F}, '{0, 0}, '{10_000, 10_000}, start_ns + port * 1_253);
 
   // Arm recovery with a timeout on one handle
   reg_write(PGT_REG_FRER_CFG, {16'd2, 3'd0, 5'd3, 6'd0, 2'b10});
   frer_command(5, 2, 0, value);
-  power_gate_swapped(8'hFF, start_ns);
+  power_gate_swapped(8'hFF, start_ns + 7 * 1_253);
   wait_ns(2000);
 
   // Count enables with no APB traffic

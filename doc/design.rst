@@ -674,9 +674,16 @@ samples the value from before the edge, like every other flop. The lib test
 ``pgt_clock_gate_tb`` checks this in both directions.
 
 ``port_clk_en[p]`` rises in the cycle after ``PORT_ENABLE[p]`` is set. After
-the bit is cleared it stays high until the transmit side reports its abort and
-40 more core cycles have passed, so the port clocks run long enough to end a
-frame on the client with the error flag.
+the bit is cleared it stays high until the transmit side reports its abort, 40
+more core cycles have passed and both transmit clients are idle. A frame cut by
+the disable stays open at its client until the MAC takes the error beat, which
+a MAC merge sublayer that holds ``tx_p_ready`` low can delay for any time. The
+transmit bridge registers the idle level of its clients (``clients_idle``) in
+the port clock domain and passes it to the core through a two-stage
+synchronizer. The 40 cycles outlast that crossing (at most 8 core cycles at
+1G), so an idle level from before the abort is never used. The power checker
+asserts that ``port_clk_en[p]`` falls only while the synchronized level shows
+both clients idle.
 
 Gate scheduler
 --------------

@@ -196,8 +196,9 @@ Port enable
 ``port_clk_en[p]``, removes the port from every commit mask, and flushes its
 queues (frames removed and their references released, not counted). A frame in
 progress on a transmit client ends with the error flag, as at a core reset,
-before ``port_clk_en[p]`` falls. A frame in progress on the receive side ends
-as TRUNCATED. A disabled port holds no buffer cell. Its receive bridge returns
+before ``port_clk_en[p]`` falls. ``port_clk_en[p]`` stays high until that
+error beat has transferred, however long the MAC holds ``ready`` low. A frame
+in progress on the receive side ends as TRUNCATED. A disabled port holds no buffer cell. Its receive bridge returns
 the cell it keeps in reserve for its next frame within 512 core cycles of the
 write that disables the port, without a count, and takes a new one only when
 the port is enabled again.

@@ -416,6 +416,15 @@ Tests
        With the reset marks restored, bank 0 alone awake. Every slice enable
        below 5% of cycles disabled and enabled, ``FREE_CELLS`` back at 1,016
        after enabling
+   * - ``disable_paused_frame``
+     - Every class of port 4 on the preemptable path. A 1,500-byte frame from
+       port 2 is paused at the MAC 200 beats in (``tx_p_ready`` low), the
+       port is disabled 3 port cycles later, and the MAC resumes 2 µs after
+       the write.
+     - ``port_clk_en[4]`` and ``tx_p_valid`` high while the frame is paused,
+       the error beat within 100 port cycles of the resume, ``port_clk_en[4]``
+       low 2 µs after it, never falling with a transmit frame open, and
+       exactly one frame ended with the error flag
    * - ``ets_after_reset``
      - No traffic after the reset, every record interrupt enabled, then one
        flooded class 3 frame from port 0, whose record is read at each of

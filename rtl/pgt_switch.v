@@ -347,6 +347,7 @@ module pgt_switch (
   wire                                   buf_busy;
   wire [                  PGT_PORTS-1:0] egr_busy;
   wire [                  PGT_PORTS-1:0] tx_pending;
+  wire [                  PGT_PORTS-1:0] tx_clients_idle;
   wire [               PGT_CONTEXTS-1:0] txw_credit_egr;
   reg  [               PGT_CONTEXTS-1:0] txw_credit_en;
 
@@ -852,6 +853,7 @@ module pgt_switch (
             .ets_data         (ets_data[gp*PGT_ETS_WIDTH+:PGT_ETS_WIDTH]),
             .evt_tx_underrun  (evt_tx_underrun[gp]),
             .tx_pending       (tx_pending[gp]),
+            .clients_idle     (tx_clients_idle[gp]),
             .evt_tx_frame     (txb_evt_frame[gp*PGT_PATHS+:PGT_PATHS])
         );
       end else begin : g_ge
@@ -909,6 +911,7 @@ module pgt_switch (
             .ets_data         (ets_data[gp*PGT_ETS_WIDTH+:PGT_ETS_WIDTH]),
             .evt_tx_underrun  (evt_tx_underrun[gp]),
             .tx_pending       (tx_pending[gp]),
+            .clients_idle     (tx_clients_idle[gp]),
             .evt_tx_frame     (txb_evt_frame[gp*PGT_PATHS+:PGT_PATHS])
         );
       end
@@ -1028,6 +1031,7 @@ module pgt_switch (
       .cfg_port_enable   (cfg_port_enable),
       .egr_busy          (egr_busy),
       .tx_pending        (tx_pending),
+      .tx_clients_idle   (tx_clients_idle),
       .gsc_wake          (gsc_wake),
       .gsc_commit_pending(gsc_commit_pending),
       .gsc_swap_armed    (gsc_swap_armed),

@@ -9,6 +9,7 @@ module pgt_power_chk (
     input logic [ 7:0] port_clk_en,
     input logic [ 7:0] cfg_port_enable,
     input logic [ 7:0] txb_abort,
+    input logic [ 7:0] tx_clients_idle,
 
     // Transfers into the ingress slices
     input logic [7:0] lkp_rsp_valid,
@@ -170,6 +171,11 @@ module pgt_power_chk (
         $fell(port_clk_en[p]) |-> $past(!cfg_port_enable[p] && txb_abort[p]))
     else $error("port_clk_en[%0d] fell before the transmit side was aborted", p);
 
+    a_port_clock_idle :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        $fell(port_clk_en[p]) |-> $past(tx_clients_idle[p]))
+    else $error("port_clk_en[%0d] fell with a transmit client frame open", p);
+
     c_port_clock_off :
     cover property (@(posedge clk) disable iff (!rst_n) $fell(port_clk_en[p]));
   end
@@ -248,6 +254,7 @@ bind pgt_switch pgt_power_chk u_power_chk (
     .port_clk_en    (port_clk_en),
     .cfg_port_enable(cfg_port_enable),
     .txb_abort      (txb_abort),
+    .tx_clients_idle(tx_clients_idle),
     .lkp_rsp_valid  (lkp_rsp_valid),
     .alc_ack        (alc_ack),
     .atbl_cmd_valid (atbl_cmd_valid),

@@ -93,6 +93,18 @@ for (genvar port = 0; port < 8; port++) begin : g_power_mon
   end
 end
 
+// Port clock enable falls with a transmit frame open at the clients
+int power_falls_open[8];
+logic [7:0] power_port_clk_last = '0;
+
+always @(posedge clk) begin
+  for (int p = 0; p < 8; p++)
+    if (core_rst_n && power_port_clk_last[p] === 1'b1 && port_clk_en[p] === 1'b0 &&
+        (power_tx_open[p][0] || power_tx_open[p][1]))
+      power_falls_open[p]++;
+  power_port_clk_last = port_clk_en;
+end
+
 // Frame building
 function automatic bit [47:0] power_station(int port, int host = 1);
   return {8'h02, 8'h00, 8'h00, 8'h50, 8'(port), 8'(host)};
@@ -1611,6 +1623,81 @@ initial begin
   if (test_name == "disabled_ports_sleep") begin
     test_found = 1;
     test_disabled_ports_sleep();
+    test_finished = 1;
+  end
+end
+
+// Pause a preemptable frame at the MAC across a disable of its 1G port
+task automatic test_disable_paused_frame();
+  int port = 4;
+  int client = port - PGT_XG_PORTS;
+  int aborted_before;
+  int edges = 0;
+  int falls_before;
+  bit error_taken = 0;
+
+  // Put every class of the port on the preemptable path
+  power_learn();
+  reg_write(PGT_REG_PORT_CFG + 16'(4 * port), 32'h0100_0001 | (32'hFF << 16));
+  pgt_model_pkg::aborts_allowed[port] = 1;
+  aborted_before = pgt_model_pkg::aborted_seen;
+  falls_before = power_falls_open[port];
+
+  // Start a long frame, then pause it at the MAC. The frame is cut, so it is optional in the model.
+  rx_send(2, power_frame(power_station(port), power_station(2), 1500, 3, 8'h5A));
+  while (rx_pending(2) != 0) @(posedge clk);
+  for (int c = 0; c < 8; c++)
+    foreach (pgt_model_pkg::expected[port][c][i]) pgt_model_pkg::expected[port][c][i].optional = 1;
+  do tx_edge(port); while (!(ge_tx_p_valid[client] && ge_tx_p_ready[client]));
+  repeat (200) tx_edge(port);
+  tx_stall(port, 1);
+  repeat (3) tx_edge(port);
+  $display("[%0t] %s: port %0d disabled with its preemptable frame paused", $time, test_name,
+           port);
+  reg_write(PGT_REG_PORT_ENABLE, 32'hFF & ~(32'd1 << port));
+  pgt_model_pkg::abort_port(port);
+
+  // The port clocks keep running while the MAC holds the client
+  wait_ns(2000);
+  if (port_clk_en[port] !== 1'b1)
+    fail($sformatf("port_clk_en[%0d] low while the preemptable frame is paused", port));
+  if (ge_tx_p_valid[client] !== 1'b1)
+    fail($sformatf("port %0d: preemptable valid low while its frame is paused", port));
+
+  // Resume the client and wait for the error beat
+  tx_stall(port, 0);
+  while (!error_taken && edges < 100) begin
+    tx_edge(port);
+    edges++;
+    error_taken = ge_tx_p_valid[client] && ge_tx_p_ready[client] && ge_tx_p_last[client] &&
+        ge_tx_p_error[client];
+  end
+  if (!error_taken) fail($sformatf("port %0d: no error beat within 100 cycles of the resume", port));
+  wait_ns(2000);
+  $display("[%0t] %s: error beat %0d port cycles after the resume, port_clk_en[%0d] = %b",
+           $time, test_name, edges, port, port_clk_en[port]);
+  if (port_clk_en[port] !== 1'b0)
+    fail($sformatf("port_clk_en[%0d] still high 2 us after the frame ended", port));
+  if (power_falls_open[port] != falls_before)
+    fail($sformatf("port_clk_en[%0d] fell with a transmit frame open", port));
+  if (pgt_model_pkg::aborted_seen - aborted_before != 1)
+    fail($sformatf("port %0d: %0d frames ended with the error flag, 1 expected", port,
+                   pgt_model_pkg::aborted_seen - aborted_before));
+
+  // Enable the port again and check that traffic runs
+  reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
+  reg_write(PGT_REG_PORT_CFG + 16'(4 * port), 32'h0100_0001);
+  pgt_model_pkg::aborts_allowed[port] = 0;
+  wait_ns(2000);
+  rx_send(2, power_frame(power_station(port), power_station(2), 300, 3, 8'h5B));
+  drain();
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "disable_paused_frame") begin
+    test_found = 1;
+    test_disable_paused_frame();
     test_finished = 1;
   end
 end

@@ -37,6 +37,7 @@ module pgt_power_ctrl (
     cfg_port_enable,
     egr_busy,
     tx_pending,
+    tx_clients_idle,
     gsc_wake,
     gsc_commit_pending,
     gsc_swap_armed,
@@ -100,6 +101,7 @@ module pgt_power_ctrl (
   // Egress work
   input wire [PGT_PORTS-1:0] egr_busy;
   input wire [PGT_PORTS-1:0] tx_pending;
+  input wire [PGT_PORTS-1:0] tx_clients_idle;
 
   // Gate scheduler work
   input wire gsc_wake;
@@ -358,8 +360,9 @@ module pgt_power_ctrl (
   assign slice_en = pwr_enable_q | ({{(PGT_SLICES - 1) {1'b0}}, psel} << PGT_SLICE_REGFILE);
 
   // Raise a port clock enable in the cycle after the port is enabled. Lower
-  // it only once the transmit side has been aborted and the port clocks have
-  // run long enough to end a frame with the error flag.
+  // it once the transmit side has been aborted and both clients are idle. The
+  // drain count outlasts the idle level's crossing, so an idle level from
+  // before the abort is never taken.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       port_clk_en <= {PGT_PORTS{1'b0}};
@@ -374,7 +377,7 @@ module pgt_power_ctrl (
           pwr_drain[p] <= pwr_drain[p] - 1'b1;
         end
         port_clk_en[p] <= cfg_port_enable[p] |
-            (port_clk_en[p] & (pwr_drain[p] != {DRAIN_WIDTH{1'b0}}));
+            (port_clk_en[p] & ((pwr_drain[p] != {DRAIN_WIDTH{1'b0}}) | ~tx_clients_idle[p]));
       end
     end
   end

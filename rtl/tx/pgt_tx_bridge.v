@@ -45,6 +45,7 @@ module pgt_tx_bridge (
     ets_data,
     evt_tx_underrun,
     tx_pending,
+    clients_idle,
     evt_tx_frame
 );
 
@@ -126,6 +127,7 @@ module pgt_tx_bridge (
   output wire [PGT_ETS_WIDTH-1:0] ets_data;
   output wire evt_tx_underrun;
   output wire tx_pending;
+  output wire clients_idle;
   output wire [PGT_PATHS-1:0] evt_tx_frame;
 
   // Resets
@@ -203,6 +205,7 @@ module pgt_tx_bridge (
   reg  [                       1:0] txb_underrun_count;
   wire                              txb_underrun_send;
   wire [                       1:0] txb_frame_done;
+  reg                               txb_idle_port;
 
   // Join the resets. A reset of either domain, or a disabled port, resets the
   // FIFOs and the port-side datapath on both sides, and the core side is
@@ -479,6 +482,27 @@ module pgt_tx_bridge (
   // straight from the FIFO
   assign tx_hold    = txb_hold_sync;
   assign tx_lpi_req = txb_lpi_req & (&txb_idle);
+
+  // Tell the core when both clients are idle. A frame cut by a disable stays
+  // open at the client until the MAC takes its error beat, and the port
+  // clocks must run until then.
+  always @(posedge tx_clk or negedge tx_rst_n) begin
+    if (!tx_rst_n) begin
+      txb_idle_port <= 1'b1;
+    end else begin
+      txb_idle_port <= &txb_idle;
+    end
+  end
+
+  pgt_sync_bit #(
+      .WIDTH(1),
+      .RESET_VALUE(1'b1)
+  ) u_idle_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (txb_idle_port),
+      .q    (clients_idle)
+  );
 
   // Return the preemption status to the core
   pgt_sync_bit #(

@@ -107,7 +107,7 @@ from layouts of an earlier design. Each row names the make target that measured 
 | Express frame into an idle switch whose gate is open | worst 58.2 ns at 10G and 63.3 ns at 1G after it is queued, over 4 frames each | 40 core cycles plus 3 port cycles (85.9 ns at 10G, 90.7 ns at 1G) | `make test`, top/idle_express |
 | Gate edges at the clients, worst over the passing tests that check them | openings 9.7 ns over 27 tests, hold 5.6 ns and LPI 13.3 ns over 35 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage and top/dr23_all_silent |
-| Slice clock enables with all ports idle and lists running, 1.2 ms | gate scheduler 3.467%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
+| Slice clock enables with all ports idle and lists running on bases 1,253 ns apart, 1.2 ms | gate scheduler 24.267%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test-one BENCH=top TEST=idle`, top/idle |
 | Core clock after synthesis, slow corner | worst setup slack −1,482.0 ps at 1.667 ns, on the design before this change set (see the known issues) | 600 MHz | `make synth` |
 | Cells after synthesis | 911,358 cells, 155,823 flops, 184 RAM macros, on the design before this change set | under 120,000 flops | `make synth` |
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
@@ -158,6 +158,8 @@ Failing checks:
   late.
 - Test `top/step_in_commit`: after a time step during a commit pass, realignment does not end
   within the specification's bound of `100 * (p + 1)` core cycles.
+- Test `top/idle`: the gate scheduler slice is enabled in 24.267% of core cycles with the
+  ports' lists on bases 1,253 ns apart (see the missed targets).
 - Test `top/long_cycle_lpi`: the scheduler takes a `CYCLE` of 3 s as written instead of as
   2^31 - 1 ns, so LPI covers about half of the simulated silent run.
 - Coverage is below its target for cover points while `c_write_after_search` (a stream table
@@ -184,6 +186,15 @@ Failing checks:
 
 Missed or unmeasured targets:
 
+- The idle clock enable budget (under 5% for every slice) is missed by the gate scheduler
+  slice, which is enabled in 24.267% of core cycles in top/idle (`make test-one BENCH=top
+  TEST=idle`), where each port runs two 10 µs entries on its own base. Each entry edge costs
+  two wakes of about 90 cycles. One is for the early opening window about 420 ns before the
+  edge, and it is taken even when the next entry opens no gate. The other covers the view
+  switch and the edge itself. A wake is made of the 32 ns wake lead, one or two scan rounds of
+  16 cycles before `gsc_next_event` moves on, and the 38-cycle hold. Removing the hold alone
+  leaves the wakes themselves above 10%, so the budget needs fewer wakes per edge and a
+  shorter scan, and neither is in this design.
 - The gate scheduler misses its budgets after three attempts. In this design it holds 42,065
   flops (15,000 budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth` of the
   design before this change set, whose scheduler differs only in names. The third attempt goes

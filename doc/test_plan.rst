@@ -303,7 +303,8 @@ Tests
 
    * - ``idle``
      - One broadcast from every port, then every port enabled and idle with
-       a two-entry list of 10 µs intervals on every port, learning and aging
+       a two-entry list of 10 µs intervals on every port, the ports' base
+       times 1,253 ns apart so that their entry edges fall apart, learning and aging
        on, and one handle with recovery and a timeout of 2 ticks. The
        enables are counted over 1.2 ms with no APB traffic, and the duty of
        every slice is printed.
@@ -415,6 +416,15 @@ Tests
        With the reset marks restored, bank 0 alone awake. Every slice enable
        below 5% of cycles disabled and enabled, ``FREE_CELLS`` back at 1,016
        after enabling
+   * - ``disable_paused_frame``
+     - Every class of port 4 on the preemptable path. A 1,500-byte frame from
+       port 2 is paused at the MAC 200 beats in (``tx_p_ready`` low), the
+       port is disabled 3 port cycles later, and the MAC resumes 2 µs after
+       the write.
+     - ``port_clk_en[4]`` and ``tx_p_valid`` high while the frame is paused,
+       the error beat within 100 port cycles of the resume, ``port_clk_en[4]``
+       low 2 µs after it, never falling with a transmit frame open, and
+       exactly one frame ended with the error flag
    * - ``ets_after_reset``
      - No traffic after the reset, every record interrupt enabled, then one
        flooded class 3 frame from port 0, whose record is read at each of

@@ -527,7 +527,9 @@ counter read starts its RAM read in the setup phase instead, and its data
 reaches ``prdata`` from the counter unit in the access phase. The
 strap is captured in the first core cycle after reset, and ``pready`` stays low
 in that cycle so that no access can see the port-role and non-stream-mask
-values before they are loaded. Table and FRER commands run as one-cycle
+values before they are loaded. An access phase that waits in that cycle
+samples its read data, error response and counter read again, because its
+setup phase may have fallen in the last cycle of reset. Table and FRER commands run as one-cycle
 requests to their units, with a busy bit that software polls. 
 Each per-port event counter keeps its low bits in flops (16 bits for
 RX_OCTETS, 10 for the others) and its high bits in a counter RAM, which holds

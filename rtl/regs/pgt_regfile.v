@@ -227,6 +227,10 @@ module pgt_regfile (
   // Decode the access
   wire        setup_phase = psel && !penable;
   wire        access_phase = psel && penable && init_done_q;
+
+  // Sample the access again in the strap cycle. Its setup phase may have
+  // fallen in reset, when the sampling flops could not load.
+  wire        sample_phase = setup_phase || (psel && penable && !init_done_q);
   wire [15:0] word_address = {paddr[15:2], 2'b00};
   wire [ 2:0] port_field_global = paddr[4:2];
   wire [ 5:0] queue_field = paddr[7:2];
@@ -276,12 +280,12 @@ module pgt_regfile (
 
   assign pready = init_done_q;
 
-  // Hold the error decision from the setup phase
+  // Hold the error decision
   reg error_q;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       error_q <= 1'b0;
-    end else if (setup_phase) begin
+    end else if (sample_phase) begin
       error_q <= access_error;
     end
   end
@@ -599,9 +603,9 @@ module pgt_regfile (
     end
   endgenerate
 
-  // Counters, read from their RAM in the setup phase
+  // Counters, read from their RAM before the access phase
   wire [31:0] counter_value;
-  wire        counter_request = setup_phase && in_counter && !pwrite;
+  wire        counter_request = sample_phase && in_counter && !pwrite;
   reg         counter_read_q;
 
   pgt_reg_counters u_counters (
@@ -725,14 +729,14 @@ module pgt_regfile (
     end
   end
 
-  // Register read data in the setup phase
+  // Register read data
   reg [31:0] read_data_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       read_data_q    <= 32'd0;
       counter_read_q <= 1'b0;
-    end else if (setup_phase) begin
+    end else if (sample_phase) begin
       read_data_q    <= access_error ? 32'd0 : read_mux;
       counter_read_q <= counter_request && !access_error;
     end

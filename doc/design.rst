@@ -392,6 +392,13 @@ on its way survives a port transmit reset or a disable that follows the last
 beat at once. A frame that has been read whole but is cut while it waits in
 the FIFO, for its release or behind a stalled client, is not counted.
 
+Each path holds one egress timestamp record in the port domain until the
+record FIFO takes it. A flag notes which of the two held records is older, and
+the older one is written first, so records cross in the order of their first
+beats. Records of both paths loaded in the same cycle go express first. A
+record offered to a full FIFO stays offered until it is taken, as the FIFO
+handshake requires.
+
 The release time of a timed frame arrives in whole seconds beside the header
 and travels in the frame's descriptor. The port side compares the release with
 the port's time follower in three registered steps. The first forms the

@@ -187,6 +187,8 @@ module pgt_tx_bridge (
   wire [                       1:0] txb_records_valid;
   wire [       2*PGT_ETS_WIDTH-1:0] txb_records;
   wire                              txb_record_path;
+  wire [                       1:0] txb_record_load;
+  reg                               txb_preempt_older;
   wire                              txb_ets_wr_valid;
   wire                              txb_ets_wr_ready;
   wire [         PGT_ETS_WIDTH-1:0] txb_ets_wr_data;
@@ -382,6 +384,7 @@ module pgt_tx_bridge (
         end
       end
 
+      assign txb_record_load[path] = txb_stamp_valid[path] && !txb_record_valid;
       assign txb_records_valid[path] = txb_record_valid;
       assign txb_records[path*PGT_ETS_WIDTH+:PGT_ETS_WIDTH] = txb_record;
     end
@@ -414,8 +417,19 @@ module pgt_tx_bridge (
       .port_time_valid(txb_port_time_valid)
   );
 
-  // Write one record per cycle, express first
-  assign txb_record_path  = ~txb_records_valid[PGT_PATH_EXPRESS];
+  // Order the two waiting records
+  always @(posedge tx_clk or negedge txb_port_rst_n) begin
+    if (!txb_port_rst_n) begin
+      txb_preempt_older <= 1'b0;
+    end else if (|txb_record_load) begin
+      txb_preempt_older <= txb_record_load[PGT_PATH_EXPRESS] && txb_records_valid[PGT_PATH_PREEMPT];
+    end
+  end
+
+  // Write the older record first, and express first when both loaded together.
+  // The offered record must stay offered until the FIFO takes it.
+  assign txb_record_path = ~txb_records_valid[PGT_PATH_EXPRESS] ||
+      (txb_records_valid[PGT_PATH_PREEMPT] && txb_preempt_older);
   assign txb_ets_wr_valid = |txb_records_valid;
   assign txb_ets_wr_data  = txb_records[txb_record_path*PGT_ETS_WIDTH+:PGT_ETS_WIDTH];
 

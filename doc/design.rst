@@ -298,16 +298,20 @@ which are finished on the way to the buffer. The seconds are fixed before the
 start is taken, so a time step while the frame is read cannot move its
 release.
 
-The buffer takes an offer when the port is enabled and not aborting in its
-registered view, the offered path's context is free and the head of the
-offered queue is valid. The selector decides only on a free context and a
+The buffer takes an offer when the port is enabled both in the offer cycle and
+in its registered view, the port is not aborting in that view, the offered
+path's context is free and the head of the offered queue is valid. The selector decides only on a free context and a
 valid head, the context is made busy only by a start of this selector, and a
 head is lost only to a dequeue by this selector or to a flush while the
 buffer sees the port disabled. A disabled cycle raises the transmit bridge's
 abort in the next cycle, so the buffer refuses a start made over a flush on
 its abort as well. ``pgt_start_ready.sby`` proves this by k-induction for one
 selector and the read engine, with queue heads that change only in those
-ways, and covers the refused offer in the first cycle of an abort.
+ways, and covers the refused offer in the first cycle of an abort. The enable
+of the offer cycle is applied around the read engine in ``pgt_buffer`` and can
+only refuse an offer, so it lies outside the proof. It is needed because the
+selector does not mask an offer with the enable in the cycle the enable
+falls, and the registered view is still high then.
 
 The abort level of the transmit bridge comes from the reset synchronizer of its
 core side, whose net resets every core-side flop of the bridge. The selector

@@ -25,6 +25,7 @@ module pgt_buffer_chk (
     input logic [23:0] egr_start_class,
     input logic [ 7:0] egr_start_path,
     input logic [15:0] ctx_busy,
+    input logic [ 7:0] cfg_port_enable,
     input logic [ 7:0] buf_port_enable,
     input logic [ 7:0] buf_abort,
 
@@ -345,7 +346,8 @@ module pgt_buffer_chk (
     // A start refused while the port is disabled or aborting may lapse
     a_start_held :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-        egr_start_valid[p] && !egr_start_ready[p] && buf_port_enable[p] && !buf_abort[p] |=>
+        egr_start_valid[p] && !egr_start_ready[p] && cfg_port_enable[p] && buf_port_enable[p] &&
+        !buf_abort[p] |=>
         egr_start_valid[p] &&
         $stable(
         egr_start_class[p*PGT_CLASS_WIDTH+:PGT_CLASS_WIDTH]

@@ -132,10 +132,12 @@ module pgt_egress_chk #(
       .reset_seen(rst_n_seen)
   );
 
-  // The buffer takes an offer in its own cycle unless the port was aborting
-  // in the cycle before, when the buffer's registered abort refuses it
+  // The buffer takes an offer in its own cycle unless the port is disabled in
+  // that cycle or was aborting in the cycle before, when the buffer's
+  // registered abort refuses it
   a_start_taken :
-  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) start_valid && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      start_valid && cfg_port_enable && !$past(
       abort
   ) |-> start_ready)
   else $error("offer of class %0d waits for start_ready", start_class);

@@ -119,6 +119,8 @@ module pgt_buffer (
 
   reg  [                       PGT_PORTS-1:0] buf_port_enable;
   reg  [                       PGT_PORTS-1:0] buf_abort;
+  wire [                       PGT_PORTS-1:0] buf_start_valid;
+  wire [                       PGT_PORTS-1:0] buf_start_ready;
 
   wire                                        buf_link_write_valid;
   wire [                  PGT_CELL_WIDTH-1:0] buf_link_write_address;
@@ -390,6 +392,11 @@ module pgt_buffer (
       .free_desc         (free_desc)
   );
 
+  // Refuse a start in the cycle the port enable falls. The read engine works
+  // from the registered enable, which is still high in that cycle.
+  assign buf_start_valid = egr_start_valid & cfg_port_enable;
+  assign egr_start_ready = buf_start_ready & cfg_port_enable;
+
   // Read engine
   pgt_buf_read u_read (
       .clk                    (clk),
@@ -398,8 +405,8 @@ module pgt_buffer (
       .buf_abort              (buf_abort),
       .txb_abort              (txb_abort),
       .buf_room               (buf_free_room),
-      .egr_start_valid        (egr_start_valid),
-      .egr_start_ready        (egr_start_ready),
+      .egr_start_valid        (buf_start_valid),
+      .egr_start_ready        (buf_start_ready),
       .egr_start_class        (egr_start_class),
       .egr_start_path         (egr_start_path),
       .egr_start_timed        (egr_start_timed),

@@ -298,16 +298,20 @@ which are finished on the way to the buffer. The seconds are fixed before the
 start is taken, so a time step while the frame is read cannot move its
 release.
 
-The buffer takes an offer when the port is enabled and not aborting in its
-registered view, the offered path's context is free and the head of the
-offered queue is valid. The selector decides only on a free context and a
+The buffer takes an offer when the port is enabled both in the offer cycle and
+in its registered view, the port is not aborting in that view, the offered
+path's context is free and the head of the offered queue is valid. The selector decides only on a free context and a
 valid head, the context is made busy only by a start of this selector, and a
 head is lost only to a dequeue by this selector or to a flush while the
 buffer sees the port disabled. A disabled cycle raises the transmit bridge's
 abort in the next cycle, so the buffer refuses a start made over a flush on
 its abort as well. ``pgt_start_ready.sby`` proves this by k-induction for one
 selector and the read engine, with queue heads that change only in those
-ways, and covers the refused offer in the first cycle of an abort.
+ways, and covers the refused offer in the first cycle of an abort. The enable
+of the offer cycle is applied around the read engine in ``pgt_buffer`` and can
+only refuse an offer, so it lies outside the proof. It is needed because the
+selector does not mask an offer with the enable in the cycle the enable
+falls, and the registered view is still high then.
 
 The abort level of the transmit bridge comes from the reset synchronizer of its
 core side, whose net resets every core-side flop of the bridge. The selector
@@ -391,6 +395,13 @@ counts and their synchronizers are reset by the core reset alone, so a count
 on its way survives a port transmit reset or a disable that follows the last
 beat at once. A frame that has been read whole but is cut while it waits in
 the FIFO, for its release or behind a stalled client, is not counted.
+
+Each path holds one egress timestamp record in the port domain until the
+record FIFO takes it. A flag notes which of the two held records is older, and
+the older one is written first, so records cross in the order of their first
+beats. Records of both paths loaded in the same cycle go express first. A
+record offered to a full FIFO stays offered until it is taken, as the FIFO
+handshake requires.
 
 The release time of a timed frame arrives in whole seconds beside the header
 and travels in the frame's descriptor. The port side compares the release with
@@ -527,7 +538,9 @@ counter read starts its RAM read in the setup phase instead, and its data
 reaches ``prdata`` from the counter unit in the access phase. The
 strap is captured in the first core cycle after reset, and ``pready`` stays low
 in that cycle so that no access can see the port-role and non-stream-mask
-values before they are loaded. Table and FRER commands run as one-cycle
+values before they are loaded. An access phase that waits in that cycle
+samples its read data, error response and counter read again, because its
+setup phase may have fallen in the last cycle of reset. Table and FRER commands run as one-cycle
 requests to their units, with a busy bit that software polls. 
 Each per-port event counter keeps its low bits in flops (16 bits for
 RX_OCTETS, 10 for the others) and its high bits in a counter RAM, which holds

@@ -64,11 +64,14 @@ their lookup response or the commit arbiter. A minimum frame takes 67 ns at
 10G and 672 ns at 1G, so two frames cover 800 core cycles of commit wait at 1G.
 
 The FIFO is reset by the core reset only. During a port reset the port side
-writes nothing, and the core side cuts its frame in progress, then goes on
-reading the FIFO. It closes every header it finds there as a truncated frame
-of no cells and drops the data entries, so every frame taken before the reset
-is counted. While the port is disabled, the core side drops the entries
-without a count, as the rules for a disabled port require.
+takes no frame, but it still writes the one or two entries it had queued for
+the FIFO, because their queue is also reset by the core reset alone. A header
+queued in the port cycle before the reset therefore still reaches the core. The
+core side cuts its frame in progress, then goes on reading the FIFO. It closes
+every header it finds there as a truncated frame of no cells and drops the data
+entries, so every frame taken before the reset is counted. While the port is
+disabled, the core side drops the entries without a count, as the rules for a
+disabled port require.
 
 The port side follows the client's framing under the core reset alone, and
 remembers whether it has seen the start of the frame that is running. A frame

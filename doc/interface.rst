@@ -151,12 +151,12 @@ its cells and counts it in TRUNCATED. Lookup responses to requests issued
 before the reset are discarded. Beats received while the reset is asserted are
 ignored.
 
-Frames that the port side took, whole or in part, before the reset and that
-are still in the receive FIFO are not lost. The core side keeps reading the
-FIFO during the reset, discards each such frame and counts it once in
-TRUNCATED. If the reset ends before the FIFO is empty, the frames left in it
-are handled normally. A whole frame is received, and a partial one is cut and
-counted in TRUNCATED when the next frame starts.
+Frames that the port side took, whole or in part, before the reset and that are
+still in the receive FIFO, or still on their way into it, are not lost. The
+core side keeps reading the FIFO during the reset, discards each such frame and
+counts it once in TRUNCATED. If the reset ends before the FIFO is empty, the
+frames left in it are handled normally. A whole frame is received, and a
+partial one is cut and counted in TRUNCATED when the next frame starts.
 
 A frame whose first beat arrives in the first port cycle after the reset ends,
 or later, is received normally. If ``valid`` is high in that first cycle and was

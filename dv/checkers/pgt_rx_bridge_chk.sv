@@ -9,8 +9,8 @@ module pgt_rx_bridge_chk #(
     input logic         rx_clk,
     input logic         rx_rst_n,
     input logic         port_rst_n,
-    input logic         fifo_wr_valid,
     input logic         close_lost,
+    input logic         entry_queued,
     input logic         frame_start,
     input logic         rx_reset_active,
     input logic         lkp_req_valid,
@@ -189,9 +189,11 @@ module pgt_rx_bridge_chk #(
   closing_entry_kept :
   assert property (@(posedge rx_clk) disable iff (!port_rst_n || !port_rst_n_seen) !close_lost);
 
+  // Queue nothing in a port reset. Entries queued before it may still be
+  // written, so the FIFO write itself is not judged.
   port_reset_quiet :
   assert property (@(posedge rx_clk) disable iff (!rx_edge_seen)
-      !port_rst_n && $past(!port_rst_n) |-> !fifo_wr_valid);
+      !port_rst_n && $past(!port_rst_n) |-> !entry_queued);
 
   no_start_in_port_reset :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) rx_reset_active |-> !frame_start);
@@ -231,8 +233,8 @@ bind pgt_rx_bridge pgt_rx_bridge_chk #(
     .rx_clk         (rx_clk),
     .rx_rst_n       (rx_rst_n),
     .port_rst_n     (port_rst_n),
-    .fifo_wr_valid  (fifo_wr_valid),
     .close_lost     (u_port.close_lost),
+    .entry_queued   (u_port.new_count != 2'd0),
     .frame_start    (u_core.start_go),
     .rx_reset_active(rx_reset_active),
     .lkp_req_valid  (lkp_req_valid),

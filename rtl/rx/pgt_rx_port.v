@@ -52,7 +52,7 @@ module pgt_rx_port (
   input wire core_rst_n;
 
   // port_rst_n is also read as data, on purpose, so that a frame starting
-  // while the port side is in reset is not marked as taken
+  // while the port side is in reset is neither taken nor marked as taken
   /* verilator lint_off SYNCASYNCNET */
   input wire port_rst_n;
   /* verilator lint_on SYNCASYNCNET */
@@ -211,8 +211,8 @@ module pgt_rx_port (
   // an open word is written only if one slot stays free after it. The closing
   // entry of a taken frame therefore always finds a slot.
   assign cut_disable = take_frame & ~port_enable;
-  assign start_take = frame_start & port_enable & (drop_count == {DROP_COUNT_WIDTH{1'b0}}) &
-      room_start;
+  assign start_take = frame_start & port_rst_n & port_enable &
+      (drop_count == {DROP_COUNT_WIDTH{1'b0}}) & room_start;
   assign start_drop = frame_start & port_enable & ~start_take;
   assign beat_store = rx_valid & (start_take | (take_frame & ~cut_disable));
   assign word_done = beat_store & (rx_last | (beat_index == BEAT_END));
@@ -309,8 +309,12 @@ module pgt_rx_port (
   end
 
   // Queue entries for the FIFO, at most two at a time
-  always @(posedge rx_clk or negedge port_rst_n) begin
-    if (!port_rst_n) begin
+  //
+  // The queue is reset by the core reset alone and keeps writing through a
+  // port reset. A header queued just before the reset still reaches the core,
+  // which then counts its frame as cut.
+  always @(posedge rx_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
       pend_count <= 2'd0;
       pend_head  <= {ENTRY_WIDTH{1'b0}};
       pend_tail  <= {ENTRY_WIDTH{1'b0}};

@@ -1403,3 +1403,8 @@ between the source edge that raises a pulse and the edge that samples it, and
 hits ``c_dropped_in_reset``. At the top level that cover point cannot be
 reached, because the transmit bridges raise their pulses only while busy is
 low, and a core reset lowers the pulse in the same instant as it raises busy.
+The same test also asserts the destination reset just before a destination
+edge and releases it right after that edge. At the pair from the core clock to
+a 1G port the whole pulse falls between two source edges, which
+``a_not_released_late`` of the reset synchronizer checker must ride out without
+an asynchronous disable.

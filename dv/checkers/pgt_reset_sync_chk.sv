@@ -44,8 +44,12 @@ module pgt_reset_sync_chk #(
   assert property (@(posedge clk) disable iff (!rst_n_out || !reset_seen) input_settled)
   else $error("output released before %0d edges of released input", STAGES);
 
+  // Judge the output only when the input stayed settled over the whole cycle.
+  // A pulse of rst_n_in between two edges clears the input count, which the
+  // second edge sees, while a disable would be evaluated at the edges alone.
   a_not_released_late :
-  assert property (@(posedge clk) disable iff (!rst_n_in || !reset_seen) input_settled |=> cycles_out_released != 0)
+  assert property (@(posedge clk) disable iff (!reset_seen)
+      input_settled && $past(input_settled) |-> cycles_out_released != 0)
   else $error("output still in reset %0d edges after the input", STAGES);
 
   c_release :

@@ -5,7 +5,7 @@ module pgt_sync_tb;
   localparam string NAME = "pgt_sync_tb";
   localparam int WIDTH = 24;
   localparam int PAIRS = 3;
-  localparam int STEPS = 4;
+  localparam int STEPS = 5;
   localparam int TRANSFERS_PER_STEP = 200;
   localparam longint CYCLE_LIMIT = 400000;
 
@@ -277,6 +277,17 @@ module pgt_sync_tb;
     reset_destination();
   endtask
 
+  // Assert the destination reset just before a destination edge and release it
+  // right after that edge. At pair 0 the pulse falls between two source edges.
+  task automatic reset_destination_short();
+    @(posedge dst_clk);
+    #(DST_PERIOD[pair] - 0.05);
+    dst_rst_n = 1'b0;
+    forget_in_flight();
+    dst_release_pending = 1'b1;
+    while (dst_release_pending) @(negedge dst_clk);
+  endtask
+
   task automatic reset_both(input int next_pair);
     src_rst_n = 1'b0;
     dst_rst_n = 1'b0;
@@ -348,6 +359,10 @@ module pgt_sync_tb;
           3: begin
             $display("[%0t] pair %0d: destination reset with a pulse raised", $realtime, pair);
             reset_destination_at_pulse();
+          end
+          4: begin
+            $display("[%0t] pair %0d: destination reset across one edge", $realtime, pair);
+            reset_destination_short();
           end
           default: ;
         endcase

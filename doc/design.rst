@@ -94,12 +94,21 @@ arrived and no cell request still names one of its cells. With the lookup
 answered, the commit record leaves about 10 core cycles after the last client
 beat.
 
-The time follower of each port takes a core time snapshot every 256 core
-cycles through a multi-bit handshake, adds a fixed crossing compensation and
-advances by the nominal port period in between. A step posts one extra
-snapshot at once, and so does the end of a reset of either side. The follower
-checker flags two snapshots less than 128 core cycles apart with neither cause
-in the 256 cycles before the second.
+The time follower of each port takes a core time snapshot 256 core cycles
+after the previous one through a multi-bit handshake, adds a fixed crossing
+compensation and advances by the nominal port period in between. A step posts
+one extra snapshot at once, and so does the end of a reset of either side. The
+timer restarts at every accepted post, so a post that a stopped port clock held
+back moves the later ones with it. The follower checker flags two snapshots
+less than 128 core cycles apart with neither cause in the 256 cycles before the
+second.
+
+A snapshot that is still unacknowledged 128 core cycles after its post is
+marked stale. The mark resets the follower's valid flag through a reset
+synchronizer on the port clock, which takes effect while that clock is stopped,
+so stamps read 0. The stale snapshot loads under the reset. Its acknowledge
+starts a new post at once, whose accept clears the mark. The reset is released
+two port edges later, which is before the new snapshot can load.
 
 Lookup
 ------

@@ -418,13 +418,14 @@ Port time followers
 ~~~~~~~~~~~~~~~~~~~
 
 Each port domain keeps its own copy of the time. The core sends a snapshot of
-``ptp_time`` to every follower through a handshake every 256 core cycles, at
-once after ``ptp_step``, and once after a reset of either side of the follower.
-It sends no other, so two snapshots less than 128 core cycles apart always have
-a step or a reset in the 256 core cycles before the second. The follower loads
-the snapshot plus a fixed compensation for the crossing, and then adds the
-nominal port period every port cycle (6.4 ns at 10G, carrying the fraction
-internally, and 8 ns at 1G).
+``ptp_time`` to every follower through a handshake 256 core cycles after the
+previous one, at once after ``ptp_step``, and once after a reset of either side
+of the follower. It also sends one when a snapshot that waited 128 core cycles
+or more for its acknowledge is acknowledged. It sends no other, so two
+snapshots less than 128 core cycles apart always have a step or a reset in the
+256 core cycles before the second. The follower loads the snapshot plus a fixed
+compensation for the crossing, and then adds the nominal port period every port
+cycle (6.4 ns at 10G, carrying the fraction internally, and 8 ns at 1G).
 
 The error of a follower has four parts. The handshake is sampled by the port
 clock, so its latency varies by one port cycle, and the compensation is set to
@@ -445,6 +446,15 @@ instant by no more than 7 ns. This holds from the first snapshot after the
 port's reset. Until then, stamps taken in that domain read 0. After a time
 step, the follower meets the bound again within 6 port cycles plus 4 core
 cycles of the strobe.
+
+The follower does not advance while its port clock is stopped, and a snapshot
+posted before or during the stop is loaded only after the clock restarts. Once
+a snapshot has waited 128 core cycles for its acknowledge, stamps in that
+domain read 0 until the snapshot sent at its acknowledge has loaded, so the
+waiting snapshot is never used. That snapshot loads within 12 port cycles of
+the restart, before the port can receive a frame. A stop too short to hold a
+snapshot that long can leave the follower behind by up to the length of the
+stop, until the next snapshot loads at most 256 core cycles after the restart.
 
 Timestamps
 ~~~~~~~~~~

@@ -9,9 +9,11 @@ module pgt_time_follower_chk (
     input logic post_ready
 );
 
-  // The timer posts once every 256 core cycles. A step or a reset of either
-  // side may add one post at any time, so only posts closer together than
-  // half the interval with no such cause in the interval before are faults.
+  // The timer posts 256 core cycles after the previous post, and a snapshot
+  // that waited 128 cycles for its acknowledge is replaced at the acknowledge.
+  // A step or a reset of either side may add one post at any time, so only
+  // posts closer together than half the interval with no such cause in the
+  // interval before are faults.
   localparam int POST_INTERVAL = 256;
   localparam int POST_SPACING_MIN = POST_INTERVAL / 2;
 

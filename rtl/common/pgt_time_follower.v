@@ -18,11 +18,17 @@ module pgt_time_follower (
   `include "pgt_defs.vh"
 
   localparam integer POST_INTERVAL_WIDTH = 8;
+  localparam [POST_INTERVAL_WIDTH-1:0] POST_LAST = 8'd255;
 
-  // Post at this timer value, so that the first snapshot after a reset waits
-  // until the port side of the synchronizer has left reset too. A snapshot
-  // caught by a port side still in reset would load late and read early.
-  localparam [POST_INTERVAL_WIDTH-1:0] POST_PHASE = 8'd31;
+  // Start the timer 32 cycles before a post, so that the first snapshot after
+  // a reset waits until the port side of the synchronizer has left reset too.
+  // A snapshot caught by a port side still in reset would load late and read
+  // early.
+  localparam [POST_INTERVAL_WIDTH-1:0] POST_START = 8'd224;
+
+  // A snapshot still waiting for its acknowledge at this timer value was held
+  // by a stopped or stalled port clock and is too old to load
+  localparam [POST_INTERVAL_WIDTH-1:0] STALE_LAST = 8'd127;
   localparam [PGT_NS_WIDTH-1:0] NS_PER_SECOND = 32'd1_000_000_000;
   localparam integer FRAC_WIDTH = 8;
 
@@ -57,6 +63,9 @@ module pgt_time_follower (
   reg                            post_due;
   wire                           post_ready;
   wire                           post_accept;
+  reg                            snapshot_stale;
+  wire                           stale_repost;
+  wire                           follow_rst_n;
 
   wire                           snap_valid;
   wire [     PGT_TIME_WIDTH-1:0] snap_time;
@@ -84,21 +93,50 @@ module pgt_time_follower (
       .rst_n_out(post_rst_n)
   );
 
+  // Count from the last post, so that a post held back by a stopped port
+  // clock moves the next one with it
   always @(posedge clk or negedge post_rst_n) begin
     if (!post_rst_n) begin
-      post_timer <= {POST_INTERVAL_WIDTH{1'b0}};
-      post_due   <= 1'b0;
+      post_timer     <= POST_START;
+      post_due       <= 1'b0;
+      snapshot_stale <= 1'b0;
     end else begin
-      post_timer <= post_timer + 1'b1;
-      if (ptp_step || (post_timer == POST_PHASE)) begin
+      if (post_accept) begin
+        post_timer <= {POST_INTERVAL_WIDTH{1'b0}};
+      end else begin
+        post_timer <= post_timer + 1'b1;
+      end
+
+      if (ptp_step || (post_timer == POST_LAST) || stale_repost) begin
         post_due <= 1'b1;
       end else if (post_accept) begin
         post_due <= 1'b0;
+      end
+
+      if (post_accept) begin
+        snapshot_stale <= 1'b0;
+      end else if (!post_ready && (post_timer == STALE_LAST)) begin
+        snapshot_stale <= 1'b1;
       end
     end
   end
 
   assign post_accept = post_due & post_ready;
+
+  // Replace a stale snapshot as soon as it is acknowledged
+  assign stale_repost = snapshot_stale & post_ready & ~post_due;
+
+  // Mark the follower invalid while a stale snapshot is on its way
+  //
+  // The mark reaches the port side as an asynchronous reset, because the port
+  // clock may be stopped. The stale snapshot loads under it, and the mark
+  // clears when the next post is accepted, which releases the reset at least
+  // two port edges before that snapshot can load.
+  pgt_reset_sync u_follow_reset (
+      .clk      (port_clk),
+      .rst_n_in (port_rst_n & ~snapshot_stale),
+      .rst_n_out(follow_rst_n)
+  );
 
   pgt_sync_data #(
       .WIDTH(PGT_TIME_WIDTH)
@@ -131,8 +169,8 @@ module pgt_time_follower (
   assign load_sum = snap_ns + COMP;
   assign load_wrap_sum = {1'b0, snap_ns} + {1'b0, COMP_WRAP};
 
-  always @(posedge port_clk or negedge port_rst_n) begin
-    if (!port_rst_n) begin
+  always @(posedge port_clk or negedge follow_rst_n) begin
+    if (!follow_rst_n) begin
       follow_valid <= 1'b0;
     end else if (snap_valid) begin
       follow_valid <= 1'b1;

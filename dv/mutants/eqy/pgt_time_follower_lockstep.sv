@@ -48,6 +48,7 @@ module pgt_time_follower_lockstep #(
 
   // Compare the control state of both copies
   wire same_post = (gold.post_timer == gate.post_timer) && (gold.post_due == gate.post_due) &&
+      (gold.snapshot_stale == gate.snapshot_stale) &&
       (gold.u_post_reset.release_chain == gate.u_post_reset.release_chain) &&
       (gold.u_post_reset.release_q == gate.u_post_reset.release_q);
   wire same_source = (gold.u_snapshot_sync.src_toggle_q == gate.u_snapshot_sync.src_toggle_q) &&
@@ -68,6 +69,8 @@ module pgt_time_follower_lockstep #(
        gate.u_snapshot_sync.u_dst_reset_sync.release_q) &&
       (gold.u_snapshot_sync.u_request_sync.sync_chain ==
        gate.u_snapshot_sync.u_request_sync.sync_chain) &&
+      (gold.u_follow_reset.release_chain == gate.u_follow_reset.release_chain) &&
+      (gold.u_follow_reset.release_q == gate.u_follow_reset.release_q) &&
       (gold.follow_valid == gate.follow_valid);
 
   // Compare the time registers once a snapshot has loaded them

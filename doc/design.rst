@@ -64,11 +64,14 @@ their lookup response or the commit arbiter. A minimum frame takes 67 ns at
 10G and 672 ns at 1G, so two frames cover 800 core cycles of commit wait at 1G.
 
 The FIFO is reset by the core reset only. During a port reset the port side
-writes nothing, and the core side cuts its frame in progress, then goes on
-reading the FIFO. It closes every header it finds there as a truncated frame
-of no cells and drops the data entries, so every frame taken before the reset
-is counted. While the port is disabled, the core side drops the entries
-without a count, as the rules for a disabled port require.
+takes no frame, but it still writes the one or two entries it had queued for
+the FIFO, because their queue is also reset by the core reset alone. A header
+queued in the port cycle before the reset therefore still reaches the core. The
+core side cuts its frame in progress, then goes on reading the FIFO. It closes
+every header it finds there as a truncated frame of no cells and drops the data
+entries, so every frame taken before the reset is counted. While the port is
+disabled, the core side drops the entries without a count, as the rules for a
+disabled port require.
 
 The port side follows the client's framing under the core reset alone, and
 remembers whether it has seen the start of the frame that is running. A frame
@@ -91,12 +94,21 @@ arrived and no cell request still names one of its cells. With the lookup
 answered, the commit record leaves about 10 core cycles after the last client
 beat.
 
-The time follower of each port takes a core time snapshot every 256 core
-cycles through a multi-bit handshake, adds a fixed crossing compensation and
-advances by the nominal port period in between. A step posts one extra
-snapshot at once, and so does the end of a reset of either side. The follower
-checker flags two snapshots less than 128 core cycles apart with neither cause
-in the 256 cycles before the second.
+The time follower of each port takes a core time snapshot 256 core cycles
+after the previous one through a multi-bit handshake, adds a fixed crossing
+compensation and advances by the nominal port period in between. A step posts
+one extra snapshot at once, and so does the end of a reset of either side. The
+timer restarts at every accepted post, so a post that a stopped port clock held
+back moves the later ones with it. The follower checker flags two snapshots
+less than 128 core cycles apart with neither cause in the 256 cycles before the
+second.
+
+A snapshot that is still unacknowledged 128 core cycles after its post is
+marked stale. The mark resets the follower's valid flag through a reset
+synchronizer on the port clock, which takes effect while that clock is stopped,
+so stamps read 0. The stale snapshot loads under the reset. Its acknowledge
+starts a new post at once, whose accept clears the mark. The reset is released
+two port edges later, which is before the new snapshot can load.
 
 Lookup
 ------

@@ -284,6 +284,18 @@ end of the update pipeline. The side add of an express start without
 preemption therefore adds the wire time less the one cycle of count-down that
 the rule takes in that cycle, or the whole wire time when hold is high then.
 
+A preemptable start under the whole-frame rule carries the earlier of its
+close and hold times through the update pipeline. The selector keeps the
+earliest such limit (``egr_whole_left``) while preemptable frames are
+projected, counting it down in every cycle and aging a new limit by the 5
+cycles and 1 ns between its sample and its landing. The limit is cleared when
+``Pp`` runs out with no preemptable start in flight. From the limit less
+``Pp`` the selector forms the room that an express candidate must fit when
+preemption is active. An express frame therefore never pushes a whole-frame
+fragment past its close into a silent run. The room is registered like a close
+time and compared in the same stage, where the decision margin of the frame
+also covers its age.
+
 An offer stands for one core cycle. Its valid is masked in that cycle if its
 gate has closed, or hold has risen over a preemptable offer, since the
 decision, so no preemptable start is ever taken while ``gsc_hold`` is high. A

@@ -77,6 +77,8 @@ module pgt_egress_chk #(
   // Projected ends of the express and the preemptable frames, relative to now
   longint express_left;
   longint preempt_left;
+  longint whole_left;
+  longint room_need;
   longint free_express;
   longint free_preempt;
   longint frame_time;
@@ -90,9 +92,14 @@ module pgt_egress_chk #(
     free_express = preempt_active ? max2(LMAX, express_left) + min2(preempt_left, TAIL) :
         free_preempt;
     frame_deadline = to_units(gsc_until_close[start_class*UNTIL_WIDTH+:UNTIL_WIDTH]);
+    room_need = free_express + frame_time + EDGE + preempt_left;
     if (start_path == PATH_EXPRESS) begin
       frame_amount = frame_time;
       guard_ok = free_express + frame_amount + EDGE <= frame_deadline;
+
+      // Leave the preemptable remainder room before a whole-frame limit
+      if (preempt_active && preempt_left > 0 && whole_left >= 0 && room_need > whole_left)
+        guard_ok = 1'b0;
     end else begin
       frame_deadline = min2(frame_deadline, to_units(gsc_until_hold));
       frame_amount = (preempt_active && !gsc_close_lpi[start_class]) ? min2(frame_time, TAIL) :
@@ -105,9 +112,11 @@ module pgt_egress_chk #(
     if (!rst_n) begin
       express_left <= 0;
       preempt_left <= 0;
+      whole_left   <= -1;
     end else begin
       longint express_next;
       longint preempt_next;
+      longint whole_next;
       express_next = max2(express_left - CYCLE, 0);
       if (gsc_hold || (preempt_active && (express_left > 0 || accept_express)))
         preempt_next = preempt_left;
@@ -118,8 +127,15 @@ module pgt_egress_chk #(
           preempt_next = preempt_left + frame_time - (gsc_hold ? 0 : CYCLE);
       end
       if (accept && start_path == PATH_PREEMPT) preempt_next = free_preempt + frame_time - CYCLE;
+
+      // Keep the earliest limit of the whole-frame starts until the projection runs out
+      whole_next = (whole_left < 0 || preempt_left == 0) ? -1 : max2(whole_left - CYCLE, 0);
+      if (accept && start_path == PATH_PREEMPT && !(preempt_active && !gsc_close_lpi[start_class]))
+        whole_next = whole_next < 0 ? frame_deadline - CYCLE :
+            min2(whole_next, frame_deadline - CYCLE);
       express_left <= express_next;
       preempt_left <= preempt_next;
+      whole_left   <= whole_next;
     end
   end
 
@@ -207,12 +223,14 @@ module pgt_egress_chk #(
   ) |-> guard_ok)
   else
     $error(
-        "class %0d path %0d: %0d units from the wire-free time %0d pass the deadline %0d",
+        "class %0d path %0d: %0d units from the wire-free time %0d pass the deadline %0d or leave %0d units of preemptable remainder past the limit %0d",
         start_class,
         start_path,
         frame_amount,
         start_path == PATH_EXPRESS ? free_express : free_preempt,
-        frame_deadline
+        frame_deadline,
+        preempt_left,
+        whole_left
     );
 
   c_express_start :

@@ -107,6 +107,13 @@ module pgt_egress_select (
   localparam integer NS_UNITS = 15;
   localparam integer MARGIN_UNITS = EDGE_UNITS + DECISION_CYCLES * CYCLE_UNITS + NS_UNITS;
 
+  // Age of a whole-frame limit when it lands, from the close and hold times
+  // sampled in the cycle before the start to the cycle after the update. One
+  // nanosecond more covers a sample whose whole nanoseconds stepped unevenly.
+  localparam integer LIMIT_AGE_CYCLES = 5;
+  localparam integer LIMIT_AGE_UNITS = LIMIT_AGE_CYCLES * CYCLE_UNITS + NS_UNITS;
+  localparam integer LIMIT_LAND_UNITS = LIMIT_AGE_UNITS - CYCLE_UNITS;
+
   // Cycles before a new head or a start reaches the decision
   localparam integer AGE_WIDTH = 3;
   localparam [AGE_WIDTH-1:0] HEAD_SETTLE = 3'd6;
@@ -118,6 +125,8 @@ module pgt_egress_select (
   localparam [TIME_WIDTH-1:0] LMAX = LMAX_UNITS[TIME_WIDTH-1:0];
   localparam [TIME_WIDTH-1:0] TAIL = TAIL_UNITS[TIME_WIDTH-1:0];
   localparam [TIME_WIDTH-1:0] CYCLE = CYCLE_UNITS[TIME_WIDTH-1:0];
+  localparam [TIME_WIDTH-1:0] LIMIT_AGE = LIMIT_AGE_UNITS[TIME_WIDTH-1:0];
+  localparam [TIME_WIDTH-1:0] LIMIT_LAND = LIMIT_LAND_UNITS[TIME_WIDTH-1:0];
   localparam [WIRE_WIDTH-1:0] WIRE_TAIL = TAIL_UNITS[WIRE_WIDTH-1:0];
   localparam [WIRE_WIDTH-1:0] WIRE_MARGIN = MARGIN_UNITS[WIRE_WIDTH-1:0];
   localparam [WIRE_WIDTH-1:0] WIRE_CYCLE = CYCLE_UNITS[WIRE_WIDTH-1:0];
@@ -137,6 +146,8 @@ module pgt_egress_select (
   wire    [     8*WIRE_WIDTH-1:0] egr_wire_s3_all;
   wire    [                  7:0] egr_fit_s6_all;
   wire    [                  7:0] egr_head_ready;
+  wire    [                  7:0] egr_relaxed_all;
+  wire    [     8*TIME_WIDTH-1:0] egr_until_s3_all;
 
   // Guard band
   reg     [       TIME_WIDTH-1:0] egr_hold_until_s3;
@@ -146,10 +157,12 @@ module pgt_egress_select (
   reg                             egr_preempt_active_s3;
   reg     [       TIME_WIDTH-1:0] egr_free_express_s4;
   reg     [       TIME_WIDTH-1:0] egr_free_preempt_s4;
+  reg     [       TIME_WIDTH-1:0] egr_room_s3;
 
   // Projected wire-free times
   reg     [       TIME_WIDTH-1:0] egr_express_left;
   reg     [       TIME_WIDTH-1:0] egr_preempt_left;
+  reg     [       TIME_WIDTH-1:0] egr_whole_left;
 
   // Start update
   reg                             egr_upd_valid_s1;
@@ -159,18 +172,26 @@ module pgt_egress_select (
   reg     [       TIME_WIDTH-1:0] egr_upd_left_s1;
   reg     [       TIME_WIDTH-1:0] egr_upd_block_s1;
   reg     [       WIRE_WIDTH-1:0] egr_upd_wire_s1;
+  reg                             egr_upd_whole_s1;
+  reg     [       TIME_WIDTH-1:0] egr_upd_close_s1;
+  reg     [       TIME_WIDTH-1:0] egr_upd_hold_s1;
   reg                             egr_upd_valid_s2;
   reg                             egr_upd_path_s2;
   reg                             egr_upd_side_s2;
   reg     [       TIME_WIDTH-1:0] egr_upd_gap_s2;
   reg     [       TIME_WIDTH-1:0] egr_upd_tail_s2;
   reg     [       WIRE_WIDTH-1:0] egr_upd_delay_s2;
+  reg                             egr_upd_whole_s2;
+  reg     [       TIME_WIDTH-1:0] egr_upd_limit_s2;
   reg                             egr_upd_valid_s3;
   reg                             egr_upd_path_s3;
   reg                             egr_upd_side_s3;
   reg     [       TIME_WIDTH-1:0] egr_upd_grow_s3;
   reg     [       WIRE_WIDTH-1:0] egr_upd_delay_s3;
   reg     [       WIRE_WIDTH-1:0] egr_upd_whole_s3;
+  reg                             egr_upd_limited_s3;
+  reg     [       TIME_WIDTH-1:0] egr_upd_limit_s3;
+  reg     [       TIME_WIDTH-1:0] egr_upd_limit_compare_s3;
 
   // Decision
   reg     [        AGE_WIDTH-1:0] egr_settle;
@@ -182,6 +203,7 @@ module pgt_egress_select (
   reg     [                  2:0] egr_offer_class;
   reg                             egr_offer_path;
   reg     [                  7:0] egr_offer_select;
+  reg                             egr_offer_whole;
   reg                             egr_offer_timed;
   reg     [OFFER_SPLIT_WIDTH-1:0] egr_offer_release;
   reg                             egr_abort_q;
@@ -207,6 +229,9 @@ module pgt_egress_select (
   wire                            egr_upd_preempt_s3;
   wire                            egr_express_busy;
   wire                            egr_accept_express;
+  wire    [         TIME_WIDTH:0] egr_room_now;
+  wire                            egr_room_open;
+  wire                            egr_preempt_flight;
 
   assign egr_accept = start_valid & start_ready;
   assign egr_accept_express = egr_accept & (egr_offer_path == PATH_EXPRESS);
@@ -256,7 +281,8 @@ module pgt_egress_select (
         end
       end
 
-      assign egr_head_ready[c] = (egr_head_age >= HEAD_SETTLE) & ~key_changed;
+      assign egr_head_ready[c]  = (egr_head_age >= HEAD_SETTLE) & ~key_changed;
+      assign egr_relaxed_all[c] = relaxed;
 
       // Apply the R-tag edit to the length
       always @(posedge clk or negedge rst_n) begin
@@ -322,6 +348,8 @@ module pgt_egress_select (
         end
       end
 
+      assign egr_until_s3_all[c*TIME_WIDTH+:TIME_WIDTH] = egr_until_s3;
+
       // Project the end of the frame, or of its tail under the relaxed rule
       assign free_s4   = cfg_path_map[c] ? egr_free_preempt_s4 : egr_free_express_s4;
       assign amount_s4 = relaxed ? egr_tail_s4 : egr_cost_s4;
@@ -334,13 +362,14 @@ module pgt_egress_select (
         end
       end
 
-      // Compare with the close and the next hold
+      // Compare with the close, and with the next hold or the whole-frame room
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           egr_fit_s6 <= 1'b0;
+        end else if (cfg_path_map[c]) begin
+          egr_fit_s6 <= (egr_end_s5 <= egr_until_s3) & (egr_end_s5 <= egr_hold_until_s3);
         end else begin
-          egr_fit_s6 <= (egr_end_s5 <= egr_until_s3) &
-              (~cfg_path_map[c] | (egr_end_s5 <= egr_hold_until_s3));
+          egr_fit_s6 <= (egr_end_s5 <= egr_until_s3) & (egr_end_s5 <= egr_room_s3);
         end
       end
 
@@ -356,6 +385,25 @@ module pgt_egress_select (
       egr_hold_until_s3 <= TIME_FAR;
     end else begin
       egr_hold_until_s3 <= (egr_hold_wide << 4) - egr_hold_wide;
+    end
+  end
+
+  // Leave room for the preemptable remainder before a whole-frame limit. An
+  // express start pauses that remainder, so an express frame must end early
+  // enough for the remainder to finish before the limit as well.
+  assign egr_room_now  = {1'b0, egr_whole_left} - {1'b0, egr_preempt_left};
+  assign egr_room_open = ~preempt_active | (egr_whole_left == TIME_FAR) |
+      (egr_preempt_left == {TIME_WIDTH{1'b0}});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_room_s3 <= TIME_FAR;
+    end else if (egr_room_open) begin
+      egr_room_s3 <= TIME_FAR;
+    end else if (egr_room_now[TIME_WIDTH]) begin
+      egr_room_s3 <= {TIME_WIDTH{1'b0}};
+    end else begin
+      egr_room_s3 <= egr_room_now[TIME_WIDTH-1:0];
     end
   end
 
@@ -413,8 +461,14 @@ module pgt_egress_select (
       egr_upd_left_s1  <= {TIME_WIDTH{1'b0}};
       egr_upd_block_s1 <= {TIME_WIDTH{1'b0}};
       egr_upd_wire_s1  <= {WIRE_WIDTH{1'b0}};
+      egr_upd_whole_s1 <= 1'b0;
+      egr_upd_close_s1 <= {TIME_WIDTH{1'b0}};
+      egr_upd_hold_s1  <= {TIME_WIDTH{1'b0}};
     end else begin
       egr_upd_valid_s1 <= egr_accept;
+      egr_upd_whole_s1 <= egr_accept & (egr_offer_path == PATH_PREEMPT) & egr_offer_whole;
+      egr_upd_close_s1 <= egr_until_s3_all[egr_offer_class*TIME_WIDTH+:TIME_WIDTH];
+      egr_upd_hold_s1  <= egr_hold_until_s3;
       egr_upd_path_s1 <= egr_offer_path;
       egr_upd_side_s1  <= egr_accept & (egr_offer_path == PATH_EXPRESS) & ~preempt_active &
           (egr_preempt_left != 0);
@@ -438,6 +492,8 @@ module pgt_egress_select (
       egr_upd_gap_s2   <= {TIME_WIDTH{1'b0}};
       egr_upd_tail_s2  <= {TIME_WIDTH{1'b0}};
       egr_upd_delay_s2 <= {WIRE_WIDTH{1'b0}};
+      egr_upd_whole_s2 <= 1'b0;
+      egr_upd_limit_s2 <= {TIME_WIDTH{1'b0}};
     end else begin
       egr_upd_valid_s2 <= egr_upd_valid_s1;
       egr_upd_path_s2  <= egr_upd_path_s1;
@@ -445,6 +501,9 @@ module pgt_egress_select (
       egr_upd_gap_s2   <= egr_upd_free_s1 - egr_upd_left_s1;
       egr_upd_tail_s2  <= egr_upd_block_s1 + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_wire_s1};
       egr_upd_delay_s2 <= egr_upd_wire_s1;
+      egr_upd_whole_s2 <= egr_upd_whole_s1;
+      egr_upd_limit_s2 <= (egr_upd_close_s1 < egr_upd_hold_s1) ? egr_upd_close_s1 :
+          egr_upd_hold_s1;
     end
   end
 
@@ -456,6 +515,9 @@ module pgt_egress_select (
       egr_upd_grow_s3  <= {TIME_WIDTH{1'b0}};
       egr_upd_delay_s3 <= {WIRE_WIDTH{1'b0}};
       egr_upd_whole_s3 <= {WIRE_WIDTH{1'b0}};
+      egr_upd_limited_s3 <= 1'b0;
+      egr_upd_limit_s3 <= {TIME_WIDTH{1'b0}};
+      egr_upd_limit_compare_s3 <= {TIME_WIDTH{1'b0}};
     end else begin
       egr_upd_valid_s3 <= egr_upd_valid_s2;
       egr_upd_path_s3  <= egr_upd_path_s2;
@@ -463,6 +525,11 @@ module pgt_egress_select (
       egr_upd_grow_s3  <= egr_upd_gap_s2 + egr_upd_tail_s2;
       egr_upd_delay_s3 <= egr_upd_delay_s2;
       egr_upd_whole_s3 <= egr_upd_delay_s2 + WIRE_CYCLE;
+      egr_upd_limited_s3 <= egr_upd_whole_s2;
+      egr_upd_limit_s3 <= (egr_upd_limit_s2 > LIMIT_AGE) ? egr_upd_limit_s2 - LIMIT_AGE :
+          {TIME_WIDTH{1'b0}};
+      egr_upd_limit_compare_s3 <= (egr_upd_limit_s2 > LIMIT_LAND) ? egr_upd_limit_s2 - LIMIT_LAND :
+          {TIME_WIDTH{1'b0}};
     end
   end
 
@@ -509,6 +576,31 @@ module pgt_egress_select (
       egr_preempt_left <= egr_preempt_left - CYCLE;
     end else begin
       egr_preempt_left <= {TIME_WIDTH{1'b0}};
+    end
+  end
+
+  // Keep the earliest limit of the whole-frame starts still projected. It
+  // counts down in every cycle and is cleared once the preemptable projection
+  // has run out with no preemptable start in flight. A limit kept through a
+  // start is at worst early. A new limit is compared in a copy aged one cycle
+  // less, which stands for the present limit after this cycle's count-down.
+  assign egr_preempt_flight = (egr_upd_valid_s1 & (egr_upd_path_s1 == PATH_PREEMPT)) |
+      (egr_upd_valid_s2 & (egr_upd_path_s2 == PATH_PREEMPT)) | egr_upd_preempt_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_whole_left <= TIME_FAR;
+    end else if (egr_upd_preempt_s3 && egr_upd_limited_s3 &&
+                 (egr_upd_limit_compare_s3 < egr_whole_left)) begin
+      egr_whole_left <= egr_upd_limit_s3;
+    end else if ((egr_preempt_left == {TIME_WIDTH{1'b0}}) && !egr_preempt_flight) begin
+      egr_whole_left <= TIME_FAR;
+    end else if (egr_whole_left == TIME_FAR) begin
+      egr_whole_left <= TIME_FAR;
+    end else if (egr_whole_left > CYCLE) begin
+      egr_whole_left <= egr_whole_left - CYCLE;
+    end else begin
+      egr_whole_left <= {TIME_WIDTH{1'b0}};
     end
   end
 
@@ -615,6 +707,7 @@ module pgt_egress_select (
       egr_offer_class   <= 3'd0;
       egr_offer_path    <= 1'b0;
       egr_offer_select  <= 8'd0;
+      egr_offer_whole   <= 1'b0;
       egr_offer_timed   <= 1'b0;
       egr_offer_release <= {OFFER_SPLIT_WIDTH{1'b0}};
     end else if (egr_abort_q || !cfg_port_enable) begin
@@ -626,6 +719,7 @@ module pgt_egress_select (
       egr_offer_class   <= egr_express_class;
       egr_offer_path    <= PATH_EXPRESS;
       egr_offer_select  <= 8'd1 << egr_express_class;
+      egr_offer_whole   <= 1'b0;
       egr_offer_timed   <= gsc_open_early[egr_express_class];
       egr_offer_release <= egr_open_release;
     end else if (egr_can_offer && egr_preempt_found) begin
@@ -633,6 +727,7 @@ module pgt_egress_select (
       egr_offer_class   <= egr_preempt_class;
       egr_offer_path    <= PATH_PREEMPT;
       egr_offer_select  <= 8'd1 << egr_preempt_class;
+      egr_offer_whole   <= ~egr_relaxed_all[egr_preempt_class];
       egr_offer_timed   <= gsc_open_early[egr_preempt_class];
       egr_offer_release <= egr_open_release;
     end

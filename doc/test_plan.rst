@@ -1128,11 +1128,13 @@ the cell width, so at 6 bits its queue entries lose their cell count.
      - At the cycle an offer is first made, an express frame's end,
        ``max(t + L_max, Ex)`` plus ``min(Rp, Np)`` with preemption active or
        ``max(t + L_max, Ex, Pp)`` without it, plus ``D + G``, lies at or
-       before its close. A preemptable frame starts only with hold low, and
+       before its close. With preemption active and ``Kp`` set, that end plus
+       ``Rp`` also lies at or before ``Kp``. A preemptable frame starts only
+       with hold low, and
        ``max(t + L_max, Ex, Pp)`` plus ``min(D, Np)`` (relaxed rule) or ``D``
        (whole-frame rule) plus ``G`` lies at or before both its close and the
-       next hold rise. The harness keeps ``Ex`` and ``Pp`` itself by the
-       specification's rules.
+       next hold rise. The harness keeps ``Ex``, ``Pp`` and ``Kp`` itself by
+       the specification's rules.
      - One 10G port, classes 0 to 2, lengths 60, 90, 200 and 1,500 bytes,
        11-bit close and hold times (k-induction, depth 1)
    * - ``pgt_start_ready_formal``
@@ -1189,17 +1191,18 @@ an offer in its cycle or not at all, as the start harness proves.
 
 The harness also carries the assertions that make the guard inductive, and
 they are proved with it. Its projections are tied to the selector's
-(``egr_express_left`` and ``egr_preempt_left`` at least the harness's own),
-and while a start is in flight the selector's projection is taken as it will
-stand when the update lands. Each new offer is checked against the selector's
-own projections with the decision margin, and every stage of the decision
-pipeline carries its own claim (wire time per head, projections sampled at
-stages 3 and 4, the projected end at stage 5 and the fit at stage 6), so that
-each claim follows from the one before in one cycle. Further claims keep the
-head lengths to the harness's four values, the configuration registers equal
-to the configuration, an offer on a head unchanged since its decision, and
-the first cycle after reset at the reset values. With these, k-induction at
-depth 1 proves every assertion, in about 24 minutes with bitwuzla on a loaded
+(``egr_express_left`` and ``egr_preempt_left`` at least the harness's own,
+and ``egr_whole_left`` at most the harness's ``Kp``), and while a start is in
+flight the selector's projection or limit is taken as it will stand when the
+update lands. Each new offer is checked against the selector's own projections
+with the decision margin, and every stage of the decision pipeline carries its
+own claim (wire time per head, projections sampled at stages 3 and 4, the
+express room at stage 3, the projected end at stage 5 and the fit at stage 6),
+so that each claim follows from the one before in one cycle. Further claims
+keep the head lengths to the harness's four values, the configuration
+registers equal to the configuration, an offer on a head unchanged since its
+decision, and the first cycle after reset at the reset values. With these,
+k-induction at depth 1 proves every assertion, in about 24 minutes with bitwuzla on a loaded
 machine (yices had not ended after 40 minutes). Before the selector was
 corrected, k-induction at depth 12 failed on the tie of ``Pp`` where the side
 add of an express start without preemption landed on a cycle with hold high.

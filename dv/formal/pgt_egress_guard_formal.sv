@@ -174,8 +174,11 @@ module pgt_egress_guard_formal (
   wire [W-1:0] wire_time = (wire_bytes << 3) + (wire_bytes << 2);
 
   // Shadow projections, as times left from the present cycle
+  localparam [W-1:0] UNSET = {W{1'b1}};
+
   reg [W-1:0] express_left = {W{1'b0}};
   reg [W-1:0] preempt_left = {W{1'b0}};
+  reg [W-1:0] whole_left = {W{1'b1}};
 
   function automatic [W-1:0] later(input [W-1:0] a, input [W-1:0] b);
     later = (a > b) ? a : b;
@@ -200,18 +203,30 @@ module pgt_egress_guard_formal (
       later(later(LMAX, express_left), preempt_left);
   wire [W-1:0] preempt_from = later(later(LMAX, express_left), preempt_left);
   wire [W-1:0] preempt_need = relaxed ? earlier(wire_time, NP) : wire_time;
-  wire express_fits = express_from + wire_time + EDGE <= close_time;
+  wire whole_set = preempt && (preempt_left != {W{1'b0}}) && (whole_left != UNSET);
+  wire express_fits = (express_from + wire_time + EDGE <= close_time) &&
+      (!whole_set || (express_from + wire_time + EDGE + preempt_left <= whole_left));
   wire preempt_fits = !hold &&
       (preempt_from + preempt_need + EDGE <= earlier(close_time, hold_time));
   wire guard_kept = !offer_new || (express ? express_fits : preempt_fits);
 
-  // Move the projections on a start, else count them down
+  // Move the projections on a start, else count them down. The whole-frame
+  // limit is dropped once the preemptable projection has run out.
+  wire [W-1:0] whole_base = (preempt_left == {W{1'b0}}) ? UNSET : whole_left;
   wire [W-1:0] pending_end = (express ? express_from : preempt_from) + wire_time;
 
   always @(posedge clk) begin
     if (!rst_n) express_left <= {W{1'b0}};
     else if (accept && express) express_left <= step(pending_end);
     else express_left <= step(express_left);
+
+    if (!rst_n) begin
+      whole_left <= UNSET;
+    end else if (accept && !express && !relaxed) begin
+      whole_left <= step(earlier(whole_base, earlier(close_time, hold_time)));
+    end else begin
+      whole_left <= (whole_base == UNSET) ? UNSET : step(whole_base);
+    end
 
     if (!rst_n) begin
       preempt_left <= {W{1'b0}};
@@ -293,8 +308,6 @@ module pgt_egress_guard_formal (
       later(LMAX, own_express) + earlier(own_preempt, NP) :
       later(later(LMAX, own_express), own_preempt);
   wire [W-1:0] own_end = own_from + (express ? wire_time : preempt_need);
-  wire decided = !offer_new || ((own_end + DECISION_MARGIN <= REPORT_LIMIT) &&
-      (own_end + OFFER_MARGIN <= (express ? close_time : earlier(close_time, hold_time))));
 
   wire bounded = (express_left < EXPRESS_FAR) && (u_select.egr_express_left < EXPRESS_FAR) &&
       (preempt_left < PREEMPT_FAR) && (u_select.egr_preempt_left < PREEMPT_FAR) &&
@@ -340,6 +353,42 @@ module pgt_egress_guard_formal (
   wire stage4_kept = !warm || (settle < 3'd5) ||
       (near(u_select.egr_free_express_s4, free_express_now, 4 * CYCLE) &&
        near(u_select.egr_free_preempt_s4, free_preempt_now, 4 * CYCLE));
+  // Whole-frame limits. A limit in flight is taken as it will stand after the
+  // update, and with the selector's own limit it lies at or below the
+  // shadow's. The room for the preemptable remainder follows the selector's
+  // limit and projection with one cycle of age.
+  function automatic [W-1:0] less_floor(input [W-1:0] value, input [W-1:0] amount);
+    less_floor = (value > amount) ? value - amount : {W{1'b0}};
+  endfunction
+
+  wire [W-1:0] own_whole = u_select.egr_whole_left;
+  wire [W-1:0] limit_pick_s1 = earlier(u_select.egr_upd_close_s1, u_select.egr_upd_hold_s1);
+  wire [W-1:0] limit_flight = u_select.egr_upd_whole_s1 ? less_floor(limit_pick_s1, 2 * CYCLE) :
+      u_select.egr_upd_whole_s2 ? less_floor(u_select.egr_upd_limit_s2, 3 * CYCLE) :
+      u_select.egr_upd_limited_s3 ? u_select.egr_upd_limit_compare_s3 : UNSET;
+  wire limit_stage_kept =
+      (!u_select.egr_upd_whole_s1 || (flight_s1 && !express_s1 && (limit_pick_s1 <= REPORT_LIMIT))) &&
+      (!u_select.egr_upd_whole_s2 || (flight_s2 && !express_s2 &&
+                                      (u_select.egr_upd_limit_s2 <= REPORT_LIMIT))) &&
+      (!u_select.egr_upd_limited_s3 || (flight_s3 && !express_s3 &&
+                                        (u_select.egr_upd_limit_s3 <= REPORT_LIMIT))) &&
+      ((own_whole == UNSET) || (own_whole <= REPORT_LIMIT)) &&
+      (!warm || ((u_select.egr_upd_limit_s3 == {W{1'b0}}) ?
+                 (u_select.egr_upd_limit_compare_s3 <= CYCLE) :
+                 (u_select.egr_upd_limit_compare_s3 == u_select.egr_upd_limit_s3 + CYCLE)));
+  wire whole_tied = !(preempt && (preempt_left != {W{1'b0}}) && (whole_left != UNSET)) ||
+      (earlier(own_whole, limit_flight) <= whole_left);
+
+  wire [W-1:0] own_room = (!preempt || (own_whole == UNSET) || (own_preempt_left == {W{1'b0}})) ?
+      UNSET : less_floor(own_whole, own_preempt_left);
+  wire room_kept = !warm || (settle < 3'd4) || (own_room == UNSET) ||
+      (u_select.egr_room_s3 <= own_room + CYCLE);
+
+  // Check a new offer
+  wire decided = !offer_new || ((own_end + DECISION_MARGIN <= REPORT_LIMIT) &&
+      (own_end + OFFER_MARGIN <= (express ? close_time : earlier(close_time, hold_time))) &&
+      (!express || (own_room == UNSET) || (own_end + OFFER_MARGIN <= own_room)));
+
   wire hold_sampled = !warm ||
       ((u_select.egr_hold_until_s3 <= hold_time + CYCLE) && (u_select.egr_hold_until_s3 <= REPORT_LIMIT));
 
@@ -380,7 +429,8 @@ module pgt_egress_guard_formal (
     wire fit_kept = !warm || !stable || (age < 3'd5) || (settle < 3'd7) ||
         !u_select.g_class[c].egr_fit_s6 ||
         ((class_end + DECISION_MARGIN <= REPORT_LIMIT) && (class_end + FIT_MARGIN <= class_close) &&
-         (!path_map[c] || (class_end + FIT_MARGIN <= hold_time)));
+         (!path_map[c] || (class_end + FIT_MARGIN <= hold_time)) &&
+         (path_map[c] || (own_room == UNSET) || (class_end + FIT_MARGIN <= own_room)));
 
     assign class_ready[c] = (age == 3'd7) && stable && nonempty[c];
     assign class_length_kept[c] = (class_length == 11'd60) || (class_length == 11'd90) ||
@@ -401,7 +451,10 @@ module pgt_egress_guard_formal (
   wire side_kept = !warm || (u_select.egr_upd_whole_s3 == u_select.egr_upd_delay_s3 + CYCLE[17:0]);
 
   // The configuration stays as taken in reset, and an offer follows a settled decision
-  wire config_kept = !warm || ((u_select.egr_backbone_q == backbone) &&
+  wire offer_whole_kept = !u_select.egr_offer_valid ||
+      (u_select.egr_offer_whole == ((u_select.egr_offer_path == PGT_PATH_PREEMPT[0]) &&
+       !(preempt && !close_lpi[u_select.egr_offer_class])));
+  wire config_kept = offer_whole_kept && (!warm || (u_select.egr_backbone_q == backbone) &&
       (u_select.egr_path_map_q == path_map) && (u_select.egr_preempt_active_q == preempt) &&
       (u_select.egr_close_lpi_q == close_lpi) && (!u_select.egr_offer_valid || (settle == 3'd7)));
 
@@ -409,7 +462,7 @@ module pgt_egress_guard_formal (
   wire start_kept = rst_n || (nonempty == {CLASSES{1'b0}});
 
   wire pipeline_kept = (&class_length_kept) && side_kept && config_kept && stage3_kept && stage4_kept && hold_sampled && (&class_kept) && offer_kept &&
-      cold_kept;
+      cold_kept && limit_stage_kept && room_kept;
 
 `ifdef FORMAL
   always @(*) begin
@@ -418,6 +471,7 @@ module pgt_egress_guard_formal (
       assert (guard_kept);
       assert (express_tied);
       assert (preempt_tied);
+      assert (whole_tied);
       assert (bounded);
       assert (one_update);
       assert (decided);
@@ -433,6 +487,7 @@ module pgt_egress_guard_formal (
   assert property (@(posedge clk) disable iff (!rst_n) guard_kept);
   assert property (@(posedge clk) disable iff (!rst_n) express_tied);
   assert property (@(posedge clk) disable iff (!rst_n) preempt_tied);
+  assert property (@(posedge clk) disable iff (!rst_n) whole_tied);
   assert property (@(posedge clk) disable iff (!rst_n) bounded);
   assert property (@(posedge clk) disable iff (!rst_n) one_update);
   assert property (@(posedge clk) disable iff (!rst_n) decided);

@@ -1093,8 +1093,8 @@ It then sets ``Ex = Wx + D``. The last test keeps an express frame from
 pushing the rest of a whole-frame preemptable frame past the close or hold
 that frame was admitted against. A fragment paused there would stay paused
 through the silent run that follows and keep the port out of low-power idle.
-An express frame that fails only this test waits, at most until ``Rp`` is
-zero.
+An express frame that fails only this test waits while the preemptable
+remainder drains.
 
 For a frame that waits for an opening, ``t`` is fixed as follows. A gate that
 opens at ``O`` counts as open for selection from the first core cycle in which

@@ -849,12 +849,11 @@ specification requires.
    * - ``step_back_lpi``
      - Port 5's list of ``mix_random_2``, read with its frames and its step
        from ``dv/tests/gate_cases/step_back_lpi.txt``. A 1,518-byte
-       preemptable frame starts whole before an LPI-eligible silent run, a
-       1,518-byte express frame preempts it at the opening of class 7, and
-       the rest of the preemptable frame is paused by the silent hold through
-       the run. The time steps back by 393 ns inside the run.
-     - Hold and LPI edges after the step within ``G``, with ``lpi_req`` held
-       low while the paused frame is in flight
+       preemptable frame starts whole before an LPI-eligible silent run, and
+       a 1,518-byte express frame queued for the opening of class 7 would
+       push the rest of it into the run, so the express frame waits for the
+       next opening. The time steps back by 393 ns inside the run.
+     - Hold and LPI edges after the step within ``G``
    * - ``step_second_silent``
      - 10G port 0 and 1G port 3 run 20 µs open and 100 µs silent, class 1
        preemptable, ``WAKE_LEAD`` 1 µs. The time steps 50 µs into the silent

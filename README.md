@@ -279,9 +279,6 @@ Weaknesses:
   the distance at `ptp_time` in every cycle, where the Guard bands section allows 1 ns, so a
   frame that fits by less than that is held back. The gate close checker's two properties for
   that floor are switched off.
-- An express frame can preempt a preemptable frame that was started whole before a silent run
-  long enough for LPI, and the silent hold then pauses the rest of it through the run, so
-  `lpi_req` stays low for that run (`step_back_lpi`). The guard band rules allow it.
 - The power checker's `evt_port` input is 64 bits wide where the design's bus is 120, so its
   assertion that every port event arrives while its slices are clocked sees only ports 0 to 3
   and part of port 4.

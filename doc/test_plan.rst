@@ -859,12 +859,11 @@ specification requires.
    * - ``step_back_lpi``
      - Port 5's list of ``mix_random_2``, read with its frames and its step
        from ``dv/tests/gate_cases/step_back_lpi.txt``. A 1,518-byte
-       preemptable frame starts whole before an LPI-eligible silent run, a
-       1,518-byte express frame preempts it at the opening of class 7, and
-       the rest of the preemptable frame is paused by the silent hold through
-       the run. The time steps back by 393 ns inside the run.
-     - Hold and LPI edges after the step within ``G``, with ``lpi_req`` held
-       low while the paused frame is in flight
+       preemptable frame starts whole before an LPI-eligible silent run, and
+       a 1,518-byte express frame queued for the opening of class 7 would
+       push the rest of it into the run, so the express frame waits for the
+       next opening. The time steps back by 393 ns inside the run.
+     - Hold and LPI edges after the step within ``G``
    * - ``step_second_silent``
      - 10G port 0 and 1G port 3 run 20 µs open and 100 µs silent, class 1
        preemptable, ``WAKE_LEAD`` 1 µs. The time steps 50 µs into the silent
@@ -1146,11 +1145,13 @@ the cell width, so at 6 bits its queue entries lose their cell count.
      - At the cycle an offer is first made, an express frame's end,
        ``max(t + L_max, Ex)`` plus ``min(Rp, Np)`` with preemption active or
        ``max(t + L_max, Ex, Pp)`` without it, plus ``D + G``, lies at or
-       before its close. A preemptable frame starts only with hold low, and
+       before its close. With preemption active and ``Kp`` set, that end plus
+       ``Rp`` also lies at or before ``Kp``. A preemptable frame starts only
+       with hold low, and
        ``max(t + L_max, Ex, Pp)`` plus ``min(D, Np)`` (relaxed rule) or ``D``
        (whole-frame rule) plus ``G`` lies at or before both its close and the
-       next hold rise. The harness keeps ``Ex`` and ``Pp`` itself by the
-       specification's rules.
+       next hold rise. The harness keeps ``Ex``, ``Pp`` and ``Kp`` itself by
+       the specification's rules.
      - One 10G port, classes 0 to 2, lengths 60, 90, 200 and 1,500 bytes,
        11-bit close and hold times (k-induction, depth 1)
    * - ``pgt_start_ready_formal``
@@ -1207,17 +1208,18 @@ an offer in its cycle or not at all, as the start harness proves.
 
 The harness also carries the assertions that make the guard inductive, and
 they are proved with it. Its projections are tied to the selector's
-(``egr_express_left`` and ``egr_preempt_left`` at least the harness's own),
-and while a start is in flight the selector's projection is taken as it will
-stand when the update lands. Each new offer is checked against the selector's
-own projections with the decision margin, and every stage of the decision
-pipeline carries its own claim (wire time per head, projections sampled at
-stages 3 and 4, the projected end at stage 5 and the fit at stage 6), so that
-each claim follows from the one before in one cycle. Further claims keep the
-head lengths to the harness's four values, the configuration registers equal
-to the configuration, an offer on a head unchanged since its decision, and
-the first cycle after reset at the reset values. With these, k-induction at
-depth 1 proves every assertion, in about 24 minutes with bitwuzla on a loaded
+(``egr_express_left`` and ``egr_preempt_left`` at least the harness's own,
+and ``egr_whole_left`` at most the harness's ``Kp``), and while a start is in
+flight the selector's projection or limit is taken as it will stand when the
+update lands. Each new offer is checked against the selector's own projections
+with the decision margin, and every stage of the decision pipeline carries its
+own claim (wire time per head, projections sampled at stages 3 and 4, the
+express room at stage 3, the projected end at stage 5 and the fit at stage 6),
+so that each claim follows from the one before in one cycle. Further claims
+keep the head lengths to the harness's four values, the configuration
+registers equal to the configuration, an offer on a head unchanged since its
+decision, and the first cycle after reset at the reset values. With these,
+k-induction at depth 1 proves every assertion, in about 24 minutes with bitwuzla on a loaded
 machine (yices had not ended after 40 minutes). Before the selector was
 corrected, k-induction at depth 12 failed on the tie of ``Pp`` where the side
 add of an express start without preemption landed on a cycle with hold high.

@@ -135,7 +135,10 @@ Failing checks:
   scheduler times that are several cycles old, and the offer monitor also counts every start at
   an opening 2 core cycles before the decision cycle of the Guard bands section.
 - Test `top/guard_accept_idle`: at 1G a preemptable frame that fits its window with 0.67 ns to
-  spare after an express start is never started, for the same margin.
+  spare after an express start is never started, for the same margin. At 10G the plan expects
+  an express frame over a whole-frame preemptable frame that the express room of the Guard
+  bands section holds back, because the transaction-level guard model does not keep `Kp` yet,
+  so E is never offered and P2 starts in a window where the plan says it does not fit.
 - Test `top/release_step_second`: on this design the test runs until the cycle watchdog
   (4,000,000 core cycles) with every frame matched, so it waits for an event that never comes.
   Not analysed further. On the design before the release carried its seconds from the offer
@@ -290,9 +293,6 @@ Weaknesses:
   the distance at `ptp_time` in every cycle, where the Guard bands section allows 1 ns, so a
   frame that fits by less than that is held back. The gate close checker's two properties for
   that floor are switched off.
-- An express frame can preempt a preemptable frame that was started whole before a silent run
-  long enough for LPI, and the silent hold then pauses the rest of it through the run, so
-  `lpi_req` stays low for that run (`step_back_lpi`). The guard band rules allow it.
 - The power checker's `evt_port` input is 64 bits wide where the design's bus is 120, so its
   assertion that every port event arrives while its slices are clocked sees only ports 0 to 3
   and part of port 4.

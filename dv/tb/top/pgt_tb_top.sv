@@ -58,17 +58,26 @@ module pgt_tb_top;
   endtask
 
   // Port clocks share one phase unless asked to spread, because every distinct edge time
-  // costs a full evaluation of the design.
+  // costs a full evaluation of the design. A stopped port clock halts low and starts again on
+  // its own grid.
+  bit [7:0] clock_stop = '0;
+
   for (genvar port = 0; port < 8; port++) begin : g_clock
     initial begin
       #0.01;
       #(spread_phase ? 0.37 * (port + 1) : 0.37);
-      forever #(rx_period[port] / 2.0) rx_clk[port] = ~rx_clk[port];
+      forever begin
+        #(rx_period[port] / 2.0);
+        if (!clock_stop[port] || rx_clk[port]) rx_clk[port] = ~rx_clk[port];
+      end
     end
     initial begin
       #0.01;
       #(spread_phase ? 0.53 * (port + 1) : 0.37);
-      forever #(tx_period[port] / 2.0) tx_clk[port] = ~tx_clk[port];
+      forever begin
+        #(tx_period[port] / 2.0);
+        if (!clock_stop[port] || tx_clk[port]) tx_clk[port] = ~tx_clk[port];
+      end
     end
   end
 
@@ -392,6 +401,19 @@ module pgt_tb_top;
       5: g_ge[3].u_tx.stall = value;
       6: g_ge[4].u_tx.stall = value;
       default: g_ge[5].u_tx.stall = value;
+    endcase
+  endfunction
+
+  function automatic void tx_preempt_stall(int port, bit value);
+    case (port)
+      0: g_xg[0].u_tx.p_stall = value;
+      1: g_xg[1].u_tx.p_stall = value;
+      2: g_ge[0].u_tx.p_stall = value;
+      3: g_ge[1].u_tx.p_stall = value;
+      4: g_ge[2].u_tx.p_stall = value;
+      5: g_ge[3].u_tx.p_stall = value;
+      6: g_ge[4].u_tx.p_stall = value;
+      default: g_ge[5].u_tx.p_stall = value;
     endcase
   endfunction
 

@@ -32,6 +32,7 @@ module pgt_tx_merge_bfm #(
   int bp_percent = 0;
   bit preempt_enable = 0;
   bit stall = 0;
+  bit p_stall = 0;
   int frames[2] = '{0, 0};
   int preemptions = 0;
   int discarded = 0;
@@ -97,7 +98,7 @@ module pgt_tx_merge_bfm #(
   wire preempt_now = p_active_q && preempt_enable && (e_valid || hold) &&
       p_fragment_q >= MIN_FRAGMENT && p_length_q - p_bytes_q >= MIN_FRAGMENT;
   assign e_ready = ok && (e_open_q || !p_active_q);
-  assign p_ready = ok && !e_open_q &&
+  assign p_ready = ok && !p_stall && !e_open_q &&
       (p_active_q ? !preempt_now : (!e_valid && !hold));
   // Preemption status is a level in the port clock domain
   always @(posedge clk) preempt_active <= preempt_enable;

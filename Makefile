@@ -80,8 +80,10 @@ TOP_TESTS_EDGES := guard_side_hold guard_accept_idle release_step_second rx_rese
   access_after_port_reset
 TOP_TESTS_STREAM := stream_fill stream_move_traffic stream_capacity stream_reset_cmd \
   stream_move_offsets stream_rate
+TOP_TESTS_PORTS := apb_first_cycle rx_reset_after_first_beat ets_full_order disable_paused_frame \
+  clock_stop_restart rx_reset_between_edges disable_at_start
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER) \
-  $(TOP_TESTS_EDGES) $(TOP_TESTS_STREAM)
+  $(TOP_TESTS_EDGES) $(TOP_TESTS_STREAM) $(TOP_TESTS_PORTS)
 
 .PHONY: all check lint elab test test-units test-bench test-one mutants formal coverage model synth pnr netlist-check netlist-test clean
 all: check

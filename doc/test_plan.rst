@@ -512,6 +512,58 @@ Tests
        window
      - As for ``rate``, at least 38.7 Mpps with every offered frame
        forwarded, and at least one stream table write in the window
+   * - ``apb_first_cycle``
+     - Core resets, each with one access whose setup phase falls in the last
+       core cycle of the reset and whose access phase falls in the first
+       cycle after it: reads of ID under two straps, CTRL, FREE_DESC, an
+       unmapped and a misaligned address, and a write of CTRL.
+     - One wait cycle, then the reset value (ID with the strap, CTRL 0x3,
+       FREE_DESC 0x800), PSLVERR with 0 for the two bad addresses, and the
+       written CTRL read back
+   * - ``rx_reset_after_first_beat``
+     - 32 frames from port 3 to port 2 (64 bytes) and from port 0 to port 1
+       (90 bytes), each cut by a receive reset 0.25 ns to 15.75 ns after the
+       edge that takes its first beat, in steps of 0.5 ns. The reset lasts
+       until 10 to 30 port cycles after the frame ends, and a 64-byte frame
+       follows the release.
+     - TRUNCATED one higher 600 core cycles after each release, and the
+       next frame received
+   * - ``ets_full_order``
+     - Classes 0 to 3 of port 3 on the preemptable path and 50% random
+       ``ready`` on both its clients, then 24 frames of random length and
+       class from ports 2 and 4 with no record read until the end
+     - No checker assertion (``a_push_held_when_full`` among them), 5 to 7
+       records read in order of their egress stamps, the first five within
+       7 ns of the port's first five first beats
+   * - ``disable_paused_frame``
+     - Every class of port 4 on the preemptable path. A 1,000-byte frame is
+       paused 200 beats in by holding ``tx_p_ready`` low, the port is
+       disabled 20 ns later, and the client is held for 1,200 core cycles
+       more.
+     - ``port_clk_en[4]`` high while the frame is paused, one error beat
+       after the release and ``port_clk_en[4]`` low after it, then traffic
+       through the port once it is enabled again
+   * - ``clock_stop_restart``
+     - Eight rounds on ports 3, 0, 6 and 1: the port is disabled, both its
+       clocks are stopped for 1,000 to 20,000 core cycles, started again,
+       and the port is enabled. An 80-byte frame then goes each way between
+       the port and its neighbour.
+     - Clocks still while stopped, ``port_clk_en`` low throughout, no
+       checker assertion (``a_snapshot_spacing`` among them), both frames
+       received
+   * - ``rx_reset_between_edges``
+     - Six frames on each of ports 3 (200 bytes) and 0 (400 bytes), each with
+       a receive reset of 0.6 ns centred on a port edge 2 to 27 beats in,
+       placed so that no core edge falls inside it. The client keeps sending
+       the frame through the reset.
+     - No checker assertion (``a_not_released_late`` among them), each frame
+       counted once in TRUNCATED, and the next frame received
+   * - ``disable_at_start``
+     - 64-byte frames at 10G line rate from port 0 to port 1, with port 1
+       disabled at a random moment 20 times and enabled 700 core cycles
+       later each time
+     - No checker assertion (``a_start_enabled`` among them), and a frame
+       forwarded to port 1 once the buffer is empty
 
 The ports return their reserve cells within 512 core cycles of the disabling
 write, in an order that the reference model does not follow. A bank that

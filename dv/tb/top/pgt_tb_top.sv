@@ -501,6 +501,7 @@ module pgt_tb_top;
   `include "pgt_tests_edges.svh"
   `include "pgt_tests_gate_rules.svh"
   `include "pgt_tests_stream.svh"
+  `include "pgt_tests_ports.svh"
 
   initial begin
     int seed;

@@ -107,7 +107,7 @@ from layouts of an earlier design. Each row names the make target that measured 
 | Express frame into an idle switch whose gate is open | worst 58.2 ns at 10G and 63.3 ns at 1G after it is queued, over 4 frames each | 40 core cycles plus 3 port cycles (85.9 ns at 10G, 90.7 ns at 1G) | `make test`, top/idle_express |
 | Gate edges at the clients, worst over the passing tests that check them | openings 9.7 ns over 27 tests, hold 5.6 ns and LPI 13.3 ns over 35 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage and top/dr23_all_silent |
-| Slice clock enables with all ports idle and lists running, 1.2 ms | gate scheduler 3.467%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
+| Slice clock enables with all ports idle and lists running on bases 1,253 ns apart, 1.2 ms | gate scheduler 24.267%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
 | Core clock after synthesis, slow corner | worst setup slack −1,482.0 ps at 1.667 ns, on the design before this change set (see the known issues) | 600 MHz | `make synth` |
 | Cells after synthesis | 911,358 cells, 155,823 flops, 184 RAM macros, on the design before this change set | under 120,000 flops | `make synth` |
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
@@ -160,6 +160,8 @@ Failing checks:
   within the specification's bound of `100 * (p + 1)` core cycles.
 - Test `top/long_cycle_lpi`: the scheduler takes a `CYCLE` of 3 s as written instead of as
   2^31 - 1 ns, so LPI covers about half of the simulated silent run.
+- Test `top/idle`: with the eight ports' lists on base times 1,253 ns apart, the gate scheduler
+  slice is enabled in 24.267% of idle core cycles on seed 1, against a target below 5%.
 - Test `top/apb_first_cycle`: an access whose access phase falls in the first core cycle after
   reset waits one cycle and then reads 0 without PSLVERR, for mapped and unmapped addresses alike.
 - Test `top/rx_reset_after_first_beat`: a receive reset asserted within a few nanoseconds of the

@@ -164,18 +164,19 @@ Failing checks:
   slice is enabled in 24.267% of idle core cycles on seed 1, against a target below 5%.
 - Test `top/apb_first_cycle`: an access whose access phase falls in the first core cycle after
   reset waits one cycle and then reads 0 without PSLVERR, for mapped and unmapped addresses alike.
-- Test `top/rx_reset_after_first_beat`: a receive reset asserted within a few nanoseconds of the
-  edge that takes a frame's first beat leaves some cuts uncounted in TRUNCATED.
+- Test `top/rx_reset_after_first_beat`: a frame cut by a receive reset asserted before the edge
+  of its second beat (1G), or up to 6.25 ns after the edge of its first beat (10G), is never
+  counted in TRUNCATED.
 - Test `top/ets_full_order`: with the record queue full and both paths sending, a newer express
   record is pushed past a waiting preemptable one, and `a_push_held_when_full` fires in the
   port's record crossing.
-- Test `top/disable_paused_frame`: `port_clk_en` falls about 75 ns after the disabling write while
-  the paused preemptable frame is still open, so `a_clk_en_after_frames` fires.
+- Test `top/disable_paused_frame`: `port_clk_en` falls 46 core cycles after the disabling write
+  while the paused preemptable frame is still open, and `a_clk_en_after_frames` fires.
 - Test `top/clock_stop_restart`: after a disabled port's clocks are stopped and restarted, its time
-  follower receives a snapshot 28 to 106 core cycles after the previous one, and
-  `a_snapshot_spacing` fires.
-- Test `top/rx_reset_between_edges`: a receive reset pulse that falls between two core edges is
-  not seen by the core side's reset synchronizers, and `a_not_released_late` fires.
+  followers receive a snapshot 12 to 123 core cycles after the previous one, and
+  `a_snapshot_spacing` fires in 5 of 8 rounds.
+- Test `top/rx_reset_between_edges`: after a receive reset pulse that lies between two core edges,
+  `a_not_released_late` fires in two reset synchronizers of the port's receive bridge.
 - Test `top/disable_at_start`: a disable that lands on a start offer lets the buffer take the
   start, and `a_start_enabled` fires.
 - Coverage is below its target for cover points while `c_write_after_search` (a stream table

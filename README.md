@@ -167,9 +167,9 @@ Failing checks:
 - Test `top/rx_reset_after_first_beat`: a frame cut by a receive reset asserted before the edge
   of its second beat (1G), or up to 6.25 ns after the edge of its first beat (10G), is never
   counted in TRUNCATED.
-- Test `top/ets_full_order`: with the record queue full and both paths sending, a newer express
-  record is pushed past a waiting preemptable one, and `a_push_held_when_full` fires in the
-  port's record crossing.
+- Test `top/ets_full_order`: on seed 3 TX_PREEMPT of port 3 reads 11 after 12 good frames, and
+  the power checker's `a_event_clocked` fires (an event with the register file asleep). Seeds 1
+  and 2 pass, and no seed showed the records out of order or `a_push_held_when_full`.
 - Test `top/disable_paused_frame`: `port_clk_en` falls 46 core cycles after the disabling write
   while the paused preemptable frame is still open, and `a_clk_en_after_frames` fires.
 - Test `top/clock_stop_restart`: after a disabled port's clocks are stopped and restarted, its time
@@ -177,8 +177,8 @@ Failing checks:
   `a_snapshot_spacing` fires in 5 of 8 rounds.
 - Test `top/rx_reset_between_edges`: after a receive reset pulse that lies between two core edges,
   `a_not_released_late` fires in two reset synchronizers of the port's receive bridge.
-- Test `top/disable_at_start`: a disable that lands on a start offer lets the buffer take the
-  start, and `a_start_enabled` fires.
+- Test `top/disable_at_start`: on seed 3 `a_start_enabled` fires at the fourth of the 20 disables.
+  Seeds 1 and 2 showed no assertion, so on seed 1 the test can pass on this design.
 - Coverage is below its target for cover points while `c_write_after_search` (a stream table
   write in the cycle after a search's second read) is not hit. By reading of the issue schedule
   (a search takes the RAM in its second and third cycles, a write in its second and fourth) no

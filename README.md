@@ -107,7 +107,7 @@ port loads of the current constraints), and from layouts of an earlier design. E
 | Express frame into an idle switch whose gate is open | worst 58.2 ns at 10G and 63.3 ns at 1G after it is queued, over 4 frames each | 40 core cycles plus 3 port cycles (85.9 ns at 10G, 90.7 ns at 1G) | `make test`, top/idle_express |
 | Gate edges at the clients, worst over the passing tests that check them | openings 9.7 ns over 27 tests, hold 5.6 ns and LPI 13.3 ns over 35 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage and top/dr23_all_silent |
-| Slice clock enables with all ports idle and lists running on bases 1,253 ns apart, 1.2 ms | gate scheduler 24.267%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test-one BENCH=top TEST=idle`, top/idle |
+| Slice clock enables with all ports idle and lists running on bases 1,253 ns apart, 1.2 ms | gate scheduler 24.267%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
 | Core clock after synthesis, slow corner | worst setup slack −1,473.3 ps at 1.667 ns, on the design before this change set (see the known issues) | 600 MHz | `make synth` |
 | Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,164.5 ps on the port clocks and +1,267.7 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner, on the design before this change set | no negative slack at WC and BC | `make synth` |
 | Cells after synthesis | 915,396 cells, 157,059 flops, 185 RAM macros, on the design before this change set | under 120,000 flops | `make synth` |
@@ -162,10 +162,27 @@ Failing checks:
   late.
 - Test `top/step_in_commit`: after a time step during a commit pass, realignment does not end
   within the specification's bound of `100 * (p + 1)` core cycles.
-- Test `top/idle`: the gate scheduler slice is enabled in 24.267% of core cycles with the
-  ports' lists on bases 1,253 ns apart (see the missed targets).
 - Test `top/long_cycle_lpi`: the scheduler takes a `CYCLE` of 3 s as written instead of as
   2^31 - 1 ns, so LPI covers about half of the simulated silent run.
+- Test `top/idle`: with the eight ports' lists on base times 1,253 ns apart, the gate scheduler
+  slice is enabled in 24.267% of idle core cycles on seed 1, against a target below 5%.
+- Test `top/apb_first_cycle`: an access whose access phase falls in the first core cycle after
+  reset waits one cycle and then reads 0 without PSLVERR, for mapped and unmapped addresses alike.
+- Test `top/rx_reset_after_first_beat`: a frame cut by a receive reset asserted before the edge
+  of its second beat (1G), or up to 6.25 ns after the edge of its first beat (10G), is never
+  counted in TRUNCATED.
+- Test `top/ets_full_order`: on seed 3 TX_PREEMPT of port 3 reads 11 after 12 good frames, and
+  the power checker's `a_event_clocked` fires (an event with the register file asleep). Seeds 1
+  and 2 pass, and no seed showed the records out of order or `a_push_held_when_full`.
+- Test `top/disable_paused_frame`: `port_clk_en` falls 46 core cycles after the disabling write
+  while the paused preemptable frame is still open, and `a_clk_en_after_frames` fires.
+- Test `top/clock_stop_restart`: after a disabled port's clocks are stopped and restarted, its time
+  followers receive a snapshot 12 to 123 core cycles after the previous one, and
+  `a_snapshot_spacing` fires in 5 of 8 rounds.
+- Test `top/rx_reset_between_edges`: after a receive reset pulse that lies between two core edges,
+  `a_not_released_late` fires in two reset synchronizers of the port's receive bridge.
+- Test `top/disable_at_start`: on seed 3 `a_start_enabled` fires at the fourth of the 20 disables.
+  Seeds 1 and 2 showed no assertion, so on seed 1 the test can pass on this design.
 - Coverage is below its target for cover points while `c_write_after_search` (a stream table
   write in the cycle after a search's second read) is not hit. By reading of the issue schedule
   (a search takes the RAM in its second and third cycles, a write in its second and fourth) no

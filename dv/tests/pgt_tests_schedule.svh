@@ -353,7 +353,6 @@ task automatic test_commit_carried_run();
   longint silent_base;
   int port = 5;
   learn_gate_stations();
-  min_sleep_write(2000);
   port_paths(port, 8'h00, 1);
   phy_wake(port, 1000.0 - 2 * tolerance(port));
   first_base = ptp_now() + 20_000;

@@ -590,6 +590,7 @@ task automatic test_stop_in_realign();
   foreach (steps[round]) begin
     wait_until(base + 15_000);
     rules_step(steps[round]);
+    core_cycles(8);
     foreach (ports[i]) begin
       logic [31:0] value;
       reg_read(gate_address(ports[i], PGT_REG_GATE_CTRL), value);

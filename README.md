@@ -160,6 +160,27 @@ Failing checks:
   within the specification's bound of `100 * (p + 1)` core cycles.
 - Test `top/long_cycle_lpi`: the scheduler takes a `CYCLE` of 3 s as written instead of as
   2^31 - 1 ns, so LPI covers about half of the simulated silent run.
+- Test `top/step_second_silent`: after a step into a silent run that began in the previous
+  second, `lpi_req` stays low, hold stays high past the run's end and the frames queued in
+  entry 0 are not sent.
+- Test `top/step_second_open`: after a step into an open entry 0 that began in the previous
+  second, the waiting express frames are not sent in that entry.
+- Test `top/step_second_swap`: an armed swap taken at a realignment into an entry 0 that began
+  in the previous second takes a wrong position.
+- Test `top/commit_lead_past`: a base time within the 8 µs commit lead, or in the past, swaps at
+  the first cycle start after the commit write instead of at or after the write plus the lead.
+- Test `top/hold_entry_first`: hold for a set-and-hold entry 0 rises at the base time instead
+  of one hold advance before it, for a first list and for a swap.
+- Test `top/commit_carried_run`: a commit during a silent run that continued across the
+  previous swap drops `lpi_req` at the commit write instead of at the run's wake.
+- Test `top/step_early_commit`: a step in the first part of a commit leaves the new list armed
+  past its base time, so it swaps at a later cycle start instead of at the realignment.
+- Test `top/commit_read_write`: the list RAM checker sees a port's entry 0 word read and written
+  in one cycle after a commit write and after a step during a commit.
+- Test `top/stop_in_realign`: the gate checker sees a port realigning with every gate open when
+  its list is stopped during the realignment.
+- Test `top/preempt_lpi_run`: an express frame preempts a preemptable frame started whole before
+  a silent run, and the paused rest of it keeps `lpi_req` low through the run.
 - Coverage is below its target for cover points while `c_write_after_search` (a stream table
   write in the cycle after a search's second read) is not hit. By reading of the issue schedule
   (a search takes the RAM in its second and third cycles, a write in its second and fourth) no

@@ -164,7 +164,7 @@ Failing checks:
   second, `lpi_req` stays low, hold stays high past the run's end and the frames queued in
   entry 0 are not sent.
 - Test `top/step_second_open`: after a step into an open entry 0 that began in the previous
-  second, the waiting express frames are not sent in that entry.
+  second, hold stays high and the waiting express frames are not sent in that entry.
 - Test `top/step_second_swap`: an armed swap taken at a realignment into an entry 0 that began
   in the previous second takes a wrong position.
 - Test `top/commit_lead_past`: a base time within the 8 µs commit lead, or in the past, swaps at
@@ -175,8 +175,12 @@ Failing checks:
   previous swap drops `lpi_req` at the commit write instead of at the run's wake.
 - Test `top/step_early_commit`: a step in the first part of a commit leaves the new list armed
   past its base time, so it swaps at a later cycle start instead of at the realignment.
-- Test `top/commit_read_write`: the list RAM checker sees a port's entry 0 word read and written
-  in one cycle after a commit write and after a step during a commit.
+- Test `top/long_cycle_entry`: after a step to 5 µs past 2^31 - 1 ns after the base time of a
+  list whose `CYCLE` reads 3 s, STATUS shows entry 1 with hold high and the waiting frame of
+  entry 0 is not sent.
+- Test `top/commit_read_write`: `lpi_req` at the end of each one-entry silent list's run differs
+  from the model for a few nanoseconds on every port, and the frame for port 7's list, committed
+  while the time stepped, is never sent. The list RAM checker does not fire.
 - Test `top/stop_in_realign`: the gate checker sees a port realigning with every gate open when
   its list is stopped during the realignment.
 - Test `top/preempt_lpi_run`: an express frame preempts a preemptable frame started whole before

@@ -135,7 +135,8 @@ task automatic test_step_second_silent();
 endtask
 
 // A step into an open entry that began in the previous second, with three express frames
-// waiting for it
+// waiting for it. The PHY model wakes at once, because a step out of a silent run opens the
+// gates at the realignment with no wake lead.
 task automatic test_step_second_open();
   longint cycle = 120_000;
   longint target;
@@ -149,7 +150,7 @@ task automatic test_step_second_open();
   base = base_for(target, 10_000, cycle, 30_000);
   foreach (ports[i]) begin
     port_paths(ports[i], 8'h02, 1);
-    phy_wake(ports[i], 1000.0 - 2 * tolerance(ports[i]));
+    phy_wake(ports[i], 0.0);
     gate_list(ports[i], base, cycle, '{8'hFF, 8'h00}, '{0, 0}, '{20_000, 100_000}, 0, 1000);
   end
   pgt_model_pkg::egress_log_enable = 1;
@@ -194,7 +195,7 @@ task automatic test_step_second_swap();
   base = target - 10_000;
   foreach (ports[i]) begin
     port_paths(ports[i], 8'h02, 1);
-    phy_wake(ports[i], 1000.0 - 2 * tolerance(ports[i]));
+    phy_wake(ports[i], 0.0);
     gate_list(ports[i], old_base, cycle, '{8'hFF, 8'h00}, '{0, 0}, '{20_000, 100_000}, 0, 1000);
   end
   pgt_model_pkg::egress_log_enable = 1;

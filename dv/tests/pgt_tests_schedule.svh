@@ -475,7 +475,8 @@ task automatic test_step_early_commit();
   check_gate_edges(8'h08, last_target + 6000);
 endtask
 
-// A step to 5 us past 2^31 - 1 ns after the base time of a list whose CYCLE reads 3 s
+// A step to 5 us past 2^31 - 1 ns after the base time of a list whose CYCLE reads 3 s, out of
+// the silent run into entry 0, so the PHY model wakes at once
 task automatic test_long_cycle_entry();
   longint cycle = 64'd3_000_000_000;
   longint used = pgt_gate_model_pkg::CYCLE_LIMIT;
@@ -486,7 +487,7 @@ task automatic test_long_cycle_entry();
   learn_gate_stations();
   min_sleep_write(10_000);
   port_paths(port, 8'h00, 1);
-  phy_wake(port, 2000.0 - 2 * tolerance(port));
+  phy_wake(port, 0.0);
   rules_offset_mark();
   base = ptp_now() + 20_000;
   gate_list(port, base, cycle, '{8'h80, 8'h00}, '{0, 0}, '{20_000, 64'hFFFF_FFFF}, 0, 2000);

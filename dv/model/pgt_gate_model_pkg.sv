@@ -719,10 +719,11 @@ package pgt_gate_model_pkg;
     min_sleep = 10000;
   endfunction
 
-  // A time step from before to now: each port realigns within 100 (p + 1) core cycles
+  // A time step from before to now. A swap taken at the realignment is placed at the step,
+  // because a port may end its realignment well before its bound of 100 (p + 1) core cycles and
+  // its outputs are not judged while it realigns.
   function automatic void step_all(longint prior, longint now);
-    for (int p = 0; p < 8; p++)
-      if (ports[p] != null) ports[p].step(prior, now, now + longint'(100.0 * (p + 1) * CORE_NS));
+    for (int p = 0; p < 8; p++) if (ports[p] != null) ports[p].step(prior, now, now);
   endfunction
 
   // Mirror of an APB write into the gate and sleep registers

@@ -135,7 +135,8 @@ task automatic test_step_second_silent();
 endtask
 
 // A step into an open entry that began in the previous second, with three express frames
-// waiting for it
+// waiting for it. The PHY model wakes at once, because a step out of a silent run opens the
+// gates at the realignment with no wake lead.
 task automatic test_step_second_open();
   longint cycle = 120_000;
   longint target;
@@ -149,7 +150,7 @@ task automatic test_step_second_open();
   base = base_for(target, 10_000, cycle, 30_000);
   foreach (ports[i]) begin
     port_paths(ports[i], 8'h02, 1);
-    phy_wake(ports[i], 1000.0 - 2 * tolerance(ports[i]));
+    phy_wake(ports[i], 0.0);
     gate_list(ports[i], base, cycle, '{8'hFF, 8'h00}, '{0, 0}, '{20_000, 100_000}, 0, 1000);
   end
   pgt_model_pkg::egress_log_enable = 1;
@@ -194,7 +195,7 @@ task automatic test_step_second_swap();
   base = target - 10_000;
   foreach (ports[i]) begin
     port_paths(ports[i], 8'h02, 1);
-    phy_wake(ports[i], 1000.0 - 2 * tolerance(ports[i]));
+    phy_wake(ports[i], 0.0);
     gate_list(ports[i], old_base, cycle, '{8'hFF, 8'h00}, '{0, 0}, '{20_000, 100_000}, 0, 1000);
   end
   pgt_model_pkg::egress_log_enable = 1;
@@ -353,7 +354,6 @@ task automatic test_commit_carried_run();
   longint silent_base;
   int port = 5;
   learn_gate_stations();
-  min_sleep_write(2000);
   port_paths(port, 8'h00, 1);
   phy_wake(port, 1000.0 - 2 * tolerance(port));
   first_base = ptp_now() + 20_000;
@@ -475,7 +475,8 @@ task automatic test_step_early_commit();
   check_gate_edges(8'h08, last_target + 6000);
 endtask
 
-// A step to 5 us past 2^31 - 1 ns after the base time of a list whose CYCLE reads 3 s
+// A step to 5 us past 2^31 - 1 ns after the base time of a list whose CYCLE reads 3 s, out of
+// the silent run into entry 0, so the PHY model wakes at once
 task automatic test_long_cycle_entry();
   longint cycle = 64'd3_000_000_000;
   longint used = pgt_gate_model_pkg::CYCLE_LIMIT;
@@ -486,7 +487,7 @@ task automatic test_long_cycle_entry();
   learn_gate_stations();
   min_sleep_write(10_000);
   port_paths(port, 8'h00, 1);
-  phy_wake(port, 2000.0 - 2 * tolerance(port));
+  phy_wake(port, 0.0);
   rules_offset_mark();
   base = ptp_now() + 20_000;
   gate_list(port, base, cycle, '{8'h80, 8'h00}, '{0, 0}, '{20_000, 64'hFFFF_FFFF}, 0, 2000);
@@ -591,6 +592,7 @@ task automatic test_stop_in_realign();
   foreach (steps[round]) begin
     wait_until(base + 15_000);
     rules_step(steps[round]);
+    core_cycles(8);
     foreach (ports[i]) begin
       logic [31:0] value;
       reg_read(gate_address(ports[i], PGT_REG_GATE_CTRL), value);

@@ -183,6 +183,31 @@ Failing checks:
   `a_not_released_late` fires in two reset synchronizers of the port's receive bridge.
 - Test `top/disable_at_start`: on seed 3 `a_start_enabled` fires at the fourth of the 20 disables.
   Seeds 1 and 2 showed no assertion, so on seed 1 the test can pass on this design.
+- Test `top/step_second_silent`: after a step into a silent run that began in the previous
+  second, `lpi_req` stays low, hold stays high past the run's end and the frames queued in
+  entry 0 are not sent.
+- Test `top/step_second_open`: after a step into an open entry 0 that began in the previous
+  second, hold stays high and the waiting express frames are not sent in that entry.
+- Test `top/step_second_swap`: an armed swap taken at a realignment into an entry 0 that began
+  in the previous second takes a wrong position.
+- Test `top/commit_lead_past`: a base time within the 8 µs commit lead, or in the past, swaps at
+  the first cycle start after the commit write instead of at or after the write plus the lead.
+- Test `top/hold_entry_first`: hold for a set-and-hold entry 0 rises at the base time instead
+  of one hold advance before it, for a first list and for a swap.
+- Test `top/commit_carried_run`: a commit during a silent run that continued across the
+  previous swap drops `lpi_req` at the commit write instead of at the run's wake.
+- Test `top/step_early_commit`: a step in the first part of a commit leaves the new list armed
+  past its base time, so it swaps at a later cycle start instead of at the realignment.
+- Test `top/long_cycle_entry`: after a step to 5 µs past 2^31 - 1 ns after the base time of a
+  list whose `CYCLE` reads 3 s, STATUS shows entry 1 with hold high and the waiting frame of
+  entry 0 is not sent.
+- Test `top/commit_read_write`: `lpi_req` at the end of each one-entry silent list's run differs
+  from the model for a few nanoseconds on every port, and the frame for port 7's list, committed
+  while the time stepped, is never sent. The list RAM checker does not fire.
+- Test `top/stop_in_realign`: the gate checker sees a port realigning with every gate open when
+  its list is stopped during the realignment.
+- Test `top/preempt_lpi_run`: an express frame preempts a preemptable frame started whole before
+  a silent run, and the paused rest of it keeps `lpi_req` low through the run.
 - Coverage is below its target for cover points while `c_write_after_search` (a stream table
   write in the cycle after a search's second read) is not hit. By reading of the issue schedule
   (a search takes the RAM in its second and third cycles, a write in its second and fourth) no

@@ -125,11 +125,12 @@ module pgt_gate_time_add #(
     carry_s2 <= seconds_of(sum_s1);
     tag_s2 <= tag_s1;
 
-    // Remove them from the nanoseconds, add them to the low seconds
+    // Remove them from the nanoseconds, add them to the low seconds. For a negative carry the
+    // top bit of the low sum is set when the low seconds borrow.
     ns_s3 <= sum_s2[31:0] - carry_ns_s2[31:0];
     sec_low_s3 <= low_sum_s2[LOW_SEC_WIDTH-1:0];
     sec_high_s3 <= sec_s2[47:24];
-    sec_carry_s3 <= carry_s2[4] ? (low_sum_s2[LOW_SEC_WIDTH] ? 2'sd0 : -2'sd1) :
+    sec_carry_s3 <= carry_s2[4] ? (low_sum_s2[LOW_SEC_WIDTH] ? -2'sd1 : 2'sd0) :
         (low_sum_s2[LOW_SEC_WIDTH] ? 2'sd1 : 2'sd0);
     tag_s3 <= tag_s2;
 

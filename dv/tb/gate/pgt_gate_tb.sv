@@ -76,6 +76,29 @@ module pgt_gate_tb;
       .gsc_next_event       (gsc_next_event)
   );
 
+  // Time adder alone, for its own test
+  logic          adder_valid = 1'b0;
+  logic [  79:0] adder_time = '0;
+  logic [  33:0] adder_delta = '0;
+  logic [  15:0] adder_tag = '0;
+  logic          adder_out_valid;
+  logic [  79:0] adder_out_time;
+  logic [  15:0] adder_out_tag;
+
+  pgt_gate_time_add #(
+      .TAG_WIDTH(16)
+  ) u_adder (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (adder_valid),
+      .in_time  (adder_time),
+      .in_delta (adder_delta),
+      .in_tag   (adder_tag),
+      .out_valid(adder_out_valid),
+      .out_time (adder_out_time),
+      .out_tag  (adder_out_tag)
+  );
+
   // Run the core clock at 600 MHz
   initial begin
     clk = 1'b0;
@@ -157,6 +180,7 @@ module pgt_gate_tb;
 
   // Step the time to an absolute value
   task automatic step_to(longint target);
+    longint prior = now_ns();
     step_target = target;
     step_request = 1;
     @(posedge clk);
@@ -164,9 +188,10 @@ module pgt_gate_tb;
     for (int p = 0; p < 8; p++) begin
       step_seen[p] = 0;
       realign_deadline[p] = cycle + 100 * (p + 1) + 2;
+      ports[p].step(prior, target, target + longint'(100.0 * (p + 1) * CORE_NS));
     end
     foreach (ports[p]) ports[p].window_stop = -1;
-    note($sformatf("time stepped by %0d ns", target - (now_ns() - 2)));
+    note($sformatf("time stepped by %0d ns", target - prior));
   endtask
 
   // List programming through the admin write interface
@@ -586,10 +611,10 @@ module pgt_gate_tb;
     run_ns(25_000);
   endtask
 
-  task automatic check_realigned();
+  task automatic check_realigned(bit [7:0] listed = 8'hFF);
     repeat (100 * 8 + 8) @(posedge clk);
     for (int p = 0; p < 8; p++)
-      if (!step_seen[p]) fail($sformatf("port %0d never showed realignment after the step", p));
+      if (listed[p] && !step_seen[p]) fail($sformatf("port %0d never showed realignment after the step", p));
     step_cycle = 0;
   endtask
 
@@ -698,6 +723,128 @@ module pgt_gate_tb;
     if (swaps_seen[1] != 1) fail($sformatf("port 1 swapped %0d times", swaps_seen[1]));
   endtask
 
+  // Sum of a PTP time and a signed offset in ns, carried through all 48 bits of the seconds
+  function automatic bit [79:0] time_plus(bit [79:0] at, longint delta);
+    longint sum = longint'(at[31:0]) + delta;
+    longint carry = sum / NS_PER_SECOND;
+    if (sum < 0 && carry * NS_PER_SECOND != sum) carry--;
+    return {at[79:32] + 48'(carry), 32'(sum - carry * NS_PER_SECOND)};
+  endfunction
+
+  bit [79:0] adder_expected[int];
+
+  // Compare every sum with the reference as it leaves the adder
+  always @(posedge clk) begin
+    if (rst_n && adder_out_valid) begin
+      checks["time_add"]++;
+      if (!adder_expected.exists(int'(adder_out_tag))) begin
+        mismatches["time_add"]++;
+        fail($sformatf("adder gave a sum for tag %0d that was never sent", adder_out_tag));
+      end else begin
+        if (adder_out_time !== adder_expected[int'(adder_out_tag)]) begin
+          mismatches["time_add"]++;
+          fail($sformatf("adder sum %0d s %0d ns, expected %0d s %0d ns", adder_out_time[79:32],
+                         adder_out_time[31:0], adder_expected[int'(adder_out_tag)][79:32],
+                         adder_expected[int'(adder_out_tag)][31:0]));
+        end
+        adder_expected.delete(int'(adder_out_tag));
+      end
+    end
+  end
+
+  task automatic add_once(bit [47:0] sec, longint ns, longint delta, int tag);
+    @(negedge clk);
+    adder_valid = 1'b1;
+    adder_time = {sec, 32'(ns)};
+    adder_delta = 34'(delta);
+    adder_tag = 16'(tag);
+    adder_expected[tag] = time_plus({sec, 32'(ns)}, delta);
+    @(negedge clk);
+    adder_valid = 1'b0;
+  endtask
+
+  // Carries both ways, with and without a carry out of the low 24 bits of the seconds
+  task automatic test_time_add();
+    bit [47:0] sec;
+    longint ns;
+    longint delta;
+    int tag = 0;
+    note("carries out of the nanoseconds");
+    add_once(48'h0000_1200_0005, 100, -200, tag++);
+    add_once(48'h0000_1200_0005, 999_999_900, 200, tag++);
+    add_once(48'h0000_1200_0005, 500, -64'sd3_500_000_000, tag++);
+    add_once(48'h0000_1200_0005, 500, 64'sd7_999_999_999, tag++);
+    note("borrows and carries across the low seconds");
+    add_once(48'h0000_1300_0000, 100, -200, tag++);
+    add_once(48'h0000_1300_0002, 0, -64'sd8_589_934_592, tag++);
+    add_once(48'h0000_12FF_FFFF, 999_999_900, 200, tag++);
+    add_once(48'h0000_12FF_FFFE, 900_000_000, 64'sd8_589_934_591, tag++);
+    add_once(48'h0000_0100_0000, 0, -1, tag++);
+    add_once(48'h0000_0000_0000, 0, -1, tag++);
+    add_once(48'hFFFF_FFFF_FFFF, 999_999_999, 1, tag++);
+    note("no carry at all");
+    add_once(48'h0000_1300_0000, 0, 0, tag++);
+    add_once(48'h0000_1300_0000, 999_999_999, -999_999_999, tag++);
+
+    // Random sums, half of them with low seconds at a borrow or carry edge
+    note("random sums");
+    for (int i = 0; i < 2000; i++) begin
+      sec = 48'({$urandom, $urandom});
+      case ($urandom_range(0, 3))
+        0: sec[23:0] = 24'h00_0000 + 24'($urandom_range(0, 9));
+        1: sec[23:0] = 24'hFF_FFFF - 24'($urandom_range(0, 9));
+        default: ;
+      endcase
+      ns = longint'($urandom_range(0, 999_999_999));
+      delta = longint'($urandom) * 4 + longint'($urandom_range(0, 3)) - 64'sd8_589_934_592;
+      add_once(sec, ns, delta, tag++);
+    end
+    cycles(8);
+    if (adder_expected.size() != 0)
+      fail($sformatf("%0d sums never left the adder", adder_expected.size()));
+    note($sformatf("%0d sums checked", checks["time_add"]));
+  endtask
+
+  // Base time of a list that reaches a position in its cycle at a given time, the first such
+  // base time at or after a floor
+  function automatic longint base_for(longint floor_ns, longint at, longint position,
+                                      longint cycle);
+    longint shift = (at - position - floor_ns) % cycle;
+    if (shift < 0) shift += cycle;
+    return floor_ns + shift;
+  endfunction
+
+  // Steps into a silent run and into an open entry that began in the previous second. Ports
+  // 0 and 2 land 70,000 ns into the cycle, ports 1 and 3 15,000 ns into it, and ports 4 and 5
+  // take an armed swap at the realignment at those positions.
+  task automatic test_step_second();
+    longint cycle = 120_000;
+    longint target = (now_ns() / NS_PER_SECOND + 1) * NS_PER_SECOND + 5000;
+    longint position[6] = '{70_000, 15_000, 70_000, 15_000, 70_000, 15_000};
+    pgt_gate_list list;
+    min_sleep = 2000;
+    for (int p = 0; p < 6; p++) begin
+      list = new_list(0, 2, 0, 1000);
+      set_entry(list, 0, 8'hFF, 0, 20_000);
+      set_entry(list, 1, 8'h00, 0, 100_000);
+      close_cycle(list);
+      if (p < 4) list.base = base_for(now_ns() + 15_000, target, position[p], cycle);
+      else list.base = base_for(target - 400_000_000, target, position[p], cycle);
+      enable(p, 1);
+      write_list(p, list);
+      commit(p);
+    end
+    run_ns(cycle + 40_000);
+
+    step_to(target);
+    note("stepped to 5,000 ns after a seconds boundary");
+    check_realigned(8'h3F);
+    for (int p = 4; p < 6; p++)
+      if (swaps_seen[p] != 1) fail($sformatf("port %0d swapped %0d times at the step", p,
+                                             swaps_seen[p]));
+    run_ns(cycle + 20_000);
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -707,7 +854,11 @@ module pgt_gate_tb;
     note($sformatf("checks passed:%s", line));
     note($sformatf("worst close or hold time error %0d ns, longest annotation %0d cycles, %0d spare whole-frame flags",
                    worst_until_error, pending_longest, extra_flags));
-    if (checks.size() == 0 || checks["open"] == 0) fail("no gate was checked");
+    if (test_name == "time_add") begin
+      if (checks["time_add"] == 0) fail("no sum was checked");
+    end else if (checks.size() == 0 || checks["open"] == 0) begin
+      fail("no gate was checked");
+    end
     if (error_count == 0) $display("PASS %s", test_name);
     else $display("FAIL %s: %s", test_name, first_error);
     $finish;
@@ -756,6 +907,8 @@ module pgt_gate_tb;
       "random": test_random();
       "disable": test_disable();
       "swap_long": test_swap_long();
+      "time_add": test_time_add();
+      "step_second": test_step_second();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

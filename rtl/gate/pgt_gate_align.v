@@ -8,6 +8,8 @@ module pgt_gate_align (
     enable,
     active,
     armed,
+    lpi,
+    op_wake_lead,
     op_bank,
     arm_base,
     admin_cycle,
@@ -57,6 +59,8 @@ module pgt_gate_align (
   input wire [PGT_PORTS-1:0] enable;
   input wire [PGT_PORTS-1:0] active;
   input wire [PGT_PORTS-1:0] armed;
+  input wire [PGT_PORTS-1:0] lpi;
+  input wire [PGT_PORTS*PGT_NS_WIDTH-1:0] op_wake_lead;
   input wire [PGT_PORTS-1:0] op_bank;
   input wire [PGT_PORTS*PGT_TIME_WIDTH-1:0] arm_base;
   input wire [PGT_PORTS*PGT_NS_WIDTH-1:0] admin_cycle;
@@ -109,6 +113,8 @@ module pgt_gate_align (
   localparam [3:0] ALIGN_TIMES = 4'd10;
   localparam [3:0] ALIGN_LOAD = 4'd11;
 
+  localparam [GSC_TIME_WIDTH-1:0] COMMIT_LEAD_NS = 34'd8000;
+
   integer port_index;
 
   // Realignment state
@@ -125,8 +131,6 @@ module pgt_gate_align (
   reg                         align_final;
   reg  [                31:0] align_offset;
   reg                         align_hold;
-  reg  [                 2:0] align_greater;
-  reg  [                 2:0] align_equal;
   reg  [                 2:0] align_results;
   reg                         align_add_valid;
   reg  [                79:0] align_add_time;
@@ -135,11 +139,16 @@ module pgt_gate_align (
   wire                        align_sum_valid;
   wire [                79:0] align_sum;
   wire                        align_sum_tag;
+  reg                         step_delay;
+  reg  [                79:0] step_time;
+  reg  [        PGT_PORTS-1:0] step_lpi;
+  reg  [                 1:0] gap_wait;
+  reg  [  GSC_TIME_WIDTH-1:0] align_lead;
+  wire [  GSC_TIME_WIDTH-1:0] base_gap;
 
   // Realignment after a time step, one port after another from port 0
   reg  [              PW-1:0] align_next_port;
   reg                         align_any;
-
   always @(*) begin
     align_next_port = {PW{1'b0}};
     align_any = 1'b0;
@@ -156,6 +165,14 @@ module pgt_gate_align (
   assign read_want = (align_state == ALIGN_READ);
   assign read_address = {align_port, align_bank, align_mid};
   assign port_base = arm_base[align_port*80+:80];
+
+  // Time from just after the step to the base time of an armed swap
+  pgt_gate_time_diff u_base_gap (
+      .clk       (clk),
+      .minuend   (port_base),
+      .subtrahend(step_time),
+      .difference(base_gap)
+  );
 
   pgt_gate_time_add #(
       .TAG_WIDTH(1)
@@ -192,13 +209,16 @@ module pgt_gate_align (
       align_final <= 1'b0;
       align_offset <= 32'd0;
       align_hold <= 1'b0;
-      align_greater <= 3'd0;
-      align_equal <= 3'd0;
       align_results <= 3'd0;
       align_add_valid <= 1'b0;
       align_add_time <= 80'd0;
       align_add_delta <= 34'd0;
       align_add_tag <= 1'b0;
+      step_delay <= 1'b0;
+      step_time <= 80'd0;
+      step_lpi <= {PGT_PORTS{1'b0}};
+      gap_wait <= 2'd0;
+      align_lead <= COMMIT_LEAD_NS;
       load_pseudo <= 1'b0;
       load_bank <= 1'b0;
       load_index <= {IW{1'b0}};
@@ -211,10 +231,17 @@ module pgt_gate_align (
       align_add_valid <= 1'b0;
       freeze <= freeze & enable;
 
+      // Time just after the step
+      step_delay <= ptp_step;
+      if (step_delay) begin
+        step_time <= now;
+      end
+
       if (ptp_step) begin
         // Start over from port 0 on every step
         align_todo <= enable & (active | armed);
         freeze <= enable & (active | armed);
+        step_lpi <= lpi;
         align_state <= ALIGN_SCAN;
       end else begin
         case (align_state)
@@ -222,31 +249,28 @@ module pgt_gate_align (
             if (align_any) begin
               align_port <= align_next_port;
               align_now <= now;
+              align_lead <= COMMIT_LEAD_NS + (step_lpi[align_next_port] ?
+                  {2'd0, op_wake_lead[align_next_port*32+:32]} : {GSC_TIME_WIDTH{1'b0}});
+              gap_wait <= 2'd2;
               align_state <= ALIGN_COMPARE;
             end else begin
               align_state <= ALIGN_IDLE;
             end
           end
 
-          // Has the step passed the base time of an armed swap
+          // Wait for the gap to the base time of an armed swap
           ALIGN_COMPARE: begin
-            align_greater <= {align_now[79:56] > port_base[79:56],
-                              align_now[55:32] > port_base[55:32],
-                              align_now[31:0] > port_base[31:0]};
-            align_equal <= {align_now[79:56] == port_base[79:56],
-                            align_now[55:32] == port_base[55:32],
-                            align_now[31:0] == port_base[31:0]};
-            align_state <= ALIGN_CHOOSE;
+            gap_wait <= gap_wait - 2'd1;
+            if (gap_wait == 2'd0) begin
+              align_state <= ALIGN_CHOOSE;
+            end
           end
 
           ALIGN_CHOOSE: begin
             if (!enable[align_port]) begin
               align_todo[align_port] <= 1'b0;
               align_state <= ALIGN_SCAN;
-            end else if (armed[align_port] && (align_greater[2] ||
-                         (align_equal[2] && align_greater[1]) ||
-                         (align_equal[2] && align_equal[1] && (align_greater[0] ||
-                                                               align_equal[0])))) begin
+            end else if (armed[align_port] && $signed(base_gap) < $signed(align_lead)) begin
               align_swap <= 1'b1;
               align_bank <= ~op_bank[align_port];
               align_base <= port_base;

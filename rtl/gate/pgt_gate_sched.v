@@ -105,6 +105,9 @@ module pgt_gate_sched (
   // covers the pipeline, so none is needed.
   localparam [33:0] EVENT_MARGIN_NS = 34'd0;
 
+  // Commit lead
+  localparam [33:0] COMMIT_LEAD_NS = 34'd8000;
+
   localparam [2:0] COMMIT_IDLE = 3'd0;
   localparam [2:0] COMMIT_PASS = 3'd1;
   localparam [2:0] COMMIT_ANNOTATE = 3'd2;
@@ -126,6 +129,8 @@ module pgt_gate_sched (
   reg  [                31:0] op_cycle     [0:PGT_PORTS-1];
   reg  [                31:0] op_k         [0:PGT_PORTS-1];
   reg  [                79:0] arm_base     [0:PGT_PORTS-1];
+  reg  [                79:0] admin_earliest[0:PGT_PORTS-1];
+  reg  [                31:0] op_wake_lead [0:PGT_PORTS-1];
   reg  [        PGT_PORTS-1:0] op_bank;
   reg  [        PGT_PORTS-1:0] active;
   reg  [        PGT_PORTS-1:0] armed;
@@ -161,6 +166,12 @@ module pgt_gate_sched (
   wire                        base_sum_valid;
   wire [                79:0] base_sum;
   wire [              PW-1:0] base_sum_port;
+  reg                         lead_add_valid;
+  reg  [                33:0] lead_add_delta;
+  reg  [              PW-1:0] lead_add_port;
+  wire                        lead_sum_valid;
+  wire [                79:0] lead_sum;
+  wire [              PW-1:0] lead_sum_port;
 
   // Raw entry write
   reg                         raw_write;
@@ -184,6 +195,7 @@ module pgt_gate_sched (
   wire [    PGT_PORTS*32-1:0] admin_k_flat;
   wire [    PGT_PORTS*32-1:0] op_cycle_flat;
   wire [    PGT_PORTS*32-1:0] op_k_flat;
+  wire [    PGT_PORTS*32-1:0] op_wake_lead_flat;
 
   // Engines
   wire [        PGT_PORTS-1:0] engine_request;
@@ -373,6 +385,37 @@ module pgt_gate_sched (
       .out_tag  (base_sum_port)
   );
 
+  // Earliest base time, the commit write plus the commit lead. Commit writes come at least
+  // one APB access apart, so one adder serves every port.
+  always @(*) begin
+    lead_add_valid = 1'b0;
+    lead_add_port = {PW{1'b0}};
+    lead_add_delta = COMMIT_LEAD_NS;
+    for (port_index = PGT_PORTS - 1; port_index >= 0; port_index = port_index - 1) begin
+      if (gcl_commit[port_index] && cfg_gate_enable[port_index] &&
+          commit_state[port_index] == COMMIT_IDLE) begin
+        lead_add_valid = 1'b1;
+        lead_add_port = port_index[PW-1:0];
+        lead_add_delta = COMMIT_LEAD_NS + (gsc_lpi[port_index] ?
+            {2'd0, op_wake_lead[port_index]} : 34'd0);
+      end
+    end
+  end
+
+  pgt_gate_time_add #(
+      .TAG_WIDTH(PW)
+  ) u_lead_add (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (lead_add_valid),
+      .in_time  (now_q),
+      .in_delta (lead_add_delta),
+      .in_tag   (lead_add_port),
+      .out_valid(lead_sum_valid),
+      .out_time (lead_sum),
+      .out_tag  (lead_sum_port)
+  );
+
   // Commit, annotation, base time and swap
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -388,6 +431,8 @@ module pgt_gate_sched (
         op_cycle[port_index] <= 32'd0;
         op_k[port_index] <= 32'd0;
         arm_base[port_index] <= 80'd0;
+        admin_earliest[port_index] <= 80'd0;
+        op_wake_lead[port_index] <= 32'd0;
       end
       op_bank <= {PGT_PORTS{1'b0}};
       active <= {PGT_PORTS{1'b0}};
@@ -436,7 +481,7 @@ module pgt_gate_sched (
         end else if (commit_modulo_pick) begin
           modulo_request <= 1'b1;
           modulo_with_k <= 1'b1;
-          modulo_now <= now_q;
+          modulo_now <= admin_earliest[commit_modulo_port];
           modulo_base <= admin_base[commit_modulo_port];
           modulo_cycle <= admin_cycle[commit_modulo_port];
           modulo_k_in <= 32'd0;
@@ -447,6 +492,10 @@ module pgt_gate_sched (
       end
 
       for (port_index = 0; port_index < PGT_PORTS; port_index = port_index + 1) begin
+        if (lead_sum_valid && lead_sum_port == port_index[PW-1:0]) begin
+          admin_earliest[port_index] <= lead_sum;
+        end
+
         case (commit_state[port_index])
           COMMIT_IDLE: begin
             if (gcl_commit[port_index] && cfg_gate_enable[port_index]) begin
@@ -468,7 +517,7 @@ module pgt_gate_sched (
             end
           end
 
-          // A base time not in the future moves to the next cycle start
+          // A base time before the earliest moves to the first cycle start at or after it
           COMMIT_MODULO: begin
             if (modulo_done && !modulo_for_align && modulo_port == port_index[PW-1:0]) begin
               admin_k[port_index] <= modulo_k;
@@ -507,6 +556,7 @@ module pgt_gate_sched (
               active[port_index] <= 1'b1;
               op_bank[port_index] <= ~op_bank[port_index];
               op_cycle[port_index] <= admin_cycle[port_index];
+              op_wake_lead[port_index] <= admin_wake_lead[port_index];
               op_k[port_index] <= admin_k[port_index];
               swap_pulse[port_index] <= align_swap_pulse[port_index];
             end
@@ -539,6 +589,8 @@ module pgt_gate_sched (
       .enable          (cfg_gate_enable),
       .active          (active),
       .armed           (armed),
+      .lpi             (gsc_lpi),
+      .op_wake_lead    (op_wake_lead_flat),
       .op_bank         (op_bank),
       .arm_base        (swap_base),
       .admin_cycle     (admin_cycle_flat),
@@ -604,6 +656,7 @@ module pgt_gate_sched (
       assign admin_k_flat[gp*32+:32] = admin_k[gp];
       assign op_cycle_flat[gp*32+:32] = op_cycle[gp];
       assign op_k_flat[gp*32+:32] = op_k[gp];
+      assign op_wake_lead_flat[gp*32+:32] = op_wake_lead[gp];
 
       // Low-power idle threshold of the armed list
       always @(posedge clk or negedge rst_n) begin

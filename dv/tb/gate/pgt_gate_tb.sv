@@ -845,6 +845,33 @@ module pgt_gate_tb;
     run_ns(cycle + 20_000);
   endtask
 
+  // Base times from 200 us before the commit write to just inside the commit lead. Each one
+  // must move to the first cycle start at or after the write plus 8,000 ns.
+  task automatic test_base_lead();
+    longint offset[8] = '{-200_000, -37_123, -5000, 0, 2000, 3204, 6000, 7990};
+    pgt_gate_list list;
+    min_sleep = 2000;
+    for (int p = 0; p < 8; p++) begin
+      list = new_list(now_ns() + offset[p], 2, 0, 1000);
+      set_entry(list, 0, 8'h0F, 0, 3000);
+      set_entry(list, 1, 8'hF0, 0, 5000);
+      close_cycle(list);
+      enable(p, 1);
+      write_list(p, list);
+      commit(p);
+      if (expected_base[p] < commit_time[p] + 8000)
+        fail($sformatf("model base of port %0d lies within the commit lead", p));
+    end
+    run_ns(30_000);
+    for (int p = 0; p < 8; p++) begin
+      if (swaps_seen[p] != 1) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
+      else if (swap_time[p] > expected_base[p] + 20 || swap_time[p] < expected_base[p] - 420)
+        fail($sformatf("port %0d swap %0d ns from the base time, %0d ns after the write", p,
+                       swap_time[p] - expected_base[p], swap_time[p] - commit_time[p]));
+    end
+    note($sformatf("port 5 swapped %0d ns after its commit write", swap_time[5] - commit_time[5]));
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -909,6 +936,7 @@ module pgt_gate_tb;
       "swap_long": test_swap_long();
       "time_add": test_time_add();
       "step_second": test_step_second();
+      "base_lead": test_base_lead();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -105,8 +105,9 @@ module pgt_gate_sched (
   // covers the pipeline, so none is needed.
   localparam [33:0] EVENT_MARGIN_NS = 34'd0;
 
-  // Commit lead
+  // Commit lead, and the longest cycle a commit takes
   localparam [33:0] COMMIT_LEAD_NS = 34'd8000;
+  localparam [31:0] CYCLE_LIMIT_NS = 32'h7FFF_FFFF;
 
   localparam [2:0] COMMIT_IDLE = 3'd0;
   localparam [2:0] COMMIT_PASS = 3'd1;
@@ -501,7 +502,8 @@ module pgt_gate_sched (
             if (gcl_commit[port_index] && cfg_gate_enable[port_index]) begin
               commit_state[port_index] <= COMMIT_PASS;
               admin_base[port_index] <= cfg_gate_base[port_index*80+:80];
-              admin_cycle[port_index] <= cfg_gate_cycle[port_index*32+:32];
+              admin_cycle[port_index] <= cfg_gate_cycle[port_index*32+31] ? CYCLE_LIMIT_NS :
+                  cfg_gate_cycle[port_index*32+:32];
               admin_length[port_index] <= cfg_gate_length[port_index*7+:7];
               admin_hold_advance[port_index] <= cfg_gate_hold_advance[port_index*32+:32];
               admin_wake_lead[port_index] <= cfg_gate_wake_lead[port_index*32+:32];

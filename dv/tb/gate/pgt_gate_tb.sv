@@ -872,6 +872,27 @@ module pgt_gate_tb;
     note($sformatf("port 5 swapped %0d ns after its commit write", swap_time[5] - commit_time[5]));
   endtask
 
+  // A CYCLE above 2^31 - 1 ns runs as 2^31 - 1 ns. A step to 5,000 ns into the second cycle
+  // lands in the open entry 0.
+  task automatic test_long_cycle();
+    pgt_gate_list list = new_list(now_ns() + 15_000, 2, 0, 1000);
+    longint used = 64'h7FFF_FFFF;
+    min_sleep = 2000;
+    set_entry(list, 0, 8'h80, 0, 20_000);
+    set_entry(list, 1, 8'h00, 0, 64'hFFFF_FFFF);
+    list.cycle = 64'd3_000_000_000;
+    enable(4, 1);
+    write_list(4, list);
+    commit(4);
+    run_ns(45_000);
+    step_to(expected_base[4] + used + 5000);
+    note("stepped to 5,000 ns into the second cycle of 2^31 - 1 ns");
+    check_realigned(8'h10);
+    if (gsc_status[4*11+:6] != 6'd0)
+      fail($sformatf("port 4 shows entry %0d after the step", gsc_status[4*11+:6]));
+    run_ns(40_000);
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -937,6 +958,7 @@ module pgt_gate_tb;
       "time_add": test_time_add();
       "step_second": test_step_second();
       "base_lead": test_base_lead();
+      "long_cycle": test_long_cycle();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

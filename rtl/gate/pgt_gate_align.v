@@ -8,6 +8,7 @@ module pgt_gate_align (
     enable,
     active,
     armed,
+    committing,
     lpi,
     op_wake_lead,
     op_bank,
@@ -59,6 +60,7 @@ module pgt_gate_align (
   input wire [PGT_PORTS-1:0] enable;
   input wire [PGT_PORTS-1:0] active;
   input wire [PGT_PORTS-1:0] armed;
+  input wire [PGT_PORTS-1:0] committing;
   input wire [PGT_PORTS-1:0] lpi;
   input wire [PGT_PORTS*PGT_NS_WIDTH-1:0] op_wake_lead;
   input wire [PGT_PORTS-1:0] op_bank;
@@ -149,11 +151,14 @@ module pgt_gate_align (
   // Realignment after a time step, one port after another from port 0
   reg  [              PW-1:0] align_next_port;
   reg                         align_any;
+  wire [        PGT_PORTS-1:0] align_ready = align_todo & ~committing;
+
+  // A port whose commit is still running waits for it, and the ports after it go ahead
   always @(*) begin
     align_next_port = {PW{1'b0}};
     align_any = 1'b0;
     for (port_index = PGT_PORTS - 1; port_index >= 0; port_index = port_index - 1) begin
-      if (align_todo[port_index]) begin
+      if (align_ready[port_index]) begin
         align_next_port = port_index[PW-1:0];
         align_any = 1'b1;
       end
@@ -239,8 +244,8 @@ module pgt_gate_align (
 
       if (ptp_step) begin
         // Start over from port 0 on every step
-        align_todo <= enable & (active | armed);
-        freeze <= enable & (active | armed);
+        align_todo <= enable & (active | armed | committing);
+        freeze <= enable & (active | armed | committing);
         step_lpi <= lpi;
         align_state <= ALIGN_SCAN;
       end else begin
@@ -253,7 +258,7 @@ module pgt_gate_align (
                   {2'd0, op_wake_lead[align_next_port*32+:32]} : {GSC_TIME_WIDTH{1'b0}});
               gap_wait <= 2'd2;
               align_state <= ALIGN_COMPARE;
-            end else begin
+            end else if (align_todo == {PGT_PORTS{1'b0}}) begin
               align_state <= ALIGN_IDLE;
             end
           end

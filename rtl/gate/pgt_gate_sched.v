@@ -591,6 +591,7 @@ module pgt_gate_sched (
       .enable          (cfg_gate_enable),
       .active          (active),
       .armed           (armed),
+      .committing      (gsc_commit_pending),
       .lpi             (gsc_lpi),
       .op_wake_lead    (op_wake_lead_flat),
       .op_bank         (op_bank),

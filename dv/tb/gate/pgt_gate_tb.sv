@@ -893,6 +893,44 @@ module pgt_gate_tb;
     run_ns(40_000);
   endtask
 
+  // A step a few cycles after a commit write. The new list's base time lies 300 us ahead and
+  // the step passes it by 100 us, so the swap comes at the realignment after the commit.
+  task automatic test_step_in_commit();
+    pgt_gate_list old_list = new_list(now_ns() + 12_000, 2, 0, 1000);
+    pgt_gate_list list;
+    min_sleep = 2000;
+    set_entry(old_list, 0, 8'h0F, 0, 20_000);
+    set_entry(old_list, 1, 8'hF0, 0, 20_000);
+    close_cycle(old_list);
+    for (int p = 5; p < 8; p++) begin
+      enable(p, 1);
+      write_list(p, old_list);
+      commit(p);
+    end
+    run_ns(45_000);
+
+    list = new_list(now_ns() + 300_000, 12, 0, 1000);
+    for (int k = 0; k < 12; k++) set_entry(list, k, 8'(1 << (k % 8)), 0, 600 + 170 * k);
+    close_cycle(list);
+    for (int p = 5; p < 8; p++) write_list(p, list);
+    for (int p = 5; p < 8; p++) commit(p, 0);
+    cycles(5);
+    step_to(list.base + 100_000);
+    note("stepped 100 us past the new base time during the commit");
+
+    // Allow the commit before the realignment
+    for (int p = 5; p < 8; p++) realign_deadline[p] = cycle + 2000;
+    repeat (2000) @(posedge clk);
+    for (int p = 5; p < 8; p++) begin
+      if (gsc_commit_pending[p] || gsc_realigning[p])
+        fail($sformatf("port %0d still commits or realigns 2,000 cycles after the step", p));
+      if (gsc_swap_armed[p]) fail($sformatf("port %0d still has its swap armed", p));
+      if (swaps_seen[p] != 2) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
+    end
+    step_cycle = 0;
+    run_ns(2 * list.cycle + 10_000);
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -959,6 +997,7 @@ module pgt_gate_tb;
       "step_second": test_step_second();
       "base_lead": test_base_lead();
       "long_cycle": test_long_cycle();
+      "step_in_commit": test_step_in_commit();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

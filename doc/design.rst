@@ -841,23 +841,30 @@ list's silent runs.
 Commit, swap and realignment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-After the pass, the modulo unit computes ``1 s mod C`` for the list and, for a
-base time that is not in the future, ``(now - B) mod C``. The base time then
-moves to ``now + C - position`` (or ``now`` when the position is 0). CTRL bit
-1 stays set until the engine holds a set capped by the armed list, which is
+At the commit write a second time adder forms the earliest base time ``E``,
+the write time plus the commit lead of 8,000 ns, with the operating list's
+wake lead added when the port's ``gsc_lpi`` is high. The commit takes a
+``CYCLE`` with bit 31 set as 2^31 - 1 ns. After the pass, the modulo unit
+computes ``1 s mod C`` for the list and, for a base time before ``E``,
+``(E - B) mod C``. The base time then moves to ``E + C - position`` (or ``E``
+when the position is 0). CTRL bit 1 stays set until the engine holds a set capped by the armed list, which is
 some 20 cycles after the pass. A port without a list runs an open pseudo entry
 up to the base time, so frames started before the first swap already fit the
 new list's closes. At the base time the engine steps into entry 0 of the new
 bank, pulses ``gsc_swap_done`` and the bank flips.
 
-A time step freezes every port with an operating list or an armed swap (gates
-closed, LPI low, hold kept) and realigns them one after another from port 0.
-For each port the modulo unit finds the position from the engine's current
-cycle start, or from the armed base time when the step has passed it, in which
-case the swap happens at the realignment. The position is found among the
-entry offsets by bisection (six reads at most), and the engine restarts from
-that entry. The modulo unit runs the nanosecond residue and the seconds in
-parallel, one bit per cycle, so a port takes about 75 cycles. Only a seconds
+A time step freezes every port with an operating list, an armed swap or a
+pending commit (gates closed, LPI low, hold kept) and realigns them one after
+another from port 0. A port whose commit is still pending is passed over until
+CTRL bit 1 falls, and the ports after it go ahead. For each port a time
+difference unit gives the gap from the time just after the step to the armed
+base time. When that gap is less than the commit lead (with the wake lead added
+when ``gsc_lpi`` was high at the step), the swap happens at the realignment and
+the modulo unit finds the position from the armed base time. Otherwise it finds
+the position from the engine's current cycle start. The position is found
+among the entry offsets by bisection (six reads at most), and the engine
+restarts from that entry. The modulo unit runs the nanosecond residue and the
+seconds in parallel, one bit per cycle, so a port takes about 77 cycles. Only a seconds
 count of more than 30 bits since the cycle start (a step of decades) adds one
 cycle per further bit.
 

@@ -960,20 +960,34 @@ whole-frame rule must be flagged. Spare flags are counted but not failed. The
 earliest next event must not be later than the next model edge. Run one test
 with ``make test-one BENCH=gate TEST=<name>``.
 
-===============  =================================================================
-Test             Stimulus
-===============  =================================================================
-``annotate``     40 entries on all ports: class 7 open over 20 short entries, 12
-                 silent entries of 600 ns, a hold advance of 3 µs over 600 ns entries
-``silent_hold``  An open and a silent entry without any release entry
-``lpi_runs``     Silent runs at, below and above ``WAKE_LEAD + MIN_SLEEP``, one
-                 across the cycle wrap, on three wake leads
-``swap_future``  All ports swap at one future base time inside an old hold window
-``swap_past``    A base time 107 µs in the past moves to the next cycle start
-``step``         Steps forward and back across a close, and seven cycles forward
-``random``       Three rounds of random lists on all ports, one time step
-``disable``      Clearing the enable cancels an armed swap and opens all gates
-===============  =================================================================
+===================  =================================================================
+Test                 Stimulus
+===================  =================================================================
+``annotate``         40 entries on all ports: class 7 open over 20 short entries, 12
+                     silent entries of 600 ns, a hold advance of 3 µs over 600 ns entries
+``silent_hold``      An open and a silent entry without any release entry
+``lpi_runs``         Silent runs at, below and above ``WAKE_LEAD + MIN_SLEEP``, one
+                     across the cycle wrap, on three wake leads
+``swap_future``      All ports swap at one future base time inside an old hold window
+``swap_past``        A base time 107 µs in the past moves to the first cycle start
+                     at or after the write plus the commit lead
+``base_lead``        Base times from 200 µs before the write to 7,990 ns after it,
+                     each swapping at the first cycle start at or after the write
+                     plus 8,000 ns
+``step``             Steps forward and back across a close, and seven cycles forward
+``step_second``      A step to 5,000 ns after a seconds boundary, into a silent run
+                     and an open entry that began in the previous second, two ports
+                     taking an armed swap at the realignment
+``step_in_commit``   A step 100 µs past a new base time 5 cycles after the commit
+                     writes, which must swap at the realignment after the commit
+``long_cycle``       A ``CYCLE`` of 3 s run as 2^31 - 1 ns, with a step into the
+                     second cycle
+``time_add``         The time adder alone, carries both ways with and without a
+                     borrow or carry across the low 24 bits of the seconds, and
+                     2,000 random sums against a reference sum
+``random``           Three rounds of random lists on all ports, one time step
+``disable``          Clearing the enable cancels an armed swap and opens all gates
+===================  =================================================================
 
 FRER unit testbench
 -------------------

@@ -153,6 +153,10 @@ Failing checks:
   `WAKE_LEAD` to the commit lead, and a silent run that a swap shortens is not judged again.
 - Test `top/swap_hold_entry`: a set-and-hold entry 0 of an armed list raises hold at the base
   time, about 2 µs after the model's edge, instead of one hold advance before it.
+- Test `gate/swap_future`: the gate scheduler raises hold for a set-and-hold entry 0 of a
+  port's first list at the base time, where the schedule model raises it one hold advance
+  before, so `hold` and `Uh` differ over that advance. Every other check of the test passes.
+- Test `gate/step`: the same first-list hold, over an advance of 800 ns.
 - Test `top/swap_near_entry_xg`: the engine does not hold the new entry 0 while a swap is armed,
   so at 10G an opening of the new list that falls due before the old list's next entry comes
   late.

@@ -10,7 +10,7 @@ module pgt_gate_align (
     armed,
     committing,
     lpi,
-    op_wake_lead,
+    op_lpi_lead,
     op_bank,
     arm_base,
     admin_cycle,
@@ -62,7 +62,7 @@ module pgt_gate_align (
   input wire [PGT_PORTS-1:0] armed;
   input wire [PGT_PORTS-1:0] committing;
   input wire [PGT_PORTS-1:0] lpi;
-  input wire [PGT_PORTS*PGT_NS_WIDTH-1:0] op_wake_lead;
+  input wire [PGT_PORTS*GSC_TIME_WIDTH-1:0] op_lpi_lead;
   input wire [PGT_PORTS-1:0] op_bank;
   input wire [PGT_PORTS*PGT_TIME_WIDTH-1:0] arm_base;
   input wire [PGT_PORTS*PGT_NS_WIDTH-1:0] admin_cycle;
@@ -254,8 +254,8 @@ module pgt_gate_align (
             if (align_any) begin
               align_port <= align_next_port;
               align_now <= now;
-              align_lead <= COMMIT_LEAD_NS + (step_lpi[align_next_port] ?
-                  {2'd0, op_wake_lead[align_next_port*32+:32]} : {GSC_TIME_WIDTH{1'b0}});
+              align_lead <= step_lpi[align_next_port] ? op_lpi_lead[align_next_port*34+:34] :
+                  COMMIT_LEAD_NS;
               gap_wait <= 2'd2;
               align_state <= ALIGN_COMPARE;
             end else if (align_todo == {PGT_PORTS{1'b0}}) begin

@@ -131,7 +131,7 @@ module pgt_gate_sched (
   reg  [                31:0] op_k         [0:PGT_PORTS-1];
   reg  [                79:0] arm_base     [0:PGT_PORTS-1];
   reg  [                79:0] admin_earliest[0:PGT_PORTS-1];
-  reg  [                31:0] op_wake_lead [0:PGT_PORTS-1];
+  reg  [                33:0] op_lpi_lead  [0:PGT_PORTS-1];
   reg  [        PGT_PORTS-1:0] op_bank;
   reg  [        PGT_PORTS-1:0] active;
   reg  [        PGT_PORTS-1:0] armed;
@@ -196,7 +196,7 @@ module pgt_gate_sched (
   wire [    PGT_PORTS*32-1:0] admin_k_flat;
   wire [    PGT_PORTS*32-1:0] op_cycle_flat;
   wire [    PGT_PORTS*32-1:0] op_k_flat;
-  wire [    PGT_PORTS*32-1:0] op_wake_lead_flat;
+  wire [    PGT_PORTS*34-1:0] op_lpi_lead_flat;
 
   // Engines
   wire [        PGT_PORTS-1:0] engine_request;
@@ -397,8 +397,7 @@ module pgt_gate_sched (
           commit_state[port_index] == COMMIT_IDLE) begin
         lead_add_valid = 1'b1;
         lead_add_port = port_index[PW-1:0];
-        lead_add_delta = COMMIT_LEAD_NS + (gsc_lpi[port_index] ?
-            {2'd0, op_wake_lead[port_index]} : 34'd0);
+        lead_add_delta = gsc_lpi[port_index] ? op_lpi_lead[port_index] : COMMIT_LEAD_NS;
       end
     end
   end
@@ -433,7 +432,7 @@ module pgt_gate_sched (
         op_k[port_index] <= 32'd0;
         arm_base[port_index] <= 80'd0;
         admin_earliest[port_index] <= 80'd0;
-        op_wake_lead[port_index] <= 32'd0;
+        op_lpi_lead[port_index] <= COMMIT_LEAD_NS;
       end
       op_bank <= {PGT_PORTS{1'b0}};
       active <= {PGT_PORTS{1'b0}};
@@ -558,7 +557,7 @@ module pgt_gate_sched (
               active[port_index] <= 1'b1;
               op_bank[port_index] <= ~op_bank[port_index];
               op_cycle[port_index] <= admin_cycle[port_index];
-              op_wake_lead[port_index] <= admin_wake_lead[port_index];
+              op_lpi_lead[port_index] <= COMMIT_LEAD_NS + {2'd0, admin_wake_lead[port_index]};
               op_k[port_index] <= admin_k[port_index];
               swap_pulse[port_index] <= align_swap_pulse[port_index];
             end
@@ -593,7 +592,7 @@ module pgt_gate_sched (
       .armed           (armed),
       .committing      (gsc_commit_pending),
       .lpi             (gsc_lpi),
-      .op_wake_lead    (op_wake_lead_flat),
+      .op_lpi_lead     (op_lpi_lead_flat),
       .op_bank         (op_bank),
       .arm_base        (swap_base),
       .admin_cycle     (admin_cycle_flat),
@@ -659,7 +658,7 @@ module pgt_gate_sched (
       assign admin_k_flat[gp*32+:32] = admin_k[gp];
       assign op_cycle_flat[gp*32+:32] = op_cycle[gp];
       assign op_k_flat[gp*32+:32] = op_k[gp];
-      assign op_wake_lead_flat[gp*32+:32] = op_wake_lead[gp];
+      assign op_lpi_lead_flat[gp*34+:34] = op_lpi_lead[gp];
 
       // Low-power idle threshold of the armed list
       always @(posedge clk or negedge rst_n) begin

@@ -974,6 +974,8 @@ Test                 Stimulus
 ``base_lead``        Base times from 200 µs before the write to 7,990 ns after it,
                      each swapping at the first cycle start at or after the write
                      plus 8,000 ns
+``lpi_lead``         A commit 8 µs into a silent run with ``lpi_req`` high and a base
+                     time 10 µs ahead, which the wake lead of 3 µs moves a cycle on
 ``step``             Steps forward and back across a close, and seven cycles forward
 ``step_second``      A step to 5,000 ns after a seconds boundary, into a silent run
                      and an open entry that began in the previous second, two ports

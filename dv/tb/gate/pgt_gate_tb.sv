@@ -872,6 +872,46 @@ module pgt_gate_tb;
     note($sformatf("port 5 swapped %0d ns after its commit write", swap_time[5] - commit_time[5]));
   endtask
 
+  // A commit write while lpi_req is high lengthens the commit lead by the operating wake lead.
+  // The base time asked for lies 10,000 ns after the write, inside 8,000 plus 3,000 ns, so it
+  // moves a whole cycle on, past the end of the silent run.
+  task automatic test_lpi_lead();
+    pgt_gate_list old_list = new_list(now_ns() + 15_000, 2, 0, 3000);
+    pgt_gate_list list;
+    min_sleep = 2000;
+    set_entry(old_list, 0, 8'h80, 0, 5000);
+    set_entry(old_list, 1, 8'h00, 0, 45_000);
+    close_cycle(old_list);
+    for (int p = 0; p < 4; p++) begin
+      enable(p, 1);
+      write_list(p, old_list);
+      commit(p);
+    end
+    run_ns(60_000);
+
+    // Commit 8 us into a silent run
+    while ((now_ns() - old_list.base) % old_list.cycle < 13_000) @(posedge clk);
+    list = new_list(now_ns() + 10_000, 2, 0, 2500);
+    set_entry(list, 0, 8'h81, 0, 5000);
+    set_entry(list, 1, 8'h00, 0, 45_000);
+    close_cycle(list);
+    for (int p = 0; p < 4; p++) begin
+      if (!gsc_lpi[p]) fail($sformatf("port %0d requests no LPI at the commit write", p));
+      write_list(p, list);
+      commit(p);
+      if (expected_base[p] - commit_time[p] < 11_000)
+        fail($sformatf("model base of port %0d lies within the lengthened lead", p));
+    end
+    run_ns(2 * list.cycle);
+    for (int p = 0; p < 4; p++) begin
+      if (swaps_seen[p] != 2) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
+      else if (swap_time[p] > expected_base[p] + 20 || swap_time[p] < expected_base[p] - 420)
+        fail($sformatf("port %0d swap %0d ns from the base time, %0d ns after the write", p,
+                       swap_time[p] - expected_base[p], swap_time[p] - commit_time[p]));
+    end
+    note($sformatf("port 3 swapped %0d ns after its commit write", swap_time[3] - commit_time[3]));
+  endtask
+
   // A CYCLE above 2^31 - 1 ns runs as 2^31 - 1 ns. A step to 5,000 ns into the second cycle
   // lands in the open entry 0.
   task automatic test_long_cycle();
@@ -996,6 +1036,7 @@ module pgt_gate_tb;
       "time_add": test_time_add();
       "step_second": test_step_second();
       "base_lead": test_base_lead();
+      "lpi_lead": test_lpi_lead();
       "long_cycle": test_long_cycle();
       "step_in_commit": test_step_in_commit();
       default: fail($sformatf("unknown test %s", test_name));

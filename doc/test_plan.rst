@@ -1030,8 +1030,24 @@ Test                 Stimulus
 ``lpi_runs``         Silent runs at, below and above ``WAKE_LEAD + MIN_SLEEP``, one
                      across the cycle wrap, on three wake leads
 ``swap_future``      All ports swap at one future base time inside an old hold window
-``swap_past``        A base time 107 µs in the past moves to the next cycle start
+``swap_past``        A base time 107 µs in the past moves to the first cycle start
+                     at or after the write plus the commit lead
+``base_lead``        Base times from 200 µs before the write to 7,990 ns after it,
+                     each swapping at the first cycle start at or after the write
+                     plus 8,000 ns
+``lpi_lead``         A commit 8 µs into a silent run with ``lpi_req`` high and a base
+                     time 10 µs ahead, which the wake lead of 3 µs moves a cycle on
 ``step``             Steps forward and back across a close, and seven cycles forward
+``step_second``      A step to 5,000 ns after a seconds boundary, into a silent run
+                     and an open entry that began in the previous second, two ports
+                     taking an armed swap at the realignment
+``step_in_commit``   A step 100 µs past a new base time 5 cycles after the commit
+                     writes, which must swap at the realignment after the commit
+``long_cycle``       A ``CYCLE`` of 3 s run as 2^31 - 1 ns, with a step into the
+                     second cycle
+``time_add``         The time adder alone, carries both ways with and without a
+                     borrow or carry across the low 24 bits of the seconds, and
+                     2,000 random sums against a reference sum
 ``random``           Three rounds of random lists on all ports, one time step
 ``disable``          Clearing the enable cancels an armed swap and opens all gates
 ``commit_fetch``     36 commits, one core cycle apart, across the fetch of the next

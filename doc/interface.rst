@@ -445,7 +445,10 @@ Port  Crossing  Reference  Drift and rounding  Bound
 
 At every port clock edge, the follower's time differs from ``ptp_time`` at that
 instant by no more than 7 ns. This holds from the first snapshot after the
-port's reset. Until then, stamps taken in that domain read 0. After a time
+port's reset, which loads within 37 core cycles plus 4 port cycles of the later
+release of the core reset and the port's reset of that domain. Until then,
+stamps taken in that domain read 0. The port enable does not change this.
+After a time
 step, the follower meets the bound again within 6 port cycles plus 4 core
 cycles of the strobe.
 
@@ -1150,10 +1153,10 @@ A model checks these invariants at the clients, each within ``G``:
 * An express frame occupies the wire (from its preamble to the end of its
   inter-frame gap) only while its class gate is open.
 * A preemptable frame is presented on its client only while its class gate is
-  open and hold is low. Under the relaxed rule its first ``min(D, Np)`` of wire time ends
-  before its class closes and before hold rises. Under the whole-frame rule
-  the whole frame does, counting the wire time of every express frame that
-  preempts it.
+  open and hold is low. Under the relaxed rule its first ``min(D, Np)`` of
+  wire time ends before its class closes and before hold rises. Under the
+  whole-frame rule the whole frame does, counting the wire time of every
+  express frame that preempts it.
 * A paused preemptable fragment resumes only after hold falls. This may be in
   another class's window, which is normal preemption.
 

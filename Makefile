@@ -77,7 +77,7 @@ TOP_TESTS_FRER := frer_end_to_end frer_wrap_reset frer_replica_drop frer_timeout
 TOP_TESTS_POWER := idle bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \
   edge_gate mixed ets ets_wrap ets_step gate_regs gate_quick apb_wake cmd_reset \
   apb_work_after_access first_event_after_reset disabled_ports_sleep ets_after_reset \
-  ets_without_access ets_late_record disable_paused_frame
+  ets_without_access ets_late_record paused_frame_resume
 TOP_TESTS_EDGES := guard_side_hold guard_accept_idle release_step_second rx_reset_behind_short \
   access_after_port_reset
 TOP_TESTS_STREAM := stream_fill stream_move_traffic stream_capacity stream_reset_cmd \

@@ -416,7 +416,7 @@ Tests
        With the reset marks restored, bank 0 alone awake. Every slice enable
        below 5% of cycles disabled and enabled, ``FREE_CELLS`` back at 1,016
        after enabling
-   * - ``disable_paused_frame``
+   * - ``paused_frame_resume``
      - Every class of port 4 on the preemptable path. A 1,500-byte frame from
        port 2 is paused at the MAC 200 beats in (``tx_p_ready`` low), the
        port is disabled 3 port cycles later, and the MAC resumes 2 µs after

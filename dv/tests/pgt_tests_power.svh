@@ -1628,7 +1628,7 @@ initial begin
 end
 
 // Pause a preemptable frame at the MAC across a disable of its 1G port
-task automatic test_disable_paused_frame();
+task automatic test_paused_frame_resume();
   int port = 4;
   int client = port - PGT_XG_PORTS;
   int aborted_before;
@@ -1695,9 +1695,9 @@ endtask
 
 initial begin
   wait (test_started);
-  if (test_name == "disable_paused_frame") begin
+  if (test_name == "paused_frame_resume") begin
     test_found = 1;
-    test_disable_paused_frame();
+    test_paused_frame_resume();
     test_finished = 1;
   end
 end

@@ -18,13 +18,16 @@ module pgt_time_follower (
   `include "pgt_defs.vh"
 
   localparam integer POST_INTERVAL_WIDTH = 8;
-  localparam [POST_INTERVAL_WIDTH-1:0] POST_LAST = 8'd255;
 
-  // Start the timer 32 cycles before a post, so that the first snapshot after
-  // a reset waits until the port side of the synchronizer has left reset too.
-  // A snapshot caught by a port side still in reset would load late and read
-  // early.
-  localparam [POST_INTERVAL_WIDTH-1:0] POST_START = 8'd224;
+  // Raise post_due at this timer value, so that the post is accepted 256
+  // cycles after the previous one, in the cycle after post_due rises
+  localparam [POST_INTERVAL_WIDTH-1:0] POST_LAST = 8'd254;
+
+  // Start the timer so that post_due first rises 32 cycles after a reset and
+  // the first snapshot waits until the port side of the synchronizer has left
+  // reset too. A snapshot caught by a port side still in reset would load
+  // late and read early.
+  localparam [POST_INTERVAL_WIDTH-1:0] POST_START = 8'd223;
 
   // A snapshot still waiting for its acknowledge at this timer value was held
   // by a stopped or stalled port clock and is too old to load
@@ -64,6 +67,7 @@ module pgt_time_follower (
   wire                           post_ready;
   wire                           post_accept;
   reg                            snapshot_stale;
+  wire                           timer_due;
   wire                           stale_repost;
   wire                           follow_rst_n;
 
@@ -107,7 +111,7 @@ module pgt_time_follower (
         post_timer <= post_timer + 1'b1;
       end
 
-      if (ptp_step || (post_timer == POST_LAST) || stale_repost) begin
+      if (ptp_step || timer_due || stale_repost) begin
         post_due <= 1'b1;
       end else if (post_accept) begin
         post_due <= 1'b0;
@@ -122,6 +126,10 @@ module pgt_time_follower (
   end
 
   assign post_accept = post_due & post_ready;
+
+  // Raise a post only while none is pending. A timer value reached again
+  // while a held post waits must not raise a second post in its accept cycle.
+  assign timer_due = (post_timer == POST_LAST) & ~post_due;
 
   // Replace a stale snapshot as soon as it is acknowledged
   assign stale_repost = snapshot_stale & post_ready & ~post_due;

@@ -488,7 +488,6 @@ task automatic test_disable_at_start();
   pgt_model_pkg::aborts_allowed[port] = 1;
   pgt_model_pkg::counter_ignore[port][PGT_CNT_TX_EXPRESS] = 1;
   pgt_model_pkg::counter_ignore[source][PGT_CNT_DROP_NO_PORT] = 1;
-  pgt_model_pkg::counter_ignore[source][PGT_CNT_FLOODED] = 1;
   pgt_model_pkg::counter_ignore[source][PGT_CNT_DROP_QUEUE] = 1;
   for (int i = 0; i < 4; i++) begin
     pgt_frame frame = power_frame(power_station(port), power_station(source), 64, -1, 8'(i));
@@ -496,18 +495,14 @@ task automatic test_disable_at_start();
   end
   rx_stream(source, list, $time + 60_000);
 
-  // Write the enable behind the model's back. The model decides a frame's mask when its last
-  // beat leaves the client, some cycles before the commit, so around each write it cannot tell
-  // whether the frame reaches the port. Every frame queued by then is made optional instead.
   for (int turn = 0; turn < 20; turn++) begin
     errors_before = pgt_error_count();
     core_cycles(100 + $urandom % 800);
-    u_apb.write(PGT_REG_PORT_ENABLE, 32'hFF & ~(32'd1 << port));
     pgt_model_pkg::mark_all_optional();
+    reg_write(PGT_REG_PORT_ENABLE, 32'hFF & ~(32'd1 << port));
     core_cycles(700);
     pgt_model_pkg::mark_all_optional();
-    u_apb.write(PGT_REG_PORT_ENABLE, 32'hFF);
-    pgt_model_pkg::mark_all_optional();
+    reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
     $display("[%0t] %s: disable %0d of port %0d, %0d assertion failures", $time, test_name,
              turn + 1, port, pgt_error_count() - errors_before);
   end

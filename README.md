@@ -178,7 +178,9 @@ Failing checks:
 - Test `top/rx_reset_between_edges`: after a receive reset pulse that lies between two core edges,
   `a_not_released_late` fires in two reset synchronizers of the port's receive bridge.
 - Test `top/disable_at_start`: on seed 3 `a_start_enabled` fires at the fourth of the 20 disables.
-  Seeds 1 and 2 showed no assertion, so on seed 1 the test can pass on this design.
+  On every seed the model also reports a few frames as unexpected, because it takes a frame's
+  mask when the frame leaves the receive client, and a frame that leaves just before an enabling
+  write is committed to the port after it.
 - Coverage is below its target for cover points while `c_write_after_search` (a stream table
   write in the cycle after a search's second read) is not hit. By reading of the issue schedule
   (a search takes the RAM in its second and third cycles, a write in its second and fourth) no

@@ -146,11 +146,10 @@ Failing checks:
   the egress and register file slices have gone to sleep, and no slice work term covers a count
   still in the crossing. At the specified clocks the crossing is shorter than the slice hold, by
   reading.
-- Test `top/base_time_lead`: the gate scheduler keeps a base time that lies within the 8 µs
-  commit lead of the specification, and an armed swap whose base time falls within the lead
-  after a forward step waits for its base time instead of swapping at the realignment.
-- Test `top/swap_in_silence`: with `lpi_req` high at the commit write the scheduler does not add
-  `WAKE_LEAD` to the commit lead, and a silent run that a swap shortens is not judged again.
+- Test `top/base_time_lead`: the swaps come at the model's times, both at a commit and at
+  the realignment after a step, but the gate close checker reports 11 cycles in which class 1
+  of a port is closed with no time left while the schedule model has it open. Not analysed
+  further.
 - Test `top/swap_hold_entry`: a set-and-hold entry 0 of an armed list raises hold at the base
   time, about 2 µs after the model's edge, instead of one hold advance before it.
 - Test `gate/swap_future`: the gate scheduler raises hold for a set-and-hold entry 0 of a
@@ -160,10 +159,16 @@ Failing checks:
 - Test `top/swap_near_entry_xg`: the engine does not hold the new entry 0 while a swap is armed,
   so at 10G an opening of the new list that falls due before the old list's next entry comes
   late.
-- Test `top/step_in_commit`: after a time step during a commit pass, realignment does not end
-  within the specification's bound of `100 * (p + 1)` core cycles.
-- Test `top/long_cycle_lpi`: the scheduler takes a `CYCLE` of 3 s as written instead of as
-  2^31 - 1 ns, so LPI covers about half of the simulated silent run.
+- Test `top/step_in_commit`: after a time step during the commit pass of port 7, no port
+  ends its realignment (CTRL bit 3 stays set to the end of the test, about 13,000 core cycles
+  later) and the commit of port 7 does not end. The gate bench, with seven running ports and
+  one committing port stepped in the same way, realigns every port within the bound, so the
+  cause lies in what that bench leaves out. Not analysed further.
+- Test `top/step_second_open`: port 0 offers frames while its PHY sleeps after the step into
+  an open entry that began in the previous second. Not analysed further.
+- Test `top/step_second_swap`: the gate close checker finds port 0 with classes 1 to 4 closed
+  and no time left 5,151 ns after the step, where the schedule model has them open. Not
+  analysed further.
 - Coverage is below its target for cover points while `c_write_after_search` (a stream table
   write in the cycle after a search's second read) is not hit. By reading of the issue schedule
   (a search takes the RAM in its second and third cycles, a write in its second and fourth) no

@@ -150,11 +150,10 @@ Failing checks:
   the egress and register file slices have gone to sleep, and no slice work term covers a count
   still in the crossing. At the specified clocks the crossing is shorter than the slice hold, by
   reading.
-- Test `top/base_time_lead`: the gate scheduler keeps a base time that lies within the 8 µs
-  commit lead of the specification, and an armed swap whose base time falls within the lead
-  after a forward step waits for its base time instead of swapping at the realignment.
-- Test `top/swap_in_silence`: with `lpi_req` high at the commit write the scheduler does not add
-  `WAKE_LEAD` to the commit lead, and a silent run that a swap shortens is not judged again.
+- Test `top/base_time_lead`: the swaps come at the model's times, both at a commit and at
+  the realignment after a step, but the gate close checker reports 11 cycles in which class 1
+  of a port is closed with no time left while the schedule model has it open. Not analysed
+  further.
 - Test `top/swap_hold_entry`: a set-and-hold entry 0 of an armed list raises hold at the base
   time, about 2 µs after the model's edge, instead of one hold advance before it.
 - Test `gate/swap_future`: the gate scheduler raises hold for a set-and-hold entry 0 of a
@@ -164,10 +163,11 @@ Failing checks:
 - Test `top/swap_near_entry_xg`: the engine does not hold the new entry 0 while a swap is armed,
   so at 10G an opening of the new list that falls due before the old list's next entry comes
   late.
-- Test `top/step_in_commit`: after a time step during a commit pass, realignment does not end
-  within the specification's bound of `100 * (p + 1)` core cycles.
-- Test `top/long_cycle_lpi`: the scheduler takes a `CYCLE` of 3 s as written instead of as
-  2^31 - 1 ns, so LPI covers about half of the simulated silent run.
+- Test `top/step_in_commit`: after a time step during the commit pass of port 7, no port
+  ends its realignment (CTRL bit 3 stays set to the end of the test, about 13,000 core cycles
+  later) and the commit of port 7 does not end. The gate bench, with seven running ports and
+  one committing port stepped in the same way, realigns every port within the bound, so the
+  cause lies in what that bench leaves out. Not analysed further.
 - Test `top/idle`: with the eight ports' lists on base times 1,253 ns apart, the gate scheduler
   slice is enabled in 24.267% of idle core cycles on seed 1, against a target below 5%.
 - Test `top/apb_first_cycle`: an access whose access phase falls in the first core cycle after
@@ -189,24 +189,17 @@ Failing checks:
   On every seed the model also reports a few frames as unexpected, because it takes a frame's
   mask when the frame leaves the receive client, and a frame that leaves just before an enabling
   write is committed to the port after it.
-- Test `top/step_second_silent`: after a step into a silent run that began in the previous
-  second, `lpi_req` stays low, hold stays high past the run's end and the frames queued in
-  entry 0 are not sent.
-- Test `top/step_second_open`: after a step into an open entry 0 that began in the previous
-  second, hold stays high and the waiting express frames are not sent in that entry.
-- Test `top/step_second_swap`: an armed swap taken at a realignment into an entry 0 that began
-  in the previous second takes a wrong position.
-- Test `top/commit_lead_past`: a base time within the 8 µs commit lead, or in the past, swaps at
-  the first cycle start after the commit write instead of at or after the write plus the lead.
+- Test `top/step_second_open`: port 0 offers frames while its PHY sleeps after the step into
+  an open entry that began in the previous second. Not analysed further.
+- Test `top/step_second_swap`: the gate close checker finds port 0 with classes 1 to 4 closed
+  and no time left 5,151 ns after the step, where the schedule model has them open. Not
+  analysed further.
 - Test `top/hold_entry_first`: hold for a set-and-hold entry 0 rises at the base time instead
   of one hold advance before it, for a first list and for a swap.
 - Test `top/commit_carried_run`: a commit during a silent run that continued across the
   previous swap drops `lpi_req` at the commit write instead of at the run's wake.
 - Test `top/step_early_commit`: a step in the first part of a commit leaves the new list armed
   past its base time, so it swaps at a later cycle start instead of at the realignment.
-- Test `top/long_cycle_entry`: after a step to 5 µs past 2^31 - 1 ns after the base time of a
-  list whose `CYCLE` reads 3 s, STATUS shows entry 1 with hold high and the waiting frame of
-  entry 0 is not sent.
 - Test `top/commit_read_write`: `lpi_req` at the end of each one-entry silent list's run differs
   from the model for a few nanoseconds on every port, and the frame for port 7's list, committed
   while the time stepped, is never sent. The list RAM checker does not fire.

@@ -169,6 +169,11 @@ Failing checks:
 - Test `top/step_second_swap`: the gate close checker finds port 0 with classes 1 to 4 closed
   and no time left 5,151 ns after the step, where the schedule model has them open. Not
   analysed further.
+- Test `top/step_early_commit`: the swap now comes at the realignment after the commit, but
+  STATUS shows entry 2 where the model has entry 0, and class 7 of port 3 stays closed with no
+  time left. Not analysed further.
+- Test `top/long_cycle_entry`: port 2 offers frames while its PHY sleeps. Not analysed
+  further.
 - Coverage is below its target for cover points while `c_write_after_search` (a stream table
   write in the cycle after a search's second read) is not hit. By reading of the issue schedule
   (a search takes the RAM in its second and third cycles, a write in its second and fourth) no

@@ -198,8 +198,9 @@ Failing checks:
   of one hold advance before it, for a first list and for a swap.
 - Test `top/commit_carried_run`: a commit during a silent run that continued across the
   previous swap drops `lpi_req` at the commit write instead of at the run's wake.
-- Test `top/step_early_commit`: a step in the first part of a commit leaves the new list armed
-  past its base time, so it swaps at a later cycle start instead of at the realignment.
+- Test `top/step_early_commit`: the swap now comes at the realignment after the commit, but
+  STATUS shows entry 2 where the model has entry 0, and class 7 of port 3 stays closed with no
+  time left. Not analysed further.
 - Test `top/commit_read_write`: `lpi_req` at the end of each one-entry silent list's run differs
   from the model for a few nanoseconds on every port, and the frame for port 7's list, committed
   while the time stepped, is never sent. The list RAM checker does not fire.
@@ -207,6 +208,8 @@ Failing checks:
   its list is stopped during the realignment.
 - Test `top/preempt_lpi_run`: an express frame preempts a preemptable frame started whole before
   a silent run, and the paused rest of it keeps `lpi_req` low through the run.
+- Test `top/long_cycle_entry`: port 2 offers frames while its PHY sleeps. Not analysed
+  further.
 - Coverage is below its target for cover points while `c_write_after_search` (a stream table
   write in the cycle after a search's second read) is not hit. By reading of the issue schedule
   (a search takes the RAM in its second and third cycles, a write in its second and fourth) no

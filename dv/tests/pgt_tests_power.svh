@@ -1067,8 +1067,9 @@ task automatic test_gate_quick();
   longint close_ns;
   power_learn(8'h0C);
 
-  // Class 7 open for 20 us, then closed for 4 us
-  start_ns = u_tsu.now_ns() + 8_000;
+  // Class 7 open for 20 us, then closed for 4 us. The base time leaves the commit lead of
+  // 8 us after the commit write, which follows the list writes.
+  start_ns = u_tsu.now_ns() + 12_000;
   power_gate_list(port, '{8'hFF, 8'h7F}, '{0, 0}, '{20_000, 4_000}, start_ns);
   power_gate_swapped(8'h1 << port, start_ns);
   reg_check(gate_address(port, PGT_REG_GATE_STATUS), 0, 32'h3F, "entry after the swap");
@@ -1437,7 +1438,7 @@ task automatic test_first_event_after_reset();
   $display("[%0t] %s: core reset, then a list committed in the first accesses", $time, test_name);
   power_core_reset();
   reg_write(PGT_REG_PORT_ENABLE, 32'h30);
-  base = u_tsu.now_ns() + 6000;
+  base = u_tsu.now_ns() + 12_000;
   power_gate_watch = 1;
   power_gate_list(port, '{8'h00, 8'hFF, 8'h80, 8'hFF}, '{0, 0, 1, 2},
                   '{13_000, 5_000, 4_000, 4_000}, base, 1000, 2000);

@@ -130,6 +130,12 @@ module pgt_gate_align (
   reg  [              IW-1:0] align_low;
   reg  [              IW-1:0] align_high;
   reg  [              IW-1:0] align_mid;
+
+  // Span of the search, one bit wider than an index so that a full list of 64 does not wrap.
+  // Its bit 0 is dropped by the halving.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [                IW:0] align_span = {1'b0, align_high} - {1'b0, align_low} + 1'b1;
+  /* verilator lint_on UNUSEDSIGNAL */
   reg                         align_final;
   reg  [                31:0] align_offset;
   reg                         align_hold;
@@ -321,8 +327,7 @@ module pgt_gate_align (
           // Bisect the entry start offsets for the position
           ALIGN_SEARCH: begin
             align_final <= (align_low == align_high);
-            align_mid <= (align_low == align_high) ? align_low :
-                align_low + ((align_high - align_low + 1'b1) >> 1);
+            align_mid <= (align_low == align_high) ? align_low : align_low + align_span[IW:1];
             align_state <= ALIGN_READ;
           end
 

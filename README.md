@@ -93,9 +93,11 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 
 ## Measured results
 
-Figures from the tests on seed 1 in the `.ci/run` of this design, from the synthesis of the
-design before this change set (with the hashed stream table and the release seconds, and the
-port loads of the current constraints), and from layouts of an earlier design. Each row names the make target that measured it.
+Figures from the tests on seed 1 in the `.ci/run` of this design (before its last three
+changes, see the checks not run), from the synthesis of the design before this change set
+(with the hashed stream table and the release seconds, and the port loads of the current
+constraints), and from layouts of an earlier design. Each row names the make target that
+measured it.
 
 | Quantity | Result | Target | Measured by |
 |---|---|---|---|
@@ -105,8 +107,8 @@ port loads of the current constraints), and from layouts of an earlier design. E
 | Minimum-size frames on all eight ports at line rate (500 ppm fast clocks) | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/rate |
 | Express frame at an opening gate, with 1,518-byte preemptable frames saturating a 10G port | worst 4.3 ns after the opening over 1,250 openings at random phases | 40 core cycles plus 3 port cycles (85.9 ns) | `make test`, top/express_latency_1 to _4 and _mixed |
 | Express frame into an idle switch whose gate is open | worst 58.2 ns at 10G and 63.3 ns at 1G after it is queued, over 4 frames each | 40 core cycles plus 3 port cycles (85.9 ns at 10G, 90.7 ns at 1G) | `make test`, top/idle_express |
-| Gate edges at the clients, worst over the passing tests that check them | openings 9.7 ns over 27 tests, hold 5.6 ns and LPI 13.3 ns over 35 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
-| LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage and top/dr23_all_silent |
+| Gate edges at the clients, worst over the passing tests that check them | openings 8.7 ns over 33 tests, hold 5.6 ns and LPI 13.3 ns over 43 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
+| LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, at least 94.3% of each of 5 runs in which an express frame preempts a preemptable frame started whole before the run, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage, top/preempt_lpi_run and top/dr23_all_silent |
 | Slice clock enables with all ports idle and lists running on bases 1,253 ns apart, 1.2 ms | gate scheduler 24.267%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
 | Core clock after synthesis, slow corner | worst setup slack −1,473.3 ps at 1.667 ns, on the design before this change set (see the known issues) | 600 MHz | `make synth` |
 | Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,164.5 ps on the port clocks and +1,267.7 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner, on the design before this change set | no negative slack at WC and BC | `make synth` |
@@ -114,13 +116,14 @@ port loads of the current constraints), and from layouts of an earlier design. E
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
 | Layout of a 1G egress selection | 13,603 cells in 1,867.1 µm², every net routed, no DRC violation, setup +269.3 ps (WC) and +559.1 ps (BC), hold +33.6 ps (WC) and +24.8 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control and the 1G egress selection | every control output known | `make netlist-check` |
-| Line and branch coverage of the RTL | 97.2% of lines, 98.1% of branches, 41 of 42 cover points | 90%, every cover point | `make coverage` |
-| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 23 passed, 0 failed in 728 s, of which the guard band proof took 726 s | | `make formal` |
-| CI run from a clean clone, eight cores | 58 minutes 47 seconds. The top-level build took 2,195 s and the top-level tests 1,328 s after it, with the unit benches (1,833 s), formal (728 s) and the mutants (2,423 s) beside them | under 30 minutes | `.ci/run` |
+| Line and branch coverage of the RTL | 98.3% of lines, 98.5% of branches, 41 of 42 cover points | 90%, every cover point | `make coverage` |
+| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 23 passed, 0 failed in 2,409 s, of which the guard band proof took 2,408 s | | `make formal` |
+| CI run from a clean clone, eight cores | 64 minutes 12 seconds. The top-level build took 558 s and the top-level tests 3,290 s after it, with the unit benches (2,643 s), formal (2,409 s) and the mutants (3,393 s) beside them | under 30 minutes | `.ci/run` |
 
 `gate_random` and `mix_random_1` print worst openings of 1,461.6 ns and 340.3 ns, from
-openings at which a frame of another class was still on the wire. They check hold and LPI edges
-but no opening edge, and their openings are not counted above.
+openings at which a frame of another class was still on the wire. `commit_lead_past` and
+`step_second_silent` print 633.6 ns and 1,633.3 ns, which were not analysed. These four tests
+check hold and LPI edges but no opening edge, and their openings are not counted above.
 
 ## Known issues
 
@@ -154,62 +157,40 @@ Failing checks:
   the realignment after a step, but the gate close checker reports 11 cycles in which class 1
   of a port is closed with no time left while the schedule model has it open. Not analysed
   further.
-- Test `top/swap_hold_entry`: a set-and-hold entry 0 of an armed list raises hold at the base
-  time, about 2 µs after the model's edge, instead of one hold advance before it.
-- Test `gate/swap_future`: the gate scheduler raises hold for a set-and-hold entry 0 of a
-  port's first list at the base time, where the schedule model raises it one hold advance
-  before, so `hold` and `Uh` differ over that advance. Every other check of the test passes.
-- Test `gate/step`: the same first-list hold, over an advance of 800 ns.
+- Test `top/swap_hold_entry`: hold now rises one hold advance before the base time of a
+  set-and-hold entry 0, but an express frame of port 6 starts 71.6 ns after its opening, beyond
+  the limit of 2 Tp. Not analysed further.
 - Test `top/swap_near_entry_xg`: the engine does not hold the new entry 0 while a swap is armed,
   so at 10G an opening of the new list that falls due before the old list's next entry comes
   late.
-- Test `top/step_in_commit`: after a time step during the commit pass of port 7, no port
-  ends its realignment (CTRL bit 3 stays set to the end of the test, about 13,000 core cycles
-  later) and the commit of port 7 does not end. The gate bench, with seven running ports and
-  one committing port stepped in the same way, realigns every port within the bound, so the
-  cause lies in what that bench leaves out. Not analysed further.
 - Test `top/idle`: with the eight ports' lists on base times 1,253 ns apart, the gate scheduler
   slice is enabled in 24.267% of idle core cycles on seed 1, against a target below 5%.
-- Test `top/apb_first_cycle`: an access whose access phase falls in the first core cycle after
-  reset waits one cycle and then reads 0 without PSLVERR, for mapped and unmapped addresses alike.
-- Test `top/rx_reset_after_first_beat`: a frame cut by a receive reset asserted before the edge
-  of its second beat (1G), or up to 6.25 ns after the edge of its first beat (10G), is never
-  counted in TRUNCATED.
-- Test `top/ets_full_order`: on seed 3 TX_PREEMPT of port 3 reads 11 after 12 good frames, and
-  the power checker's `a_event_clocked` fires (an event with the register file asleep). Seeds 1
-  and 2 pass, and no seed showed the records out of order or `a_push_held_when_full`.
-- Test `top/disable_paused_frame`: `port_clk_en` falls 46 core cycles after the disabling write
-  while the paused preemptable frame is still open, and `a_clk_en_after_frames` fires.
-- Test `top/clock_stop_restart`: after a disabled port's clocks are stopped and restarted, its time
-  followers receive a snapshot 12 to 123 core cycles after the previous one, and
-  `a_snapshot_spacing` fires in 5 of 8 rounds.
-- Test `top/rx_reset_between_edges`: after a receive reset pulse that lies between two core edges,
-  `a_not_released_late` fires in two reset synchronizers of the port's receive bridge.
-- Test `top/disable_at_start`: on seed 3 `a_start_enabled` fires at the fourth of the 20 disables.
-  On every seed the model also reports a few frames as unexpected, because it takes a frame's
-  mask when the frame leaves the receive client, and a frame that leaves just before an enabling
-  write is committed to the port after it.
-- Test `top/step_second_open`: port 0 offers frames while its PHY sleeps after the step into
-  an open entry that began in the previous second. Not analysed further.
-- Test `top/step_second_swap`: the gate close checker finds port 0 with classes 1 to 4 closed
-  and no time left 5,151 ns after the step, where the schedule model has them open. Not
-  analysed further.
-- Test `top/hold_entry_first`: hold for a set-and-hold entry 0 rises at the base time instead
-  of one hold advance before it, for a first list and for a swap.
-- Test `top/commit_carried_run`: a commit during a silent run that continued across the
-  previous swap drops `lpi_req` at the commit write instead of at the run's wake.
-- Test `top/step_early_commit`: the swap now comes at the realignment after the commit, but
-  STATUS shows entry 2 where the model has entry 0, and class 7 of port 3 stays closed with no
-  time left. Not analysed further.
-- Test `top/commit_read_write`: `lpi_req` at the end of each one-entry silent list's run differs
-  from the model for a few nanoseconds on every port, and the frame for port 7's list, committed
-  while the time stepped, is never sent. The list RAM checker does not fire.
-- Test `top/stop_in_realign`: the gate checker sees a port realigning with every gate open when
-  its list is stopped during the realignment.
-- Test `top/preempt_lpi_run`: an express frame preempts a preemptable frame started whole before
-  a silent run, and the paused rest of it keeps `lpi_req` low through the run.
-- Test `top/long_cycle_entry`: port 2 offers frames while its PHY sleeps. Not analysed
-  further.
+- Test `top/rx_reset_between_edges`: `a_not_released_late` no longer fires, but after a reset
+  pulse 2 beats into a frame TRUNCATED of ports 0 and 3 reads 0 where the model has 1 when the
+  test reads it, and 6 where the model has 5 at the end. Not analysed further.
+- Test `top/disable_at_start`: `a_start_enabled` no longer fires, but the model reports frames
+  of port 1 as unexpected, because it takes a frame's mask when the frame leaves the receive
+  client, and a frame that leaves just before an enabling write is committed to the port after
+  it. This is a fault of the bench.
+- Test `top/step_second_open`: the test ends with no frame checked against the schedule, so
+  its frames never meet the schedule model after the bench change that wakes the PHY model at
+  once. Before that change, on the design with the seconds carry mended, port 0 offered frames
+  while its PHY slept. Not analysed further.
+- Test `top/step_second_swap`: the test ends with no frame checked against the schedule, as
+  `step_second_open`. Before the last bench change the gate close checker found port 0 with
+  classes 1 to 4 closed and no time left 5,151 ns after the step, where the schedule model had
+  them open. Not analysed further.
+- Test `top/step_early_commit`: the test ends with no frame checked against the schedule, as
+  `step_second_open`. Before the last bench change the swap came at the realignment after the
+  commit, but STATUS showed entry 2 where the model had entry 0, and class 7 of port 3 stayed
+  closed with no time left. Not analysed further.
+- Test `top/commit_read_write`: the list RAM checker does not fire, but `lpi_req` at the end of
+  each one-entry silent list's run differs from the model for a few nanoseconds on every port
+  (`lpi 1` where the model has 0), and the frame for port 7's list, committed while the time
+  stepped, is never sent. Not analysed further.
+- Test `top/long_cycle_entry`: the test ends with no frame checked against the schedule, as
+  `step_second_open`. Before the last bench change port 2 offered frames while its PHY slept.
+  Not analysed further.
 - Coverage is below its target for cover points while `c_write_after_search` (a stream table
   write in the cycle after a search's second read) is not hit. By reading of the issue schedule
   (a search takes the RAM in its second and third cycles, a write in its second and fourth) no
@@ -235,8 +216,7 @@ Failing checks:
 Missed or unmeasured targets:
 
 - The idle clock enable budget (under 5% for every slice) is missed by the gate scheduler
-  slice, which is enabled in 24.267% of core cycles in top/idle (`make test-one BENCH=top
-  TEST=idle`), where each port runs two 10 µs entries on its own base. Each entry edge costs
+  slice, which is enabled in 24.267% of core cycles in top/idle (`make test`), where each port runs two 10 µs entries on its own base. Each entry edge costs
   two wakes of about 90 cycles. One is for the early opening window about 420 ns before the
   edge, and it is taken even when the next entry opens no gate. The other covers the view
   switch and the edge itself. A wake is made of the 32 ns wake lead, one or two scan rounds of
@@ -307,14 +287,24 @@ Checks not run or not in CI:
 - `make netlist-test` has not run a test to the end. With power control's synthesized netlist
   (`NETLIST_UNIT=power_ctrl NETLIST_TOP=pgt_power_ctrl NETLIST_TEST=smoke`) Verilator accepts
   the netlist and the cell models, and the build was stopped while compiling C++.
-- The `.ci/run` of this design, from a clone with an empty HOME on eight cores shared with
-  nothing but a Yosys equivalence proof, took 58 minutes 47 seconds, far over its 30-minute
-  target, and failed one step: coverage, on `c_write_after_search` before that cover point was
-  listed here. Lint, elab, formal (23 passed, 0 failed), the tests (150 passed, the 10 listed
-  here failed) and the mutants (37 of 39 killed, M36 and M43 listed) passed. The top-level
-  bench took 36.6 minutes to build, because the test code of the new top-level tests lands in a
-  few generated C++ files that gcc compiles for about 30 minutes each at `-O2`. It was not run
-  again after the coverage listing.
+- The `.ci/run` of this design was run from a clone with an empty HOME on eight cores shared
+  with nothing else, before the last three changes of this change set: the base times of
+  `gate_quick` and `first_event_after_reset`, the realignment search over a full list, and this
+  README. It took 64 minutes 12 seconds, far over its 30-minute target, mostly because the
+  mutants (56 minutes) and the guard band proof (40 minutes) ran beside the top-level tests on
+  a machine loaded to about 30. Lint, elab, formal (23 passed, 0 failed) and coverage passed.
+  Two steps failed. The test tally found 171 passed and 18 failed, two of them not listed:
+  `gate_quick` and `first_event_after_reset` placed their base times within the commit lead,
+  which the scheduler now applies. The mutants killed 33 of 39 rows, M36 and M43 survived as
+  listed, and M20, M22, M52 and M53 were not run because their control, `gate_quick`, failed.
+  After the two tests were mended and the search widened, `make lint`, `make elab`, the gate
+  unit bench (23 passed) and 18 top-level tests were run on the new build: `gate_quick`,
+  `first_event_after_reset`, `step_in_commit`, `ets_step`, `commit_lead_past`,
+  `swap_all_ports`, `step_edge`, `step_second_silent`, `step_back_lpi`, `mix_random_2`,
+  `dr23_all_silent` and `gate_random` passed, and the listed `base_time_lead`,
+  `step_second_open`, `step_second_swap`, `long_cycle_entry`, `step_early_commit` and
+  `commit_read_write` failed as listed. `dv/mutants/run.sh M20 M22 M52 M53` killed all four
+  rows against the mended `gate_quick`. `.ci/run` was not repeated in full.
 - `make formal` proves the FIFO, the round-robin arbiter, the commit order, the
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
   the cell allocator (64 cells), the free walker (frames of up to 4 cells from 4), the read

@@ -191,6 +191,16 @@ proc period {name} {
   return [get_property [get_clocks $name] period]
 }
 
+# Give the clocks that a register of a domain may be clocked by. A unit laid
+# out alone reads a crossing with flops on its slice clock as well as on clk.
+proc domain_clocks {name} {
+  global core_clocks
+  if {$name in {clk slice_clk}} {
+    return $core_clocks
+  }
+  return [get_clocks $name]
+}
+
 # Name the instance that holds a register. A kept module adds a '/' to the
 # path and a flattened one a '.', so either may come before the register.
 proc owner {cell register} {
@@ -248,8 +258,8 @@ foreach cell [get_cells -quiet {*storage*}] {
 }
 dict for {fifo cells} $fifo_cells {
   set clock [child_clock $fifo u_wr_pointer_sync]
-  set_max_delay [period $clock] -ignore_clock_latency -from $cells -to [get_clocks $clock]
-  set_false_path -hold -from $cells -to [get_clocks $clock]
+  set_max_delay [period $clock] -ignore_clock_latency -from $cells -to [domain_clocks $clock]
+  set_false_path -hold -from $cells -to [domain_clocks $clock]
 }
 
 # Bound the held word of each handshake synchronizer to one destination period.
@@ -260,8 +270,8 @@ foreach cell [get_cells -quiet {*src_hold_q*}] {
 }
 dict for {sync cells} $hold_cells {
   set clock [child_clock $sync u_request_sync]
-  set_max_delay [period $clock] -ignore_clock_latency -from $cells -to [get_clocks $clock]
-  set_false_path -hold -from $cells -to [get_clocks $clock]
+  set_max_delay [period $clock] -ignore_clock_latency -from $cells -to [domain_clocks $clock]
+  set_false_path -hold -from $cells -to [domain_clocks $clock]
 }
 
 # Cut the reset inputs of the reset synchronizers, which take a reset of any

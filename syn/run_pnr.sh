@@ -16,11 +16,12 @@ export TMPDIR=/tmp
 # they are laid out by their sub-modules. FRER takes a lower utilization and a
 # wider macro halo, because at 40% and a 2 um halo its 14 macros left 4,523
 # routing violations after three hours of detailed routing. The commit takes
-# 25%, because its 1,856 port bits need a die perimeter of 178 um.
+# 25%, because its 1,856 port bits need a die perimeter of 178 um, and the
+# register file 35% for its 4,911 port bits.
 units_table="
 frer           pgt_frer           25  MACRO_PLACE_HALO=5,5
 lookup         pgt_lookup         40
-regfile        pgt_regfile        40
+regfile        pgt_regfile        35
 power_ctrl     pgt_power_ctrl     40
 egress_xg      pgt_egress_select  40  XG 1
 egress_ge      pgt_egress_select  40  XG 0

@@ -195,7 +195,7 @@ switched_run() {
     RUN_ARGS="$(bench_arguments "$bench" "$id") +PGT_MUTANT_${id}_ON" JOBS=1 \
       dv/scripts/run_tests.sh run "$id" "$binary" "$seed" "$name")
   case $verdict in
-    *PASS) outcome=survived ;;
+    *" PASS in "*) outcome=survived ;;
     *"FAIL (exit 124"*) outcome=timeout ;;
     *"FAIL (exit"*) outcome=killed ;;
     *) outcome="build error" ;;
@@ -208,7 +208,7 @@ switched_run() {
     sleep 2
     waited=$((waited + 2))
   done
-  if ! grep -q ' PASS$' "$control" 2>/dev/null; then
+  if ! grep -q ' PASS in [0-9]* s$' "$control" 2>/dev/null; then
     outcome="control failed"
   fi
   finish "$id" "$outcome"

@@ -3,6 +3,9 @@
 #
 #   run_tests.sh run BENCH BINARY SEED TEST...   run tests, append to build/results.txt
 #   run_tests.sh summary                         print the tally, fail on a new failure
+#
+# A verdict line ends with the test's wall-clock time ("PASS in 12 s"), and build/results.txt
+# holds one line of verdict, bench/test and seconds for each test.
 set -uo pipefail
 
 results=build/results.txt
@@ -12,9 +15,9 @@ shift
 # Run one test and print its verdict line
 run_one() {
   local bench=$1 binary=$2 seed=$3 test=$4
-  local log="build/$bench/$test.log" status line
+  local log="build/$bench/$test.log" status line start=$SECONDS
   if [ ! -x "$binary" ]; then
-    printf 'test %-8s %-28s FAIL (no binary)\n' "$bench" "$test"
+    printf 'test %-8s %-28s FAIL (no binary) in 0 s\n' "$bench" "$test"
     return
   fi
   # shellcheck disable=SC2086
@@ -27,7 +30,7 @@ run_one() {
   else
     line="FAIL (exit $status, see $log)"
   fi
-  printf 'test %-8s %-28s %s\n' "$bench" "$test" "$line"
+  printf 'test %-8s %-28s %s in %d s\n' "$bench" "$test" "$line" $((SECONDS - start))
 }
 
 # Run the tests of one bench, several at a time, and record the verdicts
@@ -41,7 +44,8 @@ if [ "$mode" = run ]; then
     while read -r line; do
       echo "$line"
       read -r _ b t verdict _ <<<"$line"
-      echo "$verdict $b/$t" >>"$results"
+      seconds=$(awk '{ print $(NF - 1) }' <<<"$line")
+      echo "$verdict $b/$t $seconds" >>"$results"
     done
   exit 0
 fi
@@ -54,7 +58,7 @@ if [ "$mode" = summary ]; then
   fi
   known=$(grep -oE '^- Test `[^`]+`' README.md | sed -E 's/^- Test `([^`]+)`/\1/' || true)
   passed=0 failed=0 known_failed=0 new_failed=0
-  while read -r verdict name; do
+  while read -r verdict name _; do
     if [ "$verdict" = PASS ]; then
       passed=$((passed + 1))
       if grep -qxF "$name" <<<"$known"; then
@@ -70,6 +74,10 @@ if [ "$mode" = summary ]; then
       fi
     fi
   done <"$results"
+
+  # Show the longest tests, which set the length of a run
+  echo "longest tests, wall-clock seconds:"
+  sort -k3,3nr "$results" | head -10 | awk '{ printf "  %6d s  %-36s %s\n", $3, $2, $1 }'
   echo "$passed passed, $failed failed ($known_failed listed as known issues)"
   [ "$new_failed" -eq 0 ]
   exit $?

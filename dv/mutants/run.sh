@@ -227,7 +227,7 @@ shared_job() {
 # Build one copy of a bench that carries every switched row of it, then run the catching tests
 # with every switch low as the control and each row with its own switch high, side by side
 shared() {
-  local bench=$1 ids id file line old text current copy log tests binary target declared name
+  local bench=$1 ids id file line old text reader current copy log tests binary target declared name
   shift
   ids=()
   copy=$out/shared-$bench
@@ -242,13 +242,17 @@ shared() {
   fi
   copy_tree "$copy"
 
-  # Put each row's switched line in place
+  # Put each row's switched line in place, or in place of the line that its third column names
   for id in "$@"; do
     file=$(field "$id" file)
     line=$(field "$id" line)
     old=$(field "$id" old)
     text=$(awk -F'\t' -v id="$id" '$1 == id { print $2; exit }' "$switched")
+    reader=$(awk -F'\t' -v id="$id" '$1 == id { print $3; exit }' "$switched")
     current=$(locate "$copy/$file" "$line" "$old")
+    if [ -n "$current" ] && [ -n "$reader" ]; then
+      current=$(locate "$copy/$file" "$current" "$reader")
+    fi
     if [ -z "$current" ]; then
       finish "$id" "line gone"
       continue

@@ -40,7 +40,16 @@ if [ "$mode" = run ]; then
   mkdir -p "build/$bench"
   export -f run_one
   export RUN_ARGS
-  printf '%s\n' "$@" | xargs -P "${JOBS:-4}" -I{} bash -c 'run_one "$@"' _ "$bench" "$binary" "$seed" {} |
+
+  # Start the longest tests first, by their seconds in dv/scripts/test_seconds.txt. A test with
+  # no time there starts ahead of them, because it may be long.
+  times=${TEST_SECONDS:-dv/scripts/test_seconds.txt}
+  [ -f "$times" ] || times=/dev/null
+  printf '%s\n' "$@" |
+    awk -v bench="$bench" 'FILENAME != "-" { seconds[$1] = $2; next }
+      { name = bench "/" $0; print ((name in seconds) ? seconds[name] : 1e9), FNR, $0 }' "$times" - |
+    sort -k1,1gr -k2,2n | cut -d' ' -f3 |
+    xargs -P "${JOBS:-4}" -I{} bash -c 'run_one "$@"' _ "$bench" "$binary" "$seed" {} |
     while read -r line; do
       echo "$line"
       read -r _ b t verdict _ <<<"$line"

@@ -264,7 +264,12 @@ formal:
 	    { echo "formal: $$size not applied to pgt_defs.vh"; exit 1; }; \
 	done
 	@rm -rf $(foreach proof,$(FORMAL_PROOFS),build/formal/$(proof)_*)
-	@echo "formal: $(words $(FORMAL_PROOFS)) proofs, $(JOBS) at a time, beside the simulations"
+	@for proof in $(FORMAL_PROOFS); do \
+	  awk -v proof=$$proof '/^\[/ { listed = ($$0 == "[tasks]"); next } listed && NF { print proof, $$1; found = 1 } \
+	    END { if (!found) print proof, "none" }' \
+	    dv/formal/pgt_$$proof.sby; \
+	done >build/formal/tasks
+	@echo "formal: $$(wc -l <build/formal/tasks) tasks of $(words $(FORMAL_PROOFS)) proofs, $(JOBS) at a time, beside the simulations"
 	@( verilator -Ibuild/formal/small $(SIM_FLAGS) $(FORMAL_SIM_SOURCES) --top-module pgt_formal_tb \
 	     -Mdir build/formal/sim -o Vformal >build/formal/sim/build.log 2>&1 && \
 	   build/formal/sim/Vformal +verilator+seed+$(SEED) +verilator+rand+reset+2 \
@@ -275,24 +280,19 @@ formal:
 	   build/formal/sim_full/Vformal_full +verilator+seed+$(SEED) +verilator+rand+reset+2 \
 	     +verilator+coverage+file+build/formal/sim_full/coverage.dat >build/formal/sim_full/run.log 2>&1; \
 	   echo $$? >build/formal/sim_full/status ) & \
-	printf '%s\n' $(FORMAL_PROOFS) | xargs -P $(JOBS) -I{} sh -c ' \
-	  sby -f --prefix build/formal/{} dv/formal/pgt_{}.sby >build/formal/{}.log 2>&1; \
-	  for status in build/formal/{}_*/status; do \
-	    task=$$(basename $$(dirname $$status)); \
-	    took=$$(grep -o "Elapsed clock time.*([0-9]*)" build/formal/$$task/logfile.txt | grep -o "[0-9]*)$$" | tr -d ")"); \
-	    if grep -q "^PASS" $$status; then echo "formal: $$task passed in $${took:-?} s"; \
-	    else echo "formal: $$task FAILED ($$(head -c 60 $$status))"; fi; \
-	  done'; \
+	xargs -P $(JOBS) -L 1 sh -c ' \
+	  sby -f --prefix build/formal/$$0 dv/formal/pgt_$$0.sby $$1 >build/formal/$$0_$$1.log 2>&1; \
+	  status=build/formal/$$0_$$1/status; \
+	  took=$$(grep -o "Elapsed clock time.*([0-9]*)" build/formal/$$0_$$1/logfile.txt 2>/dev/null | grep -o "[0-9]*)$$" | tr -d ")"); \
+	  if grep -q "^PASS" $$status 2>/dev/null; then echo "formal: $$0_$$1 passed in $${took:-?} s"; \
+	  else echo "formal: $$0_$$1 FAILED ($$(head -c 60 $$status 2>/dev/null || echo "no result, see build/formal/$$0_$$1.log"))"; fi' \
+	  <build/formal/tasks; \
 	wait; \
 	passed=0; failed=0; \
-	for proof in $(FORMAL_PROOFS); do \
-	  ls build/formal/$${proof}_*/status >/dev/null 2>&1 || \
-	    { failed=$$((failed + 1)); echo "formal: $$proof FAILED (no result, see build/formal/$$proof.log)"; }; \
-	  for status in build/formal/$${proof}_*/status; do \
-	    [ -f $$status ] || continue; \
-	    if grep -q '^PASS' $$status; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
-	  done; \
-	done; \
+	while read -r proof task; do \
+	  if grep -q '^PASS' build/formal/$${proof}_$$task/status 2>/dev/null; then passed=$$((passed + 1)); \
+	  else failed=$$((failed + 1)); fi; \
+	done <build/formal/tasks; \
 	echo "formal: concurrent SVA of the same properties in Verilator"; \
 	for sim in sim:formal_sim sim_full:formal_sim_full; do \
 	  dir=build/formal/$${sim%%:*}; name=$${sim##*:}; \

@@ -465,6 +465,43 @@ module pgt_egress_guard_formal (
       cold_kept && limit_stage_kept && room_kept;
 
 `ifdef FORMAL
+  localparam integer GROUP_START = 0;
+  localparam integer GROUP_GUARD = 1;
+  localparam integer GROUP_EXPRESS_TIED = 2;
+  localparam integer GROUP_PREEMPT_TIED = 3;
+  localparam integer GROUP_WHOLE_TIED = 4;
+  localparam integer GROUP_BOUNDED = 5;
+  localparam integer GROUP_ONE_UPDATE = 6;
+  localparam integer GROUP_DECIDED = 7;
+  localparam integer GROUP_PIPELINE = 8;
+
+  wire [8:0] group_kept = {
+    !rst_n || pipeline_kept,
+    !rst_n || decided,
+    !rst_n || one_update,
+    !rst_n || bounded,
+    !rst_n || whole_tied,
+    !rst_n || preempt_tied,
+    !rst_n || express_tied,
+    !rst_n || guard_kept,
+    start_kept
+  };
+
+`ifdef GUARD_GROUP
+  // Check one group in a cycle after one in which every group held. Over all
+  // groups this is the same induction at depth 1 as one check of them all, in
+  // smaller solver calls that can run side by side.
+  reg held = 1'b1;
+
+  always @(posedge clk) begin
+    held <= &group_kept;
+  end
+
+  always @(*) begin
+    assume (held);
+    assert (group_kept[`GUARD_GROUP]);
+  end
+`else
   always @(*) begin
     assert (start_kept);
     if (rst_n) begin
@@ -478,6 +515,7 @@ module pgt_egress_guard_formal (
       assert (pipeline_kept);
     end
   end
+`endif
 
   always @(posedge clk) begin
     cover (rst_n && offer_new && !express && relaxed);

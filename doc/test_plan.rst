@@ -1287,8 +1287,10 @@ so that each claim follows from the one before in one cycle. Further claims
 keep the head lengths to the harness's four values, the configuration
 registers equal to the configuration, an offer on a head unchanged since its
 decision, and the first cycle after reset at the reset values. With these,
-k-induction at depth 1 proves every assertion, in about 24 minutes with bitwuzla on a loaded
-machine (yices had not ended after 40 minutes). Before the selector was
+k-induction at depth 1 proves every assertion. Each of nine prove tasks checks one group of
+the assertions in a cycle after one in which every group held, which over all groups is the
+same induction. With bitwuzla on one core the tasks take 380 s in all and the longest 210 s,
+where one task over all groups took 700 s (yices had not ended after 15 minutes). Before the selector was
 corrected, k-induction at depth 12 failed on the tie of ``Pp`` where the side
 add of an express start without preemption landed on a cycle with hold high.
 

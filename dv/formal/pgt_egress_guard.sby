@@ -14,8 +14,8 @@ cover
 # The ties and stage claims of the harness make every assertion inductive in
 # one step, so k-induction at depth 1 proves it. Each prove task checks one
 # group of assertions after a cycle in which all groups held. One task over
-# all groups took 700 s on one core, and the nine tasks take 370 s in all, of
-# which the guard group takes 200 s.
+# all groups took 700 s on one core, and the nine tasks take 380 s in all, of
+# which the guard group takes 210 s.
 prove: mode prove
 prove: depth 1
 cover: mode cover

@@ -40,7 +40,7 @@ while [ $# -gt 0 ]; do
   shift
 done
 [ -f "$table" ] || { echo "run: no table at $table" >&2; exit 2; }
-mkdir -p "$out"
+mkdir -p "$out/slots"
 export root table switched out limit watchdog optimize jobs seed update
 
 # Print an outcome, keep it for the summary and, with --update, write it to the status column
@@ -100,13 +100,50 @@ name_of() {
 # Build top-level copies one at a time and compile each generated file on its own. Each such
 # build takes 2 to 3 GiB, and make check runs them beside its own top-level build.
 build_lock() {
-  local bench=$1
+  local bench=$1 lock status
   shift
   if [ "$bench" = top ]; then
-    flock "$out/top-build.lock" "$@"
-  else
+    exec {lock}>"$out/top-build.lock"
+    flock "$lock"
     "$@"
+    status=$?
+    exec {lock}>&-
+    return "$status"
   fi
+  "$@"
+}
+
+# Run a command while holding some of the run's job slots, so that the builds and tests of
+# every bench together keep to --jobs processes
+hold() {
+  local count=$1 index slot status
+  local -a held
+  shift
+  [ "$count" -gt "$jobs" ] && count=$jobs
+  while :; do
+    held=()
+    for ((index = 0; index < jobs; index++)); do
+      exec {slot}>>"$out/slots/$index"
+      if flock -n "$slot"; then
+        held+=("$slot")
+        [ ${#held[@]} -eq "$count" ] && break
+      else
+        exec {slot}>&-
+      fi
+    done
+    [ ${#held[@]} -eq "$count" ] && break
+    for slot in "${held[@]}"; do exec {slot}>&-; done
+    sleep 1
+  done
+  "$@"
+  status=$?
+  for slot in "${held[@]}"; do exec {slot}>&-; done
+  return "$status"
+}
+
+# Give the processes of one build, several for the top level, whose C++ takes longest
+build_jobs() {
+  if [ "$1" = top ]; then echo $((jobs < 4 ? jobs : 4)); else echo $((jobs < 2 ? jobs : 2)); fi
 }
 
 # Run one row in a copy of its own
@@ -148,8 +185,9 @@ single() {
   fi
 
   # A top-level test gets the short watchdog and the unoptimized build
-  build_lock "$bench" timeout -k 60 "$limit" make -C "$copy" test-one BENCH="$bench" TEST="$name" \
-    COVERAGE= JOBS="$jobs" WATCHDOG="$watchdog" TOP_OPT="$optimize" TOP_GROUPS=0 </dev/null >"$log" 2>&1
+  build_lock "$bench" hold "$(build_jobs "$bench")" timeout -k 60 "$limit" make -C "$copy" test-one \
+    BENCH="$bench" TEST="$name" COVERAGE= JOBS="$(build_jobs "$bench")" WATCHDOG="$watchdog" \
+    TOP_OPT="$optimize" TOP_GROUPS=0 </dev/null >"$log" 2>&1
   result=$?
   failed=$(grep -E 'FAIL \(exit [0-9]+' "$log" | grep -cv 'FAIL (exit 124')
   if [ $result -eq 0 ]; then
@@ -180,7 +218,7 @@ control_run() {
   local bench=$1 binary=$2 name=$3 verdict
   verdict=$(cd "$out/shared-$bench" &&
     RUN_ARGS=$(bench_arguments "$bench" "$bench") JOBS=1 \
-      dv/scripts/run_tests.sh run "$bench" "$binary" "$seed" "$name")
+      hold 1 dv/scripts/run_tests.sh run "$bench" "$binary" "$seed" "$name")
   echo "run: control ${verdict:-test $bench $name gave no verdict}"
   echo "$verdict" >"$out/shared-$bench/control/$name.new"
   mv "$out/shared-$bench/control/$name.new" "$out/shared-$bench/control/$name"
@@ -193,7 +231,7 @@ switched_run() {
   name=$(name_of "$test")
   verdict=$(cd "$out/shared-$bench" &&
     RUN_ARGS="$(bench_arguments "$bench" "$id") +PGT_MUTANT_${id}_ON" JOBS=1 \
-      dv/scripts/run_tests.sh run "$id" "$binary" "$seed" "$name")
+      hold 1 dv/scripts/run_tests.sh run "$id" "$binary" "$seed" "$name")
   case $verdict in
     *" PASS in "*) outcome=survived ;;
     *"FAIL (exit 124"*) outcome=timeout ;;
@@ -281,8 +319,8 @@ shared() {
 
   # Build the bench once
   target=$(make -s --no-print-directory -C "$copy" BENCH="$bench" --eval 'binary-path: ; @echo $(BENCH_BINARY_$(BENCH))' binary-path)
-  timeout -k 60 "$limit" make -s -C "$copy" "$target" COVERAGE= JOBS="$jobs" \
-    TOP_OPT="$optimize" TOP_GROUPS=0 </dev/null >"$log" 2>&1 8>&-
+  hold "$(build_jobs "$bench")" timeout -k 60 "$limit" make -s -C "$copy" "$target" COVERAGE= \
+    JOBS="$(build_jobs "$bench")" TOP_OPT="$optimize" TOP_GROUPS=0 </dev/null >"$log" 2>&1 8>&-
   if [ "$bench" = top ]; then
     flock -u 8
     exec 8>&-
@@ -304,7 +342,8 @@ shared() {
   } | xargs -P "$jobs" -I{} bash -c 'shared_job $1 "$2" "$3"' _ {} "$bench" "$binary"
 }
 
-export -f finish field locate copy_tree replace_line bench_of name_of build_lock single bench_arguments \
+export -f finish field locate copy_tree replace_line bench_of name_of build_lock hold build_jobs single \
+  bench_arguments \
   control_run switched_run shared_job shared
 export lint_only
 

@@ -191,13 +191,13 @@ test:
 	@$(MAKE) -s test-bench BENCH=top || true
 	@dv/scripts/run_tests.sh summary
 
-# Leaf cell and unit benches, adding to the results of the run. The benches build side by side,
-# longest first, and a bench that fails to build fails its tests.
+# Leaf cell and unit benches, adding to the results of the run. The benches build JOBS at a time
+# with one compile job each, longest first, and a bench that fails to build fails its tests.
 UNIT_BINARIES = $(BENCH_BINARY_frer) $(BENCH_BINARY_buffer) $(BENCH_BINARY_gate) $(BENCH_BINARY_lookup) \
   $(foreach tb,$(LIB_BENCHES),build/lib/$(tb)/V$(tb))
 test-units:
 	@mkdir -p build
-	@$(MAKE) -s -k -j $(words $(UNIT_BINARIES)) $(UNIT_BINARIES) || true
+	@$(MAKE) -s -k -j $(JOBS) $(UNIT_BINARIES) JOBS=1 || true
 	@for tb in $(LIB_BENCHES); do \
 	  $(MAKE) -s build/lib/$$tb/V$$tb || true; \
 	  $(RUN) lib build/lib/$$tb/V$$tb $(SEED) $$tb; \

@@ -175,13 +175,11 @@ BENCH_TESTS_lookup := $(LOOKUP_TESTS)
 BENCH_TESTS_buffer := $(BUFFER_TESTS)
 BENCH_TESTS_frer := $(FRER_TESTS)
 BENCH_BINARY_gate := build/gate/obj/V$(GATE_TOP)
-# Start the longest tests first, so that none runs alone at the end
+# run_tests.sh starts the longest tests first by their times in dv/scripts/test_seconds.txt, so
+# that none runs alone at the end. The gate bench's longest tests, not timed there, come first here.
 GATE_FIRST := annotate random swap_future
 BENCH_TESTS_gate := $(filter $(GATE_FIRST),$(GATE_TESTS)) $(filter-out $(GATE_FIRST),$(GATE_TESTS))
-TOP_FIRST := tx_count_at_reset hold_before_silence express_latency_% idle step_at_offer descriptors \
-  guard_silence lpi_coverage disabled_ports_sleep
-BENCH_TESTS_top := $(foreach first,$(TOP_FIRST),$(filter $(first),$(TOP_TESTS))) \
-  $(filter-out $(TOP_FIRST),$(TOP_TESTS))
+BENCH_TESTS_top := $(TOP_TESTS)
 WATCHDOG ?= 4000000
 BENCH_ARGS_top = +verilator+error+limit+100000 +WATCHDOG=$(WATCHDOG)
 

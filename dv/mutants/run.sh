@@ -288,14 +288,15 @@ shared() {
     text=$(awk -F'\t' -v id="$id" '$1 == id { print $2; exit }' "$switched")
     reader=$(awk -F'\t' -v id="$id" '$1 == id { print $3; exit }' "$switched")
     current=$(locate "$copy/$file" "$line" "$old")
+    [ -n "$current" ] && [ "$current" != "$line" ] && echo "run: $id line moved from $line to $current"
     if [ -n "$current" ] && [ -n "$reader" ]; then
       current=$(locate "$copy/$file" "$current" "$reader")
+      [ -n "$current" ] && echo "run: $id switched at line $current, which reads line $line"
     fi
     if [ -z "$current" ]; then
       finish "$id" "line gone"
       continue
     fi
-    [ "$current" != "$line" ] && echo "run: $id line moved from $line to $current"
     replace_line "$copy/$file" "$current" "$text"
     echo "$file $id" >>"$copy/switches"
     ids+=("$id")

@@ -6,7 +6,9 @@ cd "$(dirname "$0")/../.."
 jobs=${JOBS:-4}
 seed=${SEED:-1}
 logs=build/check
-side_nice=${CHECK_NICE:-10}
+side_nice=${CHECK_NICE:-19}
+side_jobs=$(((jobs + 1) / 2))
+formal_jobs=$(((jobs + 3) / 4))
 begin=$SECONDS
 
 rm -rf "$logs"
@@ -25,24 +27,23 @@ step() {
   return "$status"
 }
 
-# Start the top-level build and everything that does not need it. The mutants build copies of
-# their own and take longest, so they start at once too. The unit benches and the mutants run at
-# a lower priority, so that the top-level build keeps the cores and they take the idle ones. Lint,
-# elab and formal run one process each at the normal priority, because a single slow process
-# starved of cores would end last.
+# Run the top-level build and then its tests on every core at the normal priority, because
+# they are the longest chain. Lint, elab and the formal tasks are short and run beside them.
+# The unit benches and the mutants run at the lowest priority, so that they take only idle
+# cores and never lengthen that chain, and their job counts cap what they hold in memory.
 step top-build make -s build/top/obj/Vpgt_tb_top JOBS="$jobs" &
 top_build=$!
-step mutants nice -n "$side_nice" make -s mutants JOBS="$jobs" &
-mutants=$!
-step unit-tests nice -n "$side_nice" make -s test-units JOBS="$jobs" SEED="$seed" &
-unit_tests=$!
+step formal make -s formal JOBS="$formal_jobs" SEED="$seed" &
+formal=$!
 (
   step lint make -s lint JOBS="$jobs"
   step elab make -s elab
 ) &
 lint_chain=$!
-step formal make -s formal JOBS="$jobs" SEED="$seed" &
-formal=$!
+step mutants nice -n "$side_nice" make -s mutants JOBS="$jobs" &
+mutants=$!
+step unit-tests nice -n "$side_nice" make -s test-units JOBS="$side_jobs" SEED="$seed" &
+unit_tests=$!
 
 # Run the top-level tests, longest first
 wait "$top_build"

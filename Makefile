@@ -176,9 +176,8 @@ BENCH_TESTS_buffer := $(BUFFER_TESTS)
 BENCH_TESTS_frer := $(FRER_TESTS)
 BENCH_BINARY_gate := build/gate/obj/V$(GATE_TOP)
 # run_tests.sh starts the longest tests first by their times in dv/scripts/test_seconds.txt, so
-# that none runs alone at the end. The gate bench's longest tests, not timed there, come first here.
-GATE_FIRST := annotate random swap_future
-BENCH_TESTS_gate := $(filter $(GATE_FIRST),$(GATE_TESTS)) $(filter-out $(GATE_FIRST),$(GATE_TESTS))
+# that none runs alone at the end
+BENCH_TESTS_gate := $(GATE_TESTS)
 BENCH_TESTS_top := $(TOP_TESTS)
 WATCHDOG ?= 4000000
 BENCH_ARGS_top = +verilator+error+limit+100000 +WATCHDOG=$(WATCHDOG)

@@ -264,7 +264,7 @@ formal:
 	@for proof in $(FORMAL_PROOFS); do \
 	  awk -v proof=$$proof '/^\[/ { listed = ($$0 == "[tasks]"); next } listed && NF { print proof, $$1; found = 1 } \
 	    END { if (!found) print proof, "none" }' \
-	    dv/formal/pgt_$$proof.sby; \
+	    dv/formal/pgt_$$proof.sby 2>/dev/null || echo "$$proof none"; \
 	done >build/formal/tasks
 	@echo "formal: $$(wc -l <build/formal/tasks) tasks of $(words $(FORMAL_PROOFS)) proofs, $(JOBS) at a time, beside the simulations"
 	@( verilator -Ibuild/formal/small $(SIM_FLAGS) $(FORMAL_SIM_SOURCES) --top-module pgt_formal_tb \

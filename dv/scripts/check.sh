@@ -6,7 +6,7 @@ cd "$(dirname "$0")/../.."
 jobs=${JOBS:-4}
 seed=${SEED:-1}
 logs=build/check
-side_nice=${CHECK_NICE:-19}
+side_nice=${CHECK_NICE:-10}
 side_jobs=$(((jobs + 1) / 2))
 formal_jobs=$(((jobs + 3) / 4))
 begin=$SECONDS
@@ -29,8 +29,9 @@ step() {
 
 # Run the top-level build and then its tests on every core at the normal priority, because
 # they are the longest chain. Lint, elab and the formal tasks are short and run beside them.
-# The unit benches and the mutants run at the lowest priority, so that they take only idle
-# cores and never lengthen that chain, and their job counts cap what they hold in memory.
+# The unit benches and the mutants run at a lower priority, so that they take mostly idle
+# cores, and their job counts cap what they hold in memory. Their share is not cut further,
+# because a test starved for the 30-minute limit of run_tests.sh fails.
 step top-build make -s build/top/obj/Vpgt_tb_top JOBS="$jobs" &
 top_build=$!
 step formal make -s formal JOBS="$formal_jobs" SEED="$seed" &

@@ -45,17 +45,22 @@ switched = next(l.rstrip("\n").split("\t") for l in open("dv/mutants/switched.ts
 product = open(path).read().split("\n")
 
 
-def only(text):
+# Find a line by its text as run.sh does, the occurrence nearest the drawn line, never a tie
+def locate(text, drawn):
     found = [n for n, line in enumerate(product) if line.replace("\t", " ") == text]
-    if len(found) != 1:
+    if not found:
+        sys.exit(1)
+    found.sort(key=lambda n: abs(n + 1 - drawn))
+    if len(found) > 1 and abs(found[0] + 1 - drawn) == abs(found[1] + 1 - drawn):
         sys.exit(1)
     return found[0]
 
 
+own = locate(row[6], int(row[3]))
 mutant = list(product)
-mutant[only(row[6])] = row[7]
+mutant[own] = row[7]
 switch_form = list(product)
-switch_form[only(switched[2]) if len(switched) > 2 and switched[2] else only(row[6])] = switched[1]
+switch_form[locate(switched[2], own + 1) if len(switched) > 2 and switched[2] else own] = switched[1]
 
 
 def write(lines, name, level):

@@ -40,7 +40,7 @@ while [ $# -gt 0 ]; do
   shift
 done
 [ -f "$table" ] || { echo "run: no table at $table" >&2; exit 2; }
-mkdir -p "$out"
+mkdir -p "$out/slots"
 export root table switched out limit watchdog optimize jobs seed update
 
 # Print an outcome, keep it for the summary and, with --update, write it to the status column
@@ -100,13 +100,50 @@ name_of() {
 # Build top-level copies one at a time and compile each generated file on its own. Each such
 # build takes 2 to 3 GiB, and make check runs them beside its own top-level build.
 build_lock() {
-  local bench=$1
+  local bench=$1 lock status
   shift
   if [ "$bench" = top ]; then
-    flock "$out/top-build.lock" "$@"
-  else
+    exec {lock}>"$out/top-build.lock"
+    flock "$lock"
     "$@"
+    status=$?
+    exec {lock}>&-
+    return "$status"
   fi
+  "$@"
+}
+
+# Run a command while holding some of the run's job slots, so that the builds and tests of
+# every bench together keep to --jobs processes
+hold() {
+  local count=$1 index slot status
+  local -a held
+  shift
+  [ "$count" -gt "$jobs" ] && count=$jobs
+  while :; do
+    held=()
+    for ((index = 0; index < jobs; index++)); do
+      exec {slot}>>"$out/slots/$index"
+      if flock -n "$slot"; then
+        held+=("$slot")
+        [ ${#held[@]} -eq "$count" ] && break
+      else
+        exec {slot}>&-
+      fi
+    done
+    [ ${#held[@]} -eq "$count" ] && break
+    for slot in "${held[@]}"; do exec {slot}>&-; done
+    sleep 1
+  done
+  "$@"
+  status=$?
+  for slot in "${held[@]}"; do exec {slot}>&-; done
+  return "$status"
+}
+
+# Give the processes of one build, several for the top level, whose C++ takes longest
+build_jobs() {
+  if [ "$1" = top ]; then echo $((jobs < 4 ? jobs : 4)); else echo $((jobs < 2 ? jobs : 2)); fi
 }
 
 # Run one row in a copy of its own
@@ -148,8 +185,9 @@ single() {
   fi
 
   # A top-level test gets the short watchdog and the unoptimized build
-  build_lock "$bench" timeout -k 60 "$limit" make -C "$copy" test-one BENCH="$bench" TEST="$name" \
-    COVERAGE= JOBS="$jobs" WATCHDOG="$watchdog" TOP_OPT="$optimize" TOP_GROUPS=0 </dev/null >"$log" 2>&1
+  build_lock "$bench" hold "$(build_jobs "$bench")" timeout -k 60 "$limit" make -C "$copy" test-one \
+    BENCH="$bench" TEST="$name" COVERAGE= JOBS="$(build_jobs "$bench")" WATCHDOG="$watchdog" \
+    TOP_OPT="$optimize" TOP_GROUPS=0 </dev/null >"$log" 2>&1
   result=$?
   failed=$(grep -E 'FAIL \(exit [0-9]+' "$log" | grep -cv 'FAIL (exit 124')
   if [ $result -eq 0 ]; then
@@ -180,7 +218,7 @@ control_run() {
   local bench=$1 binary=$2 name=$3 verdict
   verdict=$(cd "$out/shared-$bench" &&
     RUN_ARGS=$(bench_arguments "$bench" "$bench") JOBS=1 \
-      dv/scripts/run_tests.sh run "$bench" "$binary" "$seed" "$name")
+      hold 1 dv/scripts/run_tests.sh run "$bench" "$binary" "$seed" "$name")
   echo "run: control ${verdict:-test $bench $name gave no verdict}"
   echo "$verdict" >"$out/shared-$bench/control/$name.new"
   mv "$out/shared-$bench/control/$name.new" "$out/shared-$bench/control/$name"
@@ -193,9 +231,9 @@ switched_run() {
   name=$(name_of "$test")
   verdict=$(cd "$out/shared-$bench" &&
     RUN_ARGS="$(bench_arguments "$bench" "$id") +PGT_MUTANT_${id}_ON" JOBS=1 \
-      dv/scripts/run_tests.sh run "$id" "$binary" "$seed" "$name")
+      hold 1 dv/scripts/run_tests.sh run "$id" "$binary" "$seed" "$name")
   case $verdict in
-    *PASS) outcome=survived ;;
+    *" PASS in "*) outcome=survived ;;
     *"FAIL (exit 124"*) outcome=timeout ;;
     *"FAIL (exit"*) outcome=killed ;;
     *) outcome="build error" ;;
@@ -208,7 +246,7 @@ switched_run() {
     sleep 2
     waited=$((waited + 2))
   done
-  if ! grep -q ' PASS$' "$control" 2>/dev/null; then
+  if ! grep -q ' PASS in [0-9]* s$' "$control" 2>/dev/null; then
     outcome="control failed"
   fi
   finish "$id" "$outcome"
@@ -227,7 +265,7 @@ shared_job() {
 # Build one copy of a bench that carries every switched row of it, then run the catching tests
 # with every switch low as the control and each row with its own switch high, side by side
 shared() {
-  local bench=$1 ids id file line old text current copy log tests binary target declared name
+  local bench=$1 ids id file line old text reader current copy log tests binary target declared name
   shift
   ids=()
   copy=$out/shared-$bench
@@ -242,18 +280,23 @@ shared() {
   fi
   copy_tree "$copy"
 
-  # Put each row's switched line in place
+  # Put each row's switched line in place, or in place of the line that its third column names
   for id in "$@"; do
     file=$(field "$id" file)
     line=$(field "$id" line)
     old=$(field "$id" old)
     text=$(awk -F'\t' -v id="$id" '$1 == id { print $2; exit }' "$switched")
+    reader=$(awk -F'\t' -v id="$id" '$1 == id { print $3; exit }' "$switched")
     current=$(locate "$copy/$file" "$line" "$old")
+    [ -n "$current" ] && [ "$current" != "$line" ] && echo "run: $id line moved from $line to $current"
+    if [ -n "$current" ] && [ -n "$reader" ]; then
+      current=$(locate "$copy/$file" "$current" "$reader")
+      [ -n "$current" ] && echo "run: $id switched at line $current, which reads line $line"
+    fi
     if [ -z "$current" ]; then
       finish "$id" "line gone"
       continue
     fi
-    [ "$current" != "$line" ] && echo "run: $id line moved from $line to $current"
     replace_line "$copy/$file" "$current" "$text"
     echo "$file $id" >>"$copy/switches"
     ids+=("$id")
@@ -277,8 +320,8 @@ shared() {
 
   # Build the bench once
   target=$(make -s --no-print-directory -C "$copy" BENCH="$bench" --eval 'binary-path: ; @echo $(BENCH_BINARY_$(BENCH))' binary-path)
-  timeout -k 60 "$limit" make -s -C "$copy" "$target" COVERAGE= JOBS="$jobs" \
-    TOP_OPT="$optimize" TOP_GROUPS=0 </dev/null >"$log" 2>&1 8>&-
+  hold "$(build_jobs "$bench")" timeout -k 60 "$limit" make -s -C "$copy" "$target" COVERAGE= \
+    JOBS="$(build_jobs "$bench")" TOP_OPT="$optimize" TOP_GROUPS=0 </dev/null >"$log" 2>&1 8>&-
   if [ "$bench" = top ]; then
     flock -u 8
     exec 8>&-
@@ -300,7 +343,8 @@ shared() {
   } | xargs -P "$jobs" -I{} bash -c 'shared_job $1 "$2" "$3"' _ {} "$bench" "$binary"
 }
 
-export -f finish field locate copy_tree replace_line bench_of name_of build_lock single bench_arguments \
+export -f finish field locate copy_tree replace_line bench_of name_of build_lock hold build_jobs single \
+  bench_arguments \
   control_run switched_run shared_job shared
 export lint_only
 

@@ -54,6 +54,11 @@ GATE_TESTS := annotate silent_hold lpi_runs swap_future swap_past step random di
   commit_fetch disable_realign hold_entry silent_commit time_add step_second base_lead lpi_lead \
   long_cycle step_in_commit
 
+TX_TOP := pgt_tx_bridge_tb
+TX_SOURCES := -f rtl/lib.f rtl/common/pgt_time_follower.v $(wildcard rtl/tx/*.v) $(LIB_CHECKERS) \
+  dv/checkers/pgt_tx_bridge_chk.sv dv/checkers/pgt_time_follower_chk.sv dv/tb/tx/pgt_tx_bridge_tb.sv
+TX_TESTS := record_order
+
 TOP_TOP := pgt_tb_top
 # Optimize the per-cycle code only. The one-time set-up code holds every coverage point in one
 # function, which takes gcc many minutes at -O2 and runs once.
@@ -158,6 +163,13 @@ build/gate/obj/V$(GATE_TOP): $(filter-out -f rtl/lib.f,$(GATE_SOURCES)) $(wildca
 	verilator $(SIM_FLAGS) $(GATE_SOURCES) --top-module $(GATE_TOP) \
 	  -Mdir build/gate/obj -o V$(GATE_TOP) >build/gate/build.log 2>&1 || (tail -20 build/gate/build.log; false)
 
+build/tx/obj/V$(TX_TOP): $(filter-out -f rtl/lib.f,$(TX_SOURCES)) $(wildcard rtl/lib/*.v) \
+  $(wildcard $(INCLUDE)/*.vh)
+	@echo "build: tx bench"
+	@mkdir -p build/tx
+	verilator $(SIM_FLAGS) $(TX_SOURCES) --top-module $(TX_TOP) \
+	  -Mdir build/tx/obj -o V$(TX_TOP) >build/tx/build.log 2>&1 || (tail -20 build/tx/build.log; false)
+
 build/top/obj/V$(TOP_TOP): $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* dv/model/* dv/tests/*.sv*)
 	@echo "build: top bench"
 	@mkdir -p build/top
@@ -175,6 +187,8 @@ BENCH_TESTS_lookup := $(LOOKUP_TESTS)
 BENCH_TESTS_buffer := $(BUFFER_TESTS)
 BENCH_TESTS_frer := $(FRER_TESTS)
 BENCH_BINARY_gate := build/gate/obj/V$(GATE_TOP)
+BENCH_BINARY_tx := build/tx/obj/V$(TX_TOP)
+BENCH_TESTS_tx := $(TX_TESTS)
 # Start the longest tests first, so that none runs alone at the end
 GATE_FIRST := annotate random swap_future
 BENCH_TESTS_gate := $(filter $(GATE_FIRST),$(GATE_TESTS)) $(filter-out $(GATE_FIRST),$(GATE_TESTS))
@@ -194,6 +208,7 @@ test:
 # Leaf cell and unit benches, adding to the results of the run. The benches build side by side,
 # longest first, and a bench that fails to build fails its tests.
 UNIT_BINARIES = $(BENCH_BINARY_frer) $(BENCH_BINARY_buffer) $(BENCH_BINARY_gate) $(BENCH_BINARY_lookup) \
+  $(BENCH_BINARY_tx) \
   $(foreach tb,$(LIB_BENCHES),build/lib/$(tb)/V$(tb))
 test-units:
 	@mkdir -p build
@@ -202,7 +217,7 @@ test-units:
 	  $(MAKE) -s build/lib/$$tb/V$$tb || true; \
 	  $(RUN) lib build/lib/$$tb/V$$tb $(SEED) $$tb; \
 	done
-	@for bench in lookup buffer frer gate; do \
+	@for bench in lookup buffer frer gate tx; do \
 	  $(MAKE) -s test-bench BENCH=$$bench || true; \
 	done
 

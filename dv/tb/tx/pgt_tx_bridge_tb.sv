@@ -1,0 +1,367 @@
+// Transmit bridge testbench
+
+`timescale 1ns / 1fs
+
+module pgt_tx_bridge_tb;
+
+  `include "pgt_defs.vh"
+
+  localparam string NAME = "pgt_tx_bridge_tb";
+  localparam int DATA_WIDTH = PGT_GE_DATA_WIDTH;
+  localparam int KEEP_WIDTH = DATA_WIDTH / 8;
+  localparam int CREDITS = PGT_TXF_CREDITS_GE;
+  localparam real CORE_HALF_PERIOD = 0.8333;
+  localparam real PORT_HALF_PERIOD = 4.0;
+  localparam longint WATCHDOG_CYCLES = 1_000_000;
+
+  // The record FIFO holds four records and each path holds one more
+  localparam int RECORD_DEPTH = 4;
+  localparam int RECORDS_HELD = RECORD_DEPTH + PGT_PATHS;
+
+  localparam int ROUNDS = 16;
+  localparam int FRAMES_MIN = 8;
+  localparam int FRAMES_MAX = 16;
+  localparam int LENGTH_MIN = 64;
+  localparam int LENGTH_MAX = 160;
+  localparam int SETTLE_PORT_CYCLES = 64;
+  localparam int RECORD_QUIET_CYCLES = 200;
+
+  typedef struct {
+    int id;
+    int path;
+    int length;
+    int class_number;
+  } frame_t;
+
+  logic clk;
+  logic rst_n;
+  logic tx_clk;
+  logic tx_rst_n;
+  logic txw_valid;
+  logic txw_path;
+  logic txw_first;
+  logic txw_last;
+  logic [PGT_WORD_WIDTH-1:0] txw_data;
+  wire [PGT_PATHS-1:0] txw_credit;
+  wire txb_abort;
+  logic [PGT_TIME_WIDTH-1:0] ptp_time;
+  wire preempt_active;
+  wire tx_e_valid;
+  wire [DATA_WIDTH-1:0] tx_e_data;
+  wire [KEEP_WIDTH-1:0] tx_e_keep;
+  wire tx_e_last;
+  wire tx_e_error;
+  logic tx_e_ready;
+  wire tx_p_valid;
+  wire [DATA_WIDTH-1:0] tx_p_data;
+  wire [KEEP_WIDTH-1:0] tx_p_keep;
+  wire tx_p_last;
+  wire tx_p_error;
+  logic tx_p_ready;
+  wire tx_hold;
+  wire tx_lpi_req;
+  wire ets_valid;
+  logic ets_ready;
+  wire [PGT_ETS_WIDTH-1:0] ets_data;
+  wire evt_tx_underrun;
+  wire tx_pending;
+  wire clients_idle;
+  wire [PGT_PATHS-1:0] evt_tx_frame;
+
+  string test_name;
+  longint cycles;
+  int next_id;
+  int ready_percent[PGT_PATHS];
+  int send_percent;
+  frame_t to_send[PGT_PATHS][$];
+  frame_t at_client[PGT_PATHS][$];
+  int word_index[PGT_PATHS];
+  int credits[PGT_PATHS];
+  int frames_ended;
+  int stamped[$];
+  frame_t by_id[int];
+  logic [PGT_ETS_WIDTH-1:0] records[$];
+  int client_beats[PGT_PATHS];
+  bit client_open[PGT_PATHS];
+  int records_checked;
+  int records_dropped;
+
+  pgt_tx_bridge #(
+      .PORT      (PGT_XG_PORTS),
+      .DATA_WIDTH(DATA_WIDTH)
+  ) dut (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .slice_clk        (clk),
+      .slice_en         (1'b1),
+      .tx_clk           (tx_clk),
+      .tx_rst_n         (tx_rst_n),
+      .txw_valid        (txw_valid),
+      .txw_path         (txw_path),
+      .txw_first        (txw_first),
+      .txw_last         (txw_last),
+      .txw_data         (txw_data),
+      .txw_timed        (1'b0),
+      .txw_release      ({PGT_RELEASE_FULL_WIDTH{1'b0}}),
+      .txw_credit       (txw_credit),
+      .ctx_busy         (2'b00),
+      .ctx_timed        (2'b00),
+      .txb_abort        (txb_abort),
+      .cfg_port_enable  (1'b1),
+      .cfg_backbone     (1'b0),
+      .gsc_hold         (1'b0),
+      .gsc_lpi          (1'b0),
+      .preempt_active   (preempt_active),
+      .ptp_time         (ptp_time),
+      .ptp_step         (1'b0),
+      .tx_e_valid       (tx_e_valid),
+      .tx_e_data        (tx_e_data),
+      .tx_e_keep        (tx_e_keep),
+      .tx_e_last        (tx_e_last),
+      .tx_e_error       (tx_e_error),
+      .tx_e_ready       (tx_e_ready),
+      .tx_p_valid       (tx_p_valid),
+      .tx_p_data        (tx_p_data),
+      .tx_p_keep        (tx_p_keep),
+      .tx_p_last        (tx_p_last),
+      .tx_p_error       (tx_p_error),
+      .tx_p_ready       (tx_p_ready),
+      .tx_hold          (tx_hold),
+      .tx_lpi_req       (tx_lpi_req),
+      .tx_preempt_active(1'b0),
+      .ets_valid        (ets_valid),
+      .ets_ready        (ets_ready),
+      .ets_data         (ets_data),
+      .evt_tx_underrun  (evt_tx_underrun),
+      .tx_pending       (tx_pending),
+      .clients_idle     (clients_idle),
+      .evt_tx_frame     (evt_tx_frame)
+  );
+
+  // Stop at the first failure with a non-zero exit status
+  task automatic fail(input string reason);
+    $display("FAIL %s: %s, at %0t", test_name, reason, $realtime);
+    $stop;
+  endtask
+
+  // Run the clocks and the time of day
+  initial begin
+    clk = 1'b0;
+    forever #(CORE_HALF_PERIOD) clk = ~clk;
+  end
+
+  initial begin
+    tx_clk = 1'b0;
+    #0.37;
+    forever #(PORT_HALF_PERIOD) tx_clk = ~tx_clk;
+  end
+
+  always @(posedge clk) begin
+    cycles <= cycles + 1;
+    ptp_time <= {48'd1, 32'(longint'($realtime))};
+    if (cycles > WATCHDOG_CYCLES) fail("watchdog expired");
+  end
+
+  // Send words as the read engine does, within each path's credits
+  function automatic logic [PGT_WORD_WIDTH-1:0] header_word(frame_t frame);
+    logic [PGT_WORD_WIDTH-1:0] word = '0;
+    word[PGT_HDR_TS_LSB+:PGT_NS_WIDTH] = PGT_NS_WIDTH'(frame.id);
+    word[PGT_HDR_LEN_LSB+:PGT_LENGTH_WIDTH] = PGT_LENGTH_WIDTH'(frame.length);
+    word[PGT_HDR_CLASS_LSB+:PGT_CLASS_WIDTH] = PGT_CLASS_WIDTH'(frame.class_number);
+    return word;
+  endfunction
+
+  function automatic int frame_words(frame_t frame);
+    return 1 + (frame.length + PGT_WORD_BYTES - 1) / PGT_WORD_BYTES;
+  endfunction
+
+  always @(posedge clk) begin
+    int path;
+    int choices[$];
+    choices.delete();
+    if (!rst_n || txb_abort) begin
+      credits = '{CREDITS, CREDITS};
+      txw_valid <= 1'b0;
+    end else begin
+      for (int p = 0; p < PGT_PATHS; p++) begin
+        credits[p] += int'(txw_credit[p]);
+        if (credits[p] > CREDITS) fail($sformatf("path %0d returned %0d credits too many", p,
+                                                 credits[p] - CREDITS));
+        if (to_send[p].size() != 0 && credits[p] > 0) choices.push_back(p);
+      end
+      if (choices.size() != 0 && $urandom_range(99) < send_percent) begin
+        path = choices[$urandom_range(choices.size() - 1)];
+        txw_valid <= 1'b1;
+        txw_path  <= 1'(path);
+        txw_first <= word_index[path] == 0;
+        txw_last  <= word_index[path] == frame_words(to_send[path][0]) - 1;
+        txw_data  <= word_index[path] == 0 ? header_word(to_send[path][0]) :
+            {$urandom, $urandom, $urandom, $urandom};
+        if (word_index[path] == 0) at_client[path].push_back(to_send[path][0]);
+        credits[path]--;
+        word_index[path]++;
+        if (word_index[path] == frame_words(to_send[path][0])) begin
+          void'(to_send[path].pop_front());
+          word_index[path] = 0;
+        end
+      end else begin
+        txw_valid <= 1'b0;
+      end
+    end
+  end
+
+  // Follow both clients, noting each first beat in order, express first
+  // within one edge as the bridge orders records that load together
+  always @(posedge tx_clk) begin
+    logic [PGT_PATHS-1:0] valid;
+    logic [PGT_PATHS-1:0] ready;
+    logic [PGT_PATHS-1:0] last;
+    logic [PGT_PATHS-1:0] error;
+    valid = {tx_p_valid, tx_e_valid};
+    ready = {tx_p_ready, tx_e_ready};
+    last  = {tx_p_last, tx_e_last};
+    error = {tx_p_error, tx_e_error};
+    if (tx_rst_n) begin
+      for (int p = 0; p < PGT_PATHS; p++) begin
+        if (valid[p] && ready[p]) begin
+          if (at_client[p].size() == 0) fail($sformatf("path %0d started a frame never read", p));
+          if (!client_open[p]) stamped.push_back(at_client[p][0].id);
+          client_beats[p]++;
+          client_open[p] = !last[p];
+          if (last[p]) begin
+            if (error[p]) fail($sformatf("frame %0d ended with the error flag", at_client[p][0].id));
+            if (client_beats[p] != at_client[p][0].length)
+              fail($sformatf("frame %0d of %0d bytes took %0d beats", at_client[p][0].id,
+                             at_client[p][0].length, client_beats[p]));
+            void'(at_client[p].pop_front());
+            client_beats[p] = 0;
+            frames_ended++;
+          end
+        end
+      end
+    end
+    tx_e_ready <= $urandom_range(99) < ready_percent[PGT_PATH_EXPRESS];
+    tx_p_ready <= $urandom_range(99) < ready_percent[PGT_PATH_PREEMPT];
+  end
+
+  // Collect the records that the core side takes
+  always @(posedge clk) begin
+    if (rst_n && ets_valid && ets_ready) records.push_back(ets_data);
+  end
+
+  // Check that the records kept are the oldest, in the order of their first
+  // beats, on the paths and classes of their frames
+  task automatic check_records(int frames);
+    int position = -1;
+    int expected = frames < RECORD_DEPTH + 1 ? frames : RECORD_DEPTH + 1;
+    if (records.size() < expected || records.size() > RECORDS_HELD)
+      fail($sformatf("%0d records kept of %0d frames, expected %0d to %0d", records.size(), frames,
+                     expected, RECORDS_HELD));
+    foreach (records[i]) begin
+      int id = int'(records[i][PGT_ETS_INGRESS_NS_LSB+:PGT_NS_WIDTH]);
+      int found[$] = stamped.find_first_index(x) with (x == id);
+      if (found.size() == 0) fail($sformatf("record %0d names frame %0d, never started", i, id));
+      if (found[0] <= position)
+        fail($sformatf("record %0d (frame %0d, start %0d) follows a younger record (start %0d)", i,
+                       id, found[0], position));
+      if (i < RECORD_DEPTH && found[0] != i)
+        fail($sformatf("record %0d names the frame that started %0d, not the oldest", i, found[0]));
+      if (records[i][PGT_ETS_PATH] != (by_id[id].path == PGT_PATH_PREEMPT))
+        fail($sformatf("record of frame %0d shows the wrong path", id));
+      if (int'(records[i][PGT_ETS_CLASS_LSB+:PGT_CLASS_WIDTH]) != by_id[id].class_number)
+        fail($sformatf("record of frame %0d shows class %0d", id,
+                       records[i][PGT_ETS_CLASS_LSB+:PGT_CLASS_WIDTH]));
+      position = found[0];
+    end
+    records_checked += records.size();
+    records_dropped += frames - records.size();
+  endtask
+
+  // Send one round of frames with no record read, then read the records
+  task automatic run_round(int round);
+    int frames = $urandom_range(FRAMES_MAX, FRAMES_MIN);
+    int quiet = 0;
+    int path_count[PGT_PATHS] = '{0, 0};
+    ready_percent[PGT_PATH_EXPRESS] = $urandom_range(100, 20);
+    ready_percent[PGT_PATH_PREEMPT] = $urandom_range(100, 20);
+    send_percent = $urandom_range(100, 30);
+    stamped.delete();
+    records.delete();
+    frames_ended = 0;
+
+    // Queue the frames, with both paths in use
+    for (int i = 0; i < frames; i++) begin
+      frame_t frame;
+      frame.id = next_id++;
+      frame.path = (i < 2) ? i : $urandom_range(1);
+      frame.length = $urandom_range(LENGTH_MAX, LENGTH_MIN);
+      frame.class_number = $urandom_range(7);
+      by_id[frame.id] = frame;
+      path_count[frame.path]++;
+      to_send[frame.path].push_back(frame);
+    end
+    $display("[%0t] round %0d: %0d express and %0d preemptable frames, ready %0d%% and %0d%%",
+             $realtime, round, path_count[PGT_PATH_EXPRESS], path_count[PGT_PATH_PREEMPT],
+             ready_percent[PGT_PATH_EXPRESS], ready_percent[PGT_PATH_PREEMPT]);
+
+    // Wait for every frame to end at its client and the held records to settle
+    while (frames_ended < frames) @(posedge tx_clk);
+    repeat (SETTLE_PORT_CYCLES) @(posedge tx_clk);
+    if (records.size() != 0) fail("record taken while ets_ready was low");
+
+    // Read the records until none comes for a while
+    @(posedge clk);
+    ets_ready <= 1'b1;
+    while (quiet < RECORD_QUIET_CYCLES) begin
+      @(posedge clk);
+      quiet = ets_valid ? 0 : quiet + 1;
+    end
+    ets_ready <= 1'b0;
+    @(posedge clk);
+    if (credits[PGT_PATH_EXPRESS] != CREDITS || credits[PGT_PATH_PREEMPT] != CREDITS)
+      fail($sformatf("credits %0d and %0d after the round, expected %0d", credits[0], credits[1],
+                     CREDITS));
+    check_records(frames);
+    $display("[%0t] round %0d: %0d records in order, %0d dropped", $realtime, round,
+             records.size(), frames - records.size());
+  endtask
+
+  task automatic test_record_order();
+    for (int round = 0; round < ROUNDS; round++) run_round(round);
+    $display("[%0t] %0d records checked, %0d dropped at a full record FIFO", $realtime,
+             records_checked, records_dropped);
+  endtask
+
+  // Reset both domains, then run the test
+  initial begin
+    $timeformat(-9, 3, " ns", 0);
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "record_order";
+    $display("[%0t] %s: test %s", $realtime, NAME, test_name);
+    cycles = 0;
+    txw_valid = 1'b0;
+    txw_path = 1'b0;
+    txw_first = 1'b0;
+    txw_last = 1'b0;
+    txw_data = '0;
+    ets_ready = 1'b0;
+    tx_e_ready = 1'b0;
+    tx_p_ready = 1'b0;
+    ptp_time = '0;
+    rst_n = 1'b0;
+    tx_rst_n = 1'b0;
+    repeat (8) @(posedge tx_clk);
+    tx_rst_n <= 1'b1;
+    @(posedge clk);
+    rst_n <= 1'b1;
+    while (txb_abort !== 1'b0) @(posedge clk);
+    $display("[%0t] bridge out of reset", $realtime);
+
+    case (test_name)
+      "record_order": test_record_order();
+      default: fail("unknown test");
+    endcase
+    $display("PASS %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -75,7 +75,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 | `make check` | lint, elab, test, formal, coverage and the mutants, all started beside the top-level build except the top-level tests, which follow it, ending with the start, length and verdict of every step: the CI command (`.ci/run` calls it) |
 | `make lint` | Verilator `-Wall` and slang on the simulation build and on the `PGT_ASAP7` build with the cell models of `dv/models` |
 | `make elab` | Yosys reads the whole design and checks for latches other than the 21 clock gates, loops, undriven and multiply driven nets |
-| `make test` | unit benches (leaf cells, lookup, buffer, FRER, gate scheduler) and the top-level tests on fixed seeds, ending with a pass and fail count |
+| `make test` | unit benches (leaf cells, lookup, buffer, FRER, gate scheduler, transmit bridge) and the top-level tests on fixed seeds, ending with a pass and fail count |
 | `make test-units` | the leaf cell and unit benches alone, built side by side |
 | `make formal` | SymbiYosys proofs of the FIFO, arbiter, commit order, reference counts, FRER recovery step and pipeline, cell allocator, free walker and read grant bound, a bounded check of the egress guard band, and the same properties as concurrent SVA in Verilator |
 | `make coverage` | line, branch and cover-point totals of the RTL from the data `make test` leaves |

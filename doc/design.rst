@@ -73,6 +73,15 @@ entries, so every frame taken before the reset is counted. While the port is
 disabled, the core side drops the entries without a count, as the rules for a
 disabled port require.
 
+The core side samples the port reset through a two-flop synchronizer, so it
+never sees a reset that ends between two core edges. The port side therefore
+keeps a copy of its taking flag under the core reset alone. When a reset ends
+with that copy set, the port side queues a cut entry behind the frame's last
+entry, and the core side closes the frame as truncated at once. A core side
+that did see the reset has already closed the frame, and it drops the cut
+entry as a data entry outside a frame. If a new frame starts in the first
+cycle after the reset, its header takes the place of the cut entry.
+
 The port side follows the client's framing under the core reset alone, and
 remembers whether it has seen the start of the frame that is running. A frame
 seen at its start, whether it was taken or dropped whole, has its count from

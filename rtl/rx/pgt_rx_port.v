@@ -80,6 +80,9 @@ module pgt_rx_port (
   reg                               port_alive;
   wire                              missed_start;
   reg                               take_frame;
+  wire                              take_frame_next;
+  reg                               frame_open;
+  wire                              reset_cut;
   reg     [   BEAT_INDEX_WIDTH-1:0] beat_index;
   reg     [     PGT_WORD_WIDTH-1:0] word_data;
   reg                               frame_error;
@@ -221,8 +224,14 @@ module pgt_rx_port (
   assign word_cut = word_open & ~room_word;
   assign error_now = (~start_take & frame_error) | rx_error;
   assign close_lost = (word_close | word_cut | cut_disable) & ~start_take & ~room_one;
-  assign emit_marker = ~take_frame & ~start_take & (drop_count != {DROP_COUNT_WIDTH{1'b0}}) &
-      room_one;
+  assign emit_marker = ~take_frame & ~start_take & ~reset_cut &
+      (drop_count != {DROP_COUNT_WIDTH{1'b0}}) & room_one;
+
+  // Close a frame that a port reset cut while it was being taken. The core
+  // side may never see a reset shorter than a core cycle, so the cut entry
+  // follows the frame's last entry into the FIFO. A frame that starts in the
+  // same cycle closes the cut one at the core side with its header instead.
+  assign reset_cut = frame_open & ~take_frame & ~start_take & port_rst_n;
 
   // Build the entries
   assign header_entry = {
@@ -257,6 +266,9 @@ module pgt_rx_port (
     end else if (word_open) begin
       new_first = word_entry;
       new_count = 2'd1;
+    end else if (reset_cut) begin
+      new_first = cut_entry;
+      new_count = {1'b0, room_one};
     end else if (emit_marker) begin
       new_first = marker_entry;
       new_count = 2'd1;
@@ -264,6 +276,9 @@ module pgt_rx_port (
   end
 
   // Assemble words of the frame being taken
+  assign take_frame_next = (cut_disable | word_cut | close_lost) ? 1'b0 :
+      (start_take ? ~rx_last : (take_frame & ~word_close));
+
   always @(posedge rx_clk or negedge port_rst_n) begin
     if (!port_rst_n) begin
       take_frame  <= 1'b0;
@@ -271,13 +286,7 @@ module pgt_rx_port (
       word_data   <= {PGT_WORD_WIDTH{1'b0}};
       frame_error <= 1'b0;
     end else begin
-      if (cut_disable || word_cut || close_lost) begin
-        take_frame <= 1'b0;
-      end else if (start_take) begin
-        take_frame <= ~rx_last;
-      end else if (word_close) begin
-        take_frame <= 1'b0;
-      end
+      take_frame <= take_frame_next;
 
       if (beat_store) begin
         frame_error <= error_now;
@@ -292,6 +301,16 @@ module pgt_rx_port (
       if (beat_store) begin
         word_data <= word_next;
       end
+    end
+  end
+
+  // Keep the taken frame's state through a port reset, until its cut entry
+  // is queued
+  always @(posedge rx_clk or negedge core_rst_n) begin
+    if (!core_rst_n) begin
+      frame_open <= 1'b0;
+    end else if (port_rst_n) begin
+      frame_open <= take_frame_next | (reset_cut & ~room_one);
     end
   end
 

@@ -641,8 +641,8 @@ derived, and only the bound power checker tests them.
      - 16
    * - Egress ``p``
      - Queue of the port not empty, read context busy, offer or projected
-       frame in the selector, words in the transmit FIFOs, change of
-       ``txb_abort``
+       frame in the selector, words in the transmit FIFOs, frame count in
+       the crossing, change of ``txb_abort``
      - 12
    * - Lookup
      - Pipeline or table clear busy, port request, table command outstanding,
@@ -710,7 +710,12 @@ The consumer of a pulse is clocked because it either waits for it (a lookup
 response, a cell answer) or has the producer's work in its own (the register
 file for events, the egress slice for read words). Strobes from always-on
 logic (aging tick, scan tick, time step, underrun events) are held until their
-slice is clocked. The receive FIFO read side, the transmit FIFO write side, the
+slice is clocked. A transmitted frame is counted at its client, and the MAC can
+hold its last beat long after the last word has left the transmit FIFO, so the
+transmit bridge raises a level from the edge that takes that beat until the
+pulse synchronizer has delivered the count. The level reaches the core a port
+cycle ahead of the count, and it keeps the egress slice, and with it the
+register file, clocked. The receive FIFO read side, the transmit FIFO write side, the
 reset synchronizers and the time followers stay on the free-running clock, and
 a FIFO takes a pop or a push only in a cycle whose slice enable is high.
 

@@ -207,6 +207,9 @@ module pgt_tx_bridge (
   reg  [                       1:0] txb_underrun_count;
   wire                              txb_underrun_send;
   wire [                       1:0] txb_frame_done;
+  wire [                       1:0] txb_frame_queued;
+  reg                               txb_counting_port;
+  wire                              txb_counting_core;
   reg                               txb_idle_port;
 
   // Join the resets. A reset of either domain, or a disabled port, resets the
@@ -560,6 +563,7 @@ module pgt_tx_bridge (
       end
 
       assign txb_frame_send = (txb_frame_count != 2'd0) & ~txb_frame_busy;
+      assign txb_frame_queued[path] = (txb_frame_count != 2'd0) | txb_frame_busy;
 
       pgt_sync_pulse u_frame_sync (
           .src_clk  (tx_clk),
@@ -583,7 +587,29 @@ module pgt_tx_bridge (
       .dst_pulse(evt_tx_underrun)
   );
 
-  // Report words not yet sent, whose slots still owe credits to the core
-  assign tx_pending = (|txb_fifo_wr_used) | (|txb_desc_wr_used);
+  // Flag frame counts on their way to the core, from the edge that takes
+  // a frame's last beat until the pulse synchronizer has delivered its count.
+  // The level then leads the count pulse by a port cycle, so the slices that
+  // count it are clocked however long the client stalled that beat.
+  always @(posedge tx_clk or negedge txb_count_rst_n) begin
+    if (!txb_count_rst_n) begin
+      txb_counting_port <= 1'b0;
+    end else begin
+      txb_counting_port <= (|txb_frame_done) | (|txb_frame_queued);
+    end
+  end
+
+  pgt_sync_bit #(
+      .WIDTH(1)
+  ) u_counting_sync (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .d    (txb_counting_port),
+      .q    (txb_counting_core)
+  );
+
+  // Report words not yet sent, whose slots still owe credits to the core,
+  // and frame counts still in the crossing
+  assign tx_pending = (|txb_fifo_wr_used) | (|txb_desc_wr_used) | txb_counting_core;
 
 endmodule

@@ -24,6 +24,9 @@ module pgt_tx_bridge_tb;
   localparam int LENGTH_MIN = 64;
   localparam int LENGTH_MAX = 160;
   localparam int SETTLE_PORT_CYCLES = 64;
+
+  // Core cycles that the egress slice stays clocked after tx_pending falls
+  localparam int EGRESS_HOLD = 12;
   localparam int RECORD_QUIET_CYCLES = 200;
 
   typedef struct {
@@ -85,6 +88,10 @@ module pgt_tx_bridge_tb;
   bit client_open[PGT_PATHS];
   int records_checked;
   int records_dropped;
+  bit check_counts;
+  int pending_age;
+  int counted[PGT_PATHS];
+  int ended[PGT_PATHS];
 
   pgt_tx_bridge #(
       .PORT      (PGT_XG_PORTS),
@@ -236,12 +243,28 @@ module pgt_tx_bridge_tb;
             void'(at_client[p].pop_front());
             client_beats[p] = 0;
             frames_ended++;
+            ended[p]++;
           end
         end
       end
     end
     tx_e_ready <= $urandom_range(99) < ready_percent[PGT_PATH_EXPRESS];
     tx_p_ready <= $urandom_range(99) < ready_percent[PGT_PATH_PREEMPT];
+  end
+
+  // Count each transmitted frame in a cycle that tx_pending keeps clocked
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < PGT_PATHS; p++) begin
+        if (evt_tx_frame[p]) begin
+          counted[p]++;
+          if (check_counts && pending_age >= EGRESS_HOLD)
+            fail($sformatf("path %0d count arrived %0d cycles after tx_pending fell", p,
+                           pending_age + 1));
+        end
+      end
+      pending_age = tx_pending ? 0 : pending_age + 1;
+    end
   end
 
   // Collect the records that the core side takes
@@ -277,8 +300,8 @@ module pgt_tx_bridge_tb;
     records_dropped += frames - records.size();
   endtask
 
-  // Send one round of frames with no record read, then read the records
-  task automatic run_round(int round);
+  // Send one round of frames, with no record read until the end if asked
+  task automatic run_round(int round, bit hold_records);
     int frames = $urandom_range(FRAMES_MAX, FRAMES_MIN);
     int quiet = 0;
     int path_count[PGT_PATHS] = '{0, 0};
@@ -304,9 +327,19 @@ module pgt_tx_bridge_tb;
              $realtime, round, path_count[PGT_PATH_EXPRESS], path_count[PGT_PATH_PREEMPT],
              ready_percent[PGT_PATH_EXPRESS], ready_percent[PGT_PATH_PREEMPT]);
 
-    // Wait for every frame to end at its client and the held records to settle
+    // Wait for every frame to end at its client and its count to arrive
+    if (!hold_records) ets_ready <= 1'b1;
     while (frames_ended < frames) @(posedge tx_clk);
     repeat (SETTLE_PORT_CYCLES) @(posedge tx_clk);
+    if (counted[PGT_PATH_EXPRESS] != ended[PGT_PATH_EXPRESS] ||
+        counted[PGT_PATH_PREEMPT] != ended[PGT_PATH_PREEMPT])
+      fail($sformatf("%0d and %0d frames counted, %0d and %0d ended", counted[0], counted[1],
+                     ended[0], ended[1]));
+    if (!hold_records) begin
+      ets_ready <= 1'b0;
+      $display("[%0t] round %0d: %0d frames counted", $realtime, round, frames);
+      return;
+    end
     if (records.size() != 0) fail("record taken while ets_ready was low");
 
     // Read the records until none comes for a while
@@ -327,9 +360,16 @@ module pgt_tx_bridge_tb;
   endtask
 
   task automatic test_record_order();
-    for (int round = 0; round < ROUNDS; round++) run_round(round);
+    for (int round = 0; round < ROUNDS; round++) run_round(round, 1'b1);
     $display("[%0t] %0d records checked, %0d dropped at a full record FIFO", $realtime,
              records_checked, records_dropped);
+  endtask
+
+  task automatic test_frame_count();
+    check_counts = 1'b1;
+    for (int round = 0; round < ROUNDS; round++) run_round(round, 1'b0);
+    $display("[%0t] %0d express and %0d preemptable frames counted", $realtime,
+             counted[PGT_PATH_EXPRESS], counted[PGT_PATH_PREEMPT]);
   endtask
 
   // Reset both domains, then run the test
@@ -358,6 +398,7 @@ module pgt_tx_bridge_tb;
 
     case (test_name)
       "record_order": test_record_order();
+      "frame_count": test_frame_count();
       default: fail("unknown test");
     endcase
     $display("PASS %s", test_name);

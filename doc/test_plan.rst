@@ -1128,6 +1128,33 @@ Note that a configuration write that lengthens the history of a live stream
 can bring numbers passed before back into the window, so they pass again.
 The testbench restarts its check for repeated numbers on such a write.
 
+Transmit bridge testbench
+-------------------------
+
+``dv/tb/tx/pgt_tx_bridge_tb.sv`` drives one 1G ``pgt_tx_bridge`` alone, with
+the bound FIFO and transmit bridge checkers. It sends frames on both paths as
+the read engine does, one word per core cycle at random within each path's
+credits, and both clients take beats with a random ready. Each test runs 16
+rounds of 8 to 16 frames of 64 to 160 bytes, with new ready rates (20% to 100%)
+in every round. Every frame must reach its client whole, in order on its
+path and without the error flag. You run it with ``make test-one BENCH=tx``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - Stimulus and checks
+   * - ``record_order``
+     - No record is read until every frame of the round has ended, so the
+       record FIFO fills and later stamps are dropped. The records then read
+       must start with the four oldest first beats, each must follow an older
+       one, and path and class must match the frame.
+   * - ``frame_count``
+     - Every record is read. Each path's count pulses must match its frames,
+       and every pulse must arrive while ``tx_pending`` keeps the egress slice
+       clocked (within 12 core cycles of ``tx_pending`` high).
+
 Formal proofs
 -------------
 

@@ -26,7 +26,7 @@ module pgt_power_chk (
     input logic [7:0] txw_valid,
 
     // Transfers into the register file
-    input logic [63:0] evt_port,
+    input logic [119:0] evt_port,
     input logic        atbl_cmd_done,
     input logic        stbl_cmd_done,
     input logic        frer_cmd_done,

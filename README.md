@@ -148,11 +148,6 @@ Failing checks:
   cycle, a step of +2 s less 3 µs two core cycles after an offer held the frame about 3.4 µs
   instead of presenting it at once, and `a_release_not_early` fired on a frame presented at
   once after a +2 s step.
-- Test `top/ets_late_record`: with port 5's transmit clock at 10 MHz, far below its specified
-  125 MHz, TX_EXPRESS reads 12 after 13 good frames. The last frame's count reaches the core after
-  the egress and register file slices have gone to sleep, and no slice work term covers a count
-  still in the crossing. At the specified clocks the crossing is shorter than the slice hold, by
-  reading.
 - Test `top/base_time_lead`: the swaps come at the model's times, both at a commit and at
   the realignment after a step, but the gate close checker reports 11 cycles in which class 1
   of a port is closed with no time left while the schedule model has it open. Not analysed
@@ -165,9 +160,6 @@ Failing checks:
   late.
 - Test `top/idle`: with the eight ports' lists on base times 1,253 ns apart, the gate scheduler
   slice is enabled in 24.267% of idle core cycles on seed 1, against a target below 5%.
-- Test `top/rx_reset_between_edges`: `a_not_released_late` no longer fires, but after a reset
-  pulse 2 beats into a frame TRUNCATED of ports 0 and 3 reads 0 where the model has 1 when the
-  test reads it, and 6 where the model has 5 at the end. Not analysed further.
 - Test `top/disable_at_start`: `a_start_enabled` no longer fires, but the model reports frames
   of port 1 as unexpected, because it takes a frame's mask when the frame leaves the receive
   client, and a frame that leaves just before an enabling write is committed to the port after
@@ -208,7 +200,8 @@ Failing checks:
   not redundant in `pgt_power_ctrl` alone, so a proof would need the transmit bridge and the
   other slice enables, and none was made. The power checker's `a_record_clocked` fires under the
   mutant in `ets_late_record`, whose 10 MHz transmit clock leaves a waiting record as the only
-  work, but that test fails on the design itself (see above), so it is no kill.
+  work. That test passes on the design, but the mutant's row runs `ets_without_access`, and the
+  mutant has not been run against `ets_late_record`.
 - Mutant M36: the top bit of the switch slot of `ahead_times` is never written. eqy proves 477
   of the 478 partitions of `pgt_gate_engine`, and a bounded miter reached only step 8, which is
   too short to count.
@@ -327,9 +320,6 @@ Weaknesses:
   the distance at `ptp_time` in every cycle, where the Guard bands section allows 1 ns, so a
   frame that fits by less than that is held back. The gate close checker's two properties for
   that floor are switched off.
-- The power checker's `evt_port` input is 64 bits wide where the design's bus is 120, so its
-  assertion that every port event arrives while its slices are clocked sees only ports 0 to 3
-  and part of port 4.
 - The free walker's ports are 10 bits wide while its queue entries are sized from
   `PGT_CELL_WIDTH`, so a build with fewer cells drops the cell count of each entry. Its proof
   therefore runs at the product cell width. Its harness builds frames one cell per cycle, so the

@@ -200,8 +200,10 @@ Failing checks:
   not redundant in `pgt_power_ctrl` alone, so a proof would need the transmit bridge and the
   other slice enables, and none was made. The power checker's `a_record_clocked` fires under the
   mutant in `ets_late_record`, whose 10 MHz transmit clock leaves a waiting record as the only
-  work. That test passes on the design, but the mutant's row runs `ets_without_access`, and the
-  mutant has not been run against `ets_late_record`.
+  work. That test passes on the design, and `dv/mutants/run.sh --table` with a copy of the table
+  whose M43 row names `top/ets_late_record` kills the mutant there (control passed,
+  `a_record_clocked` on port 5). The row in `dv/mutants/mutants.tsv` still names
+  `ets_without_access`, so the table keeps it as surviving.
 - Mutant M36: the top bit of the switch slot of `ahead_times` is never written. eqy proves 477
   of the 478 partitions of `pgt_gate_engine`, and a bounded miter reached only step 8, which is
   too short to count.

@@ -26,15 +26,15 @@ module pgt_power_chk (
     input logic [7:0] txw_valid,
 
     // Transfers into the register file
-    input logic [63:0] evt_port,
-    input logic        atbl_cmd_done,
-    input logic        stbl_cmd_done,
-    input logic        frer_cmd_done,
-    input logic        evt_learn_fail,
-    input logic        evt_frer_latent,
-    input logic [ 7:0] gsc_swap_done,
-    input logic [ 7:0] ets_valid,
-    input logic [ 7:0] ets_ready,
+    input logic [119:0] evt_port,
+    input logic         atbl_cmd_done,
+    input logic         stbl_cmd_done,
+    input logic         frer_cmd_done,
+    input logic         evt_learn_fail,
+    input logic         evt_frer_latent,
+    input logic [  7:0] gsc_swap_done,
+    input logic [  7:0] ets_valid,
+    input logic [  7:0] ets_ready,
 
     // Slice outputs that must hold while the slice sleeps
     input logic [ 7:0] lkp_req_valid,
@@ -228,8 +228,8 @@ module pgt_power_chk (
       queue_rest != 0 |-> gate_en)
   else $error("gate scheduler asleep %0d cycles after the last queue emptied", 8 - queue_rest);
 
-  // The gate hold must cover the fetch of the next set after an entry change,
-  // or the events of that set are missing from gsc_next_event during the sleep
+  // The gate slice must not sleep while a port fetches its next set, or the
+  // events of that set are missing from gsc_next_event during the sleep
   a_gate_sleeps_settled :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
       $fell(gate_en) |-> (gate_next_ready | ~gate_list_running) == 8'hFF)

@@ -650,9 +650,9 @@ derived, and only the bound power checker tests them.
        enabled (it returns read credits)
      - 16
    * - Gate scheduler
-     - ``gsc_wake``, time step, queue not empty, commit or realignment
-       pending, APB access
-     - 38
+     - ``gsc_wake``, and for 13 cycles after them a time step, a queue not
+       empty, a commit or realignment pending and an APB access
+     - 0
    * - Register file
      - APB access, timestamp record waiting, underrun event, command issued
        or outstanding, any ingress, egress, lookup, FRER or buffer slice
@@ -660,20 +660,19 @@ derived, and only the bound power checker tests them.
        armed
      - 2
 
-The gate scheduler hold covers the case where ``gsc_wake`` falls while an
-engine is still fetching its next set after an entry change. The events of
-that set appear in ``gsc_next_event`` only after the fetch (9 cycles), the
-event reduction (5), one scan round over the ports (16), the scan adder (4),
-the scan compare and post (2) and the wake compare (2). The hold is the sum of
-these stages. It is an upper bound, because ``gsc_wake`` falls only after a scan
-has read the port past its entry change, and that overlap (at least 13 cycles)
-also covers up to 7 cycles that a fetch can wait for the shared reader. The
-register file hold covers the counter sweep, which writes a word two stages
+The gate scheduler has no hold after ``gsc_wake``, because an engine whose view
+or next set is not in place reports an event due now, which keeps ``gsc_wake``
+high until the fetch is done and the next event has been posted. Every other
+work term can change the events of a port, so the slice runs for 13 cycles
+after it. That covers the engine's view (5 cycles), the event reduction (3),
+the reduction over the ports (2), the posting stage (1) and the wake compare
+(2), and also the 8 idle cycles after which the scheduler clears its close
+times.
+The register file hold covers the counter sweep, which writes a word two stages
 after it reads it.
 The bound power checker asserts that no posted gate event comes due while the
 gate scheduler sleeps, and that every running port holds its next set when the
-gate enable falls. The second check does not cover the scan round that follows
-the fetch. It also asserts that the gate scheduler stays clocked for 7 cycles
+gate enable falls. It also asserts that the gate scheduler stays clocked for 7 cycles
 after the last queue empties, so that the scheduler can clear its close times.
 
 The gate scheduler sends the register file one event, the swap pulse
@@ -921,10 +920,23 @@ cycle per further bit.
 Wake comparator
 ~~~~~~~~~~~~~~~
 
-Each engine reports the nearest event still ahead in its sets. A scan visits
-one port every second cycle, adds the offset to the entry start and keeps the
-earliest time, which becomes ``gsc_next_event`` 64 ns early. A commit or a
-pending pass reports the current time. ``pgt_gate_wake`` adds a lead of 128
-ns to ``ptp_time``, compares it with the event in three parts over two stages,
-and raises ``wake``. It also raises ``wake`` on ``ptp_step`` and for 15 cycles
-after it.
+Each engine reports the time from its sample of ``now`` to the nearest event
+still ahead: an entry end, a hold rise, an LPI end, an early opening window
+that opens a gate, and the view switch when hold or LPI differ across it.
+Every engine takes its sample in the same cycle, so the times compare directly.
+A reduction in two steps of three finds the nearest, and one stage adds it to
+the sample of ``now``, which is delayed with the engines. An event in a
+later second than the sample is posted at the last nanosecond of that second,
+which costs one early wake a second and needs no carry into the seconds. The
+result is ``gsc_next_event``, 10 cycles after the sample. A commit or a pending
+pass reports the current time. ``pgt_gate_wake`` adds a lead of 12 ns to
+``ptp_time``, compares it with the event in three parts over two stages, and
+raises ``wake``. The lead covers the comparator and the registered enable, 6
+cycles of at most 2 ns, so the slice is clocked in the cycle in which
+``ptp_time`` reaches the event. It also raises ``wake`` on ``ptp_step`` and for
+15 cycles after it.
+
+An entry edge of a list with no hold or LPI change keeps the slice clocked for
+about 25 cycles: 1 or 2 before the edge, 5 for the view, about 10 for the fetch
+of the next set and 9 to post the next event and drop the enable. An early
+window that opens a gate costs about 15 cycles, because it needs no fetch.

@@ -33,9 +33,7 @@ module pgt_gate_engine (
     swap_done,
     cycle_start,
     current_index,
-    event_valid,
-    event_start,
-    event_offset,
+    event_ahead,
     gate_open,
     gate_open_early,
     gate_open_time,
@@ -89,9 +87,7 @@ module pgt_gate_engine (
   output reg swap_done;
   output reg [PGT_TIME_WIDTH-1:0] cycle_start;
   output wire [PGT_GCL_INDEX_WIDTH-1:0] current_index;
-  output reg event_valid;
-  output reg [PGT_TIME_WIDTH-1:0] event_start;
-  output reg [GSC_TIME_WIDTH-1:0] event_offset;
+  output reg [GSC_TIME_WIDTH-1:0] event_ahead;
 
   // Gates and deadlines
   output wire [PGT_CLASSES-1:0] gate_open;
@@ -519,77 +515,102 @@ module pgt_gate_engine (
     end
   end
 
-  // Next event of the port for the wake comparator, nearest first
-  reg  [7*TW-1:0] ahead_times;
-  reg  [4*TW-1:0] pair_times;
-  reg  [2*TW-1:0] quad_times;
-  reg             event_any;
-  reg  [     2:0] event_any_delay;
-  reg  [    79:0] start_delay;
-  reg  [    79:0] start_delay2;
-  reg  [    79:0] start_delay3;
+  // Next event of the port for the wake comparator, as the time from the sample of now
+  // that elapsed was taken from
+  reg  [8*TW-1:0] ahead_times;
+  reg  [3*TW-1:0] trio_times;
 
+  // Time from now_offset to an event still ahead, else never
   function automatic [TW-1:0] ahead_of;
     input [TW-1:0] event_time;
     input [TW-1:0] now_offset;
+    reg [TW:0] left;
     begin
-      ahead_of = ($signed(event_time) > $signed(now_offset)) ? event_time : GSC_NEVER;
+      left = {event_time[TW-1], event_time} - {now_offset[TW-1], now_offset};
+      if (event_time == GSC_NEVER || left[TW] || left == {(TW + 1) {1'b0}} || left[TW-1]) begin
+        ahead_of = GSC_NEVER;
+      end else begin
+        ahead_of = left[TW-1:0];
+      end
     end
   endfunction
 
-  function automatic [TW-1:0] earlier_of;
+  // Nearest of three times that are never negative
+  function automatic [TW-1:0] earliest_of;
     input [TW-1:0] first;
     input [TW-1:0] second;
+    input [TW-1:0] third;
+    reg first_before_second;
+    reg first_before_third;
+    reg second_before_third;
     begin
-      earlier_of = ($signed(first) < $signed(second)) ? first : second;
+      first_before_second = first <= second;
+      first_before_third = first <= third;
+      second_before_third = second <= third;
+      if (first_before_second && first_before_third) begin
+        earliest_of = first;
+      end else if (second_before_third) begin
+        earliest_of = second;
+      end else begin
+        earliest_of = third;
+      end
     end
   endfunction
+
+  // The view switch moves hold and LPI to the next entry's values, and it is an event only
+  // when they differ there. Levels that change within a few ns after the switch have their
+  // own event, which the wake lead covers.
+  wire switch_cur_hold = cur_silent || hold_carried ||
+      ($signed(cur_switch_at) >= $signed(cur_hold_at));
+  wire switch_next_hold = pend_silent || pend_carried ||
+      ($signed(cur_switch_at) >= $signed(pend_hold_at));
+  wire switch_cur_lpi = cur[GSC_SET_ELIGIBLE] && ($signed(cur_switch_at) < $signed(cur_lpi_at));
+  wire switch_next_lpi = pend[GSC_SET_ELIGIBLE] &&
+      ($signed(cur_switch_at) < $signed(pend_lpi_at));
+  wire switch_changes = (switch_cur_hold != switch_next_hold) ||
+      (switch_cur_lpi != switch_next_lpi);
+
+  // An early window is an event only when it opens a gate
+  wire near_opens = (cur_next_gates & ~cur_gates) != 8'd0;
+  wire far_opens = (pend_next_gates & ~cur_gates & ~cur_next_gates) != 8'd0;
+  wire event_live = enable && (cur_valid || armed || realigning);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      event_any <= 1'b0;
-      event_any_delay <= 3'd0;
-      event_valid <= 1'b0;
-      ahead_times <= {7 * TW{1'b0}};
-      pair_times <= {4 * TW{1'b0}};
-      quad_times <= {2 * TW{1'b0}};
-      event_offset <= {TW{1'b0}};
-      event_start <= 80'd0;
-      start_delay <= 80'd0;
-      start_delay2 <= 80'd0;
-      start_delay3 <= 80'd0;
+      ahead_times <= {8 * TW{1'b0}};
+      trio_times <= {3 * TW{1'b0}};
+      event_ahead <= GSC_NEVER;
     end else begin
-      event_any <= enable && (cur_valid || armed || realigning);
-      event_any_delay <= {event_any_delay[1:0], event_any};
-      event_valid <= event_any_delay[2];
-      start_delay <= cur_start;
-      start_delay2 <= start_delay;
-      start_delay3 <= start_delay2;
-      event_start <= start_delay3;
-
-      // Keep the events still ahead, or now while the view is settling
-      if (!running || stall || realigning) begin
-        ahead_times <= {7 * TW{1'b0}};
+      // Report now until the view and the next set are in place, so that the slice
+      // stays awake through an entry change and the fetch after it
+      if (!event_live) begin
+        ahead_times <= {8{GSC_NEVER}};
+      end else if (!running || ended || !pend_ready || realigning) begin
+        ahead_times <= {8 * TW{1'b0}};
       end else begin
-        ahead_times[0*TW+:TW] <= ahead_of(cur_open_at, elapsed);
-        ahead_times[1*TW+:TW] <= ahead_of(cur_switch_at, elapsed);
-        ahead_times[2*TW+:TW] <= ahead_of(cur_hold_at, elapsed);
-        ahead_times[3*TW+:TW] <= ahead_of(cur_lpi_at, elapsed);
-        ahead_times[4*TW+:TW] <= ahead_of(cur_length, elapsed);
-        ahead_times[5*TW+:TW] <= pend_ready ? ahead_of(pend_hold_at, elapsed) : GSC_NEVER;
-        ahead_times[6*TW+:TW] <= pend_ready ? earlier_of(ahead_of(pend_lpi_at, elapsed),
-                                                         ahead_of(far_open_at, elapsed)) :
+        ahead_times[0*TW+:TW] <= switch_changes ? ahead_of(cur_switch_at, elapsed) : GSC_NEVER;
+        ahead_times[1*TW+:TW] <= (cur_silent || hold_carried) ? GSC_NEVER :
+            ahead_of(cur_hold_at, elapsed);
+        ahead_times[2*TW+:TW] <= cur[GSC_SET_ELIGIBLE] ? ahead_of(cur_lpi_at, elapsed) :
             GSC_NEVER;
+        ahead_times[3*TW+:TW] <= ahead_of(cur_length, elapsed);
+        ahead_times[4*TW+:TW] <= (pend_silent || pend_carried) ? GSC_NEVER :
+            ahead_of(pend_hold_at, elapsed);
+        ahead_times[5*TW+:TW] <= pend[GSC_SET_ELIGIBLE] ? ahead_of(pend_lpi_at, elapsed) :
+            GSC_NEVER;
+        ahead_times[6*TW+:TW] <= near_opens ? ahead_of(cur_open_at, elapsed) : GSC_NEVER;
+        ahead_times[7*TW+:TW] <= far_opens ? ahead_of(far_open_at, elapsed) : GSC_NEVER;
       end
 
       // Reduce to the nearest
-      pair_times[0*TW+:TW] <= earlier_of(ahead_times[0*TW+:TW], ahead_times[1*TW+:TW]);
-      pair_times[1*TW+:TW] <= earlier_of(ahead_times[2*TW+:TW], ahead_times[3*TW+:TW]);
-      pair_times[2*TW+:TW] <= earlier_of(ahead_times[4*TW+:TW], ahead_times[5*TW+:TW]);
-      pair_times[3*TW+:TW] <= ahead_times[6*TW+:TW];
-      quad_times[0*TW+:TW] <= earlier_of(pair_times[0*TW+:TW], pair_times[1*TW+:TW]);
-      quad_times[1*TW+:TW] <= earlier_of(pair_times[2*TW+:TW], pair_times[3*TW+:TW]);
-      event_offset <= earlier_of(quad_times[0*TW+:TW], quad_times[1*TW+:TW]);
+      trio_times[0*TW+:TW] <= earliest_of(ahead_times[0*TW+:TW], ahead_times[1*TW+:TW],
+                                          ahead_times[2*TW+:TW]);
+      trio_times[1*TW+:TW] <= earliest_of(ahead_times[3*TW+:TW], ahead_times[4*TW+:TW],
+                                          ahead_times[5*TW+:TW]);
+      trio_times[2*TW+:TW] <= (ahead_times[6*TW+:TW] <= ahead_times[7*TW+:TW]) ?
+          ahead_times[6*TW+:TW] : ahead_times[7*TW+:TW];
+      event_ahead <= earliest_of(trio_times[0*TW+:TW], trio_times[1*TW+:TW],
+                                 trio_times[2*TW+:TW]);
     end
   end
 

@@ -99,11 +99,6 @@ module pgt_gate_sched (
 
   localparam integer IW = PGT_GCL_INDEX_WIDTH;
   localparam integer PW = PGT_PORT_WIDTH;
-  localparam [PW-1:0] LAST_PORT = {PW{1'b1}};
-
-  // Margin taken off every reported event. The wake lead of pgt_gate_wake
-  // covers the pipeline, so none is needed.
-  localparam [33:0] EVENT_MARGIN_NS = 34'd0;
 
   // Commit lead, and the longest cycle a commit takes
   localparam [33:0] COMMIT_LEAD_NS = 34'd8000;
@@ -215,9 +210,7 @@ module pgt_gate_sched (
   wire [        PGT_PORTS-1:0] engine_realign_shown;
   wire [    PGT_PORTS*80-1:0] engine_cycle_start;
   wire [    PGT_PORTS*IW-1:0] engine_index;
-  wire [        PGT_PORTS-1:0] engine_event_valid;
-  wire [    PGT_PORTS*80-1:0] engine_event_start;
-  wire [    PGT_PORTS*34-1:0] engine_event_offset;
+  wire [    PGT_PORTS*34-1:0] engine_event_ahead;
   wire [    PGT_PORTS*80-1:0] swap_base;
   reg  [    PGT_PORTS*34-1:0] swap_threshold;
   reg  [    PGT_PORTS*34-1:0] operating_threshold;
@@ -712,9 +705,7 @@ module pgt_gate_sched (
           .swap_done       (engine_swap_done[gp]),
           .cycle_start     (engine_cycle_start[gp*80+:80]),
           .current_index   (engine_index[gp*IW+:IW]),
-          .event_valid     (engine_event_valid[gp]),
-          .event_start     (engine_event_start[gp*80+:80]),
-          .event_offset    (engine_event_offset[gp*34+:34]),
+          .event_ahead     (engine_event_ahead[gp*34+:34]),
           .gate_open       (gsc_open[gp*8+:8]),
           .gate_open_early (gsc_open_early[gp*8+:8]),
           .gate_open_time  (gsc_open_time[gp*PGT_RELEASE_WIDTH+:PGT_RELEASE_WIDTH]),
@@ -737,103 +728,85 @@ module pgt_gate_sched (
     end
   endgenerate
 
-  // Earliest next event, one port every second cycle
-  reg  [              PW-1:0] scan_port;
-  reg                         scan_phase;
-  reg                         scan_feed;
-  wire                        scan_sum_valid;
-  wire [                79:0] scan_sum;
-  wire [                 1:0] scan_sum_tag;
-  reg                         scan_compare;
-  reg  [                79:0] scan_candidate;
-  reg  [                 1:0] scan_tag;
-  reg                         scan_high_less;
-  reg                         scan_high_equal;
-  reg                         scan_low_less;
-  reg  [                79:0] scan_best;
-  reg                         next_valid_q;
-  reg  [                79:0] next_event_q;
-  wire                        commit_write = |(gcl_commit & cfg_gate_enable);
-  reg                         scan_best_valid;
-  wire                        scan_take = scan_tag[0] &&
-      (!scan_best_valid || scan_high_less || (scan_high_equal && scan_low_less));
+  // Earliest next event of all ports. Every engine reports the time to its next event from
+  // the same sample of now_q, so the times compare directly, and the sample taken with
+  // them turns the nearest into a PTP time. The sample is delayed with the engines, so a
+  // stopped slice clock keeps both in step.
+  localparam integer SAMPLE_DELAY = 9;
+  localparam [33:0] NEVER_AHEAD = 34'h1_FFFF_FFFF;
+  localparam [31:0] LAST_NS = 32'd999_999_999;
 
-  pgt_gate_time_add #(
-      .TAG_WIDTH(2)
-  ) u_event_add (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (scan_feed),
-      .in_time  (gsc_commit_pending[scan_port] ? now_q : engine_event_start[scan_port*80+:80]),
-      .in_delta ((gsc_commit_pending[scan_port] ? 34'd0 : engine_event_offset[scan_port*34+:34]) -
-                 EVENT_MARGIN_NS),
-      .in_tag   ({scan_port == LAST_PORT, gsc_commit_pending[scan_port] ||
-                  (engine_event_valid[scan_port] &&
-                   engine_event_offset[scan_port*34+:34] != GSC_NEVER)}),
-      .out_valid(scan_sum_valid),
-      .out_time (scan_sum),
-      .out_tag  (scan_sum_tag)
-  );
+  reg  [  SAMPLE_DELAY*80-1:0] sample_times;
+  reg  [                 31:0] sample_room;
+  reg  [             3*34-1:0] group_ahead;
+  reg  [                 33:0] nearest_ahead;
+  reg                          next_valid_q;
+  reg  [                 79:0] next_event_q;
+  wire                         commit_write = |(gcl_commit & cfg_gate_enable);
+  wire [                 79:0] nearest_sample = sample_times[(SAMPLE_DELAY-1)*80+:80];
+
+  // Nearest of three times that are never negative
+  function automatic [33:0] earliest_of;
+    input [33:0] first;
+    input [33:0] second;
+    input [33:0] third;
+    reg first_before_second;
+    reg first_before_third;
+    reg second_before_third;
+    begin
+      first_before_second = first <= second;
+      first_before_third = first <= third;
+      second_before_third = second <= third;
+      if (first_before_second && first_before_third) begin
+        earliest_of = first;
+      end else if (second_before_third) begin
+        earliest_of = second;
+      end else begin
+        earliest_of = third;
+      end
+    end
+  endfunction
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scan_port <= {PW{1'b0}};
-      scan_phase <= 1'b0;
-      scan_feed <= 1'b0;
-      scan_compare <= 1'b0;
-      scan_candidate <= 80'd0;
-      scan_tag <= 2'd0;
-      scan_high_less <= 1'b0;
-      scan_high_equal <= 1'b0;
-      scan_low_less <= 1'b0;
-      scan_best <= 80'd0;
-      scan_best_valid <= 1'b0;
+      sample_times <= {SAMPLE_DELAY * 80{1'b0}};
+      sample_room <= 32'd0;
+      group_ahead <= {3{NEVER_AHEAD}};
+      nearest_ahead <= NEVER_AHEAD;
       next_valid_q <= 1'b0;
       next_event_q <= 80'd0;
     end else begin
-      scan_phase <= ~scan_phase;
-      scan_feed <= 1'b0;
-      if (!scan_phase) begin
-        scan_feed <= 1'b1;
-      end
-      if (scan_feed) begin
-        scan_port <= scan_port + 1'b1;
-      end
+      sample_times <= {sample_times[(SAMPLE_DELAY-1)*80-1:0], now_q};
+      sample_room <= LAST_NS - sample_times[(SAMPLE_DELAY-2)*80+:32];
 
-      // Compare in two halves, then keep the earlier
-      scan_compare <= scan_sum_valid;
-      if (scan_sum_valid) begin
-        scan_candidate <= scan_sum;
-        scan_tag <= scan_sum_tag;
-        scan_high_less <= scan_sum[79:40] < scan_best[79:40];
-        scan_high_equal <= scan_sum[79:40] == scan_best[79:40];
-        scan_low_less <= scan_sum[39:0] < scan_best[39:0];
-      end
-      if ((commit_write || |gsc_commit_pending) && !next_valid_q) begin
-        next_valid_q <= 1'b1;
+      // Reduce the ports in two steps of three
+      group_ahead[0*34+:34] <= earliest_of(engine_event_ahead[0*34+:34],
+                                           engine_event_ahead[1*34+:34],
+                                           engine_event_ahead[2*34+:34]);
+      group_ahead[1*34+:34] <= earliest_of(engine_event_ahead[3*34+:34],
+                                           engine_event_ahead[4*34+:34],
+                                           engine_event_ahead[5*34+:34]);
+      group_ahead[2*34+:34] <= (engine_event_ahead[6*34+:34] <= engine_event_ahead[7*34+:34]) ?
+          engine_event_ahead[6*34+:34] : engine_event_ahead[7*34+:34];
+      nearest_ahead <= earliest_of(group_ahead[0*34+:34], group_ahead[1*34+:34],
+                                   group_ahead[2*34+:34]);
+
+      // Put the nearest on its sample, or a pending commit on now so that the slice stays
+      // awake for the pass. An event in a later second is posted at the last ns of the
+      // sample's second, which costs one early wake a second and needs no carry.
+      next_valid_q <= (|gsc_commit_pending) || (nearest_ahead != NEVER_AHEAD);
+      if (|gsc_commit_pending) begin
         next_event_q <= now_q;
-      end else if (scan_compare && scan_tag[1]) begin
-        next_valid_q <= scan_best_valid || scan_tag[0] || |gsc_commit_pending;
-        if (scan_best_valid || scan_tag[0]) begin
-          next_event_q <= scan_take ? scan_candidate : scan_best;
-        end else begin
-          next_event_q <= now_q;
-        end
-      end
-      if (scan_compare) begin
-        if (scan_tag[1]) begin
-          scan_best_valid <= 1'b0;
-        end else if (scan_take) begin
-          scan_best <= scan_candidate;
-          scan_best_valid <= 1'b1;
-        end
+      end else if (nearest_ahead > {2'd0, sample_room}) begin
+        next_event_q <= {nearest_sample[79:32], LAST_NS};
+      end else begin
+        next_event_q <= {nearest_sample[79:32], nearest_sample[31:0] + nearest_ahead[31:0]};
       end
     end
   end
 
-
-  // A commit write counts as an event at once, so the slice stays awake for the pass
-  assign gsc_next_valid = next_valid_q || commit_write;
-  assign gsc_next_event = (commit_write && !next_valid_q) ? now_q : next_event_q;
+  // A commit write counts as an event at once
+  assign gsc_next_valid = commit_write || next_valid_q;
+  assign gsc_next_event = commit_write ? now_q : next_event_q;
 
 endmodule

@@ -21,11 +21,10 @@ module pgt_gate_wake (
   input wire [PGT_TIME_WIDTH-1:0] next_event;
   output reg wake;
 
-  // Lead of the wake ahead of the earliest event, in ns. It covers this
-  // comparator, the clock gate and the engine's output stages. A longer lead
-  // keeps the slice clocked through every entry edge for no gain, and the
-  // power checker fires if an event comes due while the slice sleeps.
-  localparam [32:0] WAKE_LEAD_NS = 33'd32;
+  // Lead of the wake ahead of the earliest event, in ns. The slice clock must run
+  // in the cycle in which ptp_time reaches the event, and this comparator and the
+  // registered enable take 6 cycles of at most 2 ns.
+  localparam [32:0] WAKE_LEAD_NS = 33'd12;
   localparam [32:0] SECOND = 33'd1000000000;
   localparam [3:0] STEP_HOLD_CYCLES = 4'd15;
 

@@ -127,18 +127,19 @@ module pgt_power_ctrl (
   localparam [LINGER_WIDTH-1:0] FRER_LINGER = 6'd4;
   localparam [LINGER_WIDTH-1:0] BUFFER_LINGER = 6'd16;
 
-  // Gate scheduler: after gsc_wake falls, an engine can still be fetching its
-  // next set, whose events must pass the event reduction and one full scan
-  // round before gsc_next_event shows them
-  localparam integer GATE_SET_FETCH = 9;
-  localparam integer GATE_EVENT_STAGES = 5;
-  localparam integer GATE_SCAN_ROUND = 2 * PGT_PORTS;
-  localparam integer GATE_SCAN_ADD = 4;
-  localparam integer GATE_SCAN_POST = 2;
+  // Gate scheduler: gsc_wake follows the posted event, and an engine posts now while its
+  // view or next set is not in place, so the slice needs no hold after gsc_wake. Every
+  // other work term can change a port's events, so the slice runs on until the event
+  // pipeline has posted the result and the wake comparator has seen it. The queue term
+  // also needs more than 8 cycles for the scheduler to clear its close times.
+  localparam integer GATE_VIEW_STAGES = 5;
+  localparam integer GATE_EVENT_STAGES = 3;
+  localparam integer GATE_REDUCE_STAGES = 2;
+  localparam integer GATE_POST_STAGES = 1;
   localparam integer GATE_WAKE_COMPARE = 2;
-  localparam integer GATE_HOLD = GATE_SET_FETCH + GATE_EVENT_STAGES + GATE_SCAN_ROUND +
-      GATE_SCAN_ADD + GATE_SCAN_POST + GATE_WAKE_COMPARE;
-  localparam [LINGER_WIDTH-1:0] GATE_LINGER = GATE_HOLD[LINGER_WIDTH-1:0];
+  localparam integer GATE_SETTLE = GATE_VIEW_STAGES + GATE_EVENT_STAGES + GATE_REDUCE_STAGES +
+      GATE_POST_STAGES + GATE_WAKE_COMPARE;
+  localparam [LINGER_WIDTH-1:0] GATE_LINGER = 6'd0;
 
   // Register file: the counter sweep writes its word two stages after the read
   localparam integer COUNTER_SWEEP_STAGES = 2;
@@ -161,6 +162,8 @@ module pgt_power_ctrl (
   reg                           pwr_step_pending;
   reg  [         PGT_PORTS-1:0] pwr_underrun_pending;
   reg  [         PGT_PORTS-1:0] pwr_lookup_wait;
+  wire                          pwr_gate_other;
+  reg  [      LINGER_WIDTH-1:0] pwr_gate_settle;
   reg  [        PGT_SLICES-1:0] pwr_work;
   reg  [        PGT_SLICES-1:0] pwr_enable_q;
   wire [        PGT_SLICES-1:0] pwr_lingering;
@@ -279,11 +282,25 @@ module pgt_power_ctrl (
     pwr_work[PGT_SLICE_BUFFER] = buf_busy | (|alc_req) | (|bwr_valid) | frer_out_valid |
         (|egr_start_valid) | (|ctx_busy) | (|(q_port_busy & ~cfg_port_enable)) |
         (|(txb_abort ^ pwr_abort_q)) | psel;
-    pwr_work[PGT_SLICE_GATE] = gsc_wake | pwr_step_pending | (|q_port_busy) |
-        (|gsc_commit_pending) | (|gsc_realigning) | psel;
+    pwr_work[PGT_SLICE_GATE] = gsc_wake | pwr_gate_other |
+        (pwr_gate_settle != {LINGER_WIDTH{1'b0}});
     pwr_work[PGT_SLICE_REGFILE] = psel | (|ets_waiting) | (|pwr_underrun_pending) |
         atbl_cmd_seen | stbl_cmd_seen | frer_cmd_seen | pwr_atbl_pending | pwr_stbl_pending |
         pwr_frer_pending;
+  end
+
+  // Let the gate scheduler post its events after work other than its own
+  assign pwr_gate_other = pwr_step_pending | (|q_port_busy) | (|gsc_commit_pending) |
+      (|gsc_realigning) | psel;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_gate_settle <= GATE_SETTLE[LINGER_WIDTH-1:0];
+    end else if (pwr_gate_other) begin
+      pwr_gate_settle <= GATE_SETTLE[LINGER_WIDTH-1:0];
+    end else if (pwr_gate_settle != {LINGER_WIDTH{1'b0}}) begin
+      pwr_gate_settle <= pwr_gate_settle - 1'b1;
+    end
   end
 
   // Keep each slice clocked a few cycles after its work, to cover the

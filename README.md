@@ -109,7 +109,8 @@ measured it.
 | Express frame into an idle switch whose gate is open | worst 58.2 ns at 10G and 63.3 ns at 1G after it is queued, over 4 frames each | 40 core cycles plus 3 port cycles (85.9 ns at 10G, 90.7 ns at 1G) | `make test`, top/idle_express |
 | Gate edges at the clients, worst over the passing tests that check them | openings 8.7 ns over 33 tests, hold 5.6 ns and LPI 13.3 ns over 43 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, at least 94.3% of each of 5 runs in which an express frame preempts a preemptable frame started whole before the run, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage, top/preempt_lpi_run and top/dr23_all_silent |
-| Slice clock enables with all ports idle and lists running on bases 1,253 ns apart, 1.2 ms | gate scheduler 24.267%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
+| Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 4.358%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
+| Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed in turn with bases 12 µs after each commit, 150 µs | gate scheduler 3.830%, every other slice below 0.02% | under 5% | `make test`, top/idle_phases |
 | Core clock after synthesis, slow corner | worst setup slack −1,473.3 ps at 1.667 ns, on the design before this change set (see the known issues) | 600 MHz | `make synth` |
 | Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,164.5 ps on the port clocks and +1,267.7 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner, on the design before this change set | no negative slack at WC and BC | `make synth` |
 | Cells after synthesis | 915,396 cells, 157,059 flops, 185 RAM macros, on the design before this change set | under 120,000 flops | `make synth` |
@@ -163,8 +164,6 @@ Failing checks:
 - Test `top/swap_near_entry_xg`: the engine does not hold the new entry 0 while a swap is armed,
   so at 10G an opening of the new list that falls due before the old list's next entry comes
   late.
-- Test `top/idle`: with the eight ports' lists on base times 1,253 ns apart, the gate scheduler
-  slice is enabled in 24.267% of idle core cycles on seed 1, against a target below 5%.
 - Test `top/rx_reset_between_edges`: `a_not_released_late` no longer fires, but after a reset
   pulse 2 beats into a frame TRUNCATED of ports 0 and 3 reads 0 where the model has 1 when the
   test reads it, and 6 where the model has 5 at the end. Not analysed further.
@@ -209,20 +208,12 @@ Failing checks:
   other slice enables, and none was made. The power checker's `a_record_clocked` fires under the
   mutant in `ets_late_record`, whose 10 MHz transmit clock leaves a waiting record as the only
   work, but that test fails on the design itself (see above), so it is no kill.
-- Mutant M36: the top bit of the switch slot of `ahead_times` is never written. eqy proves 477
-  of the 478 partitions of `pgt_gate_engine`, and a bounded miter reached only step 8, which is
-  too short to count.
+- Mutant M36: the top bit of the switch slot of `ahead_times` is never written. Every value
+  written to the slot is below 2^33, so the mutant is equivalent by reading, and no proof has
+  been run on the present form of the slot.
 
 Missed or unmeasured targets:
 
-- The idle clock enable budget (under 5% for every slice) is missed by the gate scheduler
-  slice, which is enabled in 24.267% of core cycles in top/idle (`make test`), where each port runs two 10 µs entries on its own base. Each entry edge costs
-  two wakes of about 90 cycles. One is for the early opening window about 420 ns before the
-  edge, and it is taken even when the next entry opens no gate. The other covers the view
-  switch and the edge itself. A wake is made of the 32 ns wake lead, one or two scan rounds of
-  16 cycles before `gsc_next_event` moves on, and the 38-cycle hold. Removing the hold alone
-  leaves the wakes themselves above 10%, so the budget needs fewer wakes per edge and a
-  shorter scan, and neither is in this design.
 - The gate scheduler misses its budgets after three attempts. It holds 42,065 flops (15,000
   budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth` of the design
   before this change set. The third attempt goes
@@ -316,10 +307,7 @@ Checks not run or not in CI:
   `dv/mutants/eqy/prove.sh M18`, not by `make formal`. M49 is proved equivalent by eqy, M50 by
   k-induction on a lockstep miter of the transmit bridge, and M51 by k-induction on a lockstep
   miter of the frame editor, which assumes that the read engine sends no word of a path between
-  the last word of a frame and the next header. M33 is proved equivalent at the gate
-  scheduler's outputs by Yosys `equiv_simple` and `equiv_induct` at depth 6, with the list RAMs
-  cut out and their read data shared, on this design (24 minutes on a loaded machine). They are
-  run by `dv/mutants/eqy/prove.sh`.
+  the last word of a frame and the next header. They are run by `dv/mutants/eqy/prove.sh`.
 
 Weaknesses:
 
@@ -327,9 +315,6 @@ Weaknesses:
   the distance at `ptp_time` in every cycle, where the Guard bands section allows 1 ns, so a
   frame that fits by less than that is held back. The gate close checker's two properties for
   that floor are switched off.
-- The power checker's `evt_port` input is 64 bits wide where the design's bus is 120, so its
-  assertion that every port event arrives while its slices are clocked sees only ports 0 to 3
-  and part of port 4.
 - The free walker's ports are 10 bits wide while its queue entries are sized from
   `PGT_CELL_WIDTH`, so a build with fewer cells drops the cell count of each entry. Its proof
   therefore runs at the product cell width. Its harness builds frames one cell per cycle, so the
@@ -360,11 +345,10 @@ Weaknesses:
   offer made after `ptp_step` but before the scheduler closes the gates for realignment can
   carry an opening of the old time, which a step of a second or more then places in the wrong
   second (by reading, not tested).
-- The gate scheduler slice is held 38 cycles after its work, a sum of pipeline stages that is an
-  upper bound found by reasoning. The holds of the ingress, egress, lookup, FRER and buffer
-  slices (12 to 16 cycles) are not derived from their pipelines. The wake lead of the gate
-  slice is 32 ns, and only the power checker's assertion that no event comes due while the
-  slice sleeps tests it.
+- The holds of the ingress, egress, lookup, FRER and buffer slices (12 to 16 cycles) are not
+  derived from their pipelines. The gate slice's wake lead of 12 ns assumes that `ptp_time`
+  advances by at most 2 ns a cycle, which holds for the 600 MHz core clock, and only the power
+  checker's assertion that no event comes due while the slice sleeps tests it.
 - The receive bridge of each enabled port holds one cell in reserve, which after heavy traffic
   can keep an extra bank awake.
 - The per-port counters keep their low bits in flops and their high bits in RAM, updated by a

@@ -1390,14 +1390,16 @@ The last run of every row gave these outcomes (seed 1).
      - killed by ``top/cmd_reset``, through the FRER checker's assertions on
        the command handshake. The APB answers match the specification.
    * - ``gate``
-     - M34, M35, M37
-     - killed, M34 and M37 by ``gate/swap_long``
+     - M32, M34, M35, M37
+     - killed, M32 by ``gate/annotate``, M34 and M37 by ``gate/swap_long``
    * - ``gate``
-     - M32, M33, M36
-     - not run on the present wake comparator. M32 reports no next event
-       outside a commit write, M33 reports every settled port as due, so the
-       gate scheduler slice never sleeps in ``top/idle``, and M36 is
-       equivalent by reading (see ``dv/mutants/README.rst``).
+     - M36
+     - survived every gate test that passes, and it is equivalent by reading
+       (see ``dv/mutants/README.rst``)
+   * - ``gate``
+     - M33
+     - not run. It reports every settled port as due, so the gate scheduler
+       slice would never sleep in ``top/idle``.
    * - ``frer``
      - M38 to M41
      - killed by ``frer/pass_through``

@@ -661,8 +661,9 @@ derived, and only the bound power checker tests them.
      - 2
 
 The gate scheduler has no hold after ``gsc_wake``, because an engine whose view
-or next set is not in place reports an event due now, which keeps ``gsc_wake``
-high until the fetch is done and the next event has been posted. Every other
+or next set is not in place, or that has a fetch in flight, reports an event
+due now, which keeps ``gsc_wake`` high until the fetch is done and the next
+event has been posted. Every other
 work term can change the events of a port, so the slice runs for 13 cycles
 after it. That covers the engine's view (5 cycles), the event reduction (3),
 the reduction over the ports (2), the posting stage (1) and the wake compare

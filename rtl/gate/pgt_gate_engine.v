@@ -581,11 +581,11 @@ module pgt_gate_engine (
       trio_times <= {3 * TW{1'b0}};
       event_ahead <= GSC_NEVER;
     end else begin
-      // Report now until the view and the next set are in place, so that the slice
-      // stays awake through an entry change and the fetch after it
+      // Report now until the view and the next set are in place and no fetch is in
+      // flight, so that the slice stays awake through an entry change and its fetches
       if (!event_live) begin
         ahead_times <= {8{GSC_NEVER}};
-      end else if (!running || ended || !pend_ready || realigning) begin
+      end else if (!running || ended || !pend_ready || realigning || want || outstanding) begin
         ahead_times <= {8 * TW{1'b0}};
       end else begin
         ahead_times[0*TW+:TW] <= switch_changes ? ahead_of(cur_switch_at, elapsed) : GSC_NEVER;

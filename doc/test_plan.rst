@@ -1496,9 +1496,14 @@ the run order, fixed after that run, and ``make formal``, ``make coverage`` and
        to 0 while a queue holds frames
    * - ``idle``
      - pass
-     - Over 1.2 ms the gate scheduler enable is high in 3.467% of core
+     - Over 1.2 ms the gate scheduler enable is high in 4.358% of core
        cycles, the register file in 0.054%, FRER in 0.037% and lookup in
        0.017%. Every other slice stays off.
+   * - ``idle_phases``
+     - pass
+     - Over 150 µs the gate scheduler enable is high in 3.830% of core
+       cycles, lookup and the register file in 0.012%. Every other slice
+       stays off.
    * - ``rx_overflow``
      - pass
      - No frame was truncated at 600 MHz. At 100 MHz each 10G port had all

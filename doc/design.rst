@@ -860,7 +860,16 @@ current entry, or of the next entry when only later openings are shown. A
 port has one opening time, so a later opening shown together with a nearer
 one would be released at the wrong time. It is shown once the nearer one has
 passed, with less lead. If the next set has not arrived when the current entry
-ends, every gate of the port is closed until it does.
+ends, every gate of the port is closed until it does. The entry that a swap cuts
+is the exception, because it already carries the gates and closes of the new
+entry 0, which then stay in force.
+
+A swap can cut an entry a nanosecond after it starts, far less than a fetch
+takes. So once the cut entry is the next set, the engine fetches entry 0 of the
+new list into a third set that it holds until the cut entry starts, and then
+moves it into the next set without a fetch. Two entry changes can then lie
+within the three cycles of the difference, so the elapsed time subtracts the
+lengths of every entry stepped over in that span.
 
 ``gsc_until_close`` is the close time of the class's window less the time
 elapsed. It is 0 for a closed class, while the port realigns, and while the

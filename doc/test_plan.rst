@@ -1058,6 +1058,8 @@ Test                 Stimulus
 ``silent_commit``    A commit 100 µs ahead 500 ns after a swap that continues an
                      endless silent run into a silent entry 0, with a minimum sleep
                      longer than the run
+``swap_cut``         Every port swaps 1 to 60 ns after an old entry starts, all eight
+                     within 60 ns, with hold up and an opening of new entry 0, twice
 ===================  =================================================================
 
 FRER unit testbench

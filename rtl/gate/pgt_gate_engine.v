@@ -124,8 +124,12 @@ module pgt_gate_engine (
   reg                       hold_carried;
   reg                       swap_carry;
   reg                       first_cycle;
-  reg                       epoch;
-  reg  [            TW-1:0] previous_length;
+
+  // Entry 0 of the armed list, fetched once the entry that the swap cuts is next
+  reg                       held_valid;
+  reg  [ GSC_SET_WIDTH-1:0] held;
+  reg                       want_held;
+  reg                       waiting_held;
 
   // Request to the entry reader
   reg                       want;
@@ -137,7 +141,9 @@ module pgt_gate_engine (
 
   // Elapsed time in the current entry
   wire [            TW-1:0] difference;
-  reg  [               2:0] epoch_delay;
+  reg  [            TW-1:0] step_length_d1;
+  reg  [            TW-1:0] step_length_d2;
+  reg  [            TW-1:0] steps_behind;
   reg  [            TW-1:0] elapsed;
   reg                       elapsed_valid;
 
@@ -163,8 +169,14 @@ module pgt_gate_engine (
   wire                      advance = ended && pend_valid && pend_ready && !realigning;
   wire                      set_here = set_valid && !discard;
   wire                      stop = !enable || realign_freeze;
-  wire                      epoch_next = advance ? ~epoch : epoch;
-  wire [            TW-1:0] length_next = advance ? cur_length : previous_length;
+  wire [            TW-1:0] step_length = advance ? cur_length : {TW{1'b0}};
+
+  // A set for the next slot arrives from the reader, or comes from the held entry 0 when
+  // the entry that the swap cuts starts
+  wire [ GSC_SET_WIDTH-1:0] fill_set = set_here ? set_data : held;
+  wire [            TW-1:0] fill_after = set_here ? cur_length : pend[GSC_SET_LENGTH_LSB+:TW];
+  wire                      held_to_pend = advance && pend[GSC_SET_SWAP] && !held_valid &&
+      (want_held || waiting_held);
 
   wire                      pend_silent = ~|pend_gates;
   wire                      cur_silent = ~|cur_gates;
@@ -203,10 +215,24 @@ module pgt_gate_engine (
     end
   endfunction
 
+  // Offsets of the next set from the current entry start
+  wire [            TW-1:0] fill_hold_at = shift_time(fill_after, fill_set[GSC_SET_HOLD_AT_LSB+:TW]);
+  wire [            TW-1:0] fill_lpi_at = shift_time(fill_after, fill_set[GSC_SET_LPI_AT_LSB+:TW]);
+  wire [            TW-1:0] fill_open_at = fill_after + fill_set[GSC_SET_OPEN_AT_LSB+:TW];
+  reg  [          8*TW-1:0] fill_close;
+  integer                   fill_class;
+
+  always @(*) begin
+    for (fill_class = 0; fill_class < 8; fill_class = fill_class + 1) begin
+      fill_close[fill_class*TW+:TW] =
+          shift_time(fill_after, fill_set[GSC_SET_CLOSE_LSB+fill_class*TW+:TW]);
+    end
+  end
+
   assign request = want && !outstanding;
   assign current_index = cur_valid && !cur_pseudo ? cur_index : {IW{1'b0}};
 
-  // Elapsed time, corrected for an entry change in flight
+  // Elapsed time, less the entries stepped over while the difference was in flight
   pgt_gate_time_diff u_elapsed (
       .clk       (clk),
       .minuend   (now),
@@ -216,14 +242,18 @@ module pgt_gate_engine (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      epoch_delay <= 3'd0;
+      step_length_d1 <= {TW{1'b0}};
+      step_length_d2 <= {TW{1'b0}};
+      steps_behind <= {TW{1'b0}};
       elapsed <= {TW{1'b0}};
       elapsed_valid <= 1'b0;
     end else begin
-      epoch_delay <= {epoch_delay[1:0], epoch};
+      step_length_d1 <= step_length;
+      step_length_d2 <= step_length_d1;
+      steps_behind <= step_length + step_length_d1 + step_length_d2;
       elapsed_valid <= cur_valid;
-      if (epoch_delay[2] != epoch_next) begin
-        elapsed <= difference - length_next;
+      if (advance || steps_behind != {TW{1'b0}}) begin
+        elapsed <= difference - steps_behind - step_length;
       end else if (difference[TW-1]) begin
         elapsed <= {TW{1'b0}};
       end else begin
@@ -246,8 +276,6 @@ module pgt_gate_engine (
       far_close <= {8 * TW{1'b0}};
       hold_carried <= 1'b0;
       swap_carry <= 1'b0;
-      epoch <= 1'b0;
-      previous_length <= {TW{1'b0}};
       want <= 1'b0;
       want_cur <= 1'b0;
       waiting_cur <= 1'b0;
@@ -261,6 +289,10 @@ module pgt_gate_engine (
       request_pseudo <= 1'b0;
       request_first <= 1'b0;
       first_cycle <= 1'b0;
+      held_valid <= 1'b0;
+      held <= {GSC_SET_WIDTH{1'b0}};
+      want_held <= 1'b0;
+      waiting_held <= 1'b0;
       swap_done <= 1'b0;
       cycle_start <= 80'd0;
       realigning <= 1'b0;
@@ -291,6 +323,9 @@ module pgt_gate_engine (
         pend_valid <= 1'b0;
         want <= 1'b0;
         waiting_cur <= 1'b0;
+        held_valid <= 1'b0;
+        want_held <= 1'b0;
+        waiting_held <= 1'b0;
         if (outstanding && !set_valid) begin
           discard <= 1'b1;
         end
@@ -313,6 +348,9 @@ module pgt_gate_engine (
         swap_carry <= 1'b0;
         first_cycle <= 1'b0;
         request_first <= 1'b0;
+        held_valid <= 1'b0;
+        want_held <= 1'b0;
+        waiting_held <= 1'b0;
         cycle_start <= load_cycle_start;
       end else if (!cur_valid && !waiting_cur && !want && !outstanding && armed) begin
         // No list yet: run an open entry up to the base time
@@ -328,6 +366,9 @@ module pgt_gate_engine (
         swap_carry <= 1'b0;
         first_cycle <= 1'b0;
         request_first <= 1'b0;
+        held_valid <= 1'b0;
+        want_held <= 1'b0;
+        waiting_held <= 1'b0;
       end else if (arm_event && cur_valid) begin
         // Take the new list's closes into the current entry
         want <= 1'b1;
@@ -340,9 +381,16 @@ module pgt_gate_engine (
         request_swap <= 1'b1;
         request_pseudo <= cur_pseudo;
         request_first <= first_cycle;
+        held_valid <= 1'b0;
+        want_held <= 1'b0;
+        waiting_held <= 1'b0;
         if (outstanding && !set_valid) begin
           discard <= 1'b1;
         end
+      end else if (set_here && waiting_held) begin
+        waiting_held <= 1'b0;
+        held_valid <= 1'b1;
+        held <= set_data;
       end else if (set_here && waiting_cur) begin
         // Current entry in place, fetch the next
         waiting_cur <= 1'b0;
@@ -378,20 +426,28 @@ module pgt_gate_engine (
       end else if (set_here) begin
         pend_valid <= 1'b1;
         pend <= set_data;
-        pend_hold_at <= shift_time(cur_length, set_data[GSC_SET_HOLD_AT_LSB+:TW]);
-        pend_lpi_at <= shift_time(cur_length, set_data[GSC_SET_LPI_AT_LSB+:TW]);
-        far_open_at <= cur_length + set_data[GSC_SET_OPEN_AT_LSB+:TW];
-        for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
-          far_close[class_index*TW+:TW] <=
-              shift_time(cur_length, set_data[GSC_SET_CLOSE_LSB+class_index*TW+:TW]);
+        pend_hold_at <= fill_hold_at;
+        pend_lpi_at <= fill_lpi_at;
+        far_open_at <= fill_open_at;
+        far_close <= fill_close;
+
+        // Fetch entry 0 of the armed list behind an entry that the swap cuts, because the cut
+        // can leave less time than a fetch takes
+        if (set_data[GSC_SET_SWAP]) begin
+          want <= 1'b1;
+          want_held <= 1'b1;
+          request_bank <= new_bank;
+          request_index <= {IW{1'b0}};
+          request_start <= set_data[GSC_SET_END_LSB+:80];
+          request_swap <= 1'b0;
+          request_pseudo <= 1'b0;
+          request_first <= 1'b1;
         end
       end else if (advance) begin
         // Step into the next entry
         cur <= pend;
         pend_valid <= 1'b0;
         pend_ready <= 1'b0;
-        epoch <= ~epoch;
-        previous_length <= cur_length;
         hold_carried <= pend_carried;
         swap_carry <= (cur[GSC_SET_SWAP] || swap_carry) && pend_carried &&
             (pend_op != PGT_GCL_OP_SET_HOLD);
@@ -404,33 +460,52 @@ module pgt_gate_engine (
         end else if (pend[GSC_SET_INDEX_LSB+:IW] == {IW{1'b0}}) begin
           first_cycle <= 1'b0;
         end
-        want <= 1'b1;
-        request_start <= pend[GSC_SET_END_LSB+:80];
-        if (pend[GSC_SET_SWAP]) begin
-          request_bank <= new_bank;
-          request_index <= {IW{1'b0}};
-          request_swap <= 1'b0;
-          request_pseudo <= 1'b0;
-          request_first <= 1'b1;
-        end else if (pend[GSC_SET_PSEUDO]) begin
-          request_swap <= armed;
-          request_pseudo <= 1'b1;
-          request_first <= 1'b0;
+        if (pend[GSC_SET_SWAP] && held_valid) begin
+          // Entry 0 of the armed list is next at once
+          held_valid <= 1'b0;
+          pend_valid <= 1'b1;
+          pend <= held;
+          pend_hold_at <= fill_hold_at;
+          pend_lpi_at <= fill_lpi_at;
+          far_open_at <= fill_open_at;
+          far_close <= fill_close;
+        end else if (held_to_pend) begin
+          // Its fetch is still on the way and fills the next slot
+          want_held <= 1'b0;
+          waiting_held <= 1'b0;
         end else begin
-          request_first <= (cur[GSC_SET_SWAP] || (first_cycle &&
-                            pend[GSC_SET_INDEX_LSB+:IW] != {IW{1'b0}})) &&
-              (pend[GSC_SET_INDEX_LSB+:IW] != bank_last[pend[GSC_SET_BANK]*IW+:IW]);
-          request_bank <= pend[GSC_SET_BANK];
-          request_index <= (pend[GSC_SET_INDEX_LSB+:IW] ==
-                            bank_last[pend[GSC_SET_BANK]*IW+:IW]) ? {IW{1'b0}} :
-              pend[GSC_SET_INDEX_LSB+:IW] + 1'b1;
-          request_swap <= armed && !cur[GSC_SET_SWAP] && (pend[GSC_SET_BANK] != new_bank);
-          request_pseudo <= 1'b0;
+          want <= 1'b1;
+          request_start <= pend[GSC_SET_END_LSB+:80];
+          if (pend[GSC_SET_SWAP]) begin
+            request_bank <= new_bank;
+            request_index <= {IW{1'b0}};
+            request_swap <= 1'b0;
+            request_pseudo <= 1'b0;
+            request_first <= 1'b1;
+          end else if (pend[GSC_SET_PSEUDO]) begin
+            request_swap <= armed;
+            request_pseudo <= 1'b1;
+            request_first <= 1'b0;
+          end else begin
+            request_first <= (cur[GSC_SET_SWAP] || (first_cycle &&
+                              pend[GSC_SET_INDEX_LSB+:IW] != {IW{1'b0}})) &&
+                (pend[GSC_SET_INDEX_LSB+:IW] != bank_last[pend[GSC_SET_BANK]*IW+:IW]);
+            request_bank <= pend[GSC_SET_BANK];
+            request_index <= (pend[GSC_SET_INDEX_LSB+:IW] ==
+                              bank_last[pend[GSC_SET_BANK]*IW+:IW]) ? {IW{1'b0}} :
+                pend[GSC_SET_INDEX_LSB+:IW] + 1'b1;
+            request_swap <= armed && !cur[GSC_SET_SWAP] && (pend[GSC_SET_BANK] != new_bank);
+            request_pseudo <= 1'b0;
+          end
         end
       end
 
       if (want && want_cur && request && grant) begin
         waiting_cur <= 1'b1;
+      end
+      if (want && want_held && request && grant && !held_to_pend) begin
+        want_held <= 1'b0;
+        waiting_held <= 1'b1;
       end
     end
   end
@@ -444,6 +519,9 @@ module pgt_gate_engine (
 
   // Outputs of the current view
   wire                      stall = ended && !pend_ready;
+  // Past the base time the next set is entry 0 of the new list, whose gates and closes the
+  // entry that the swap cuts already carries
+  wire                      swap_wait = stall && cur[GSC_SET_SWAP];
   wire [               7:0] cur_next_gates = cur[GSC_SET_NEXT_GATES_LSB+:8];
   wire [               7:0] pend_next_gates = pend[GSC_SET_NEXT_GATES_LSB+:8];
   wire                      early_window = $signed(elapsed) >= $signed(cur_open_at);
@@ -496,12 +574,12 @@ module pgt_gate_engine (
       lpi <= 1'b0;
     end else if (running) begin
       shown_realigning <= 1'b0;
-      open_q <= stall ? 8'd0 : (cur_gates | early_gates);
+      open_q <= stall ? (swap_wait ? cur_next_gates : 8'd0) : (cur_gates | early_gates);
       gate_open_early <= stall ? 8'd0 : early_gates;
       gate_open_time <= (far_gates != 8'd0) ? pend_open_time : cur_open_time;
       for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
-        if (until_live && !stall &&
-            (cur_gates[class_index] || early_gates[class_index])) begin
+        if (until_live && (stall ? (swap_wait && cur_next_gates[class_index]) :
+                           (cur_gates[class_index] || early_gates[class_index]))) begin
           until_close[class_index*UW+:UW] <= far_gates[class_index] ?
               until_of(far_close[class_index*TW+:TW], elapsed) :
               until_of(cur[GSC_SET_CLOSE_LSB+class_index*TW+:TW], elapsed);
@@ -515,7 +593,7 @@ module pgt_gate_engine (
           (cur[GSC_SET_CLOSE_QUIET_UNHELD_LSB+:8] | {8{cur[GSC_SET_RISE_QUIET_UNHELD] | armed}});
       until_hold <= (cur_silent || hold_carried) ? {UW{1'b0}} : until_of(cur_rise, elapsed);
       hold <= next_view ? next_hold : cur_hold;
-      lpi <= !stall && (next_view ? next_lpi : cur_lpi);
+      lpi <= (!stall || swap_wait) && (next_view ? next_lpi : cur_lpi);
     end
   end
 

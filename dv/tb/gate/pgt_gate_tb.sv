@@ -1128,6 +1128,47 @@ module pgt_gate_tb;
     run_ns(2 * run_list.cycle);
   endtask
 
+  // Every port swaps a few nanoseconds after an old entry starts, all within 60 ns, with hold
+  // up from the old list and a waiting opening of the new entry 0
+  task automatic test_swap_cut();
+    pgt_gate_list old_list = new_list(now_ns() + 10_000, 2, 1000, 1000);
+    pgt_gate_list list;
+    longint cut[8] = '{30, 2, 1, 16, 30, 45, 60, 3};
+    longint bases[8];
+    set_entry(old_list, 0, 8'h01, 2, 4000);
+    set_entry(old_list, 1, 8'h41, 1, 4000);
+    close_cycle(old_list);
+    for (int p = 0; p < 8; p++) begin
+      enable(p, 1);
+      write_list(p, old_list);
+      commit(p);
+    end
+    run_ns(12_000);
+
+    // Two rounds, the second from the lists swapped in by the first
+    for (int p = 0; p < 8; p++) bases[p] = old_list.base;
+    for (int round = 0; round < 2; round++) begin
+      longint cycle = round == 0 ? old_list.cycle : list.cycle;
+      longint entry = bases[0] + ((now_ns() + 40_000 - bases[0]) / cycle + 1) * cycle +
+          (round == 0 ? 4000 : 5000);
+      longint previous[8] = bases;
+      for (int p = 0; p < 8; p++) begin
+        bases[p] = entry + previous[p] - previous[0] + cut[p];
+        list = new_list(bases[p], 3, 1000, 1000);
+        set_entry(list, 0, 8'h80, 2, 2000);
+        set_entry(list, 1, 8'h01, 0, 3000);
+        set_entry(list, 2, 8'h41, 1, 3000);
+        close_cycle(list);
+        write_list(p, list);
+        commit(p);
+      end
+      while (now_ns() < entry + 3 * list.cycle) @(posedge clk);
+      for (int p = 0; p < 8; p++)
+        if (swaps_seen[p] != round + 2)
+          fail($sformatf("round %0d port %0d swapped %0d times", round, p, swaps_seen[p]));
+    end
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -1200,6 +1241,7 @@ module pgt_gate_tb;
       "disable_realign": test_disable_realign();
       "hold_entry": test_hold_entry();
       "silent_commit": test_silent_commit();
+      "swap_cut": test_swap_cut();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -859,7 +859,9 @@ opening of the next entry is shown. ``gsc_open_time`` carries the end of the
 current entry, or of the next entry when only later openings are shown. A
 port has one opening time, so a later opening shown together with a nearer
 one would be released at the wrong time. It is shown once the nearer one has
-passed, with less lead. If the next set has not arrived when the current entry
+passed, with less lead. The nearer one counts as passed once the entry end,
+less the 12 ns of the pipeline, is reached, because the entry change itself
+comes that much later. If the next set has not arrived when the current entry
 ends, every gate of the port is closed until it does. The entry that a swap cuts
 is the exception, because it already carries the gates and closes of the new
 entry 0, which then stay in force.

@@ -1060,7 +1060,13 @@ Test                 Stimulus
                      longer than the run
 ``swap_cut``         Every port swaps 1 to 60 ns after an old entry starts, all eight
                      within 60 ns, with hold up and an opening of new entry 0, twice
+``swap_minimum``     Eight ports of 512 ns entries commit back to back with base
+                     times at other points of an entry, twice
 ===================  =================================================================
+
+In ``swap_cut`` and ``swap_minimum`` a gate must also read open wherever the model
+has it open for 4 ns either way, so that an opening that follows a nearer one is
+not shown late.
 
 FRER unit testbench
 -------------------

@@ -528,11 +528,16 @@ module pgt_gate_engine (
   wire                      far_window = pend_ready && ($signed(elapsed) >= $signed(far_open_at));
   wire [               7:0] near_gates = early_window ? (cur_next_gates & ~cur_gates) : 8'd0;
 
+  // The near opening is due once the entry end, led by the pipeline, has passed. Its classes
+  // then count as open, because the entry change itself lags by that pipeline.
+  wire                      near_due = $signed(elapsed) >= $signed(cur_length - GSC_PIPE_NS);
+
   // Show later openings only while no nearer one is shown, because the port carries a single
   // opening time. A later opening shown after the nearer one has passed only loses lead.
-  wire [               7:0] far_gates = (far_window && near_gates == 8'd0) ?
+  wire [               7:0] far_gates = (far_window && (near_gates == 8'd0 || near_due)) ?
       (pend_next_gates & ~cur_gates & ~cur_next_gates) : 8'd0;
-  wire [               7:0] early_gates = near_gates | far_gates;
+  wire [               7:0] early_gates = (near_due ? 8'd0 : near_gates) | far_gates;
+  wire [               7:0] shown_gates = cur_gates | near_gates | far_gates;
   wire                      next_view = pend_ready && ($signed(elapsed) >= $signed(cur_switch_at));
   wire                      cur_hold = cur_silent || hold_carried ||
       ($signed(elapsed) >= $signed(cur_hold_at));
@@ -574,12 +579,12 @@ module pgt_gate_engine (
       lpi <= 1'b0;
     end else if (running) begin
       shown_realigning <= 1'b0;
-      open_q <= stall ? (swap_wait ? cur_next_gates : 8'd0) : (cur_gates | early_gates);
+      open_q <= stall ? (swap_wait ? cur_next_gates : 8'd0) : shown_gates;
       gate_open_early <= stall ? 8'd0 : early_gates;
       gate_open_time <= (far_gates != 8'd0) ? pend_open_time : cur_open_time;
       for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
         if (until_live && (stall ? (swap_wait && cur_next_gates[class_index]) :
-                           (cur_gates[class_index] || early_gates[class_index]))) begin
+                           shown_gates[class_index])) begin
           until_close[class_index*UW+:UW] <= far_gates[class_index] ?
               until_of(far_close[class_index*TW+:TW], elapsed) :
               until_of(cur[GSC_SET_CLOSE_LSB+class_index*TW+:TW], elapsed);

@@ -159,6 +159,10 @@ module pgt_gate_tb;
   longint expected_base[8];
   int pending_longest = 0;
 
+  // A gate shown closed where the model has it open over this many ns either way fails, where
+  // a test asks for it. Zero leaves the check to the guard band window of check_bit.
+  longint late_open_guard = 0;
+
   function automatic void fail(string reason);
     if (error_count == 0) first_error = reason;
     if (error_count < report_limit) $display("[%0d] ERROR %s: %s", cycle, test_name, reason);
@@ -362,6 +366,15 @@ module pgt_gate_tb;
           model.gate(c, now + guard);
       check_bit("open", p, c, gsc_open[p*8+c], model.may_start(c, now - guard), open_now,
                 model.may_start(c, now + guard));
+      if (late_open_guard > 0 && !gsc_commit_pending[p] && open_now &&
+          model.may_start(c, now - late_open_guard) && model.may_start(c, now + late_open_guard)) begin
+        checks["open_late"]++;
+        if (!gsc_open[p*8+c]) begin
+          mismatches["open_late"]++;
+          fail($sformatf("port %0d class %0d open reads 0 where the model has it open over %0d ns at %0d ns",
+                         p, c, late_open_guard, now % NS_PER_SECOND));
+        end
+      end
       if (!stable || !open_now || !gsc_open[p*8+c]) continue;
       check_bit("open_early", p, c, gsc_open_early[p*8+c], model.early(c, now),
                 model.early(c, now), model.early(c, now));
@@ -1135,6 +1148,7 @@ module pgt_gate_tb;
     pgt_gate_list list;
     longint cut[8] = '{30, 2, 1, 16, 30, 45, 60, 3};
     longint bases[8];
+    late_open_guard = 4;
     set_entry(old_list, 0, 8'h01, 2, 4000);
     set_entry(old_list, 1, 8'h41, 1, 4000);
     close_cycle(old_list);
@@ -1165,6 +1179,55 @@ module pgt_gate_tb;
       while (now_ns() < entry + 3 * list.cycle) @(posedge clk);
       for (int p = 0; p < 8; p++)
         if (swaps_seen[p] != round + 2)
+          fail($sformatf("round %0d port %0d swapped %0d times", round, p, swaps_seen[p]));
+    end
+  endtask
+
+  // Eight ports of 512 ns entries commit back to back, each with its base time at another
+  // point of an entry, and swap while the others run
+  task automatic test_swap_minimum();
+    longint offset[8] = '{-300, 300, -30, 30, -100, 100, -20, 20};
+    longint start = now_ns() + 10_000;
+    pgt_gate_list list;
+    late_open_guard = 4;
+    for (int round = 0; round < 3; round++) begin
+      longint written;
+      for (int p = 0; p < 8; p++) begin
+        list = new_list(round == 0 ? start : now_ns() + 8000 + 200 * p + offset[p] +
+                        257 * round, 8, 0, 1000);
+        for (int k = 0; k < 8; k++)
+          set_entry(list, k, ((k < 4) != (round == 1) ? 8'h80 : 8'h00) | 8'h01 | 8'(2 << (k % 3)),
+                    0, 512);
+        close_cycle(list);
+        if (round == 0) enable(p, 1);
+        write_list(p, list);
+        if (round == 0) commit(p);
+      end
+      if (round == 0) begin
+        run_ns(15_000);
+        continue;
+      end
+
+      // Commit writes 16 ns apart, each base time 8,000 ns plus an offset after its write
+      written = now_ns();
+      for (int p = 0; p < 8; p++) begin
+        @(negedge clk);
+        ports[p].admin.base = now_ns() + 8000 + offset[p] + 257 * round;
+        cfg_gate_base[p*80+:80] = {48'(ports[p].admin.base / NS_PER_SECOND),
+                                   32'(ports[p].admin.base % NS_PER_SECOND)};
+        gcl_commit[p] = 1'b1;
+        cfg_min_sleep = 24'(min_sleep);
+        ports[p].admin.min_sleep = min_sleep;
+        commit_time[p] = now_ns();
+        expected_base[p] = ports[p].commit(now_ns());
+        @(negedge clk);
+        gcl_commit[p] = 1'b0;
+        cycles(8);
+      end
+      note($sformatf("round %0d: eight commits written in %0d ns", round, now_ns() - written));
+      run_ns(20_000);
+      for (int p = 0; p < 8; p++)
+        if (swaps_seen[p] != round + 1)
           fail($sformatf("round %0d port %0d swapped %0d times", round, p, swaps_seen[p]));
     end
   endtask
@@ -1242,6 +1305,7 @@ module pgt_gate_tb;
       "hold_entry": test_hold_entry();
       "silent_commit": test_silent_commit();
       "swap_cut": test_swap_cut();
+      "swap_minimum": test_swap_minimum();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -1062,6 +1062,8 @@ Test                 Stimulus
                      within 60 ns, with hold up and an opening of new entry 0, twice
 ``swap_minimum``     Eight ports of 512 ns entries commit back to back with base
                      times at other points of an entry, twice
+``wrap_run``         Silent runs across the cycle end of 2,000 and 2,500 ns against
+                     LPI thresholds of 2,400 to 2,600 ns
 ===================  =================================================================
 
 In ``swap_cut`` and ``swap_minimum`` a gate must also read open wherever the model

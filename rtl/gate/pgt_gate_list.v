@@ -508,7 +508,8 @@ module pgt_gate_list (
     silent_end_b2 <= silent_end_b1;
     hold_entry_b2 <= hold_entry_b1;
     silent_start_b2 <= silent_start_b1;
-    run_before_b2 <= read_data[GSC_WORD_LEADING_SILENT] ?
+    // Add the wrapped run in the first round only, because the second reads it back
+    run_before_b2 <= (read_data[GSC_WORD_LEADING_SILENT] && !issue_round) ?
         sat_add(read_data[GSC_WORD_RUN_BEFORE_LSB+:TW], run_wrap) : read_data[GSC_WORD_RUN_BEFORE_LSB+:TW];
     carried_b2 <= read_data[GSC_WORD_LEADING_NO_HOLD] ? hold_wrap : read_data[GSC_WORD_HOLD_CARRIED];
 

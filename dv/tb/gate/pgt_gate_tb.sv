@@ -1183,6 +1183,25 @@ module pgt_gate_tb;
     end
   endtask
 
+  // Silent runs across the cycle end whose leading part alone, counted twice, would pass the
+  // LPI threshold, and one that passes it once
+  task automatic test_wrap_run();
+    longint tail[4] = '{1000, 1000, 1000, 1500};
+    longint wake[4] = '{500, 400, 600, 400};
+    min_sleep = 2000;
+    for (int p = 2; p < 6; p++) begin
+      pgt_gate_list list = new_list(now_ns() + 15_000, 3, 0, wake[p-2]);
+      set_entry(list, 0, 8'h00, 0, 1000);
+      set_entry(list, 1, 8'h01, 0, 5000);
+      set_entry(list, 2, 8'h00, 0, tail[p-2]);
+      close_cycle(list);
+      enable(p, 1);
+      write_list(p, list);
+      commit(p);
+    end
+    run_ns(8 * 7500 + 20_000);
+  endtask
+
   // Eight ports of 512 ns entries commit back to back, each with its base time at another
   // point of an entry, and swap while the others run
   task automatic test_swap_minimum();
@@ -1305,6 +1324,7 @@ module pgt_gate_tb;
       "hold_entry": test_hold_entry();
       "silent_commit": test_silent_commit();
       "swap_cut": test_swap_cut();
+      "wrap_run": test_wrap_run();
       "swap_minimum": test_swap_minimum();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

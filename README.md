@@ -349,9 +349,6 @@ Weaknesses:
   for 8 cycles after a queue fills when all had been empty for 8 cycles or more, which holds
   back that start. This relies on the gate slice staying clocked for 7 cycles after the last
   queue empties, which the power checker asserts.
-- The backward pass of the gate scheduler adds the wrapped silent run twice to the silent
-  entries at the start of a list (found by reading). `wrap_silent_lpi`, a list whose first and
-  last entries are silent, and a gate unit run of such a list did not show it.
 - The buffer takes every start offer in the cycle it is made while the port is enabled and not
   aborting (`pgt_start_ready.sby`, k-induction at depth 3), which rests on one assumption about
   the transmit bridge (a cycle with the port disabled raises its abort in the next cycle). The

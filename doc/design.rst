@@ -808,8 +808,10 @@ once.
 
 While a swap is armed, the reader caps every set with the new list. If the base
 time falls inside the entry, the entry ends there and its next gates are those
-of the new entry 0. A close, hold rise or silent run end after the base time is
-replaced by the base time plus the value of the new entry 0. The hold rise of a
+of the new entry 0. A close at or after the base time, and a hold rise or
+silent run end after it, is replaced by the base time plus the value of the new
+entry 0. A window that ends at the base time and one of new entry 0 are then one
+window, so no gate closes because of the swap itself. The hold rise of a
 set-and-hold entry 0 is negative, so hold rises its advance before the base
 time. The advance of a later set-and-hold entry is cut at the base time. A
 silent run cut or lengthened by the swap is judged again for low-power idle,

@@ -1064,11 +1064,13 @@ Test                 Stimulus
                      times at other points of an entry, twice
 ``wrap_run``         Silent runs across the cycle end of 2,000 and 2,500 ns against
                      LPI thresholds of 2,400 to 2,600 ns
+``swap_on_edge``     Base times at the very start of an old entry, where class 7 opens
+                     and class 1 stays open across the swap, twice
 ===================  =================================================================
 
-In ``swap_cut`` and ``swap_minimum`` a gate must also read open wherever the model
-has it open for 4 ns either way, so that an opening that follows a nearer one is
-not shown late.
+In ``swap_cut``, ``swap_minimum`` and ``swap_on_edge`` a gate must also read
+open wherever the model has it open for 4 ns either way, so that an opening that
+follows a nearer one is not shown late.
 
 FRER unit testbench
 -------------------

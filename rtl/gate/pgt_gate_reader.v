@@ -355,8 +355,11 @@ module pgt_gate_reader (
     base_offset_r4 <= base_offset_r3[TW-1] ? {TW{1'b0}} : base_offset_r3;
     swap_here_r4 <= swap_r3 && ($signed(base_offset_r3) <=
                                 $signed({2'd0, word_r3[GSC_WORD_EFFECTIVE_LSB+:32]}));
+    // A close at the base time itself is the new list's, because a window that ends there and
+    // one that opens there in the new list are one window, and the window a closed class
+    // opens at the entry end lies in the new list when the swap ends the entry
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
-      close_before_r4[class_index] <= $signed(end_close_r3[class_index*TW+:TW]) <=
+      close_before_r4[class_index] <= $signed(end_close_r3[class_index*TW+:TW]) <
           $signed(base_offset_r3);
       first_close_r4[class_index*TW+:TW] <= first_r3[GSC_WORD_GATES_LSB+class_index] ?
           sat_add({2'd0, first_r3[GSC_WORD_EFFECTIVE_LSB+:32]},

@@ -1251,6 +1251,47 @@ module pgt_gate_tb;
     end
   endtask
 
+  // Swaps at the very start of an old entry. Class 7 is closed before the base time and opens
+  // there, and on ports 1 and 3 class 1 stays open across it.
+  task automatic test_swap_on_edge();
+    pgt_gate_list old_list = new_list(now_ns() + 10_000, 2, 0, 1000);
+    pgt_gate_list list;
+    longint base;
+    late_open_guard = 4;
+    set_entry(old_list, 0, 8'h01, 0, 4000);
+    set_entry(old_list, 1, 8'h03, 0, 4000);
+    close_cycle(old_list);
+    for (int p = 0; p < 4; p++) begin
+      enable(p, 1);
+      write_list(p, old_list);
+      commit(p);
+    end
+    run_ns(12_000);
+    for (int round = 0; round < 2; round++) begin
+      base = old_list.base + ((now_ns() + 30_000 - old_list.base) / old_list.cycle + 1) *
+          old_list.cycle;
+      for (int p = 0; p < 4; p++) begin
+        list = new_list(base, 3, 0, 1000);
+        if (p % 2 == 0) begin
+          set_entry(list, 0, 8'h80, 0, 2000);
+          set_entry(list, 1, 8'h01, 0, 3000);
+          set_entry(list, 2, 8'h03, 0, 3000);
+        end else begin
+          set_entry(list, 0, 8'h03, 0, 2000);
+          set_entry(list, 1, 8'h01, 0, 3000);
+          set_entry(list, 2, 8'h03, 0, 3000);
+        end
+        close_cycle(list);
+        write_list(p, list);
+        commit(p);
+      end
+      run_ns(base + 2 * list.cycle - now_ns());
+      old_list = list;
+    end
+    for (int p = 0; p < 4; p++)
+      if (swaps_seen[p] != 3) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -1326,6 +1367,7 @@ module pgt_gate_tb;
       "swap_cut": test_swap_cut();
       "wrap_run": test_wrap_run();
       "swap_minimum": test_swap_minimum();
+      "swap_on_edge": test_swap_on_edge();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -153,16 +153,14 @@ Failing checks:
   the egress and register file slices have gone to sleep, and no slice work term covers a count
   still in the crossing. At the specified clocks the crossing is shorter than the slice hold, by
   reading.
-- Test `top/base_time_lead`: the swaps come at the model's times, both at a commit and at
-  the realignment after a step, but the gate close checker reports 11 cycles in which class 1
-  of a port is closed with no time left while the schedule model has it open. Not analysed
-  further.
-- Test `top/swap_hold_entry`: hold now rises one hold advance before the base time of a
-  set-and-hold entry 0, but an express frame of port 6 starts 71.6 ns after its opening, beyond
-  the limit of 2 Tp. Not analysed further.
-- Test `top/swap_near_entry_xg`: the engine does not hold the new entry 0 while a swap is armed,
-  so at 10G an opening of the new list that falls due before the old list's next entry comes
-  late.
+- Test `top/swap_near_entry_xg`: the express frame of a new entry 0 starts 22.5 ns after its
+  opening, beyond the test's limit of 2 Tp. Each base time lies 30 ns after the start of an old
+  entry that opens class 6, and a port shows one opening at a time, so the opening of new
+  entry 0 is shown only once that nearer opening is due. The Edges at the clients section
+  allows such a frame to start up to `L_max` less the 30 ns late, so the test is stricter than
+  the specification here. Only 3 of the 4 openings are measured (not analysed). The
+  preemptable frames of port 0 also leave out of receive order after the fourth swap, and
+  TX_PREEMPT reads 58 where the model has 57.
 - Test `top/idle`: with the eight ports' lists on base times 1,253 ns apart, the gate scheduler
   slice is enabled in 24.267% of idle core cycles on seed 1, against a target below 5%.
 - Test `top/rx_reset_between_edges`: `a_not_released_late` no longer fires, but after a reset
@@ -225,7 +223,9 @@ Missed or unmeasured targets:
   shorter scan, and neither is in this design.
 - The gate scheduler misses its budgets after three attempts. It holds 42,065 flops (15,000
   budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth` of the design
-  before this change set. The third attempt goes
+  before this change set. The set that each engine now holds for entry 0 of an armed list,
+  with the elapsed-time correction for two entry changes, adds about 6,300 flops by count of
+  the registers, not by synthesis. The third attempt goes
   in steps. Its first step (whole-word field names, named port widths) is in this design. Its
   second and third steps (each entry with its annotations in one word of single-port RAM, and
   14-bit saturating close distances) gave 44,002 flops and 16 macros by

@@ -21,6 +21,7 @@ module pgt_gate_chk #(
 );
 
   `include "pgt_defs.vh"
+  `include "pgt_gate.vh"
 
   // Flops start random, so no property holds before the first reset
   logic rst_n_seen;
@@ -94,6 +95,19 @@ module pgt_gate_chk #(
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
         !(gsc_commit_pending[p] && gsc_swap_armed[p]))
     else $error("port %0d shows a pending commit and an armed swap", p);
+
+    // The held entry 0 waits only behind the entry that the swap cuts, and its fetch never
+    // overlaps a fetch of the current entry
+    a_held_behind_cut :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        g_engine[p].u_engine.held_valid |->
+        g_engine[p].u_engine.pend_valid && g_engine[p].u_engine.pend[GSC_SET_SWAP])
+    else $error("port %0d holds entry 0 of the armed list with no cut entry next", p);
+
+    a_held_fetch_alone :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        !(g_engine[p].u_engine.waiting_held && g_engine[p].u_engine.waiting_cur))
+    else $error("port %0d fetches the held entry and the current entry together", p);
 
     // The swap pulse lasts one cycle
     a_swap_pulse :

@@ -216,7 +216,8 @@ module pgt_gate_engine (
   endfunction
 
   // Offsets of the next set from the current entry start
-  wire [            TW-1:0] fill_hold_at = shift_time(fill_after, fill_set[GSC_SET_HOLD_AT_LSB+:TW]);
+  wire [            TW-1:0] fill_hold_at =
+      shift_time(fill_after, fill_set[GSC_SET_HOLD_AT_LSB+:TW]);
   wire [            TW-1:0] fill_lpi_at = shift_time(fill_after, fill_set[GSC_SET_LPI_AT_LSB+:TW]);
   wire [            TW-1:0] fill_open_at = fill_after + fill_set[GSC_SET_OPEN_AT_LSB+:TW];
   reg  [          8*TW-1:0] fill_close;

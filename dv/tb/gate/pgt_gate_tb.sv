@@ -367,12 +367,13 @@ module pgt_gate_tb;
       check_bit("open", p, c, gsc_open[p*8+c], model.may_start(c, now - guard), open_now,
                 model.may_start(c, now + guard));
       if (late_open_guard > 0 && !gsc_commit_pending[p] && open_now &&
-          model.may_start(c, now - late_open_guard) && model.may_start(c, now + late_open_guard)) begin
+          model.may_start(c, now - late_open_guard) &&
+          model.may_start(c, now + late_open_guard)) begin
         checks["open_late"]++;
         if (!gsc_open[p*8+c]) begin
           mismatches["open_late"]++;
-          fail($sformatf("port %0d class %0d open reads 0 where the model has it open over %0d ns at %0d ns",
-                         p, c, late_open_guard, now % NS_PER_SECOND));
+          fail($sformatf("port %0d class %0d open reads 0, model open over %0d ns at %0d ns", p, c,
+                         late_open_guard, now % NS_PER_SECOND));
         end
       end
       if (!stable || !open_now || !gsc_open[p*8+c]) continue;

@@ -52,7 +52,8 @@ GATE_SOURCES := -f rtl/lib.f $(wildcard rtl/common/*.v rtl/gate/*.v) $(LIB_CHECK
   $(wildcard dv/checkers/pgt_gate_chk.sv) dv/model/pgt_gate_model_pkg.sv dv/tb/gate/pgt_gate_tb.sv
 GATE_TESTS := annotate silent_hold lpi_runs swap_future swap_past step random disable swap_long \
   commit_fetch disable_realign hold_entry silent_commit time_add step_second base_lead lpi_lead \
-  long_cycle step_in_commit swap_cut swap_minimum wrap_run swap_on_edge
+  long_cycle step_in_commit swap_cut swap_minimum wrap_run swap_on_edge \
+  arm_endless
 
 TOP_TOP := pgt_tb_top
 # Optimize the per-cycle code only. The one-time set-up code holds every coverage point in one

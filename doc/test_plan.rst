@@ -1066,6 +1066,8 @@ Test                 Stimulus
                      LPI thresholds of 2,400 to 2,600 ns
 ``swap_on_edge``     Base times at the very start of an old entry, where class 7 opens
                      and class 1 stays open across the swap, twice
+``arm_endless``      A list that opens a gate armed 10 µs into the endless run of an
+                     all-silent list, on a 10G and a 1G port, at two wake leads
 ===================  =================================================================
 
 In ``swap_cut``, ``swap_minimum`` and ``swap_on_edge`` a gate must also read

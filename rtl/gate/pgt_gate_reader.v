@@ -13,6 +13,7 @@ module pgt_gate_reader (
     swap_base,
     swap_threshold,
     operating_threshold,
+    operating_lead,
     operating_bank,
     grant,
     read_valid,
@@ -40,6 +41,7 @@ module pgt_gate_reader (
   input wire [PGT_PORTS*PGT_TIME_WIDTH-1:0] swap_base;
   input wire [PGT_PORTS*GSC_TIME_WIDTH-1:0] swap_threshold;
   input wire [PGT_PORTS*GSC_TIME_WIDTH-1:0] operating_threshold;
+  input wire [PGT_PORTS*GSC_TIME_WIDTH-1:0] operating_lead;
   input wire [PGT_PORTS-1:0] operating_bank;
   output wire [PGT_PORTS-1:0] grant;
 
@@ -62,6 +64,7 @@ module pgt_gate_reader (
   localparam [TW-1:0] SYNC_LEAD_GE = GSC_SYNC_GE_NS + GSC_PIPE_NS;
   localparam [TW-1:0] PIPE_LEAD = GSC_PIPE_NS;
   localparam [PGT_PORT_WIDTH-1:0] XG_PORTS = PGT_XG_PORTS[PGT_PORT_WIDTH-1:0];
+  localparam [TW-1:0] COMMIT_LEAD_NS = 34'd8000;
 
   // Saturating sum of two times that are not negative
   function automatic [TW-1:0] sat_add;
@@ -376,11 +379,17 @@ module pgt_gate_reader (
     first_r4_silent_never <= ~|first_r3[GSC_WORD_GATES_LSB+:8] &&
         (first_r3[GSC_WORD_SILENT_END_LSB+:TW] == GSC_NEVER);
     first_gates_r4 <= first_r3[GSC_WORD_GATES_LSB+:8];
-    run_to_base_r4 <= sat_add(word_r3[GSC_WORD_RUN_BEFORE_LSB+:TW],
-                              base_offset_r3[TW-1] ? {TW{1'b0}} : base_offset_r3);
+    // A run of a list that is silent throughout started before any entry that is read, so it
+    // is taken as never ending before the base time, and its wake lead is the list's own, which
+    // the commit lead with the wake lead carries
+    run_to_base_r4 <= (word_r3[GSC_WORD_SILENT_END_LSB+:TW] == GSC_NEVER) ? GSC_NEVER :
+        sat_add(word_r3[GSC_WORD_RUN_BEFORE_LSB+:TW],
+                base_offset_r3[TW-1] ? {TW{1'b0}} : base_offset_r3);
     run_threshold_r4 <= (|first_r3[GSC_WORD_GATES_LSB+:8]) ? operating_threshold[port_r3*TW+:TW] :
         swap_threshold[port_r3*TW+:TW] - first_r3[GSC_WORD_SILENT_END_LSB+:TW];
-    old_wake_r4 <= word_r3[GSC_WORD_SILENT_END_LSB+:TW] - word_r3[GSC_WORD_LPI_END_LSB+:TW];
+    old_wake_r4 <= (word_r3[GSC_WORD_SILENT_END_LSB+:TW] == GSC_NEVER) ?
+        operating_lead[port_r3*TW+:TW] - COMMIT_LEAD_NS :
+        word_r3[GSC_WORD_SILENT_END_LSB+:TW] - word_r3[GSC_WORD_LPI_END_LSB+:TW];
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
       first_flags_r4[class_index] <= first_r3[GSC_WORD_GATES_LSB+class_index] ?
           (first_r3[GSC_WORD_CLOSE_QUIET_LSB+class_index] | first_r3[GSC_WORD_CLOSE_QUIET_UNHELD_LSB+class_index]) :

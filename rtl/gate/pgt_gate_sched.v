@@ -641,6 +641,7 @@ module pgt_gate_sched (
       .swap_base          (swap_base),
       .swap_threshold     (swap_threshold),
       .operating_threshold(operating_threshold),
+      .operating_lead     (op_lpi_lead_flat),
       .operating_bank     (op_bank),
       .grant              (reader_grant),
       .read_valid         (reader_read),

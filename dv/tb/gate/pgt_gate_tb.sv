@@ -1293,6 +1293,35 @@ module pgt_gate_tb;
       if (swaps_seen[p] != 3) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
   endtask
 
+  // A list that opens a gate is armed inside the endless silent run of an all-silent list,
+  // on a 10G and a 1G port, with two wake leads of the silent list
+  task automatic test_arm_endless();
+    pgt_gate_list list;
+    min_sleep = 2000;
+    for (int round = 0; round < 2; round++) begin
+      longint base = now_ns() + 12_000;
+      for (int p = 1; p < 6; p += 4) begin
+        list = new_list(base, 1, 0, 2000 - 500 * round);
+        set_entry(list, 0, 8'h00, 0, 5000);
+        close_cycle(list);
+        if (round == 0) enable(p, 1);
+        write_list(p, list);
+        commit(p);
+      end
+      run_ns(base + 10_000 - now_ns());
+      base = now_ns() + 20_000;
+      for (int p = 1; p < 6; p += 4) begin
+        list = new_list(base, 2, 0, 1000);
+        set_entry(list, 0, 8'h81, 0, 4000);
+        set_entry(list, 1, 8'h00, 0, 4000);
+        close_cycle(list);
+        write_list(p, list);
+        commit(p);
+      end
+      run_ns(base + 10_000 - now_ns());
+    end
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -1369,6 +1398,7 @@ module pgt_gate_tb;
       "wrap_run": test_wrap_run();
       "swap_minimum": test_swap_minimum();
       "swap_on_edge": test_swap_on_edge();
+      "arm_endless": test_arm_endless();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -161,6 +161,11 @@ Failing checks:
   the specification here. Only 3 of the 4 openings are measured (not analysed). The
   preemptable frames of port 0 also leave out of receive order after the fourth swap, and
   TX_PREEMPT reads 58 where the model has 57.
+- Test `gate/arm_endless`: the first round passes, but from about 62 µs to 74 µs `gsc_lpi` of
+  both ports reads 1 where the schedule model has 0. The run starts in a silent entry of the
+  open list and continues past the base time into the endless run of the all-silent list
+  armed next, which by the List format section is one silent run that never ends. Whether the
+  design or the model is wrong there was not analysed.
 - Test `top/idle`: with the eight ports' lists on base times 1,253 ns apart, the gate scheduler
   slice is enabled in 24.267% of idle core cycles on seed 1, against a target below 5%.
 - Test `top/rx_reset_between_edges`: `a_not_released_late` no longer fires, but after a reset

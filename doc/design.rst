@@ -822,8 +822,10 @@ once.
 
 While a swap is armed, the reader caps every set with the new list. If the base
 time falls inside the entry, the entry ends there and its next gates are those
-of the new entry 0. A close, hold rise or silent run end after the base time is
-replaced by the base time plus the value of the new entry 0. The hold rise of a
+of the new entry 0. A close at or after the base time, and a hold rise or
+silent run end after it, is replaced by the base time plus the value of the new
+entry 0. A window that ends at the base time and one of new entry 0 are then one
+window, so no gate closes because of the swap itself. The hold rise of a
 set-and-hold entry 0 is negative, so hold rises its advance before the base
 time. The advance of a later set-and-hold entry is cut at the base time. A
 silent run cut or lengthened by the swap is judged again for low-power idle,
@@ -873,8 +875,19 @@ opening of the next entry is shown. ``gsc_open_time`` carries the end of the
 current entry, or of the next entry when only later openings are shown. A
 port has one opening time, so a later opening shown together with a nearer
 one would be released at the wrong time. It is shown once the nearer one has
-passed, with less lead. If the next set has not arrived when the current entry
-ends, every gate of the port is closed until it does.
+passed, with less lead. The nearer one counts as passed once the entry end,
+less the 12 ns of the pipeline, is reached, because the entry change itself
+comes that much later. If the next set has not arrived when the current entry
+ends, every gate of the port is closed until it does. The entry that a swap cuts
+is the exception, because it already carries the gates and closes of the new
+entry 0, which then stay in force.
+
+A swap can cut an entry a nanosecond after it starts, far less than a fetch
+takes. So once the cut entry is the next set, the engine fetches entry 0 of the
+new list into a third set that it holds until the cut entry starts, and then
+moves it into the next set without a fetch. Two entry changes can then lie
+within the three cycles of the difference, so the elapsed time subtracts the
+lengths of every entry stepped over in that span.
 
 ``gsc_until_close`` is the close time of the class's window less the time
 elapsed. It is 0 for a closed class, while the port realigns, and while the

@@ -1058,7 +1058,21 @@ Test                 Stimulus
 ``silent_commit``    A commit 100 µs ahead 500 ns after a swap that continues an
                      endless silent run into a silent entry 0, with a minimum sleep
                      longer than the run
+``swap_cut``         Every port swaps 1 to 60 ns after an old entry starts, all eight
+                     within 60 ns, with hold up and an opening of new entry 0, twice
+``swap_minimum``     Eight ports of 512 ns entries commit back to back with base
+                     times at other points of an entry, twice
+``wrap_run``         Silent runs across the cycle end of 2,000 and 2,500 ns against
+                     LPI thresholds of 2,400 to 2,600 ns
+``swap_on_edge``     Base times at the very start of an old entry, where class 7 opens
+                     and class 1 stays open across the swap, twice
+``arm_endless``      A list that opens a gate armed 10 µs into the endless run of an
+                     all-silent list, on a 10G and a 1G port, at two wake leads
 ===================  =================================================================
+
+In ``swap_cut``, ``swap_minimum`` and ``swap_on_edge`` a gate must also read
+open wherever the model has it open for 4 ns either way, so that an opening that
+follows a nearer one is not shown late.
 
 FRER unit testbench
 -------------------

@@ -159,6 +159,10 @@ module pgt_gate_tb;
   longint expected_base[8];
   int pending_longest = 0;
 
+  // A gate shown closed where the model has it open over this many ns either way fails, where
+  // a test asks for it. Zero leaves the check to the guard band window of check_bit.
+  longint late_open_guard = 0;
+
   function automatic void fail(string reason);
     if (error_count == 0) first_error = reason;
     if (error_count < report_limit) $display("[%0d] ERROR %s: %s", cycle, test_name, reason);
@@ -362,6 +366,16 @@ module pgt_gate_tb;
           model.gate(c, now + guard);
       check_bit("open", p, c, gsc_open[p*8+c], model.may_start(c, now - guard), open_now,
                 model.may_start(c, now + guard));
+      if (late_open_guard > 0 && !gsc_commit_pending[p] && open_now &&
+          model.may_start(c, now - late_open_guard) &&
+          model.may_start(c, now + late_open_guard)) begin
+        checks["open_late"]++;
+        if (!gsc_open[p*8+c]) begin
+          mismatches["open_late"]++;
+          fail($sformatf("port %0d class %0d open reads 0, model open over %0d ns at %0d ns", p, c,
+                         late_open_guard, now % NS_PER_SECOND));
+        end
+      end
       if (!stable || !open_now || !gsc_open[p*8+c]) continue;
       check_bit("open_early", p, c, gsc_open_early[p*8+c], model.early(c, now),
                 model.early(c, now), model.early(c, now));
@@ -1128,6 +1142,186 @@ module pgt_gate_tb;
     run_ns(2 * run_list.cycle);
   endtask
 
+  // Every port swaps a few nanoseconds after an old entry starts, all within 60 ns, with hold
+  // up from the old list and a waiting opening of the new entry 0
+  task automatic test_swap_cut();
+    pgt_gate_list old_list = new_list(now_ns() + 10_000, 2, 1000, 1000);
+    pgt_gate_list list;
+    longint cut[8] = '{30, 2, 1, 16, 30, 45, 60, 3};
+    longint bases[8];
+    late_open_guard = 4;
+    set_entry(old_list, 0, 8'h01, 2, 4000);
+    set_entry(old_list, 1, 8'h41, 1, 4000);
+    close_cycle(old_list);
+    for (int p = 0; p < 8; p++) begin
+      enable(p, 1);
+      write_list(p, old_list);
+      commit(p);
+    end
+    run_ns(12_000);
+
+    // Two rounds, the second from the lists swapped in by the first
+    for (int p = 0; p < 8; p++) bases[p] = old_list.base;
+    for (int round = 0; round < 2; round++) begin
+      longint cycle = round == 0 ? old_list.cycle : list.cycle;
+      longint entry = bases[0] + ((now_ns() + 40_000 - bases[0]) / cycle + 1) * cycle +
+          (round == 0 ? 4000 : 5000);
+      longint previous[8] = bases;
+      for (int p = 0; p < 8; p++) begin
+        bases[p] = entry + previous[p] - previous[0] + cut[p];
+        list = new_list(bases[p], 3, 1000, 1000);
+        set_entry(list, 0, 8'h80, 2, 2000);
+        set_entry(list, 1, 8'h01, 0, 3000);
+        set_entry(list, 2, 8'h41, 1, 3000);
+        close_cycle(list);
+        write_list(p, list);
+        commit(p);
+      end
+      while (now_ns() < entry + 3 * list.cycle) @(posedge clk);
+      for (int p = 0; p < 8; p++)
+        if (swaps_seen[p] != round + 2)
+          fail($sformatf("round %0d port %0d swapped %0d times", round, p, swaps_seen[p]));
+    end
+  endtask
+
+  // Silent runs across the cycle end whose leading part alone, counted twice, would pass the
+  // LPI threshold, and one that passes it once
+  task automatic test_wrap_run();
+    longint tail[4] = '{1000, 1000, 1000, 1500};
+    longint wake[4] = '{500, 400, 600, 400};
+    min_sleep = 2000;
+    for (int p = 2; p < 6; p++) begin
+      pgt_gate_list list = new_list(now_ns() + 15_000, 3, 0, wake[p-2]);
+      set_entry(list, 0, 8'h00, 0, 1000);
+      set_entry(list, 1, 8'h01, 0, 5000);
+      set_entry(list, 2, 8'h00, 0, tail[p-2]);
+      close_cycle(list);
+      enable(p, 1);
+      write_list(p, list);
+      commit(p);
+    end
+    run_ns(8 * 7500 + 20_000);
+  endtask
+
+  // Eight ports of 512 ns entries commit back to back, each with its base time at another
+  // point of an entry, and swap while the others run
+  task automatic test_swap_minimum();
+    longint offset[8] = '{-300, 300, -30, 30, -100, 100, -20, 20};
+    longint start = now_ns() + 10_000;
+    pgt_gate_list list;
+    late_open_guard = 4;
+    for (int round = 0; round < 3; round++) begin
+      longint written;
+      for (int p = 0; p < 8; p++) begin
+        list = new_list(round == 0 ? start : now_ns() + 8000 + 200 * p + offset[p] +
+                        257 * round, 8, 0, 1000);
+        for (int k = 0; k < 8; k++)
+          set_entry(list, k, ((k < 4) != (round == 1) ? 8'h80 : 8'h00) | 8'h01 | 8'(2 << (k % 3)),
+                    0, 512);
+        close_cycle(list);
+        if (round == 0) enable(p, 1);
+        write_list(p, list);
+        if (round == 0) commit(p);
+      end
+      if (round == 0) begin
+        run_ns(15_000);
+        continue;
+      end
+
+      // Commit writes 16 ns apart, each base time 8,000 ns plus an offset after its write
+      written = now_ns();
+      for (int p = 0; p < 8; p++) begin
+        @(negedge clk);
+        ports[p].admin.base = now_ns() + 8000 + offset[p] + 257 * round;
+        cfg_gate_base[p*80+:80] = {48'(ports[p].admin.base / NS_PER_SECOND),
+                                   32'(ports[p].admin.base % NS_PER_SECOND)};
+        gcl_commit[p] = 1'b1;
+        cfg_min_sleep = 24'(min_sleep);
+        ports[p].admin.min_sleep = min_sleep;
+        commit_time[p] = now_ns();
+        expected_base[p] = ports[p].commit(now_ns());
+        @(negedge clk);
+        gcl_commit[p] = 1'b0;
+        cycles(8);
+      end
+      note($sformatf("round %0d: eight commits written in %0d ns", round, now_ns() - written));
+      run_ns(20_000);
+      for (int p = 0; p < 8; p++)
+        if (swaps_seen[p] != round + 1)
+          fail($sformatf("round %0d port %0d swapped %0d times", round, p, swaps_seen[p]));
+    end
+  endtask
+
+  // Swaps at the very start of an old entry. Class 7 is closed before the base time and opens
+  // there, and on ports 1 and 3 class 1 stays open across it.
+  task automatic test_swap_on_edge();
+    pgt_gate_list old_list = new_list(now_ns() + 10_000, 2, 0, 1000);
+    pgt_gate_list list;
+    longint base;
+    late_open_guard = 4;
+    set_entry(old_list, 0, 8'h01, 0, 4000);
+    set_entry(old_list, 1, 8'h03, 0, 4000);
+    close_cycle(old_list);
+    for (int p = 0; p < 4; p++) begin
+      enable(p, 1);
+      write_list(p, old_list);
+      commit(p);
+    end
+    run_ns(12_000);
+    for (int round = 0; round < 2; round++) begin
+      base = old_list.base + ((now_ns() + 30_000 - old_list.base) / old_list.cycle + 1) *
+          old_list.cycle;
+      for (int p = 0; p < 4; p++) begin
+        list = new_list(base, 3, 0, 1000);
+        if (p % 2 == 0) begin
+          set_entry(list, 0, 8'h80, 0, 2000);
+          set_entry(list, 1, 8'h01, 0, 3000);
+          set_entry(list, 2, 8'h03, 0, 3000);
+        end else begin
+          set_entry(list, 0, 8'h03, 0, 2000);
+          set_entry(list, 1, 8'h01, 0, 3000);
+          set_entry(list, 2, 8'h03, 0, 3000);
+        end
+        close_cycle(list);
+        write_list(p, list);
+        commit(p);
+      end
+      run_ns(base + 2 * list.cycle - now_ns());
+      old_list = list;
+    end
+    for (int p = 0; p < 4; p++)
+      if (swaps_seen[p] != 3) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
+  endtask
+
+  // A list that opens a gate is armed inside the endless silent run of an all-silent list,
+  // on a 10G and a 1G port, with two wake leads of the silent list
+  task automatic test_arm_endless();
+    pgt_gate_list list;
+    min_sleep = 2000;
+    for (int round = 0; round < 2; round++) begin
+      longint base = now_ns() + 12_000;
+      for (int p = 1; p < 6; p += 4) begin
+        list = new_list(base, 1, 0, 2000 - 500 * round);
+        set_entry(list, 0, 8'h00, 0, 5000);
+        close_cycle(list);
+        if (round == 0) enable(p, 1);
+        write_list(p, list);
+        commit(p);
+      end
+      run_ns(base + 10_000 - now_ns());
+      base = now_ns() + 20_000;
+      for (int p = 1; p < 6; p += 4) begin
+        list = new_list(base, 2, 0, 1000);
+        set_entry(list, 0, 8'h81, 0, 4000);
+        set_entry(list, 1, 8'h00, 0, 4000);
+        close_cycle(list);
+        write_list(p, list);
+        commit(p);
+      end
+      run_ns(base + 10_000 - now_ns());
+    end
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -1200,6 +1394,11 @@ module pgt_gate_tb;
       "disable_realign": test_disable_realign();
       "hold_entry": test_hold_entry();
       "silent_commit": test_silent_commit();
+      "swap_cut": test_swap_cut();
+      "wrap_run": test_wrap_run();
+      "swap_minimum": test_swap_minimum();
+      "swap_on_edge": test_swap_on_edge();
+      "arm_endless": test_arm_endless();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

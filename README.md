@@ -149,16 +149,19 @@ Failing checks:
   cycle, a step of +2 s less 3 µs two core cycles after an offer held the frame about 3.4 µs
   instead of presenting it at once, and `a_release_not_early` fired on a frame presented at
   once after a +2 s step.
-- Test `top/base_time_lead`: the swaps come at the model's times, both at a commit and at
-  the realignment after a step, but the gate close checker reports 11 cycles in which class 1
-  of a port is closed with no time left while the schedule model has it open. Not analysed
-  further.
-- Test `top/swap_hold_entry`: hold now rises one hold advance before the base time of a
-  set-and-hold entry 0, but an express frame of port 6 starts 71.6 ns after its opening, beyond
-  the limit of 2 Tp. Not analysed further.
-- Test `top/swap_near_entry_xg`: the engine does not hold the new entry 0 while a swap is armed,
-  so at 10G an opening of the new list that falls due before the old list's next entry comes
-  late.
+- Test `top/swap_near_entry_xg`: the express frame of a new entry 0 starts 22.5 ns after its
+  opening, beyond the test's limit of 2 Tp. Each base time lies 30 ns after the start of an old
+  entry that opens class 6, and a port shows one opening at a time, so the opening of new
+  entry 0 is shown only once that nearer opening is due. The Edges at the clients section
+  allows such a frame to start up to `L_max` less the 30 ns late, so the test is stricter than
+  the specification here. Only 3 of the 4 openings are measured (not analysed). The
+  preemptable frames of port 0 also leave out of receive order after the fourth swap, and
+  TX_PREEMPT reads 58 where the model has 57.
+- Test `gate/arm_endless`: the first round passes, but from about 62 µs to 74 µs `gsc_lpi` of
+  both ports reads 1 where the schedule model has 0. The run starts in a silent entry of the
+  open list and continues past the base time into the endless run of the all-silent list
+  armed next, which by the List format section is one silent run that never ends. Whether the
+  design or the model is wrong there was not analysed.
 - Test `top/disable_at_start`: `a_start_enabled` no longer fires, but the model reports frames
   of port 1 as unexpected, because it takes a frame's mask when the frame leaves the receive
   client, and a frame that leaves just before an enabling write is committed to the port after
@@ -329,9 +332,6 @@ Weaknesses:
   for 8 cycles after a queue fills when all had been empty for 8 cycles or more, which holds
   back that start. This relies on the gate slice staying clocked for 7 cycles after the last
   queue empties, which the power checker asserts.
-- The backward pass of the gate scheduler adds the wrapped silent run twice to the silent
-  entries at the start of a list (found by reading). `wrap_silent_lpi`, a list whose first and
-  last entries are silent, and a gate unit run of such a list did not show it.
 - The buffer takes every start offer in the cycle it is made while the port is enabled and not
   aborting (`pgt_start_ready.sby`, k-induction at depth 3), which rests on one assumption about
   the transmit bridge (a cycle with the port disabled raises its abort in the next cycle). The

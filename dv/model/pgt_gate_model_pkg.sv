@@ -762,6 +762,7 @@ package pgt_gate_model_pkg;
   edge_span_t lpi_seen[8][$];
   int violations = 0;
   int wire_checks = 0;
+  int port_checks[8];
 
   // Wire spans of the express frames, for the preemptable frames they preempt
   edge_span_t express_wire[8][$];
@@ -799,6 +800,7 @@ package pgt_gate_model_pkg;
     model.on_wire.push_back('{longint'(ptp_at(offered_sim)), longint'($ceil(ptp_at($realtime)))});
     if (!model.enabled || first_sim < exempt_until[port]) return "";
     wire_checks++;
+    port_checks[port]++;
     express_starts.push_back('{port, klass, ptp_at(offered_sim), first,
                                model.gate(klass, probe) ? model.open_since(klass, probe) : NEVER});
     if (!model.gate(klass, probe))
@@ -828,6 +830,7 @@ package pgt_gate_model_pkg;
     model.on_wire.push_back('{longint'(first), longint'($ceil(ptp_at($realtime)))});
     if (!model.enabled || first_sim < exempt_until[port]) return "";
     wire_checks++;
+    port_checks[port]++;
     if (!model.gate(klass, probe))
       return $sformatf("preemptable class %0d frame starts with its gate closed", klass);
     if (model.hold(longint'(first - guard)) && model.hold(probe))

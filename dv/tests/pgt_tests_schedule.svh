@@ -26,12 +26,45 @@ function automatic real schedule_sim(longint at);
   return $realtime - real'(ptp_now() - at);
 endfunction
 
-// Step the time to an absolute PTP time, with the model and the monitors told
+// Judge every frame that a port starts after a step from a time on. A frame started before
+// the step reaches its client within L_max, unless it is held for an opening. A port that
+// could start nothing in the L_max before the step is judged from that time, one without an
+// opening within L_max of the step from L_max later, and one with such an opening keeps the
+// exemption of gate_stepped.
+function automatic void schedule_exempt(int port, longint prior, real from_sim);
+  pgt_gate_model_pkg::pgt_gate_port model = pgt_gate_model_pkg::port_model(port);
+  longint lead = longint'($ceil(model.lead_ns));
+  bit quiet = 1;
+  bit near = 0;
+  if (!model.enabled) return;
+  for (int c = 0; c < 8; c++) begin
+    if (model.gate(c, prior - lead) || model.opening(c, prior - lead) <= prior + lead) quiet = 0;
+    if (!model.gate(c, prior) && model.opening(c, prior) <= prior + lead) near = 1;
+  end
+  if (near) return;
+  pgt_gate_model_pkg::exempt_until[port] = quiet ? from_sim : from_sim + model.lead_ns +
+      tolerance(port);
+endfunction
+
+// Every port of a test had frames judged against the schedule
+function automatic void schedule_judged(bit [7:0] ports);
+  for (int port = 0; port < 8; port++) begin
+    if (!ports[port]) continue;
+    $display("[%0t] %s: port %0d, %0d frames judged against the schedule", $time, test_name,
+             port, pgt_gate_model_pkg::port_checks[port]);
+    if (pgt_gate_model_pkg::port_checks[port] == 0)
+      fail($sformatf("port %0d: no frame was judged against the schedule", port));
+  end
+endfunction
+
+// Step the time to an absolute PTP time, with the model and the monitors told. No commit may
+// run at the step, so that every port realigns at once.
 task automatic schedule_step_to(longint at);
   longint prior = ptp_now();
   gate_stepped(100 * 8 * 5.0 / 3.0 + 500.0);
   u_tsu.step_to(at / SCHEDULE_SECOND, at % SCHEDULE_SECOND);
   pgt_gate_model_pkg::step_all(prior, ptp_now());
+  for (int port = 0; port < 8; port++) schedule_exempt(port, prior, $realtime);
   rules_offset_mark();
   $display("[%0t] %s: time stepped from %0d.%09d s to %0d.%09d s", $time, test_name,
            prior / SCHEDULE_SECOND, prior % SCHEDULE_SECOND, at / SCHEDULE_SECOND,
@@ -177,6 +210,7 @@ task automatic test_step_second_open();
   wait_until(target + cycle + 20_000);
   drain(200_000);
   check_gate_edges(8'h09, target + 3000);
+  schedule_judged(8'h09);
 endtask
 
 // An armed swap taken at a realignment into its entry 0, which began in the previous second
@@ -236,6 +270,7 @@ task automatic test_step_second_swap();
   wait_until(target + cycle + 20_000);
   drain(200_000);
   check_gate_edges(8'h09, target + 3000);
+  schedule_judged(8'h09);
 endtask
 
 // Base times from 200 us before the commit write to 6 us after it, with a cycle of 8 us
@@ -459,6 +494,7 @@ task automatic test_step_early_commit();
              test_name, round, value, u_tsu.cycle - write_cycle);
     if (value[1] || value[3])
       fail($sformatf("round %0d: commit or realignment still running", round));
+    schedule_exempt(port, prior, $realtime);
     if (value[2]) begin
       fail($sformatf("round %0d: swap still armed after the commit and the realignment", round));
       gate_write(port, PGT_REG_GATE_CTRL, 32'h0);
@@ -473,6 +509,7 @@ task automatic test_step_early_commit();
   wait_until(ptp_now() + 20_000);
   drain(100_000);
   check_gate_edges(8'h08, last_target + 6000);
+  schedule_judged(8'h08);
 endtask
 
 // A step to 5 us past 2^31 - 1 ns after the base time of a list whose CYCLE reads 3 s, out of
@@ -508,6 +545,7 @@ task automatic test_long_cycle_entry();
   wait_until(base + used + 40_000);
   drain(100_000);
   check_gate_edges(8'h04, target + 3000);
+  schedule_judged(8'h04);
 endtask
 
 // Commits of a one-entry silent list on every port from 60 ns to a few ns before an entry

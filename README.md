@@ -172,25 +172,10 @@ Failing checks:
   of port 1 as unexpected, because it takes a frame's mask when the frame leaves the receive
   client, and a frame that leaves just before an enabling write is committed to the port after
   it. This is a fault of the bench.
-- Test `top/step_second_open`: the test ends with no frame checked against the schedule, so
-  its frames never meet the schedule model after the bench change that wakes the PHY model at
-  once. Before that change, on the design with the seconds carry mended, port 0 offered frames
-  while its PHY slept. Not analysed further.
-- Test `top/step_second_swap`: the test ends with no frame checked against the schedule, as
-  `step_second_open`. Before the last bench change the gate close checker found port 0 with
-  classes 1 to 4 closed and no time left 5,151 ns after the step, where the schedule model had
-  them open. Not analysed further.
-- Test `top/step_early_commit`: the test ends with no frame checked against the schedule, as
-  `step_second_open`. Before the last bench change the swap came at the realignment after the
-  commit, but STATUS showed entry 2 where the model had entry 0, and class 7 of port 3 stayed
-  closed with no time left. Not analysed further.
 - Test `top/commit_read_write`: the list RAM checker does not fire, but `lpi_req` at the end of
   each one-entry silent list's run differs from the model for a few nanoseconds on every port
   (`lpi 1` where the model has 0), and the frame for port 7's list, committed while the time
   stepped, is never sent. Not analysed further.
-- Test `top/long_cycle_entry`: the test ends with no frame checked against the schedule, as
-  `step_second_open`. Before the last bench change port 2 offered frames while its PHY slept.
-  Not analysed further.
 - Coverage is below its target for cover points while `c_write_after_search` (a stream table
   write in the cycle after a search's second read) is not hit. By reading of the issue schedule
   (a search takes the RAM in its second and third cycles, a write in its second and fourth) no

@@ -969,7 +969,9 @@ specification requires.
        silent list is committed on each port from 60 ns to a few ns before
        entry 1 starts, three times. Then the time steps 64 core cycles into a
        24-entry commit of port 7.
-     - No list RAM word read and written in one cycle, edges within ``G``
+     - No list RAM word read and written in one cycle, port 7's commit and
+       realignment within their bounds, its swap at its base time, edges within
+       ``G``
    * - ``stop_in_realign``
      - 1G ports 6 and 7 run two entries of 10 µs. CTRL bit 0 is cleared while
        they realign after a backward step of 3 or 10 µs, and the list is then
@@ -982,6 +984,19 @@ specification requires.
        cycles a 720 to 880-byte class 1 frame waits for the opening, and a
        1,200 to 1,400-byte class 6 frame is queued 1.3 µs after it.
      - LPI over 90% of every silent run, edges within ``G``
+   * - ``swap_cycle_start``
+     - 10G port 0 and 1G port 6 run a one-entry list that keeps class 0
+       open. A list whose entry 0 opens class 7 is swapped in 5, 30, 70 and
+       150 ns after a cycle start of that list, where no gate opens, with a
+       200-byte class 7 frame waiting, and the open list is swapped back in
+       inside entry 1 after each round.
+     - Every class 7 frame presented within ``G`` of its base time
+   * - ``arm_endless_run``
+     - 10G port 1 and 1G port 5 run a one-entry silent list, and a list whose
+       entry 0 opens classes 0 and 7 is armed 20 µs ahead inside the endless
+       run, twice, with old wake leads of 2 and 1.5 µs
+     - ``lpi_req`` falling the old list's ``WAKE_LEAD`` before the base time,
+       within ``G``
 
 The gate close checker (``dv/checkers/pgt_gate_close_chk.sv``) is bound to
 the switch in the top-level bench only. In every core cycle it takes the
@@ -997,7 +1012,11 @@ the gate scheduler gives egress selection:
 
 The floor of 1 ns below the exact distance that the Guard bands section allows
 is also coded, but switched off, because the scheduler reads exactly 2 ns short
-in every cycle.
+in every cycle. A ``Uc`` more than 3 ns below the exact distance is
+reported, and so is such a ``Uh`` when the run asks for it with
+``+GATE_HOLD_SHORT``. A later opening shown after a nearer one less than
+``L_max`` before it is not judged until it passes, and the express start for it
+may be ``L_max`` less the gap late.
 
 A value is judged only where the model holds it for 3 ns either way, and a
 port is left alone for 16 cycles after a step, a realignment, a commit or an

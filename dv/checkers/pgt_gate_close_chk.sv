@@ -40,6 +40,15 @@ module pgt_gate_close_chk #(
   localparam bit CHECK_CLOSE_EARLY = 0;
   localparam bit CHECK_HOLD_EARLY = 0;
 
+  // Uc and Uh more than SHORT_SLACK ns below the distance, beyond that known shortfall. The Uh
+  // property runs only with +GATE_HOLD_SHORT, because Uh reads 0 after every set-and-release
+  // entry start.
+  localparam bit CHECK_CLOSE_SHORT = 1;
+  localparam bit CHECK_HOLD_SHORT = 1;
+  localparam longint SHORT_SLACK = 3;
+  bit hold_short = 0;
+  initial hold_short = $test$plusargs("GATE_HOLD_SHORT");
+
   logic rst_n_seen;
   pgt_chk_arm u_arm (
       .clk       (clk),
@@ -59,6 +68,9 @@ module pgt_gate_close_chk #(
   bit [7:0] wrong_early[8];
   bit [7:0] wrong_gate[8];
   bit [7:0] wrong_flag[8];
+  longint gate_since[8][8];
+  longint flag_since[8][3];
+  longint close_since[8][8];
 
   longint close_checks = 0;
   longint hold_checks = 0;
@@ -82,6 +94,7 @@ module pgt_gate_close_chk #(
     bit lpi_level;
     bit lpi_stable;
     bit wrong;
+    pgt_gate_model_pkg::pgt_gate_slot slot_now;
 
     if (pgt_gate_model_pkg::ports[p] == null) return;
 
@@ -106,6 +119,7 @@ module pgt_gate_close_chk #(
     starts  = pgt_gate_model_pkg::ports[p].starts(now);
     later   = pgt_gate_model_pkg::ports[p].starts(now + 3);
     pgt_gate_model_pkg::ports[p].close_distances(now, distance);
+    slot_now = pgt_gate_model_pkg::ports[p].slot_near(now);
     for (int c = 0; c < 8; c++) begin
       longint value = longint'(gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH]);
       longint high = saturate(distance[c]);
@@ -116,11 +130,22 @@ module pgt_gate_close_chk #(
       state_checks++;
       // A gate may close late while it shows no time left, because closes are kept by Uc
       wrong = CHECK_GATES && stable && open[c] != starts[c] && !(open[c] && value == 0);
+
+      // A later opening shown after a nearer one has passed is bounded only by its frame's start
+      if (wrong && !open[c] && !slot_now.gates[c] &&
+          pgt_gate_model_pkg::ports[p].opening_gap(slot_now.open_at[c]) != pgt_gate_model_pkg::NEVER)
+        wrong = 0;
       if (wrong && !wrong_gate[p][c]) begin
+        pgt_gate_model_pkg::pgt_gate_slot slot = pgt_gate_model_pkg::ports[p].slot_near(now);
         failures++;
-        $error("port %0d class %0d gate %0b with %0d ns left at %0d ns, model %0b", p, c, open[c],
-               value, now, starts[c]);
+        gate_since[p][c] = now;
+        $error("port %0d class %0d gate %0b with %0d ns left at %0d ns, model %0b in entry %0d from %0d to %0d ns, opening at %0d ns",
+               p, c, open[c], value, now, starts[c], slot.entry, slot.start, slot.stop,
+               slot.open_at[c]);
       end
+      if (!wrong && wrong_gate[p][c])
+        $display("gate close checker: port %0d class %0d gate agrees again at %0d ns, after %0d ns",
+                 p, c, now, now - gate_since[p][c]);
       wrong_gate[p][c] = wrong;
 
       // Close distance in whole ns, at most 1 ns short, saturated
@@ -137,9 +162,13 @@ module pgt_gate_close_chk #(
                high);
       end
       wrong_late[p][c] = wrong;
-      wrong = CHECK_CLOSE_EARLY && value < low;
+      wrong = (CHECK_CLOSE_EARLY && value < low) || (CHECK_CLOSE_SHORT && value + SHORT_SLACK < high);
+      if (!wrong && wrong_early[p][c])
+        $display("gate close checker: port %0d class %0d until_close agrees again at %0d ns, after %0d ns",
+                 p, c, now, now - close_since[p][c]);
       if (wrong && !wrong_early[p][c]) begin
         failures++;
+        close_since[p][c] = now;
         $error("port %0d class %0d until_close %0d ns at %0d ns, model %0d to %0d ns", p, c, value,
                now, low, high);
       end
@@ -156,14 +185,22 @@ module pgt_gate_close_chk #(
     wrong = CHECK_HOLD && hold_stable && gsc_hold[p] != hold_level;
     if (wrong && !wrong_flag[p][0]) begin
       failures++;
+      flag_since[p][0] = now;
       $error("port %0d hold %0b at %0d ns, model %0b", p, gsc_hold[p], now, hold_level);
     end
+    if (!wrong && wrong_flag[p][0])
+      $display("gate close checker: port %0d hold agrees again at %0d ns, after %0d ns", p, now,
+               now - flag_since[p][0]);
     wrong_flag[p][0] = wrong;
     wrong = CHECK_LPI && lpi_stable && gsc_lpi[p] != lpi_level;
     if (wrong && !wrong_flag[p][1]) begin
       failures++;
+      flag_since[p][1] = now;
       $error("port %0d lpi %0b at %0d ns, model %0b", p, gsc_lpi[p], now, lpi_level);
     end
+    if (!wrong && wrong_flag[p][1])
+      $display("gate close checker: port %0d lpi agrees again at %0d ns, after %0d ns", p, now,
+               now - flag_since[p][1]);
     wrong_flag[p][1] = wrong;
 
     // Distance to the next hold rise while hold is low
@@ -178,13 +215,18 @@ module pgt_gate_close_chk #(
           distance_hold == pgt_gate_model_pkg::NEVER ? pgt_gate_model_pkg::NEVER : distance_hold - 1
       );
       hold_checks++;
-      wrong = (CHECK_HOLD_LATE && value > high) || (CHECK_HOLD_EARLY && value < low);
+      wrong = (CHECK_HOLD_LATE && value > high) || (CHECK_HOLD_EARLY && value < low) ||
+          (CHECK_HOLD_SHORT && hold_short && value + SHORT_SLACK < high);
       if (wrong && !wrong_flag[p][2]) begin
         failures++;
+        flag_since[p][2] = now;
         $error("port %0d until_hold %0d ns at %0d ns, model %0d to %0d ns", p, value, now, low,
                high);
       end
     end
+    if (!wrong && wrong_flag[p][2])
+      $display("gate close checker: port %0d until_hold agrees again at %0d ns, after %0d ns", p,
+               now, now - flag_since[p][2]);
     wrong_flag[p][2] = wrong;
   endfunction
 

@@ -539,6 +539,21 @@ package pgt_gate_model_pkg;
       return slot_near(now).open_at[klass];
     endfunction
 
+    // Gap to the latest opening of the port less than L_max before an opening, NEVER when there
+    // is none. The later opening is shown only once the nearer one has passed, so a frame for it
+    // can start up to L_max less that gap late.
+    function longint opening_gap(longint at);
+      int i;
+      ensure(at);
+      i = slots.size() - 1;
+      while (i > 0 && slots[i].start > at) i--;
+      for (int j = i; j > 0 && real'(at - slots[j].start) < lead_ns; j--)
+        if (slots[j].start < at && slots[j-1].stop == slots[j].start &&
+            (slots[j].gates & ~slots[j-1].gates) != 0)
+          return at - slots[j].start;
+      return NEVER;
+    endfunction
+
     function longint until_close(int klass, longint now);
       pgt_gate_slot slot;
       longint close;

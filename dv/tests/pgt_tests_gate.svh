@@ -251,6 +251,7 @@ endfunction
 task automatic check_gate_edges(bit [7:0] ports, longint from = 0);
   real worst_open = 0.0;
   real worst_port_open[8] = '{default: 0.0};
+  real worst_port_excess[8] = '{default: 0.0};
   real worst_latency = 0.0;
   real worst_hold = 0.0;
   real worst_lpi = 0.0;
@@ -269,6 +270,20 @@ task automatic check_gate_edges(bit [7:0] ports, longint from = 0);
     if (offset > 2000.0) continue;
     openings++;
     if (offset < 0) offset = -offset;
+
+    // Another opening less than L_max before this one lets the frame start later
+    begin
+      pgt_gate_model_pkg::pgt_gate_port model = pgt_gate_model_pkg::port_model(start.port);
+      longint gap = model.opening_gap(start.opening);
+      real allowed = tolerance(start.port) +
+          (gap == pgt_gate_model_pkg::NEVER ? 0.0 : model.lead_ns - real'(gap));
+      if (offset > tolerance(start.port))
+        $display("[%0t] %s: port %0d class %0d opening at %0d ns, express frame offered %0.1f ns after it, %0.1f ns allowed",
+                 $time, test_name, start.port, start.klass, start.opening,
+                 start.offered - real'(start.opening), allowed);
+      if (offset - allowed > worst_port_excess[start.port])
+        worst_port_excess[start.port] = offset - allowed;
+    end
     if (offset > worst_open) worst_open = offset;
     if (offset > worst_port_open[start.port]) worst_port_open[start.port] = offset;
     if (start.offered - real'(start.opening) > worst_latency)
@@ -291,9 +306,9 @@ task automatic check_gate_edges(bit [7:0] ports, longint from = 0);
   if (gate_opening_check) begin
     if (openings == 0) fail("no express frame waited for an opening");
     for (int port = 0; port < 8; port++)
-      if (worst_port_open[port] > tolerance(port))
-        fail($sformatf("port %0d express start %0.1f ns from its opening, limit 2 Tp", port,
-                       worst_port_open[port]));
+      if (worst_port_excess[port] > 0.0)
+        fail($sformatf("port %0d express start %0.1f ns from its opening, %0.1f ns beyond its limit",
+                       port, worst_port_open[port], worst_port_excess[port]));
   end
   if (express_latency_limit > 0.0) begin
     $display("[%0t] %s: express latency worst %0.1f ns over %0d openings, target 40 Tc + 3 Tp = %0.1f ns",
@@ -1065,6 +1080,8 @@ task automatic test_swap_hold_entry();
     if (round % 2 == 0)
       gate_list(port, base, 10_000, '{8'h80, 8'h01}, '{1, 2}, '{3000, 7000}, 2000);
     else gate_list(port, base, 10_000, '{8'h01, 8'h01}, '{2, 0}, '{5000, 5000});
+    $display("[%0t] %s: round %0d, base time %0d ns, %0d ns after a cycle start of the first list",
+             $time, test_name, round, base, (base - old_base) % 10_000);
     wait_until(base - 6000);
     if (round % 2 == 0) rx_send(2, gate_frame(port, 2, 200, 7));
     wait_until(base + 3000);
@@ -1209,9 +1226,9 @@ task automatic test_base_time_lead();
       longint lead = base[port] - commit_at[port];
       longint want = model.armed_base();
       bit realigned = want != armed[port];
-      $display("[%0t] %s: round %0d port %0d, base %0d ns after the commit write, model swap %0d ns after it, bank flip %0d to %0d ns",
+      $display("[%0t] %s: round %0d port %0d, base %0d ns after the commit write, model swap %0d ns after it, bank flip %0d to %0d ns, model swap at %0d ns",
                $time, test_name, round, port, lead, want - commit_at[port], low[port] - commit_at[port],
-               high[port] - commit_at[port]);
+               high[port] - commit_at[port], want);
       if (low[port] < 0) begin
         fail($sformatf("round %0d port %0d: no swap seen", round, port));
         continue;
@@ -1261,6 +1278,8 @@ task automatic test_swap_near_entry_xg();
         next_start(base, cycle, 14_000) + 5000;
     base = entry + 30;
     gate_list(0, base, cycle, '{8'h80, 8'h01, 8'h41}, '{2, 0, 1}, '{2000, 3000, 3000}, 1000);
+    $display("[%0t] %s: round %0d, base time %0d ns, 30 ns after an entry starts", $time,
+             test_name, round, base);
     wait_until(base - 3000);
     rx_send(2, gate_frame(0, 2, 200, 7));
     wait_until(base + 2 * cycle);

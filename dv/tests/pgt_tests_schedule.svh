@@ -590,16 +590,17 @@ task automatic test_commit_read_write();
     wait_until(base + cycle);
   end
 
-  // A step 64 core cycles into a 24-entry commit of port 7
+  // A step 64 core cycles into a 24-entry commit of port 7. Its class 7 entries are long enough
+  // for the 64-byte frame sent to it.
   for (int k = 0; k < 24; k++) begin
     gates.push_back(k % 2 == 0 ? 8'h81 : 8'h01);
     ops.push_back(0);
-    intervals.push_back(600);
+    intervals.push_back(k % 2 == 0 ? 1000 : 600);
   end
   swap_base = ptp_now() + 100_000;
   gate_write(7, PGT_REG_GATE_BASE_NS, 32'(swap_base % SCHEDULE_SECOND));
   gate_write(7, PGT_REG_GATE_BASE_SEC_LO, 32'(swap_base / SCHEDULE_SECOND));
-  gate_entries(7, 24 * 600, gates, ops, intervals, 0, 2000);
+  gate_entries(7, 12 * 1600, gates, ops, intervals, 0, 2000);
   gate_write(7, PGT_REG_GATE_CTRL, 32'h3);
   write_cycle = u_tsu.cycle;
   prior = ptp_now();
@@ -609,6 +610,30 @@ task automatic test_commit_read_write();
   rules_offset_mark();
   $display("[%0t] %s: time stepped by 3,000 ns 64 core cycles into the commit of port 7", $time,
            test_name);
+
+  // Port 7 ends its commit and realignment within their bounds and swaps at its base time
+  begin
+    logic [31:0] value;
+    longint low;
+    longint high;
+    longint bound = pgt_gate_model_pkg::COMMIT_CYCLES + 100 * 8;
+    longint want = pgt_gate_model_pkg::port_model(7).armed_base();
+    do reg_read(gate_address(7, PGT_REG_GATE_CTRL), value);
+    while ((value[1] || value[3]) && u_tsu.cycle - write_cycle < bound + 20);
+    $display("[%0t] %s: port 7 CTRL reads %h %0d core cycles after its commit write", $time,
+             test_name, value, u_tsu.cycle - write_cycle);
+    if (value[1] || value[3])
+      fail($sformatf("port 7 CTRL reads %h %0d core cycles after its commit write", value,
+                     u_tsu.cycle - write_cycle));
+    if (!value[2]) fail("port 7 swap not armed after its commit and realignment");
+    bank_flip(7, swap_base + 20_000, low, high);
+    $display("[%0t] %s: port 7 bank flip %0d to %0d ns from its base time, model %0d ns", $time,
+             test_name, low - swap_base, high - swap_base, want - swap_base);
+    if (low < 0) fail("port 7 swap not seen");
+    else if (high < want - 16 || low > want + 16)
+      fail($sformatf("port 7 swap %0d to %0d ns from the model's base time", low - want,
+                     high - want));
+  end
   wait_until(swap_base + 20_000);
   for (int port = 0; port < 8; port++)
     rx_send((port + 1) % 8, gate_frame(port, (port + 1) % 8, 64, 7));
@@ -692,6 +717,101 @@ task automatic test_preempt_lpi_run();
   if (runs < 5 || worst < 90.0) fail($sformatf("LPI coverage %0.1f%% over %0d runs", worst, runs));
   drain(200_000);
   check_gate_edges(8'h04, base);
+endtask
+
+// A swap whose new entry 0 opens class 7 at or a few ns after a cycle start of a one-entry list
+// that keeps class 0 open, so the cycle start opens nothing, on a 10G and a 1G port
+task automatic test_swap_cycle_start();
+  longint cycle = 10_000;
+  longint offsets[4] = '{0, 5, 30, 150};
+  longint neutral;
+  longint first;
+  int ports[2] = '{0, 6};
+  learn_gate_stations();
+  foreach (ports[i]) port_paths(ports[i], 8'h01, 1);
+  neutral = ptp_now() + 20_000;
+  first = neutral;
+  foreach (ports[i]) gate_list(ports[i], neutral, cycle, '{8'h01}, '{0}, '{cycle});
+  wait_until(neutral + 1000);
+  gate_opening_check = 1;
+  foreach (offsets[round]) begin
+    longint base = next_start(neutral, cycle, 15_000) + offsets[round];
+    foreach (ports[i]) gate_list(ports[i], base, cycle, '{8'h80, 8'h01}, '{0, 0}, '{3000, 7000});
+    $display("[%0t] %s: round %0d, base time %0d ns, %0d ns after a cycle start of the open list",
+             $time, test_name, round, base, offsets[round]);
+
+    // Class 7 frames wait for the new entry 0
+    wait_until(base - 6000);
+    foreach (ports[i]) rx_send(2, gate_frame(ports[i], 2, 200, 7));
+    wait_until(base + 5000);
+
+    // Back to the open list inside entry 1, where it opens nothing
+    neutral = next_start(base, cycle, 12_000) + 5000;
+    foreach (ports[i]) gate_list(ports[i], neutral, cycle, '{8'h01}, '{0}, '{cycle});
+    wait_until(neutral + 1000);
+  end
+  drain(100_000);
+  check_gate_edges(8'h41, first);
+  if (gate_openings_measured < 8)
+    fail($sformatf("%0d of 8 openings at a base time measured", gate_openings_measured));
+endtask
+
+// A list with open entry 0 armed while a one-entry silent list runs, whose run never ends
+// until that swap. lpi_req falls the old list's wake lead before the base time.
+task automatic test_arm_endless_run();
+  longint wakes[2] = '{2000, 1500};
+  longint silent_base;
+  longint first;
+  int ports[2] = '{1, 5};
+  learn_gate_stations();
+  min_sleep_write(2000);
+  foreach (ports[i]) begin
+    port_paths(ports[i], 8'h00, 1);
+    phy_wake(ports[i], 1000.0 - 2 * tolerance(ports[i]));
+  end
+  silent_base = ptp_now() + 20_000;
+  first = silent_base;
+  foreach (ports[i]) gate_list(ports[i], silent_base, 5000, '{8'h00}, '{0}, '{5000}, 0, wakes[0]);
+  foreach (wakes[round]) begin
+    longint base;
+    wait_until(silent_base + 10_000);
+    base = ptp_now() + 20_000;
+    foreach (ports[i])
+      gate_list(ports[i], base, 8000, '{8'h81, 8'h00}, '{0, 0}, '{4000, 4000}, 0, 1000);
+    $display("[%0t] %s: round %0d, base time %0d ns armed in the endless run, old wake lead %0d ns",
+             $time, test_name, round, base, wakes[round]);
+
+    // A class 7 frame waits for the base time, and lpi_req falls one old wake lead before it
+    wait_until(base - 3000);
+    foreach (ports[i]) rx_send((ports[i] + 1) % 8, gate_frame(ports[i], (ports[i] + 1) % 8, 64, 7));
+    wait_until(base + 1000);
+    foreach (ports[i]) begin
+      longint want = base - wakes[round];
+      real fall = -1.0;
+      foreach (pgt_gate_model_pkg::lpi_seen[ports[i]][k])
+      if (pgt_gate_model_pkg::lpi_seen[ports[i]][k].start < real'(want - 3000) &&
+          pgt_gate_model_pkg::lpi_seen[ports[i]][k].stop > real'(want - 3000))
+        fall = pgt_gate_model_pkg::lpi_seen[ports[i]][k].stop;
+      $display("[%0t] %s: round %0d port %0d, lpi_req fell %0.1f ns before the base time, %0d ns expected",
+               $time, test_name, round, ports[i], real'(base) - fall, wakes[round]);
+      if (fall < 0) fail($sformatf("round %0d port %0d: lpi_req low 3 us before the wake", round,
+                                   ports[i]));
+      else if (fall - real'(want) > tolerance(ports[i]) ||
+               real'(want) - fall > tolerance(ports[i]))
+        fail($sformatf("round %0d port %0d: lpi_req fell %0.1f ns from the old wake lead",
+                       round, ports[i], fall - real'(want)));
+    end
+
+    // The endless silent list again, from the silent entry of the open list
+    if (round + 1 < 2) begin
+      silent_base = next_start(base, 8000, 10_000) + 4000;
+      foreach (ports[i])
+        gate_list(ports[i], silent_base, 5000, '{8'h00}, '{0}, '{5000}, 0, wakes[round+1]);
+    end
+  end
+  wait_until(ptp_now() + 10_000);
+  drain(100_000);
+  check_gate_edges(8'h22, first + 1000);
 endtask
 
 // One process per test
@@ -791,6 +911,24 @@ initial begin
   if (test_name == "preempt_lpi_run") begin
     test_found = 1;
     test_preempt_lpi_run();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "swap_cycle_start") begin
+    test_found = 1;
+    test_swap_cycle_start();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "arm_endless_run") begin
+    test_found = 1;
+    test_arm_endless_run();
     test_finished = 1;
   end
 end

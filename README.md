@@ -153,16 +153,22 @@ Failing checks:
   the egress and register file slices have gone to sleep, and no slice work term covers a count
   still in the crossing. At the specified clocks the crossing is shorter than the slice hold, by
   reading.
-- Test `top/base_time_lead`: the swaps come at the model's times, both at a commit and at
-  the realignment after a step, but the gate close checker reports 11 cycles in which class 1
-  of a port is closed with no time left while the schedule model has it open. Not analysed
-  further.
-- Test `top/swap_hold_entry`: hold now rises one hold advance before the base time of a
-  set-and-hold entry 0, but an express frame of port 6 starts 71.6 ns after its opening, beyond
-  the limit of 2 Tp. Not analysed further.
-- Test `top/swap_near_entry_xg`: the engine does not hold the new entry 0 while a swap is armed,
-  so at 10G an opening of the new list that falls due before the old list's next entry comes
-  late.
+- Test `top/swap_hold_entry`: when the base time falls exactly on a cycle start of the old list,
+  `Uc` of class 7, which opens at the base, reads the time to the base (405 ns where the model
+  has 3,406 ns) for the 419 ns of the opening lead, so the waiting express frame of port 6 starts
+  71.6 ns after its opening, beyond 2 Tp. A design fault, reduced in `swap_cycle_start`.
+- Test `top/swap_cycle_start`: the same fault on ports 0 and 6. With the base on a cycle start
+  the class 7 frames start 85.0 ns (10G) and 74.2 ns (1G) after the opening, and with the base
+  5 ns after one class 7 reads closed with no time left for 12 to 15 ns after the base.
+- Test `top/arm_endless_run`: when a list whose entry 0 opens a gate is armed inside the endless
+  run of an all-silent list, `lpi_req` falls at the base time instead of the old list's
+  `WAKE_LEAD` before it (1,995 ns late in the core), so a waiting frame is offered while the PHY
+  sleeps. The `Uc` fault of `swap_cycle_start` shows here as well.
+- Test `top/swap_near_entry_xg`: port 0's preemptable client sends its 1,518-byte frames out of
+  receive order from the 47th frame on, about 8.5 µs after the fourth swap, with two frames of
+  one content sent in place of two of the other. The express openings are within the allowance
+  for an opening less than `L_max` after another. Hold also falls 7 ns after the gate close
+  checker's synchronizer lead at each swap, which is still within G at the client.
 - Test `top/idle`: with the eight ports' lists on base times 1,253 ns apart, the gate scheduler
   slice is enabled in 24.267% of idle core cycles on seed 1, against a target below 5%.
 - Test `top/rx_reset_between_edges`: `a_not_released_late` no longer fires, but after a reset
@@ -172,10 +178,9 @@ Failing checks:
   of port 1 as unexpected, because it takes a frame's mask when the frame leaves the receive
   client, and a frame that leaves just before an enabling write is committed to the port after
   it. This is a fault of the bench.
-- Test `top/commit_read_write`: the list RAM checker does not fire, but `lpi_req` at the end of
-  each one-entry silent list's run differs from the model for a few nanoseconds on every port
-  (`lpi 1` where the model has 0), and the frame for port 7's list, committed while the time
-  stepped, is never sent. Not analysed further.
+- Test `top/commit_read_write`: the list RAM checker does not fire, but `lpi_req` falls at the
+  base time of each list armed in an endless silent run instead of `WAKE_LEAD` before it, on
+  every port, the fault reduced in `arm_endless_run`.
 - Coverage is below its target for cover points while `c_write_after_search` (a stream table
   write in the cycle after a search's second read) is not hit. By reading of the issue schedule
   (a search takes the RAM in its second and third cycles, a write in its second and fourth) no
@@ -308,6 +313,10 @@ Checks not run or not in CI:
 
 Weaknesses:
 
+- `Uh` reads 0 for a time after every set-and-release entry start, where the model has the
+  distance to the next hold rise, which holds back preemptable starts there. The gate close
+  checker's property for it runs only with `+GATE_HOLD_SHORT` (it fires in `gate_random`,
+  `mix_random_1`, `mix_random_2` and `guard_hold`), and its length was not measured.
 - The gate scheduler gives the time until close (`Uc`) and until the hold rise (`Uh`) 2 ns below
   the distance at `ptp_time` in every cycle, where the Guard bands section allows 1 ns, so a
   frame that fits by less than that is held back. The gate close checker's two properties for

@@ -539,6 +539,21 @@ package pgt_gate_model_pkg;
       return slot_near(now).open_at[klass];
     endfunction
 
+    // Gap to the latest opening of the port less than L_max before an opening, NEVER when there
+    // is none. The later opening is shown only once the nearer one has passed, so a frame for it
+    // can start up to L_max less that gap late.
+    function longint opening_gap(longint at);
+      int i;
+      ensure(at);
+      i = slots.size() - 1;
+      while (i > 0 && slots[i].start > at) i--;
+      for (int j = i; j > 0 && real'(at - slots[j].start) < lead_ns; j--)
+        if (slots[j].start < at && slots[j-1].stop == slots[j].start &&
+            (slots[j].gates & ~slots[j-1].gates) != 0)
+          return at - slots[j].start;
+      return NEVER;
+    endfunction
+
     function longint until_close(int klass, longint now);
       pgt_gate_slot slot;
       longint close;
@@ -762,6 +777,7 @@ package pgt_gate_model_pkg;
   edge_span_t lpi_seen[8][$];
   int violations = 0;
   int wire_checks = 0;
+  int port_checks[8];
 
   // Wire spans of the express frames, for the preemptable frames they preempt
   edge_span_t express_wire[8][$];
@@ -799,6 +815,7 @@ package pgt_gate_model_pkg;
     model.on_wire.push_back('{longint'(ptp_at(offered_sim)), longint'($ceil(ptp_at($realtime)))});
     if (!model.enabled || first_sim < exempt_until[port]) return "";
     wire_checks++;
+    port_checks[port]++;
     express_starts.push_back('{port, klass, ptp_at(offered_sim), first,
                                model.gate(klass, probe) ? model.open_since(klass, probe) : NEVER});
     if (!model.gate(klass, probe))
@@ -828,6 +845,7 @@ package pgt_gate_model_pkg;
     model.on_wire.push_back('{longint'(first), longint'($ceil(ptp_at($realtime)))});
     if (!model.enabled || first_sim < exempt_until[port]) return "";
     wire_checks++;
+    port_checks[port]++;
     if (!model.gate(klass, probe))
       return $sformatf("preemptable class %0d frame starts with its gate closed", klass);
     if (model.hold(longint'(first - guard)) && model.hold(probe))

@@ -166,25 +166,9 @@ Failing checks:
   of port 1 as unexpected, because it takes a frame's mask when the frame leaves the receive
   client, and a frame that leaves just before an enabling write is committed to the port after
   it. This is a fault of the bench.
-- Test `top/step_second_open`: the test ends with no frame checked against the schedule, so
-  its frames never meet the schedule model after the bench change that wakes the PHY model at
-  once. Before that change, on the design with the seconds carry mended, port 0 offered frames
-  while its PHY slept. Not analysed further.
-- Test `top/step_second_swap`: the test ends with no frame checked against the schedule, as
-  `step_second_open`. Before the last bench change the gate close checker found port 0 with
-  classes 1 to 4 closed and no time left 5,151 ns after the step, where the schedule model had
-  them open. Not analysed further.
-- Test `top/step_early_commit`: the test ends with no frame checked against the schedule, as
-  `step_second_open`. Before the last bench change the swap came at the realignment after the
-  commit, but STATUS showed entry 2 where the model had entry 0, and class 7 of port 3 stayed
-  closed with no time left. Not analysed further.
-- Test `top/commit_read_write`: the list RAM checker does not fire, but `lpi_req` at the end of
-  each one-entry silent list's run differs from the model for a few nanoseconds on every port
-  (`lpi 1` where the model has 0), and the frame for port 7's list, committed while the time
-  stepped, is never sent. Not analysed further.
-- Test `top/long_cycle_entry`: the test ends with no frame checked against the schedule, as
-  `step_second_open`. Before the last bench change port 2 offered frames while its PHY slept.
-  Not analysed further.
+- Test `top/commit_read_write`: the list RAM checker does not fire, but `lpi_req` falls at the
+  base time of each list armed in an endless silent run instead of `WAKE_LEAD` before it, on
+  every port, the fault reduced in `arm_endless_run`.
 - Coverage is below its target for cover points while `c_write_after_search` (a stream table
   write in the cycle after a search's second read) is not hit. By reading of the issue schedule
   (a search takes the RAM in its second and third cycles, a write in its second and fourth) no
@@ -309,6 +293,10 @@ Checks not run or not in CI:
 
 Weaknesses:
 
+- `Uh` reads 0 for a time after every set-and-release entry start, where the model has the
+  distance to the next hold rise, which holds back preemptable starts there. The gate close
+  checker's property for it runs only with `+GATE_HOLD_SHORT` (it fires in `gate_random`,
+  `mix_random_1`, `mix_random_2` and `guard_hold`), and its length was not measured.
 - The gate scheduler gives the time until close (`Uc`) and until the hold rise (`Uh`) 2 ns below
   the distance at `ptp_time` in every cycle, where the Guard bands section allows 1 ns, so a
   frame that fits by less than that is held back. The gate close checker's two properties for

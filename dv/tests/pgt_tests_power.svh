@@ -340,6 +340,85 @@ task automatic test_idle();
   if (power_slice_cycles < window_ns * 3 / 5 - 2) fail("measurement window shorter than asked");
 endtask
 
+// Idle enable duty with out-of-phase lists and every other register at its reset value
+task automatic test_idle_phases();
+  longint window_ns = 150_000;
+  longint last_base_ns = 0;
+  int order[8];
+  bit fixed[8];
+
+  // Half the ports run two 10 us entries, the others two entries of 10 to 30 us
+  foreach (order[i]) order[i] = i;
+  order.shuffle();
+  foreach (order[i]) fixed[order[i]] = i < 4;
+
+  // Commit one port after another, each with its base 12 us after its own commit
+  for (int port = 0; port < 8; port++) begin
+    logic [7:0] gates[2];
+    int intervals[2];
+    longint write_ns;
+    longint base_ns;
+    longint commit_ns;
+    logic [31:0] value;
+    foreach (gates[i]) begin
+      gates[i] = 8'($urandom);
+      intervals[i] = fixed[port] ? 10_000 : 10_000 + $urandom_range(20_000);
+    end
+
+    reg_write(gate_address(port, PGT_REG_GATE_INDEX), 0);
+    foreach (gates[i]) begin
+      reg_write(gate_address(port, PGT_REG_GATE_ENTRY), {24'd0, gates[i]});
+      reg_write(gate_address(port, PGT_REG_GATE_INTERVAL), 32'(intervals[i]));
+    end
+    reg_read(gate_address(port, PGT_REG_GATE_INDEX), value);
+    if (value[5:0] !== 6'd2) fail($sformatf("gate INDEX of port %0d reads %0d after 2 entries",
+                                            port, value[5:0]));
+    reg_write(gate_address(port, PGT_REG_GATE_LENGTH), 2);
+    reg_write(gate_address(port, PGT_REG_GATE_CYCLE), 32'(intervals[0] + intervals[1]));
+
+    // Time one write so that the base lands 12 us after the commit write
+    write_ns = u_tsu.now_ns();
+    reg_write(gate_address(port, PGT_REG_GATE_CTRL), 32'h1);
+    write_ns = u_tsu.now_ns() - write_ns;
+    base_ns = u_tsu.now_ns() + 3 * write_ns + 12_000;
+    reg_write(gate_address(port, PGT_REG_GATE_BASE_NS), 32'(base_ns % 1_000_000_000));
+    reg_write(gate_address(port, PGT_REG_GATE_BASE_SEC_LO), 32'(base_ns / 1_000_000_000));
+    reg_write(gate_address(port, PGT_REG_GATE_BASE_SEC_HI), 0);
+    commit_ns = u_tsu.now_ns();
+    reg_write(gate_address(port, PGT_REG_GATE_CTRL), 32'h3);
+    $display("[%0t] %s: port %0d list %02x for %0d ns, %02x for %0d ns, base %0d ns after its commit",
+             $time, test_name, port, gates[0], intervals[0], gates[1], intervals[1],
+             base_ns - commit_ns);
+    last_base_ns = base_ns;
+  end
+  power_gate_swapped(8'hFF, last_base_ns);
+  wait_ns(2000);
+
+  // Count enables with no APB traffic
+  $display("[%0t] %s: measuring the slice enables over %0d ns", $time, test_name, window_ns);
+  power_slice_count = 1;
+  wait_ns(window_ns);
+  power_slice_count = 0;
+  for (int i = 0; i < PGT_SLICES; i++) begin
+    real percent;
+    string name;
+    percent = 100.0 * power_slice_high[i] / power_slice_cycles;
+    if (i < 8) name = $sformatf("ingress %0d", i);
+    else if (i < 16) name = $sformatf("egress %0d", i - 8);
+    else if (i == PGT_SLICE_LOOKUP) name = "lookup";
+    else if (i == PGT_SLICE_FRER) name = "FRER";
+    else if (i == PGT_SLICE_BUFFER) name = "buffer";
+    else if (i == PGT_SLICE_GATE) name = "gate scheduler";
+    else name = "register file";
+    $display("[%0t] %s: slice %0d (%s) enabled in %0d of %0d cycles, %.3f%%", $time, test_name, i,
+             name, power_slice_high[i], power_slice_cycles, percent);
+    if (power_slice_high[i] * 100 >= power_slice_cycles * 5)
+      fail($sformatf("slice %0d (%s) enabled in %.3f%% of cycles, limit below 5%%", i, name,
+                     percent));
+  end
+  if (power_slice_cycles < window_ns * 3 / 5 - 2) fail("measurement window shorter than asked");
+endtask
+
 // Fill and drain the buffer in bursts against the bank rules
 task automatic test_bank_sleep();
   longint marks_cycle;
@@ -1100,6 +1179,15 @@ initial begin
   if (test_name == "idle") begin
     test_found = 1;
     test_idle();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "idle_phases") begin
+    test_found = 1;
+    test_idle_phases();
     test_finished = 1;
   end
 end

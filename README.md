@@ -165,6 +165,10 @@ Failing checks:
   late.
 - Test `top/idle`: with the eight ports' lists on base times 1,253 ns apart, the gate scheduler
   slice is enabled in 24.267% of idle core cycles on seed 1, against a target below 5%.
+- Test `top/idle_phases`: with the eight ports' two-entry lists (random gates, 10 µs entries
+  on four ports and 10 to 30 µs on the others) committed one after another, each with its base
+  12 µs after its own commit, the gate scheduler slice is enabled in 12.631% of the 150 µs
+  measured on seed 1, against a target below 5%. Every other slice stays below 0.02%.
 - Test `top/rx_reset_between_edges`: `a_not_released_late` no longer fires, but after a reset
   pulse 2 beats into a frame TRUNCATED of ports 0 and 3 reads 0 where the model has 1 when the
   test reads it, and 6 where the model has 5 at the end. Not analysed further.

@@ -849,8 +849,9 @@ specification requires.
        frame projected, and P2 (1,518 bytes whole-frame before a long silent
        run at 10G, 200 bytes relaxed at 1G) waits for an opening after E has
        ended. At 10G that silent run is the next hold, so P1 also has a
-       window for its whole frame. The boundaries are set as in
-       ``guard_side_hold``.
+       window for its whole frame. That window ends 600 ns after P2's
+       opening, so that ``Kp`` leaves E room over the rest of P1. The
+       boundaries are set as in ``guard_side_hold``.
      - As for ``guard_side_hold``
    * - ``release_step_second``
      - Ports 1 and 3 open class 7 halfway through a 10 µs cycle, the 1G list
@@ -1515,11 +1516,10 @@ the run order, fixed after that run, and ``make formal``, ``make coverage`` and
        the decision cycle of the Guard bands section.
    * - ``guard_accept_idle``
      - fail
-     - At 1G, P2 fits with 0.67 ns of slack and is never offered in its
-       window. In the run, P1 had a 600 ns window at 10G under the
-       whole-frame rule, so it was never sent and the 10G rounds did not
-       reach the boundary. The whole-frame window for P1 described above
-       has passed ``verilator --lint-only`` and has not been run.
+     - P2 fits with 0.13 ns of slack at 10G and 0.67 ns at 1G and is never
+       offered in its window. E is offered at its opening at 10G, with room
+       under ``Kp``. Every start at an opening is seen 2 cycles before the
+       decision cycle, as in ``guard_side_hold``.
    * - ``release_step_second``
      - fail
      - In a run with steps from 1 to 6 cycles after the decision cycle, a

@@ -954,6 +954,8 @@ package pgt_model_pkg;
     int port;
     longint express_left = 0;
     longint preempt_left = 0;
+    longint whole_left = 0;
+    bit whole_set = 0;
 
     function new(int index);
       port = index;
@@ -963,6 +965,8 @@ package pgt_model_pkg;
       pgt_guard other = new(port);
       other.express_left = express_left;
       other.preempt_left = preempt_left;
+      other.whole_left = whole_left;
+      other.whole_set = whole_set;
       return other;
     endfunction
 
@@ -1005,27 +1009,46 @@ package pgt_model_pkg;
           edge_units();
     endfunction
 
+    // Express room under Kp, the end of the express frame plus the preemptable rest
+    function bit express_room(int length, bit preemption);
+      if (!preemption || !whole_set) return 1;
+      return free_time(1, 1) + wire_time(length) + preempt_left + edge_units() <= whole_left;
+    endfunction
+
     function bit passes(bit express, int length, bit preemption, bit whole, longint until_ns);
+      if (express && !express_room(length, preemption)) return 0;
       return need(express, length, preemption, whole) <= 15 * until_ns;
     endfunction
 
-    // A start taken in the current cycle
-    function void start(bit express, int length, bit preemption);
+    // A start taken in the current cycle. A preemptable start under the whole-frame rule
+    // lowers Kp to its own limit, given in ns from the decision.
+    function void start(bit express, int length, bit preemption, bit whole = 0,
+                        longint limit_ns = 0);
       longint from = free_time(express, preemption);
       if (express) begin
         if (!preemption && preempt_left > 0) preempt_left += wire_time(length);
         express_left = from + wire_time(length);
       end else begin
         preempt_left = from + wire_time(length);
+        if (whole || !preemption) begin
+          if (!whole_set || 15 * limit_ns < whole_left) whole_left = 15 * limit_ns;
+          whole_set = 1;
+        end
       end
     endfunction
 
     // The end of the current cycle. The preemptable projection stands still while hold is high
     // and, with preemption, while an express frame is projected, the one just started included.
+    // Kp is unset once the preemptable projection has run out.
     function void advance(bit hold, bit preemption);
       if (!hold && !(preemption && express_left > 0))
         preempt_left = preempt_left > GUARD_CYCLE ? preempt_left - GUARD_CYCLE : 0;
       express_left = express_left > GUARD_CYCLE ? express_left - GUARD_CYCLE : 0;
+      whole_left -= GUARD_CYCLE;
+      if (preempt_left == 0) begin
+        whole_set = 0;
+        whole_left = 0;
+      end
     endfunction
   endclass
 

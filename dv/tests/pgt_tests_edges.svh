@@ -147,7 +147,8 @@ function automatic pgt_model_pkg::pgt_guard edges_guard_run(int port, edges_star
       preempt_at[i] = guard.preempt_left;
       express_at[i] = guard.express_left;
       hold_at[i] = hold;
-      guard.start(starts[i].express, starts[i].length, preemption);
+      guard.start(starts[i].express, starts[i].length, preemption, starts[i].whole,
+                  starts[i].deadline - now);
     end
     guard.advance(hold, preemption);
   end
@@ -261,15 +262,17 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
         plan[port].push_back('{"P2", 1, 0, 64, s + opening_b, 0, 1});
       end else begin
         longint e = xg ? 600 : 2000;
-        longint p1_close = xg ? 1300 : 2000;
         longint e_close = xg ? 2420 + shift : 6000;
+        longint p1_close;
         opening_b = (xg ? 2420 : 11000) + shift;
+        p1_close = xg ? opening_b + 600 : 2000;
         hold_advance[port] = 0;
         hold_from[port] = 0;
         hold_to[port] = 0;
 
         // At 10G the next hold is the long silent run after P2's window, which flags every close
-        // for the whole-frame rule, so P1 gets a window for its whole frame
+        // for the whole-frame rule, so P1 gets a window for its whole frame. That window runs
+        // past P2's opening so that Kp leaves room for E over the rest of P1.
         plan[port].push_back('{"P1", 0, 0, xg ? 1518 : 1000, s, s + p1_close, xg});
         plan[port].push_back('{"E", 7, 1, xg ? 1000 : 200, s + e, s + e_close, 0});
         plan[port].push_back('{"P2", 1, 0, xg ? 1518 : 200, s + opening_b, 0, xg});
@@ -326,9 +329,10 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
       late[port] = xg ? 17_000 : 16_000;
       ops[port] = '{0, 0, 0, 0, 0, 0, 0, 0};
       if (xg) begin
-        gates[port] = '{8'h04, 8'h01, 8'h81, 8'h80, 8'h02, 8'h00, 8'h02, 8'h04};
-        intervals[port] = '{pre, 600, 700, opening_b - 1300, close[port] - s - opening_b,
-                            s + late[port] - close[port], 4000, 1000};
+        gates[port] = '{8'h04, 8'h01, 8'h81, 8'h03, 8'h02, 8'h00, 8'h02, 8'h04};
+        intervals[port] = '{pre, 600, opening_b - 600, plan[port][0].deadline - s - opening_b,
+                            close[port] - plan[port][0].deadline, s + late[port] - close[port],
+                            4000, 1000};
       end else begin
         gates[port] = '{8'h04, 8'h01, 8'h80, 8'h04, 8'h02, 8'h04, 8'h02, 8'h04};
         intervals[port] = '{pre, 2000, 4000, opening_b - 6000, close[port] - s - opening_b,

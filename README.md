@@ -137,11 +137,11 @@ Failing checks:
   less than about 1 ns to spare is never started. The selector's decision margin keeps 1 ns for
   scheduler times that are several cycles old, and the offer monitor also counts every start at
   an opening 2 core cycles before the decision cycle of the Guard bands section.
-- Test `top/guard_accept_idle`: at 1G a preemptable frame that fits its window with 0.67 ns to
-  spare after an express start is never started, for the same margin. At 10G the plan expects
-  an express frame over a whole-frame preemptable frame that the express room of the Guard
-  bands section holds back, because the transaction-level guard model does not keep `Kp` yet,
-  so E is never offered and P2 starts in a window where the plan says it does not fit.
+- Test `top/guard_accept_idle`: a preemptable frame that fits its window after an express start
+  with 0.13 ns to spare at 10G and 0.67 ns at 1G (seed 1) is never started, for the same margin,
+  and the offer monitor counts every start at an opening 2 core cycles before the decision
+  cycle, as in `guard_side_hold`. At 10G the express frame over the whole-frame preemptable
+  frame now has room under `Kp`, and it is offered at its opening.
 - Test `top/release_step_second`: on this design the test runs until the cycle watchdog
   (4,000,000 core cycles) with every frame matched, so it waits for an event that never comes.
   Not analysed further. On the design before the release carried its seconds from the offer

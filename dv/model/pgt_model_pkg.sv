@@ -149,6 +149,21 @@ package pgt_model_pkg;
   int frer_delivered[string];
   int frer_repeats = 0;
 
+  // Frames that ended with a wanted destination disabled, kept for a later enabling write
+  localparam longint ENABLE_RACE_NS = 2000;
+
+  typedef struct {
+    pgt_frame frame;
+    pgt_stored stored;
+    int klass;
+    bit generated;
+    bit [15:0] seq;
+    bit [7:0] missing;
+    longint time_ns;
+  } enable_race_t;
+
+  enable_race_t enable_races[$];
+
   // Frames seen at the clients, kept per port while capture is on
   bit [7:0] capture_enable = 0;
   pgt_frame captured[8][$];
@@ -242,6 +257,7 @@ package pgt_model_pkg;
     frer_latent = 32'h0010_03E8;
     frer_passes.delete();
     frer_delivered.delete();
+    enable_races.delete();
     for (int p = 0; p < 8; p++) begin
       port_cfg[p] = 32'h0100_0001;
       nonstream_mask[p] = zone ? (p == 1 ? 8'hFC : 8'hFD) : 8'hFF;
@@ -664,15 +680,25 @@ package pgt_model_pkg;
     if (trace)
       $display("[%0t] model: frame %0d from port %0d, %0d bytes, class %0d, lookup mask %02x%s",
                $time, frame.id, port, length, klass, mask, stream >= 0 ? ", stream" : "");
-    mask &= ~(8'(1 << port)) & port_enable & ~(tx_down & ~tx_uncertain);
+    mask &= ~(8'(1 << port)) & ~(tx_down & ~tx_uncertain);
+    stored = new;
+    stored.cells = cells;
+    stored.references = 0;
+
+    // The commit follows the last beat by a time the specification does not bound, so a port
+    // enabled soon after may or may not take the frame. Keep it for enable_race_queue. Its
+    // DROP_NO_PORT count stays in the model, so a test with such races ignores that counter.
+    while (enable_races.size() != 0 && $time - enable_races[0].time_ns > ENABLE_RACE_NS)
+      void'(enable_races.pop_front());
+    if ((mask & ~port_enable) != 0)
+      enable_races.push_back('{frame: frame, stored: stored, klass: klass, generated: generated,
+                               seq: seq, missing: mask & ~port_enable, time_ns: $time});
+    mask &= port_enable;
     if (mask == 0) begin
       count(port, PGT_CNT_DROP_NO_PORT);
       irq_status[11] = 1;
       return;
     end
-    stored = new;
-    stored.cells = cells;
-    stored.references = 0;
     for (int p = 0; p < 8; p++) begin
       int q = p * 8 + klass;
       pgt_replica replica;
@@ -895,10 +921,61 @@ package pgt_model_pkg;
     return tick != 0 && tick < 512 ? 32'd512 : tick;
   endfunction
 
-  // Only an enabled port keeps a cell in reserve
+  // Optional replica for a port enabled within ENABLE_RACE_NS of the frame's last beat
+  function automatic void enable_race_queue(enable_race_t race, int p);
+    int q = p * 8 + race.klass;
+    pgt_replica replica;
+    pgt_frame copy;
+    if (queue_cells[q] + race.stored.cells > queue_threshold[q] || free_desc <= 0) return;
+    copy = egress_copy(race.frame, p, race.generated, race.seq);
+    copy.port = p;
+    copy.klass = race.klass;
+    copy.path = path_of(p, race.klass);
+    copy.id = race.frame.id;
+    copy.source = race.frame.port;
+    copy.optional = 1;
+    expected[p][race.klass].push_back(copy);
+    replica = new;
+    replica.frame = copy;
+    replica.stored = race.stored;
+    replica.queue = q;
+    if (race.stored.references == 0) free_cells -= race.stored.cells;
+    race.stored.references++;
+    free_desc--;
+    queued[q].push_back(replica);
+    queue_cells[q] += race.stored.cells;
+    start_next(p, copy.path);
+    if (trace)
+      $display("[%0t] model: frame %0d may reach port %0d, enabled %0d ns after its last beat",
+               $time, race.frame.id, p, $time - race.time_ns);
+  endfunction
+
+  // Only an enabled port keeps a cell in reserve. A disabled port's queues are flushed and its
+  // frame in progress is cut, so none of the frames expected there must be sent.
   function automatic void port_reserve(bit [7:0] enable);
+    bit [7:0] rising = enable & ~port_enable;
     free_cells += $countones(port_enable & ~enable) - $countones(enable & ~port_enable);
+    for (int p = 0; p < 8; p++) begin
+      if (!port_enable[p] || enable[p]) continue;
+      for (int c = 0; c < 8; c++) begin
+        foreach (expected[p][c][i]) expected[p][c][i].optional = 1;
+        foreach (queued[p*8+c][i]) release_replica(queued[p*8+c][i]);
+        queued[p*8+c].delete();
+      end
+      for (int path = 0; path < 2; path++) begin
+        if (in_progress[p][path] != null) release_replica(in_progress[p][path]);
+        in_progress[p][path] = null;
+      end
+    end
     port_enable = enable;
+    foreach (enable_races[i]) begin
+      if ($time - enable_races[i].time_ns > ENABLE_RACE_NS) continue;
+      for (int p = 0; p < 8; p++)
+        if (rising[p] && enable_races[i].missing[p]) begin
+          enable_race_queue(enable_races[i], p);
+          enable_races[i].missing[p] = 0;
+        end
+    end
   endfunction
 
   // Free cells of an idle switch

@@ -426,6 +426,24 @@ task automatic test_guard_accept_idle();
   edges_guard_rounds("accept_idle", 1, 2);
 endtask
 
+// Bound of each case of release_step_second, and the stage it has reached
+longint edges_case_bound = 0;
+string edges_case_stage = "";
+
+initial begin
+  wait (test_started);
+  if (test_name == "release_step_second") begin
+    forever begin
+      #1000;
+      if (edges_case_bound != 0 && $time > edges_case_bound) begin
+        $display("FAIL %s: case not ended within its bound, stuck at: %s", test_name,
+                 edges_case_stage);
+        $finish;
+      end
+    end
+  end
+end
+
 // Steps of whole seconds between the offer of a held express frame and the arrival of its
 // header at the transmit bridge, from one cycle before the specification's decision cycle on.
 // Ports 1 and 3 open class 7 halfway through a 10 us cycle, the 1G list 5 ns later, so that both
@@ -455,9 +473,14 @@ task automatic test_release_step_second();
       int first_index[2];
 
       // Queue one class 7 frame per port while the gate is closed
+      edges_case_bound = $time + 100_000;
       start = base + ((ptp_now() - base) / cycle + 1) * cycle;
       if (start < ptp_now() + 2000) start += cycle;
       opening = start + closed;
+      edges_case_stage = $sformatf("step by %0d ns %0d cycles after the decision, waiting for PTP time %0d ns to queue the frames (now %0d ns)",
+                                   offsets[o], ahead, start + 500, ptp_now());
+      $display("[%0t] %s: step by %0d ns %0d cycles after the decision, opening at %0d ns",
+               $time, test_name, offsets[o], ahead, opening);
       wait_until(start + 500);
       foreach (ports[i]) begin
         first_index[i] = offer_times[ports[i]].size();
@@ -465,6 +488,8 @@ task automatic test_release_step_second();
       end
 
       // Step the time a chosen number of cycles after the decision
+      edges_case_stage = $sformatf("step by %0d ns %0d cycles after the decision, waiting for PTP time %0d ns before the step (now %0d ns)",
+                                   offsets[o], ahead, opening - 2000, ptp_now());
       wait_until(opening - 2000);
       @(negedge clk);
       decision = edges_decision(ports[0], opening);
@@ -474,13 +499,19 @@ task automatic test_release_step_second();
       fork
         u_tsu.step_on_cycle(decision + ahead, offsets[o]);
       join_none
+      edges_case_stage = $sformatf("step by %0d ns %0d cycles after the decision, waiting for the decision cycle %0d (now %0d)",
+                                   offsets[o], ahead, decision, u_tsu.cycle);
       while (u_tsu.cycle < decision) @(negedge clk);
       decision_sim = $realtime - CORE_PERIOD / 2.0;
       while (u_tsu.cycle < decision + ahead) @(negedge clk);
       strobe_sim = $realtime - CORE_PERIOD / 2.0;
+      edges_case_stage = $sformatf("step by %0d ns %0d cycles after the decision, after the step in cycle %0d",
+                                   offsets[o], ahead, decision + ahead);
       pgt_gate_model_pkg::step_all(prior, prior + offsets[o]);
       gate_stepped(100 * 8 * 5.0 / 3.0 + 500.0);
       wait_ns(5000);
+      edges_case_stage = $sformatf("step by %0d ns %0d cycles after the decision, judging the presentations",
+                                   offsets[o], ahead);
 
       // Each frame is presented at once, within its start latency or the follower's catch-up
       foreach (ports[i]) begin
@@ -509,9 +540,12 @@ task automatic test_release_step_second();
           fail($sformatf("port %0d: frame held %0.1f ns past its limit after a step by %0d ns %0d cycles after its decision",
                          port, offer_times[port][first_index[i]] - limit, offsets[o], ahead));
       end
+      edges_case_stage = $sformatf("step by %0d ns %0d cycles after the decision, draining",
+                                   offsets[o], ahead);
       drain(50_000, 500);
     end
   end
+  edges_case_bound = 0;
   $display("[%0t] %s: %0d presentations judged", $time, test_name, checked);
   if (checked < 24) fail($sformatf("only %0d of 48 presentations judged", checked));
   foreach (ports[i]) gate_write(ports[i], PGT_REG_GATE_CTRL, 0);

@@ -420,7 +420,8 @@ task automatic ports_pulse_between_edges(int port, int beats, int length, int tu
   real phase;
   realtime next_edge;
   longint asserted_cycle;
-  bit matched;
+  logic [31:0] value;
+  logic [31:0] model;
   frame = power_frame(power_station(port ^ 1), power_station(port), length, 5, 8'(turn));
   frame.truncated = 1;
   rx_ignore_reset(port, 1);
@@ -447,10 +448,17 @@ task automatic ports_pulse_between_edges(int port, int beats, int length, int tu
   while (rx_pending(port) != 0) rx_edge(port);
   rx_ignore_reset(port, 0);
   drain(50_000, 1000);
-  ports_counter_check(port, PGT_CNT_RX_TRUNCATED,
-                      $sformatf("port %0d, pulse %0d beats into a frame", port, beats), matched);
-  $display("[%0t] %s: port %0d, pulse of 0.6 ns %0d beats into a %0d-byte frame: %s", $time,
-           test_name, port, beats, length, matched ? "counted once" : "miscounted");
+
+  // A partial frame left in the receive FIFO when the reset ends is counted when the next frame
+  // starts, so the count may be one short until then. The end of the test compares it exactly.
+  reg_read(counter_address(port, PGT_CNT_RX_TRUNCATED), value);
+  model = pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED];
+  if (value !== model && value !== model - 1)
+    fail($sformatf("port %0d, pulse %0d beats into a frame: TRUNCATED reads %0d, model %0d or one less until the next frame",
+                   port, beats, value, model));
+  $display("[%0t] %s: port %0d, pulse of 0.6 ns %0d beats into a %0d-byte frame: TRUNCATED %0d, model %0d%s",
+           $time, test_name, port, beats, length, value, model,
+           value === model - 1 ? ", the count waits for the next frame" : "");
 endtask
 
 task automatic test_rx_reset_between_edges();
@@ -472,6 +480,93 @@ initial begin
   if (test_name == "rx_reset_between_edges") begin
     test_found = 1;
     test_rx_reset_between_edges();
+    test_finished = 1;
+  end
+end
+
+// One receive reset pulse of 0.6 ns a number of beats into a frame, with TRUNCATED polled until
+// the next frame. Returns the time from the pulse to the count, or -1 if only the next frame
+// brought it.
+task automatic ports_pulse_count(int port, int beats, int length, int turn, output longint delay);
+  pgt_frame frame;
+  real period = rx_period[port];
+  real phase;
+  realtime next_edge;
+  realtime pulse_at;
+  logic [31:0] value;
+  int count_before = int'(pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED]);
+  frame = power_frame(power_station(port ^ 1), power_station(port), length, 5, 8'(turn));
+  frame.truncated = 1;
+  rx_ignore_reset(port, 1);
+  rx_send(port, frame);
+  ports_first_beat(port);
+  repeat (beats) rx_edge(port);
+
+  // Pulse around a port edge at least 0.4 ns from every core edge
+  do begin
+    rx_edge(port);
+    next_edge = $realtime + period;
+    phase = next_edge - ports_core_rise;
+    while (phase >= core_period) phase -= core_period;
+  end while (phase < 0.4 || phase > core_period - 0.4);
+  #(next_edge - 0.3 - $realtime);
+  pulse_at = $realtime;
+  rx_rst_n[port] = 0;
+  rx_edge(port);
+  #(0.3);
+  rx_rst_n[port] = 1;
+  while (rx_pending(port) != 0) rx_edge(port);
+  rx_ignore_reset(port, 0);
+
+  // Poll the count for 5 us after the frame's tail
+  delay = -1;
+  repeat (25) begin
+    wait_ns(200);
+    reg_read(counter_address(port, PGT_CNT_RX_TRUNCATED), value);
+    if (int'(value) != count_before) begin
+      delay = longint'($realtime - pulse_at);
+      break;
+    end
+  end
+  $display("[%0t] %s: port %0d, pulse %0d beats into a %0d-byte frame: TRUNCATED %0d, %s", $time,
+           test_name, port, beats, length, value,
+           delay < 0 ? "no count 5 us after the tail" :
+           $sformatf("counted %0d ns after the pulse", delay));
+
+  // The next frame is received whole, and the cut frame is counted by then at the latest
+  rx_send(port, power_frame(power_station(port ^ 1), power_station(port), 100, 2, 8'(turn + 64)));
+  drain(50_000, 1000);
+  reg_read(counter_address(port, PGT_CNT_RX_TRUNCATED), value);
+  if (delay < 0)
+    $display("[%0t] %s: port %0d, TRUNCATED %0d after the next frame", $time, test_name, port,
+             value);
+  if (int'(value) != count_before + 1)
+    fail($sformatf("port %0d, pulse %0d beats in: TRUNCATED %0d after the next frame, expected %0d",
+                   port, beats, value, count_before + 1));
+  pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED] = value;
+endtask
+
+// Each cut frame is counted once, at the latest when the next frame starts
+task automatic test_rx_reset_pulse_count();
+  int ports[2] = '{3, 0};
+  int spans[3] = '{2, 7, 27};
+  int waited = 0;
+  power_learn();
+  foreach (ports[i])
+    foreach (spans[k]) begin
+      longint delay;
+      ports_pulse_count(ports[i], spans[k], ports[i] < PGT_XG_PORTS ? 400 : 200, k, delay);
+      if (delay < 0) waited++;
+    end
+  $display("[%0t] %s: %0d of 6 cut frames counted only when the next frame started", $time,
+           test_name, waited);
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "rx_reset_pulse_count") begin
+    test_found = 1;
+    test_rx_reset_pulse_count();
     test_finished = 1;
   end
 end

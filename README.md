@@ -142,12 +142,10 @@ Failing checks:
   and the offer monitor counts every start at an opening 2 core cycles before the decision
   cycle, as in `guard_side_hold`. At 10G the express frame over the whole-frame preemptable
   frame now has room under `Kp`, and it is offered at its opening.
-- Test `top/release_step_second`: on this design the test runs until the cycle watchdog
-  (4,000,000 core cycles) with every frame matched, so it waits for an event that never comes.
-  Not analysed further. On the design before the release carried its seconds from the offer
-  cycle, a step of +2 s less 3 µs two core cycles after an offer held the frame about 3.4 µs
-  instead of presenting it at once, and `a_release_not_early` fired on a frame presented at
-  once after a +2 s step.
+- Test `top/release_step_second`: the first case (a step of +1 s one core cycle before the
+  decision cycle) never leaves the bench's wait for the decision cycle (cycle 32,054, seen
+  waiting at 31,095), so the test fails at its own 100 µs bound of the case. This is a fault of
+  the bench, not analysed further, and no step was judged against the design.
 - Test `top/ets_late_record`: with port 5's transmit clock at 10 MHz, far below its specified
   125 MHz, TX_EXPRESS reads 12 after 13 good frames. The last frame's count reaches the core after
   the egress and register file slices have gone to sleep, and no slice work term covers a count
@@ -172,10 +170,6 @@ Failing checks:
 - Test `top/rx_reset_between_edges`: `a_not_released_late` no longer fires, but after a reset
   pulse 2 beats into a frame TRUNCATED of ports 0 and 3 reads 0 where the model has 1 when the
   test reads it, and 6 where the model has 5 at the end. Not analysed further.
-- Test `top/disable_at_start`: `a_start_enabled` no longer fires, but the model reports frames
-  of port 1 as unexpected, because it takes a frame's mask when the frame leaves the receive
-  client, and a frame that leaves just before an enabling write is committed to the port after
-  it. This is a fault of the bench.
 - Test `top/step_second_open`: the test ends with no frame checked against the schedule, so
   its frames never meet the schedule model after the bench change that wakes the PHY model at
   once. Before that change, on the design with the seconds carry mended, port 0 offered frames

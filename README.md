@@ -345,5 +345,10 @@ Weaknesses:
   read in the previous cycle waits one cycle more.
 - Aging has the lowest priority in the lookup pipeline. Under lookups in every cycle it falls
   behind, and after more than 1,023 missed periods visits are lost.
+- A frame cut by a 0.6 ns receive reset is counted in TRUNCATED only when the next frame of
+  the port is received, also 27 beats into the frame, where the core side has the frame in
+  progress (`rx_reset_pulse_count`, 6 of 6 cases on seed 1). The tests accept this, because the
+  Port receive reset section counts a partial frame left in the FIFO when the next frame starts
+  and gives no bound for the count of a frame in progress.
 - The simulations have no metastability model, so a faulty clock-domain crossing shows up
   only by review and by the synchronizer constraints in `syn/constraint.sdc`.

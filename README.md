@@ -93,11 +93,9 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 
 ## Measured results
 
-Figures from the tests on seed 1 in the `.ci/run` of this design (before its last three
-changes, see the checks not run), from the synthesis of the design before this change set
-(with the hashed stream table and the release seconds, and the port loads of the current
-constraints), and from layouts of an earlier design. Each row names the make target that
-measured it.
+Figures from the tests on seed 1 in the last `.ci/run`, which ran on an earlier design (see
+the checks not run), from the synthesis of this design, and from layouts of earlier designs.
+Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
 |---|---|---|---|
@@ -109,13 +107,15 @@ measured it.
 | Express frame into an idle switch whose gate is open | worst 58.2 ns at 10G and 63.3 ns at 1G after it is queued, over 4 frames each | 40 core cycles plus 3 port cycles (85.9 ns at 10G, 90.7 ns at 1G) | `make test`, top/idle_express |
 | Gate edges at the clients, worst over the passing tests that check them | openings 8.7 ns over 33 tests, hold 5.6 ns and LPI 13.3 ns over 43 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, at least 94.3% of each of 5 runs in which an express frame preempts a preemptable frame started whole before the run, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage, top/preempt_lpi_run and top/dr23_all_silent |
-| Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 4.358%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
-| Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed in turn with bases 12 µs after each commit, 150 µs | gate scheduler 3.830%, every other slice below 0.02% | under 5% | `make test`, top/idle_phases |
-| Core clock after synthesis, slow corner | worst setup slack −1,473.3 ps at 1.667 ns, on the design before this change set (see the known issues) | 600 MHz | `make synth` |
-| Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,164.5 ps on the port clocks and +1,267.7 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner, on the design before this change set | no negative slack at WC and BC | `make synth` |
-| Cells after synthesis | 915,396 cells, 157,059 flops, 185 RAM macros, on the design before this change set | under 120,000 flops | `make synth` |
+| Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 4.358%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0%, on the scheduler's one-wake-per-edge change with the held entry 0, before the last wake change and the port changes | under 5% | `make test`, top/idle |
+| Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed in turn with bases 12 µs after each commit, 150 µs | gate scheduler 3.830%, every other slice below 0.02%, on the same design as top/idle | under 5% | `make test`, top/idle_phases |
+| Core clock after synthesis, slow corner | worst setup slack −1,484.0 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
+| Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,403.8 ps on the port clocks and +1,267.9 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
+| Cells after synthesis | 986,085 cells, 163,662 flops, 185 RAM macros | under 120,000 flops | `make synth` |
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
 | Layout of a 1G egress selection | 13,603 cells in 1,867.1 µm², every net routed, no DRC violation, setup +269.3 ps (WC) and +559.1 ps (BC), hold +33.6 ps (WC) and +24.8 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
+| Layout of a 1G receive bridge, on the design before the receive reset change | 13,221 cells in 2,025.2 µm² of 4,788.8 µm², every net routed, no DRC violation, setup +572.2 ps (WC) and +941.5 ps (BC), hold +18.9 ps (WC and BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=rx_bridge_ge` |
+| Layout of a 1G transmit bridge, on the design before the record order change | 24,353 cells in 3,474.9 µm² of 7,962.9 µm², every net routed, no DRC violation, setup +337.4 ps (WC) and +745.5 ps (BC), hold +27.3 ps (WC) and +20.1 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=tx_bridge_ge` |
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control and the 1G egress selection | every control output known | `make netlist-check` |
 | Line and branch coverage of the RTL | 98.3% of lines, 98.5% of branches, 41 of 42 cover points | 90%, every cover point | `make coverage` |
 | Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 23 passed, 0 failed in 2,409 s, of which the guard band proof took 2,408 s | | `make formal` |
@@ -190,15 +190,11 @@ Failing checks:
   whose M43 row names `top/ets_late_record` kills the mutant there (control passed,
   `a_record_clocked` on port 5). The row in `dv/mutants/mutants.tsv` still names
   `ets_without_access`, so the table keeps it as surviving.
-- Mutant M36: the top bit of the switch slot of `ahead_times` is never written. eqy proves 477
-  of the 478 partitions of `pgt_gate_engine`, and a bounded miter reached only step 8, which is
-  too short to count.
 
 Missed or unmeasured targets:
 
-- The gate scheduler misses its budgets after three attempts. It holds 42,065 flops (15,000
-  budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth` of the design
-  before this change set. The third attempt goes
+- The gate scheduler misses its budgets after three attempts. It holds 46,862 flops (15,000
+  budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth`. The third attempt goes
   in steps. Its first step (whole-word field names, named port widths) is in this design. Its
   second and third steps (each entry with its annotations in one word of single-port RAM, and
   14-bit saturating close distances) gave 44,002 flops and 16 macros by
@@ -208,38 +204,38 @@ Missed or unmeasured targets:
   The lean engine (one 80-bit time per port, close times computed from the time base) was not
   started, and the earlier reworks' figure of 30,810 flops and 8 macros came from a Yosys count
   outside any make target.
-- 600 MHz is not met after synthesis. `make synth` of the design before this change set, with
+- 600 MHz is not met after synthesis. `make synth`, with
   every data input driven by a BUFx2 cell and every output loaded with 3.9 fF, gives a worst
-  setup slack on `clk` of −1,473.3 ps at the slow corner and +254.2 ps at the fast one. The
-  −1,473.3 ps path is one unbuffered stage of 1,806 ps from the gate scheduler's realignment
-  state to the address pins of the 64 list macros. The next are −121.9 ps over 28 levels from
-  `psel` to the gate scheduler's event adder and −57.2 ps over 35 levels from the buffer's
-  commit pipeline to the read contexts' credit. Every port clock and crossing has positive
-  setup slack at both corners (+3,164.5 ps or more on the port clocks), and hold (−1.2 ps at
+  setup slack on `clk` of −1,484.0 ps at the slow corner and +246.1 ps at the fast one. On the
+  design before the held entry 0 the worst path, at −1,520.0 ps, was one unbuffered stage of 1,806 ps from the gate scheduler's realignment
+  state to the address pins of the 64 list macros. The next were −142.7 ps from `psel` to the
+  gate scheduler's event adder and −37.3 ps from `psel` to its lead adder. The paths of this
+  design were not read. Every port clock and crossing has positive
+  setup slack at both corners (+3,403.8 ps or more on the port clocks), and hold (−1.2 ps at
   the fast corner on the 1G transmit clocks) is left to place and route. The single-port list of the third gate attempt cuts the fan-out to 16
   macros, and `make synth SYNTH_UNIT=pgt_gate_sched` of it gives −249.6 ps at the slow corner
-  from the unit's `raw_write` input over 36 levels to the list RAM slices. This change set has
-  not been synthesized, and this is the third attempt at the clock.
-- The flop budget of 120,000 is missed. `make synth` of the design before this change set gives
-  915,396 cells, 157,059 flops and 185 RAM macros:
+  from the unit's `raw_write` input over 36 levels to the list RAM slices. This is the third attempt at
+  the clock.
+- The flop budget of 120,000 is missed. `make synth` gives 986,085 cells, 163,662 flops and 185
+  RAM macros:
 
   | Unit | Instances | Cells | Flops | Macros |
   |---|---|---|---|---|
-  | `pgt_gate_sched` | 1 | 258,486 | 42,065 | 64 |
-  | `pgt_tx_bridge` | 8 | 226,087 | 41,788 | 0 |
-  | `pgt_rx_bridge` | 8 | 151,440 | 30,307 | 0 |
-  | `pgt_buffer` | 1 | 103,081 | 14,873 | 96 |
-  | `pgt_egress_select` | 8 | 95,063 | 13,968 | 0 |
-  | `pgt_regfile` | 1 | 33,738 | 6,024 | 2 |
-  | `pgt_frer` | 1 | 19,724 | 4,103 | 14 |
-  | `pgt_lookup_stream` | 1 | 12,924 | 1,915 | 3 |
-  | `pgt_lookup_table` | 1 | 7,226 | 741 | 0 |
-  | `pgt_switch` (own cells) | 1 | 5,491 | 885 | 0 |
+  | `pgt_gate_sched` | 1 | 311,452 | 46,862 | 64 |
+  | `pgt_tx_bridge` | 8 | 225,517 | 41,868 | 0 |
+  | `pgt_rx_bridge` | 8 | 152,580 | 30,339 | 0 |
+  | `pgt_egress_select` | 8 | 111,814 | 15,656 | 0 |
+  | `pgt_buffer` | 1 | 103,764 | 14,873 | 96 |
+  | `pgt_regfile` | 1 | 33,560 | 6,024 | 2 |
+  | `pgt_frer` | 1 | 19,718 | 4,103 | 14 |
+  | `pgt_lookup_stream` | 1 | 13,079 | 1,915 | 3 |
+  | `pgt_lookup_table` | 1 | 7,281 | 741 | 0 |
+  | `pgt_switch` (own cells) | 1 | 5,184 | 891 | 0 |
   | `pgt_ram_sp` | 3 | 2,136 | 390 | 6 |
-
-  This change set has not been synthesized.
-- Only power control and the 1G egress selection are laid out and pass `make pnr`, on an earlier
-  design, and no layout was run on this one. Under the machine's load the egress selection (11,151 cells after synthesis) took 98 minutes, so the
+- Power control, the 1G egress selection and the 1G receive and transmit bridges are laid out
+  and pass `make pnr`, on earlier designs, and no layout was run on this one. The register file
+  does not lay out. At 40% utilization its 4,911 port bits do not fit the 4,836 pin positions,
+  and at 35% global routing stops on congestion (overflow 619). No third setting was tried. Under the machine's load the egress selection (11,151 cells after synthesis) took 98 minutes, so the
   register file, the 10G egress selection, the bridges, the buffer sub-units, the lookup and FRER
   were not laid out on this design. FRER's first run (19,597 cells and 14 macros, 40%
   utilization, 2 µm macro halo) was stopped in detailed routing after about three hours with
@@ -260,24 +256,16 @@ Checks not run or not in CI:
 - `make netlist-test` has not run a test to the end. With power control's synthesized netlist
   (`NETLIST_UNIT=power_ctrl NETLIST_TOP=pgt_power_ctrl NETLIST_TEST=smoke`) Verilator accepts
   the netlist and the cell models, and the build was stopped while compiling C++.
-- The `.ci/run` of this design was run from a clone with an empty HOME on eight cores shared
-  with nothing else, before the last three changes of this change set: the base times of
-  `gate_quick` and `first_event_after_reset`, the realignment search over a full list, and this
-  README. It took 64 minutes 12 seconds, far over its 30-minute target, mostly because the
-  mutants (56 minutes) and the guard band proof (40 minutes) ran beside the top-level tests on
-  a machine loaded to about 30. Lint, elab, formal (23 passed, 0 failed) and coverage passed.
-  Two steps failed. The test tally found 171 passed and 18 failed, two of them not listed:
-  `gate_quick` and `first_event_after_reset` placed their base times within the commit lead,
-  which the scheduler now applies. The mutants killed 33 of 39 rows, M36 and M43 survived as
-  listed, and M20, M22, M52 and M53 were not run because their control, `gate_quick`, failed.
-  After the two tests were mended and the search widened, `make lint`, `make elab`, the gate
-  unit bench (23 passed) and 18 top-level tests were run on the new build: `gate_quick`,
-  `first_event_after_reset`, `step_in_commit`, `ets_step`, `commit_lead_past`,
-  `swap_all_ports`, `step_edge`, `step_second_silent`, `step_back_lpi`, `mix_random_2`,
-  `dr23_all_silent` and `gate_random` passed, and the listed `base_time_lead`,
-  `step_second_open`, `step_second_swap`, `long_cycle_entry`, `step_early_commit` and
-  `commit_read_write` failed as listed. `dv/mutants/run.sh M20 M22 M52 M53` killed all four
-  rows against the mended `gate_quick`. `.ci/run` was not repeated in full.
+- `.ci/run` and the top-level tests were not run on this design. Its top-level build ran out of
+  memory twice beside the block's synthesis, and the session's time ran out on the third build.
+  On it `make lint` and `make elab` passed, the gate unit bench passed every test but the listed
+  `gate/arm_endless`, and the transmit bridge bench passed `record_order` and `frame_count`. The
+  failing checks above were last judged on the separate changes before they were merged, so a
+  listed test may now pass and an unlisted one may fail. The last `.ci/run`, of an earlier
+  design, took 64 minutes 12 seconds against its 30-minute target.
+- Mutant rows M32, M33 and M36 of the gate scheduler name lines that the scheduler's rework
+  removed, so `make mutants` reports them as gone, and no replacement rows have been drawn yet.
+  Row M43 still names `ets_without_access`, where `ets_late_record` kills it.
 - `make formal` proves the FIFO, the round-robin arbiter, the commit order, the
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
   the cell allocator (64 cells), the free walker (frames of up to 4 cells from 4), the read
@@ -293,6 +281,14 @@ Checks not run or not in CI:
 
 Weaknesses:
 
+- The egress selector offers a frame one core cycle after the scheduler's opening, where the
+  Gate scheduler section of the interface gives three. Found by reading, with no test yet.
+- A change of the nearest due opening that arrives with no entry edge does not wake the gate
+  scheduler slice, and the slice's 12 ns wake lead is sized for a 600 MHz core clock. The slice
+  also wakes early once per second. Found by reading.
+- At the queue threshold the schedule-free bench model frees a frame's cells at its end, where
+  the design frees them as the last word is read, so the two can drop different frames. The
+  model, not the design, differs here.
 - `Uh` reads 0 for a time after every set-and-release entry start, where the model has the
   distance to the next hold rise, which holds back preemptable starts there. The gate close
   checker's property for it runs only with `+GATE_HOLD_SHORT` (it fires in `gate_random`,

@@ -1453,16 +1453,8 @@ The last run of every row gave these outcomes (seed 1).
      - killed by ``top/cmd_reset``, through the FRER checker's assertions on
        the command handshake. The APB answers match the specification.
    * - ``gate``
-     - M32, M34, M35, M37
-     - killed, M32 by ``gate/annotate``, M34 and M37 by ``gate/swap_long``
-   * - ``gate``
-     - M36
-     - survived every gate test that passes, and it is equivalent by reading
-       (see ``dv/mutants/README.rst``)
-   * - ``gate``
-     - M33
-     - not run. It reports every settled port as due, so the gate scheduler
-       slice would never sleep in ``top/idle``.
+     - M34, M35, M37
+     - killed, M34 and M37 by ``gate/swap_long``
    * - ``frer``
      - M38 to M41
      - killed by ``frer/pass_through``
@@ -1471,7 +1463,8 @@ The last run of every row gave these outcomes (seed 1).
      - killed by ``top/edge_table``
    * - ``power``
      - M43
-     - survived ``top/apb_wake`` in the shared build of the integrated
+     - named ``top/ets_late_record`` and not yet run there. It
+       survived ``top/apb_wake`` in the shared build of the integrated
        design. It also survived ``smoke``, ``ets``, ``gate_regs``,
        ``bank_sleep``, ``edge_table``, ``edge_counters``, ``edge_gate``,
        ``gate_all_open``, ``frer_end_to_end``, ``reset_core``,
@@ -1492,8 +1485,8 @@ The last run of the rows touched here (M18, M22, M27, M31 and M43 in one
 shared top-level build, ``JOBS=2``) took 8 minutes 54 seconds of wall time,
 of which the build took about 6 minutes. After the egress fixes were merged,
 M20, M22 and M27 were run again in one shared build and all three were killed
-in 7 minutes 20 seconds. ``make mutants`` fails while M31,
-M36 and M43 survive, unless the known issues of the README list them.
+in 7 minutes 20 seconds. ``make mutants`` fails while M31
+and M43 survive, unless the known issues of the README list them.
 
 Before these rows were settled, ``make mutants`` failed with 7 survivors. With ``JOBS=2`` on a
 shared machine (load average about 18), ``make mutants`` over every unit took

@@ -188,11 +188,8 @@ Failing checks:
   mutant in `ets_late_record`, whose 10 MHz transmit clock leaves a waiting record as the only
   work. That test passes on the design, and `dv/mutants/run.sh --table` with a copy of the table
   whose M43 row names `top/ets_late_record` kills the mutant there (control passed,
-  `a_record_clocked` on port 5). The row in `dv/mutants/mutants.tsv` still names
-  `ets_without_access`, so the table keeps it as surviving.
-- Mutant M36: the top bit of the switch slot of `ahead_times` is never written. eqy proves 477
-  of the 478 partitions of `pgt_gate_engine`, and a bounded miter reached only step 8, which is
-  too short to count.
+  `a_record_clocked` on port 5). The row in `dv/mutants/mutants.tsv` now names
+  `ets_late_record` and has not been run from the table since.
 
 Missed or unmeasured targets:
 

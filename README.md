@@ -188,8 +188,8 @@ Failing checks:
   mutant in `ets_late_record`, whose 10 MHz transmit clock leaves a waiting record as the only
   work. That test passes on the design, and `dv/mutants/run.sh --table` with a copy of the table
   whose M43 row names `top/ets_late_record` kills the mutant there (control passed,
-  `a_record_clocked` on port 5). The row in `dv/mutants/mutants.tsv` still names
-  `ets_without_access`, so the table keeps it as surviving.
+  `a_record_clocked` on port 5). The row in `dv/mutants/mutants.tsv` now names
+  `ets_late_record` and has not been run from the table since.
 
 Missed or unmeasured targets:
 
@@ -263,9 +263,9 @@ Checks not run or not in CI:
   failing checks above were last judged on the separate changes before they were merged, so a
   listed test may now pass and an unlisted one may fail. The last `.ci/run`, of an earlier
   design, took 64 minutes 12 seconds against its 30-minute target.
-- Mutant rows M32, M33 and M36 of the gate scheduler name lines that the scheduler's rework
-  removed, so `make mutants` reports them as gone, and no replacement rows have been drawn yet.
-  Row M43 still names `ets_without_access`, where `ets_late_record` kills it.
+- Mutant rows M32, M33 and M36 of the gate scheduler were dropped because the scheduler's
+  rework removed their lines, and no replacement rows have been drawn yet, so the gate
+  scheduler has five mutant rows where it had eight.
 - `make formal` proves the FIFO, the round-robin arbiter, the commit order, the
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
   the cell allocator (64 cells), the free walker (frames of up to 4 cells from 4), the read

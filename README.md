@@ -259,8 +259,8 @@ Checks not run or not in CI:
 - `.ci/run` and the top-level tests were not run on this design. Its top-level build ran out of
   memory three times, twice beside the block's synthesis and once alone with six compile jobs
   (two gcc processes of 8 GiB each on a 23 GiB machine), and the session's time ran out on a
-  build with two jobs. `.ci/run` compiles the top-level bench with its default jobs, so it may
-  run out of memory the same way.
+  build with two jobs. The top-level bench now compiles with at most `TOP_BUILD_JOBS` (3)
+  jobs, which was not tried before the session ended.
   On it `make lint` and `make elab` passed, the gate unit bench passed every test but the listed
   `gate/arm_endless`, and the transmit bridge bench passed `record_order` and `frame_count`. The
   failing checks above were last judged on the separate changes before they were merged, so a

@@ -392,38 +392,45 @@ package pgt_gate_model_pkg;
       spans = programmed;
       for (int i = 0; i < count; i++) begin
         pgt_gate_slot slot = slots[i];
+        pgt_gate_slot last;
+        int boundary;
+        int j;
+        bit long_run;
+        longint wake;
         if (slot.gates != 0 || slot.run_start != slot.start) continue;
         spans.push_back('{slot.run_start, slot.run_stop});
 
-        // A run cut by the end of the timeline is endless only in a list without an open entry
+        // Find where the run ends and the first swap within it
+        last = slot;
+        boundary = -1;
+        for (j = i + 1; j < count && slots[j].gates == 0; j++) begin
+          last = slots[j];
+          if (boundary < 0 && slots[j].phase != slot.phase) boundary = j;
+        end
+        if (boundary < 0 && j < count && slots[j].phase != slot.phase) boundary = j;
+
+        // Judge a run cut by the end of the timeline by the list in force there, because a
+        // run that starts in an open list can continue into an all-silent list armed next
         if (slot.run_stop == NEVER) begin
-          if (phases[slot.phase].list == null || phases[slot.phase].list.silent_length() ==
-              phases[slot.phase].list.cycle)
-            lpis.push_back('{slot.run_start, NEVER});
+          if (phases[last.phase].list == null ||
+              phases[last.phase].list.silent_length() != phases[last.phase].list.cycle)
+            continue;
+          long_run = 1;
+          wake = NEVER;
         end
         else begin
-          // Take the wake lead and minimum sleep of the list in force where the run ends
-          pgt_gate_slot last = slot;
-          int boundary = -1;
-          int j;
-          bit long_run;
-          for (j = i + 1; j < count && slots[j].gates == 0; j++) begin
-            last = slots[j];
-            if (boundary < 0 && slots[j].phase != slot.phase) boundary = j;
-          end
-          if (boundary < 0 && j < count && slots[j].phase != slot.phase) boundary = j;
           long_run = slot.run_stop - slot.run_start > last.wake_lead + last.min_sleep;
-
-          // A swap armed within the run judges it again at the arming
-          if (boundary >= 0 && phases[slots[boundary].phase].armed_at > slot.run_start) begin
-            longint armed = phases[slots[boundary].phase].armed_at;
-            bit was_long = long_alone(phases[slot.phase].list, slot.run_start);
-            if (long_run)
-              lpis.push_back('{was_long ? slot.run_start : armed, slot.run_stop - last.wake_lead});
-            else if (was_long) lpis.push_back('{slot.run_start, armed});
-          end
-          else if (long_run) lpis.push_back('{slot.run_start, slot.run_stop - last.wake_lead});
+          wake = slot.run_stop - last.wake_lead;
         end
+
+        // Judge the run again at a swap armed within it
+        if (boundary >= 0 && phases[slots[boundary].phase].armed_at > slot.run_start) begin
+          longint armed = phases[slots[boundary].phase].armed_at;
+          bit was_long = long_alone(phases[slot.phase].list, slot.run_start);
+          if (long_run) lpis.push_back('{was_long ? slot.run_start : armed, wake});
+          else if (was_long) lpis.push_back('{slot.run_start, armed});
+        end
+        else if (long_run) lpis.push_back('{slot.run_start, wake});
       end
       merge_into(spans, holds);
 

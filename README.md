@@ -72,12 +72,14 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 
 | Command | What it runs |
 |---|---|
-| `make check` | lint, elab, test, formal, coverage and the mutants, all started beside the top-level build except the top-level tests, which follow it, ending with the start, length and verdict of every step: the CI command (`.ci/run` calls it) |
+| `make check` | the CI command (`.ci/run` calls it). Lint and elab, the unit benches, formal and the mutants run beside the top-level build, and the top-level tests follow the build. The test tally and coverage come last, and the run ends with the start, length and verdict of every step |
 | `make lint` | Verilator `-Wall` and slang on the simulation build and on the `PGT_ASAP7` build with the cell models of `dv/models` |
 | `make elab` | Yosys reads the whole design and checks for latches other than the 21 clock gates, loops, undriven and multiply driven nets |
-| `make test` | unit benches (leaf cells, lookup, buffer, FRER, gate scheduler, transmit bridge) and the top-level tests on fixed seeds, ending with a pass and fail count |
+| `make test` | unit benches (leaf cells, lookup, buffer, FRER, gate scheduler, transmit bridge) and the top-level tests on seed 1 (`SEED` picks another), ending with a pass and fail count |
 | `make test-units` | the leaf cell and unit benches alone, built side by side |
-| `make formal` | SymbiYosys proofs of the FIFO, arbiter, commit order, reference counts, FRER recovery step and pipeline, cell allocator, free walker and read grant bound, a bounded check of the egress guard band, and the same properties as concurrent SVA in Verilator |
+| `make test-one` | one bench (`BENCH=top`, `gate`, `tx` and so on), or one of its tests with `TEST=<name>` |
+| `make test-seconds` | rewrites `dv/scripts/test_seconds.txt` from the times in `build/results.txt` of the last `make test`, so that the next run starts the longest tests first |
+| `make formal` | 29 SymbiYosys tasks over 11 harnesses, `JOBS` at a time, and the same properties as concurrent SVA in two Verilator simulations. Every proof is unbounded: `abc pdr` for the FIFO, arbiter, commit order and reference counts, and k-induction for the FRER recovery step and pipeline, cell allocator, free walker, read grant bound, start handshake and egress guard band. The guard band proof is split into nine tasks, each proving one group of its assertions, and every harness but the arbiter's has a cover task |
 | `make coverage` | line, branch and cover-point totals of the RTL from the data `make test` leaves |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, for every unit |
 | `make model` | the Murphi models of 802.1CB recovery and the FRER pipeline (outside CI) |

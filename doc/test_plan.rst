@@ -105,8 +105,9 @@ A test prints its progress and ends with exactly one line, ``PASS <name>`` or
 ``FAIL <name>: <reason>``. Every bound checker arms once its reset has been low
 at a clock edge and is then released. A checker that never armed prints its
 own ``FAIL`` line when the simulation ends, so the test fails even after
-``PASS``. A watchdog (``+WATCHDOG=<cycles>``, 2,000,000 core cycles by
-default) fails a hung test. ``+PPM=<n>`` spreads the port clocks
+``PASS``. A watchdog (``+WATCHDOG=<cycles>``) fails a hung test. ``make``
+gives it 4,000,000 core cycles, and the testbench takes 2,000,000 without the
+plusarg. ``+PPM=<n>`` spreads the port clocks
 over ±n ppm of their nominal frequency. Port clocks share one phase
 unless you give ``+SPREAD_PHASE``, because every distinct edge time costs a full
 evaluation of the design. ``+TRACE`` prints every frame at the clients and every
@@ -308,6 +309,13 @@ Tests
        on, and one handle with recovery and a timeout of 2 ticks. The
        enables are counted over 1.2 ms with no APB traffic, and the duty of
        every slice is printed.
+     - Every ``slice_clk_en`` bit high in fewer than 5% of core cycles
+   * - ``idle_phases``
+     - Every port commits a two-entry list of random gates in turn, each with
+       its base time 12 µs after its own commit. Four ports run entries of
+       10 µs and four run entries of 10 to 30 µs. The enables are counted
+       over 150 µs with no APB traffic and every other register at its reset
+       value.
      - Every ``slice_clk_en`` bit high in fewer than 5% of core cycles
    * - ``bank_sleep``
      - Every bank woken by a low mark above the buffer, then the reset marks
@@ -573,6 +581,15 @@ Tests
        later each time
      - No checker assertion (``a_start_enabled`` among them), and a frame
        forwarded to port 1 once the buffer is empty
+
+   * - ``rx_reset_pulse_count``
+     - Three frames on each of ports 3 (200 bytes) and 0 (400 bytes), each
+       cut by a receive reset of 0.6 ns around a port edge 2, 7 or 27 beats
+       in, at least 0.4 ns from every core edge. TRUNCATED is polled for
+       5 µs, then a 100-byte frame follows.
+     - Each cut frame counted once in TRUNCATED, at the latest when the next
+       frame starts, and the next frame received. The test prints how many
+       counts waited for the next frame.
 
 The ports return their reserve cells within 512 core cycles of the disabling
 write, in an order that the reference model does not follow. A bank that
@@ -987,7 +1004,7 @@ specification requires.
      - LPI over 90% of every silent run, edges within ``G``
    * - ``swap_cycle_start``
      - 10G port 0 and 1G port 6 run a one-entry list that keeps class 0
-       open. A list whose entry 0 opens class 7 is swapped in 5, 30, 70 and
+       open. A list whose entry 0 opens class 7 is swapped in 0, 5, 30 and
        150 ns after a cycle start of that list, where no gate opens, with a
        200-byte class 7 frame waiting, and the open list is swapped back in
        inside entry 1 after each round.
@@ -1387,8 +1404,8 @@ in ``dv/mutants/switched.tsv``, which takes the fault only while the plusarg
 ``+PGT_MUTANT_<id>_ON`` is given, so one build serves every row of a bench.
 The catching tests first run with every switch low, as the control, and a
 row whose test fails there is not judged. Each row then runs its own test
-with its own switch high. M16 changes the width of a field inside a
-concatenation, which no switched line can express, so it runs in a build of
+with its own switch high. M45 writes the bit of another bank, which no
+switched line can express without a second driver, so it runs in a build of
 its own. Top-level copies are built without coverage and without C++
 optimization of the per-cycle code, and they run with a watchdog of 200,000
 core cycles.

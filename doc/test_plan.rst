@@ -85,11 +85,11 @@ Running
 
 Build once from the repository root::
 
-    verilator --binary --timing --assert --x-initial unique -Wno-fatal \
-      -Wno-lint -Wno-style --top-module pgt_tb_top -j 4 \
-      --Mdir build/top/obj -CFLAGS -O2 --output-split-cfuncs 5000 \
-      -o Vpgt_tb_top -Irtl/include -f dv/tb/top/pgt_tb.f \
-      -f rtl/pgt_switch.f dv/checkers/*.sv
+    make build/top/obj/Vpgt_tb_top
+
+The generated C++ is compiled with three jobs (``TOP_BUILD_JOBS``), because
+gcc takes up to 8 GiB on some of its files. ``COVERAGE=`` leaves out the
+coverage instrumentation for a faster build.
 
 Run a test from the repository root::
 
@@ -396,6 +396,12 @@ Tests
      - A two-entry list on port 3 that closes class 7 for 4 µs, class 7
        frames sent in and out of the window
      - Swap, STATUS entry, no start before the gate reopens
+   * - ``apb_wake``
+     - No traffic. ``AGE_PERIOD`` written and read back eight times, each
+       access after 40 to 3,000 idle core cycles, so that most accesses find
+       the register file asleep.
+     - Register file enable high in every access phase, the written value
+       read back, the enable low before at least one access
    * - ``apb_work_after_access``
      - No traffic, so no timestamp record waits. Register writes and reads
        after idle gaps of 2 to 1,000 cycles, then FRER, address table and
@@ -1105,6 +1111,9 @@ Test                 Stimulus
                      and class 1 stays open across the swap, twice
 ``arm_endless``      A list that opens a gate armed 10 µs into the endless run of an
                      all-silent list, on a 10G and a 1G port, at two wake leads
+``swap_long``        A swap on port 3 inside an old entry where classes 0 to 3 never
+                     close, into a list that keeps them open for 10 ms in entry 0,
+                     longer than a close time can count
 ===================  =================================================================
 
 In ``swap_cut``, ``swap_minimum`` and ``swap_on_edge`` a gate must also read
@@ -1410,18 +1419,11 @@ its own. Top-level copies are built without coverage and without C++
 optimization of the per-cycle code, and they run with a watchdog of 200,000
 core cycles.
 
-Rows added for the catching tests of this section:
+``gate/swap_long`` and ``top/apb_wake`` were added as catching tests for M37
+and M43.
 
-* ``gate/swap_long`` arms a swap while classes 0 to 3 never close in the old
-  list, and the new list keeps them open for 10 ms in its first entry. The
-  close time during the armed window then needs the top bit of the 24-bit
-  time to close (M37).
-* ``top/apb_wake`` writes and reads ``AGE_PERIOD`` eight times after 40 to
-  3,000 idle core cycles, so that most accesses find the register file
-  asleep. Every access phase must find ``slice_clk_en[20]`` high, and every
-  read must return the value written (M43).
-
-The last run of every row gave these outcomes (seed 1).
+The status column of the table holds these outcomes, each from the last run
+of its row (seed 1). Rows that left the table are listed as dropped.
 
 .. list-table::
    :header-rows: 1
@@ -1433,6 +1435,10 @@ The last run of every row gave these outcomes (seed 1).
    * - ``lib``, ``lookup``
      - M01, M02, M06
      - killed
+   * - ``lookup``
+     - M03 to M05
+     - dropped, because their lines went when the stream table was rebuilt
+       around RAM
    * - ``buffer``
      - M09, M12
      - killed. M07 and M08 are waived, M10 and M11 are proved equivalent.
@@ -1445,6 +1451,10 @@ The last run of every row gave these outcomes (seed 1).
    * - ``rx``
      - M13, M14, M16
      - killed. M15 is proved equivalent.
+   * - ``rx``
+     - M48, M49
+     - M48 killed by ``top/mixed``. M49 is proved equivalent by eqy on a
+       10G and a 1G port side.
    * - ``common``
      - M18
      - proved equivalent by k-induction (below)
@@ -1452,6 +1462,10 @@ The last run of every row gave these outcomes (seed 1).
      - M31
      - killed by ``top/ets_step``, through the snapshot spacing assertion of
        the time follower checker
+   * - unknown
+     - M17
+     - not in the table since it was first committed, with no reason
+       recorded
    * - ``egress``
      - M19, M20, M21
      - killed, M20 by ``top/gate_quick``
@@ -1459,9 +1473,17 @@ The last run of every row gave these outcomes (seed 1).
      - M22
      - killed by ``top/gate_quick``, where a class 7 frame is not sent in its
        open window
+   * - ``egress``
+     - M52, M53
+     - killed by ``top/gate_quick``
    * - ``tx``
      - M23 to M26
      - killed
+   * - ``tx``
+     - M50, M51
+     - proved equivalent by k-induction on lockstep miters, M51 under the
+       assumption that no word of a path arrives between the last word of a
+       frame and the next header
    * - ``regs``
      - M28, M29, M30
      - killed
@@ -1472,6 +1494,25 @@ The last run of every row gave these outcomes (seed 1).
    * - ``gate``
      - M34, M35, M37
      - killed, M34 and M37 by ``gate/swap_long``
+   * - ``gate``
+     - M54, M55
+     - killed by ``gate/swap_long`` and ``gate/lpi_runs``
+   * - ``gate``
+     - M56, M58
+     - survived. Both rows pass every test of the gate bench, and the
+       README lists them as known issues.
+   * - ``gate``
+     - M57
+     - @M57@
+   * - ``gate``
+     - M32, M33, M36
+     - dropped, because their lines left ``pgt_gate_sched`` and
+       ``pgt_gate_engine`` when the gate scheduler was reworked. M56 to M58
+       replace them.
+   * - ``gate``
+     - M46, M47
+     - dropped, because they were drawn over a reworked gate scheduler that
+       was reverted. M54 and M55 replace them.
    * - ``frer``
      - M38 to M41
      - killed by ``frer/pass_through``
@@ -1502,8 +1543,8 @@ The last run of the rows touched here (M18, M22, M27, M31 and M43 in one
 shared top-level build, ``JOBS=2``) took 8 minutes 54 seconds of wall time,
 of which the build took about 6 minutes. After the egress fixes were merged,
 M20, M22 and M27 were run again in one shared build and all three were killed
-in 7 minutes 20 seconds. ``make mutants`` fails while M31
-and M43 survive, unless the known issues of the README list them.
+in 7 minutes 20 seconds. ``make mutants`` fails while M43, M56 and M58
+survive, unless the known issues of the README list them.
 
 Before these rows were settled, ``make mutants`` failed with 7 survivors. With ``JOBS=2`` on a
 shared machine (load average about 18), ``make mutants`` over every unit took

@@ -1503,7 +1503,9 @@ of its row (seed 1). Rows that left the table are listed as dropped.
        README lists them as known issues.
    * - ``gate``
      - M57
-     - @M57@
+     - named ``top/edge_gate``, which must see the gate scheduler enable
+       fall, and not yet run. The comparator is instantiated only at the top
+       level, and with the fault its wake output stays high.
    * - ``gate``
      - M32, M33, M36
      - dropped, because their lines left ``pgt_gate_sched`` and

@@ -21,7 +21,7 @@ for (genvar port = 0; port < 8; port++) begin : g_rx_tail
   always @(posedge rx_clk[port]) begin
     if (valid && (!valid_q || last_q)) start_in_reset = !rx_rst_n[port];
     if (rx_rst_n[port] && reset_q && valid && valid_q && !last_q && start_in_reset && core_rst_n)
-      pgt_model_pkg::rx_tail_cut(port);
+      pgt_model_pkg::calls::rx_tail_cut(port);
     valid_q = valid;
     last_q  = last;
     reset_q = !rx_rst_n[port];
@@ -468,6 +468,7 @@ task automatic test_release_step_second();
       longint opening;
       longint prior;
       longint unsigned decision;
+      longint unsigned strobe;
       real decision_sim;
       real strobe_sim;
       int first_index[2];
@@ -495,18 +496,19 @@ task automatic test_release_step_second();
       decision = edges_decision(ports[0], opening);
       if (decision != edges_decision(ports[1], opening + 5))
         fail($sformatf("decision cycles of ports %0d and %0d differ", ports[0], ports[1]));
-      prior = edges_ptp_in(decision + ahead);
+      strobe = decision + longint'(ahead);
+      prior = edges_ptp_in(strobe);
       fork
-        u_tsu.step_on_cycle(decision + ahead, offsets[o]);
+        u_tsu.step_on_cycle(strobe, offsets[o]);
       join_none
       edges_case_stage = $sformatf("step by %0d ns %0d cycles after the decision, waiting for the decision cycle %0d (now %0d)",
                                    offsets[o], ahead, decision, u_tsu.cycle);
       while (u_tsu.cycle < decision) @(negedge clk);
       decision_sim = $realtime - CORE_PERIOD / 2.0;
-      while (u_tsu.cycle < decision + ahead) @(negedge clk);
+      while (u_tsu.cycle < strobe) @(negedge clk);
       strobe_sim = $realtime - CORE_PERIOD / 2.0;
       edges_case_stage = $sformatf("step by %0d ns %0d cycles after the decision, after the step in cycle %0d",
-                                   offsets[o], ahead, decision + ahead);
+                                   offsets[o], ahead, strobe);
       pgt_gate_model_pkg::step_all(prior, prior + offsets[o]);
       gate_stepped(100 * 8 * 5.0 / 3.0 + 500.0);
       wait_ns(5000);
@@ -522,9 +524,9 @@ task automatic test_release_step_second();
         longint unsigned seen = edges_offer(port, 7, 0, decision - 20);
         if (strobe_sim + 8 * period + 4 * CORE_PERIOD > limit)
           limit = strobe_sim + 8 * period + 4 * CORE_PERIOD;
-        if (seen == 0 || seen >= decision + ahead) begin
+        if (seen == 0 || seen >= strobe) begin
           $display("[%0t] %s: port %0d, step by %0d ns in cycle %0d, offer in cycle %0d, not judged",
-                   $time, test_name, port, offsets[o], decision + ahead, seen);
+                   $time, test_name, port, offsets[o], strobe, seen);
           continue;
         end
         if (offer_times[port].size() <= first_index[i]) begin
@@ -534,7 +536,7 @@ task automatic test_release_step_second();
         end
         checked++;
         $display("[%0t] %s: port %0d, step by %0d ns %0d cycles after the offer: first beat %0.1f ns after the decision cycle, limit %0.1f ns",
-                 $time, test_name, port, offsets[o], decision + ahead - seen,
+                 $time, test_name, port, offsets[o], longint'(strobe - seen),
                  offer_times[port][first_index[i]] - decision_sim, limit - decision_sim);
         if (offer_times[port][first_index[i]] > limit)
           fail($sformatf("port %0d: frame held %0.1f ns past its limit after a step by %0d ns %0d cycles after its decision",
@@ -593,7 +595,7 @@ task automatic edges_short_then_tail(int port, int in_reset, bit short_first);
   reg_read(counter_address(port, PGT_CNT_RX_TRUNCATED), cut);
   if (short_first && frames === pgt_model_pkg::counters[port][PGT_CNT_RX_FRAMES] - 1 &&
       cut === pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED] + 1)
-    pgt_model_pkg::withdraw_truncated(short_frame.id, port, 64);
+    pgt_model_pkg::calls::withdraw_truncated(short_frame.id, port, 64);
   else if (frames !== pgt_model_pkg::counters[port][PGT_CNT_RX_FRAMES] ||
            cut !== pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED]) begin
     fail($sformatf("port %0d, %0d of %0d beats of a frame in the reset%s: RX_FRAMES %0d and TRUNCATED %0d, model %0d and %0d",

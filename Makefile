@@ -171,12 +171,10 @@ build/tx/obj/V$(TX_TOP): $(filter-out -f rtl/lib.f,$(TX_SOURCES)) $(wildcard rtl
 	verilator $(SIM_FLAGS) $(TX_SOURCES) --top-module $(TX_TOP) \
 	  -Mdir build/tx/obj -o V$(TX_TOP) >build/tx/build.log 2>&1 || (tail -20 build/tx/build.log; false)
 
-# Compile the top bench with few jobs, because some of its files take gcc 8 GiB each
-TOP_BUILD_JOBS ?= 3
 build/top/obj/V$(TOP_TOP): $(RTL_FILES) $(wildcard dv/checkers/*.sv dv/tb/top/* dv/model/* dv/tests/*.sv*)
 	@echo "build: top bench"
 	@mkdir -p build/top
-	verilator $(subst -j $(JOBS),-j $(TOP_BUILD_JOBS),$(SIM_FLAGS)) -MAKEFLAGS "OPT_FAST=$(TOP_OPT) -f $(CURDIR)/dv/tb/top/pgt_tb_opt.mk" \
+	verilator $(SIM_FLAGS) -MAKEFLAGS "OPT_FAST=$(TOP_OPT) -f $(CURDIR)/dv/tb/top/pgt_tb_opt.mk" \
 	  --output-split-cfuncs 5000 $(if $(TOP_GROUPS),--output-groups $(TOP_GROUPS)) $(TOP_SOURCES) \
 	  --top-module $(TOP_TOP) -Mdir build/top/obj -o V$(TOP_TOP) >build/top/build.log 2>&1 || (tail -20 build/top/build.log; false)
 

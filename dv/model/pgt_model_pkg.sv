@@ -1129,4 +1129,116 @@ package pgt_model_pkg;
     endfunction
   endclass
 
+  // Entry points of the testbench. Verilator inlines a package function at every call, which
+  // made the testbench gigabytes of C++, while it compiles a class method once.
+  class calls;
+    static function void abort_port(int port);
+      pgt_model_pkg::abort_port(port);
+    endfunction
+
+    static function void core_reset(bit [1:0] new_strap);
+      pgt_model_pkg::core_reset(new_strap);
+    endfunction
+
+    static function void counters_cleared();
+      pgt_model_pkg::counters_cleared();
+    endfunction
+
+    static function void egress(pgt_frame frame);
+      pgt_model_pkg::egress(frame);
+    endfunction
+
+    static function void egress_abort(int port, bit express, bit preempt);
+      pgt_model_pkg::egress_abort(port, express, preempt);
+    endfunction
+
+    static function int frer_scan(bit latent_test);
+      return pgt_model_pkg::frer_scan(latent_test);
+    endfunction
+
+    static function bit [31:0] frer_tick_stored(bit [31:0] value);
+      return pgt_model_pkg::frer_tick_stored(value);
+    endfunction
+
+    static function bit hash_selftest();
+      return pgt_model_pkg::hash_selftest();
+    endfunction
+
+    static function int idle_free_cells();
+      return pgt_model_pkg::idle_free_cells();
+    endfunction
+
+    static function void ingress(pgt_frame frame);
+      pgt_model_pkg::ingress(frame);
+    endfunction
+
+    static function void mark_all_optional();
+      pgt_model_pkg::mark_all_optional();
+    endfunction
+
+    static function void mark_port_optional(int port);
+      pgt_model_pkg::mark_port_optional(port);
+    endfunction
+
+    static function int path_of(int port, int klass);
+      return pgt_model_pkg::path_of(port, klass);
+    endfunction
+
+    static function int pending(bit include_optional = 0);
+      return pgt_model_pkg::pending(include_optional);
+    endfunction
+
+    static function void reg_write(bit [15:0] address, bit [31:0] value);
+      pgt_model_pkg::reg_write(address, value);
+    endfunction
+
+    static function void report_missing();
+      pgt_model_pkg::report_missing();
+    endfunction
+
+    static function bit [31:0] reset_value(bit [15:0] address);
+      return pgt_model_pkg::reset_value(address);
+    endfunction
+
+    static function int rtag_offset(pgt_frame frame);
+      return pgt_model_pkg::rtag_offset(frame);
+    endfunction
+
+    static function void rx_tail_cut(int port);
+      pgt_model_pkg::rx_tail_cut(port);
+    endfunction
+
+    static function int set_index(bit [11:0] vid, bit [47:0] mac);
+      return pgt_model_pkg::set_index(vid, mac);
+    endfunction
+
+    static function stream_entry_t stream_at(int location);
+      return pgt_model_pkg::stream_at(location);
+    endfunction
+
+    static function bit [3:0] stream_free_ways(int set);
+      return pgt_model_pkg::stream_free_ways(set);
+    endfunction
+
+    static function int stream_search(bit [11:0] vid, bit [47:0] mac);
+      return pgt_model_pkg::stream_search(vid, mac);
+    endfunction
+
+    static function bit stream_selftest();
+      return pgt_model_pkg::stream_selftest();
+    endfunction
+
+    static function int stream_set_a(bit [11:0] vid, bit [47:0] mac);
+      return pgt_model_pkg::stream_set_a(vid, mac);
+    endfunction
+
+    static function int stream_set_b(bit [11:0] vid, bit [47:0] mac);
+      return pgt_model_pkg::stream_set_b(vid, mac);
+    endfunction
+
+    static function void withdraw_truncated(int id, int port, int length);
+      pgt_model_pkg::withdraw_truncated(id, port, length);
+    endfunction
+  endclass
+
 endpackage

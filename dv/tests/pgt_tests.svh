@@ -17,7 +17,7 @@ endfunction
 // APB access mirrored into the model
 task automatic reg_write(logic [15:0] address, logic [31:0] value);
   u_apb.write(address, value);
-  pgt_model_pkg::reg_write(address, value);
+  pgt_model_pkg::calls::reg_write(address, value);
 endtask
 
 task automatic reg_read(logic [15:0] address, output logic [31:0] value);
@@ -58,7 +58,7 @@ task automatic reset_all(logic [1:0] new_strap);
   core_cycles(20);
   @(posedge clk);
   core_rst_n <= 1;
-  pgt_model_pkg::core_reset(new_strap);
+  pgt_model_pkg::calls::core_reset(new_strap);
 
   // Release the port domains one after another, each on its own clock
   for (int port = 0; port < 8; port++) begin
@@ -95,7 +95,7 @@ task automatic begin_test(logic [1:0] new_strap = PGT_STRAP_PLANE_A, logic [7:0]
   if (!$value$plusargs("CHECK_PCAP=%s", script)) script = "dv/scripts/check_pcap.py";
   if ($test$plusargs("NO_PCAP_CHECK")) pcap_check = 0;
   pgt_model_pkg::trace = $test$plusargs("TRACE");
-  if (!pgt_model_pkg::hash_selftest()) fail("model set index does not match the worked example");
+  if (!pgt_model_pkg::calls::hash_selftest()) fail("model set index does not match the worked example");
   open_outputs();
   reset_all(new_strap);
   reg_read(PGT_REG_ID, value);
@@ -138,10 +138,10 @@ endfunction
 // Wait deadline every sender is idle and the model expects nothing more
 task automatic drain(longint limit_ns = 2_000_000, longint settle_ns = 2000);
   longint deadline = $time + limit_ns;
-  while ($time < deadline && (rx_busy() != 0 || pgt_model_pkg::pending() != 0)) wait_ns(200);
+  while ($time < deadline && (rx_busy() != 0 || pgt_model_pkg::calls::pending() != 0)) wait_ns(200);
   wait_ns(settle_ns);
   $display("[%0t] %s: drained, %0d matched, %0d still expected", $time, test_name,
-           pgt_model_pkg::matched, pgt_model_pkg::pending());
+           pgt_model_pkg::matched, pgt_model_pkg::calls::pending());
 endtask
 
 task automatic run_phase(int phase, longint limit_ns = 2_000_000);
@@ -171,7 +171,7 @@ endtask
 
 // Free cells and descriptors after the buffer has drained
 task automatic check_audit();
-  reg_check(PGT_REG_FREE_CELLS, 32'(pgt_model_pkg::idle_free_cells()), 32'h7FF,
+  reg_check(PGT_REG_FREE_CELLS, 32'(pgt_model_pkg::calls::idle_free_cells()), 32'h7FF,
             "FREE_CELLS after drain");
   reg_check(PGT_REG_FREE_DESC, 32'd2048, 32'hFFF, "FREE_DESC after drain");
 endtask
@@ -185,7 +185,7 @@ endfunction
 // Final checks and the verdict line
 task automatic end_test(bit counters = 1, bit audit = 1);
   int status;
-  pgt_model_pkg::report_missing();
+  pgt_model_pkg::calls::report_missing();
   if (counters) check_counters();
   if (audit) check_audit();
   for (int port = 0; port < 8; port++) begin
@@ -368,8 +368,8 @@ task automatic test_limits();
   wait_ns(3000);
   tx_stall(4, 0);
   drain(200_000);
-  pgt_model_pkg::report_missing();
-  pgt_model_pkg::mark_all_optional();
+  pgt_model_pkg::calls::report_missing();
+  pgt_model_pkg::calls::mark_all_optional();
   reg_check(PGT_REG_IRQ_STATUS, 32'h800, 32'h800, "buffer drop interrupt");
   reg_write(PGT_REG_IRQ_STATUS, 32'h1F00);
 
@@ -420,7 +420,7 @@ task automatic test_descriptors();
     pgt_model_pkg::counter_ignore[port][PGT_CNT_DROP_DESC] = 1;
     pgt_model_pkg::counter_ignore[port][PGT_CNT_TX_EXPRESS] = 1;
   end
-  pgt_model_pkg::mark_all_optional();
+  pgt_model_pkg::calls::mark_all_optional();
   sent_before = pgt_model_pkg::matched;
   for (int port = 0; port < 8; port++) tx_stall(port, 0);
 
@@ -485,8 +485,8 @@ task automatic test_reset_core();
   $display("[%0t] %s: core reset asserted", $time, test_name);
   #(0.3);
   core_rst_n = 0;
-  pgt_model_pkg::core_reset(strap);
-  pgt_model_pkg::mark_all_optional();
+  pgt_model_pkg::calls::core_reset(strap);
+  pgt_model_pkg::calls::mark_all_optional();
   core_cycles(10);
 
   // Put the access phase of an ID read in the first cycle after the release
@@ -584,9 +584,9 @@ task automatic reset_tx_port(int port);
   $display("[%0t] %s: transmit reset of port %0d", $time, test_name, port);
   pgt_model_pkg::tx_uncertain[port] = 1;
   wait_ns(1000);
-  pgt_model_pkg::mark_port_optional(port);
+  pgt_model_pkg::calls::mark_port_optional(port);
   pgt_model_pkg::tx_down[port] = 1;
-  pgt_model_pkg::abort_port(port);
+  pgt_model_pkg::calls::abort_port(port);
   #(0.2);
   tx_rst_n[port] = 0;
   wait_ns(1000);
@@ -679,9 +679,9 @@ task automatic reset_mid_frame_on(int port, int source, int cut_port, int cut_so
   rx_send(source, power_frame(power_station(port), power_station(source), 1518, 7, 8'h10));
   rx_send(source, power_frame(power_station(port), power_station(source), 200, 7, 8'h20));
   count_express_beats(port, beats);
-  pgt_model_pkg::mark_port_optional(port);
+  pgt_model_pkg::calls::mark_port_optional(port);
   pgt_model_pkg::tx_down[port] = 1;
-  pgt_model_pkg::abort_port(port);
+  pgt_model_pkg::calls::abort_port(port);
   #(0.2);
   tx_rst_n[port] = 0;
   repeat (20) tx_edge(port);
@@ -718,8 +718,8 @@ task automatic reset_mid_frame_on(int port, int source, int cut_port, int cut_so
   count_express_beats(cut_port, cut_beats);
   #(0.3);
   core_rst_n = 0;
-  pgt_model_pkg::core_reset(strap);
-  pgt_model_pkg::mark_all_optional();
+  pgt_model_pkg::calls::core_reset(strap);
+  pgt_model_pkg::calls::mark_all_optional();
   core_cycles(10);
 
   // Put the access phase of an ID read in the first cycle after the release
@@ -771,7 +771,7 @@ task automatic test_audit();
   learn_stations();
   all_backpressure(50);
   for (int q = 0; q < 64; q++) reg_write(PGT_REG_QUEUE_THRESHOLD + 16'(4 * q), 32'd20);
-  pgt_model_pkg::mark_all_optional();
+  pgt_model_pkg::calls::mark_all_optional();
   pgt_model_pkg::audit_mode = 1;
   for (int port = 0; port < 8; port++)
     for (int index = PGT_CNT_TX_EXPRESS; index <= PGT_CNT_DROP_DESC; index++)
@@ -978,7 +978,7 @@ task automatic reset_with_access(logic [1:0] new_strap);
   core_rst_n = 0;
   rx_rst_n = '0;
   tx_rst_n = '0;
-  pgt_model_pkg::core_reset(new_strap);
+  pgt_model_pkg::calls::core_reset(new_strap);
   core_cycles(20);
   @(posedge clk);
   fork
@@ -1010,7 +1010,7 @@ task automatic check_reset_values(logic [1:0] new_strap);
   mapped_registers(addresses);
   foreach (addresses[i]) begin
     if (addresses[i] == PGT_REG_BANK_STATUS) continue;
-    reg_check(addresses[i], pgt_model_pkg::reset_value(addresses[i]), 32'hFFFF_FFFF,
+    reg_check(addresses[i], pgt_model_pkg::calls::reset_value(addresses[i]), 32'hFFFF_FFFF,
               $sformatf("reset value, strap %0d", new_strap));
   end
   if (u_apb.errors != errors_before)
@@ -1031,7 +1031,7 @@ task automatic check_fields();
       logic [31:0] written;
       written = k == 0 ? 32'hFFFF_FFFF : k == 1 ? 32'h0 : pattern;
       reg_write(fields[i].address, written);
-      if (fields[i].address == PGT_REG_FRER_TICK) written = pgt_model_pkg::frer_tick_stored(written);
+      if (fields[i].address == PGT_REG_FRER_TICK) written = pgt_model_pkg::calls::frer_tick_stored(written);
       reg_check(fields[i].address, written & fields[i].mask, 32'hFFFF_FFFF,
                 "read back with reserved bits clear");
     end
@@ -1064,7 +1064,7 @@ task automatic check_commands();
   logic [31:0] value;
   int stream_location;
   bit stream_removed;
-  int set = pgt_model_pkg::set_index(12'd7, 48'h0200_0000_7777);
+  int set = pgt_model_pkg::calls::set_index(12'd7, 48'h0200_0000_7777);
   $display("[%0t] %s: table and FRER commands", $time, test_name);
 
   // Address table write, read and find
@@ -1092,14 +1092,14 @@ task automatic check_commands();
   wait_command(PGT_REG_ATBL_CMD);
   reg_check(PGT_REG_ATBL_CMD,
             {2'b00, 4'd0, PGT_TBL_OP_FIND, 6'd0, 2'd0, 7'd0,
-             9'(pgt_model_pkg::set_index(12'd7, 48'h0200_0000_7778))}, 32'hC303_01FF,
+             9'(pgt_model_pkg::calls::set_index(12'd7, 48'h0200_0000_7778))}, 32'hC303_01FF,
             "ATBL_CMD after a find miss");
   for (int i = 0; i < 3; i++)
     reg_check(PGT_REG_ATBL_DATA0 + 16'(4 * i), 32'h0, 32'hFFFF_FFFF, "ATBL data after a miss");
 
   // Stream table placement, a read of the way found and the removal
   stream_write(48'h0180_C200_3000, 12'd30, 8'hA5, 8'd77);
-  stream_location = pgt_model_pkg::stream_search(12'd30, 48'h0180_C200_3000);
+  stream_location = pgt_model_pkg::calls::stream_search(12'd30, 48'h0180_C200_3000);
   for (int i = 0; i < 3; i++) reg_write(PGT_REG_STBL_DATA0 + 16'(4 * i), 32'h0);
   reg_write(PGT_REG_STBL_CMD, stream_command_word(PGT_TBL_OP_READ, stream_location / 4,
                                                   stream_location % 4));
@@ -1177,7 +1177,7 @@ task automatic check_errors();
   u_apb.write(counter_address(3, PGT_CNT_RX_FRAMES), 32'hFFFF_FFFF);
   reg_check(PGT_REG_ID, {PGT_ID_MAGIC, PGT_ID_VERSION, 6'd0, strap}, 32'hFFFF_FFFF,
             "ID after a write");
-  reg_check(PGT_REG_FREE_CELLS, 32'(pgt_model_pkg::idle_free_cells()), 32'hFFFF_FFFF,
+  reg_check(PGT_REG_FREE_CELLS, 32'(pgt_model_pkg::calls::idle_free_cells()), 32'hFFFF_FFFF,
             "FREE_CELLS after a write");
   reg_check(PGT_REG_LEARN_FAIL, 32'd0, 32'hFFFF_FFFF, "LEARN_FAIL after a write");
   reg_check(counter_address(3, PGT_CNT_RX_FRAMES), 32'd0, 32'hFFFF_FFFF, "counter after a write");
@@ -1233,9 +1233,9 @@ task automatic check_port_resets();
     end
     while (rx_busy() != 0) wait_ns(200);
     wait_ns(2000);
-    pgt_model_pkg::mark_port_optional(port);
+    pgt_model_pkg::calls::mark_port_optional(port);
     pgt_model_pkg::tx_down[port] = 1;
-    pgt_model_pkg::abort_port(port);
+    pgt_model_pkg::calls::abort_port(port);
     #(0.2);
     tx_rst_n[port] = 0;
     wait_ns(500);
@@ -1316,7 +1316,7 @@ task automatic short_frame_reset(int port, int length, int delay, int pulse, bit
   if (!received && !must_receive &&
       frames === pgt_model_pkg::counters[port][PGT_CNT_RX_FRAMES] - 1 &&
       cut === pgt_model_pkg::counters[port][PGT_CNT_RX_TRUNCATED] + 1) begin
-    pgt_model_pkg::withdraw_truncated(frame.id, port, length);
+    pgt_model_pkg::calls::withdraw_truncated(frame.id, port, length);
   end else if (!received) begin
     fail($sformatf("port %0d, %0d bytes, reset of %0d cycles %0d cycles behind: RX_FRAMES %0d and TRUNCATED %0d, model %0d and %0d%s",
                    port, length, pulse, delay, frames, cut,
@@ -1423,8 +1423,8 @@ task automatic core_reset_at_last(int source, int port, int length, int lead);
       #(0.3);
       core_rst_n = 0;
       reset_ns = $time;
-      pgt_model_pkg::core_reset(strap);
-      pgt_model_pkg::mark_all_optional();
+      pgt_model_pkg::calls::core_reset(strap);
+      pgt_model_pkg::calls::mark_all_optional();
       core_cycles(10);
       @(posedge clk);
       core_rst_n <= 1;
@@ -1459,7 +1459,7 @@ task automatic core_reset_at_last(int source, int port, int length, int lead);
     for (int index = 0; index < PGT_CNT_PER_PORT; index++)
       reg_check(counter_address(p, index), 0, 32'hFFFF_FFFF,
                 $sformatf("counter of port %0d after a core reset at the last beat", p));
-  pgt_model_pkg::counters_cleared();
+  pgt_model_pkg::calls::counters_cleared();
   pgt_model_pkg::aborts_allowed[port] = 0;
 endtask
 
@@ -1484,13 +1484,13 @@ task automatic port_cut_at_last(int source, int port, int length, int lead, bit 
   repeat (beats - 1 - lead) tx_edge(port);
   if (disable_port) begin
     reg_write(PGT_REG_PORT_ENABLE, 32'hFF & ~(32'd1 << port));
-    pgt_model_pkg::abort_port(port);
+    pgt_model_pkg::calls::abort_port(port);
     wait_ns(2000);
     reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
   end else begin
     #(0.3);
     pgt_model_pkg::tx_down[port] = 1;
-    pgt_model_pkg::abort_port(port);
+    pgt_model_pkg::calls::abort_port(port);
     tx_rst_n[port] = 0;
     repeat (20) tx_edge(port);
     tx_rst_n[port] <= 1;

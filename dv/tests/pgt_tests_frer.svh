@@ -146,7 +146,7 @@ task automatic run_talker(int count, bit [7:0] capture = 8'h03);
   for (int plane = 0; plane < 2; plane++) begin
     foreach (pgt_model_pkg::captured[plane][i]) begin
       pgt_frame frame = pgt_model_pkg::captured[plane][i];
-      if (pgt_model_pkg::rtag_offset(frame) != 16 ||
+      if (pgt_model_pkg::calls::rtag_offset(frame) != 16 ||
           rtag_number(frame) !== {frame.data[24], frame.data[25]})
         fail($sformatf("plane %0d frame %0d carries number %0d", plane, i, rtag_number(frame)));
     end
@@ -247,7 +247,7 @@ task automatic test_frer_wrap_reset();
   reg_write(PGT_REG_FRER_TICK, 32'd3000);
   wait_first_tick(5000);
   wait_ns(40_000);
-  for (int i = 0; i < 4; i++) void'(pgt_model_pkg::frer_scan(0));
+  for (int i = 0; i < 4; i++) void'(pgt_model_pkg::calls::frer_scan(0));
   expect_frer(FRER_LISTENER, 7, 2, "reset by timeout");
 
   // Numbers from before the timeout pass again, once each
@@ -265,7 +265,7 @@ task automatic test_frer_wrap_reset();
 
   // Let the stream time out again before the counters are compared
   wait_ns(40_000);
-  for (int i = 0; i < 4; i++) void'(pgt_model_pkg::frer_scan(0));
+  for (int i = 0; i < 4; i++) void'(pgt_model_pkg::calls::frer_scan(0));
   check_frer(FRER_LISTENER);
 endtask
 
@@ -359,7 +359,7 @@ task automatic test_frer_timeout();
   // After more than two ticks the stream is in TakeAny and the late twin passes again
   $display("[%0t] %s: idle for more than the timeout", $time, test_name);
   wait_ns(40_000);
-  for (int i = 0; i < 4; i++) void'(pgt_model_pkg::frer_scan(0));
+  for (int i = 0; i < 4; i++) void'(pgt_model_pkg::calls::frer_scan(0));
   expect_frer(FRER_LISTENER, 7, 1, "after the timeout");
   slot = 0;
   schedule(slot++, 1, tagged_frame(16'd11));
@@ -371,10 +371,10 @@ task automatic test_frer_timeout();
 
   // An idle stream is reset once and not again
   wait_ns(40_000);
-  for (int i = 0; i < 4; i++) void'(pgt_model_pkg::frer_scan(0));
+  for (int i = 0; i < 4; i++) void'(pgt_model_pkg::calls::frer_scan(0));
   expect_frer(FRER_LISTENER, 7, 2, "second idle period");
   wait_ns(40_000);
-  for (int i = 0; i < 4; i++) void'(pgt_model_pkg::frer_scan(0));
+  for (int i = 0; i < 4; i++) void'(pgt_model_pkg::calls::frer_scan(0));
   expect_frer(FRER_LISTENER, 7, 2, "idle in TakeAny");
   check_frer(FRER_LISTENER);
 endtask
@@ -540,7 +540,7 @@ task automatic test_frer_tick_bound();
   else if (real'(delay) < (timeout - 1) * tick_ns || real'(delay) > timeout * tick_ns + 300.0)
     fail($sformatf("timeout reset %0d ns after the pass, ticks of 512 cycles give %0.1f to %0.1f ns",
                    delay, (timeout - 1) * tick_ns, timeout * tick_ns));
-  for (int i = 0; i < timeout; i++) void'(pgt_model_pkg::frer_scan(0));
+  for (int i = 0; i < timeout; i++) void'(pgt_model_pkg::calls::frer_scan(0));
 
   // A write of 0 stops the ticks, and 512 starts them again
   $display("[%0t] %s: ticks stopped", $time, test_name);
@@ -549,7 +549,7 @@ task automatic test_frer_tick_bound();
   if (delay >= 0) fail($sformatf("timeout reset %0d ns after the pass with the ticks stopped", delay));
   reg_write(PGT_REG_FRER_TICK, 32'd512);
   wait_ns(2 * timeout * 1000);
-  for (int i = 0; i < timeout; i++) void'(pgt_model_pkg::frer_scan(0));
+  for (int i = 0; i < timeout; i++) void'(pgt_model_pkg::calls::frer_scan(0));
   expect_frer(FRER_LISTENER, 7, 2, "after the ticks restarted");
   drain(50_000, 500);
   pgt_model_pkg::capture_enable = 0;

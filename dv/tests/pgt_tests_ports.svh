@@ -84,7 +84,7 @@ task automatic ports_access_at_release(bit write, logic [15:0] address, logic [3
   strap = new_strap;
   #(0.1);
   core_rst_n = 0;
-  pgt_model_pkg::core_reset(new_strap);
+  pgt_model_pkg::calls::core_reset(new_strap);
   core_cycles(20);
 
   // Queue the access between edges, so that the bus model drives its setup phase at the next
@@ -104,7 +104,7 @@ task automatic ports_access_at_release(bit write, logic [15:0] address, logic [3
   if (ports_access_waits != 1)
     fail($sformatf("access to 0x%04x in the first cycle after reset waited %0d cycles, expected 1",
                    address, ports_access_waits));
-  if (write) pgt_model_pkg::reg_write(address, value);
+  if (write) pgt_model_pkg::calls::reg_write(address, value);
   $display("[%0t] %s: %s 0x%04x in the first cycle after reset: data 0x%08x, pslverr %b, %0d wait",
            $time, test_name, write ? "write" : "read", address, write ? value : result,
            slave_error, ports_access_waits);
@@ -314,7 +314,7 @@ task automatic test_disable_paused_frame();
   tx_preempt_stall(port, 1);
   wait_ns(20);
   if (!ports_tx_open[port][1]) fail("preemptable frame ended before the pause");
-  pgt_model_pkg::mark_all_optional();
+  pgt_model_pkg::calls::mark_all_optional();
 
   // Disable the port and hold the client for 2 us
   errors_before = ports_tx_errors[port][1];
@@ -343,7 +343,7 @@ task automatic test_disable_paused_frame();
            fall_cycle >= 0 ? "fell" : "stayed high");
 
   // Enable the port again and send through it
-  pgt_model_pkg::abort_port(port);
+  pgt_model_pkg::calls::abort_port(port);
   power_wait_empty(100_000);
   power_model_flush();
   reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
@@ -593,10 +593,10 @@ task automatic test_disable_at_start();
   for (int turn = 0; turn < 20; turn++) begin
     errors_before = pgt_error_count();
     core_cycles(100 + $urandom % 800);
-    pgt_model_pkg::mark_all_optional();
+    pgt_model_pkg::calls::mark_all_optional();
     reg_write(PGT_REG_PORT_ENABLE, 32'hFF & ~(32'd1 << port));
     core_cycles(700);
-    pgt_model_pkg::mark_all_optional();
+    pgt_model_pkg::calls::mark_all_optional();
     reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
     $display("[%0t] %s: disable %0d of port %0d, %0d assertion failures", $time, test_name,
              turn + 1, port, pgt_error_count() - errors_before);
@@ -604,7 +604,7 @@ task automatic test_disable_at_start();
 
   // Let the stream end and the buffer empty before the model forgets what was flushed
   while (rx_pending(source) != 0) wait_ns(500);
-  pgt_model_pkg::mark_all_optional();
+  pgt_model_pkg::calls::mark_all_optional();
   power_wait_empty(200_000);
   power_model_flush();
   pgt_model_pkg::aborts_allowed[port] = 0;

@@ -235,7 +235,7 @@ function automatic void power_model_flush();
     pgt_model_pkg::in_progress[port][1] = null;
     for (int c = 0; c < 8; c++) pgt_model_pkg::expected[port][c].delete();
   end
-  pgt_model_pkg::free_cells = pgt_model_pkg::idle_free_cells();
+  pgt_model_pkg::free_cells = pgt_model_pkg::calls::idle_free_cells();
   pgt_model_pkg::free_desc = PGT_DESCRIPTORS;
 endfunction
 
@@ -248,7 +248,7 @@ task automatic power_wait_empty(longint limit_ns = 400_000);
     wait_ns(1000);
     reg_read(PGT_REG_FREE_CELLS, cells);
     reg_read(PGT_REG_FREE_DESC, descriptors);
-  end while ((cells[10:0] != 11'(pgt_model_pkg::idle_free_cells()) ||
+  end while ((cells[10:0] != 11'(pgt_model_pkg::calls::idle_free_cells()) ||
              descriptors[11:0] != 12'd2048) && $time < deadline);
   wait_ns(5000);
 endtask
@@ -593,7 +593,7 @@ task automatic rx_overflow_slow_core();
   end
   drain(200_000);
   set_core_clock(600.0);
-  if (pgt_model_pkg::pending() != 0) fail("a frame after the overflow was not received whole");
+  if (pgt_model_pkg::calls::pending() != 0) fail("a frame after the overflow was not received whole");
 
   // Each frame is received or counted once in TRUNCATED, and nothing else is counted
   for (int port = 0; port < 2; port++) begin
@@ -678,7 +678,7 @@ task automatic test_rx_overflow();
   for (int port = 0; port < 8; port++) rx_line_rate(port, 1);
 
   // Every frame is delivered whole or counted once as truncated
-  pgt_model_pkg::mark_all_optional();
+  pgt_model_pkg::calls::mark_all_optional();
   power_wait_empty();
   power_model_flush();
   for (int port = 0; port < 8; port++) begin
@@ -726,7 +726,7 @@ task automatic test_rx_overflow();
   power_bank_consistent("after the full frames");
   tx_stall(0, 0);
   tx_stall(1, 0);
-  pgt_model_pkg::mark_all_optional();
+  pgt_model_pkg::calls::mark_all_optional();
   power_wait_empty();
   reg_read(counter_address(0, PGT_CNT_RX_TRUNCATED), value);
   reg_read(counter_address(1, PGT_CNT_RX_TRUNCATED), cut);
@@ -798,7 +798,7 @@ task automatic test_edge_table();
     int set;
     int way;
     mac = {8'h02, 8'h00, 8'h00, 8'h77, 8'h00, 8'(distance)};
-    set = pgt_model_pkg::set_index(12'd1, mac);
+    set = pgt_model_pkg::calls::set_index(12'd1, mac);
     way = distance % 4;
 
     // Write then find the entry with a growing pause before each command
@@ -933,7 +933,7 @@ task automatic power_ets_round(int port, int destination, int pcp, int length);
   for (int p = 0; p < 2; p++) power_tx_first[destination][p].delete();
   rx_send(port, power_frame(power_station(destination), power_station(port), length, pcp, pcp));
   drain(200_000, 500);
-  path = pgt_model_pkg::path_of(destination, pcp);
+  path = pgt_model_pkg::calls::path_of(destination, pcp);
   if (power_rx_first[port].size() != 1 || power_tx_first[destination][path].size() != 1) begin
     fail($sformatf("port %0d to %0d: first beats seen %0d at receive, %0d at transmit", port,
                    destination, power_rx_first[port].size(),
@@ -1070,7 +1070,7 @@ endtask
 task automatic power_core_reset();
   #(0.3);
   core_rst_n = 0;
-  pgt_model_pkg::core_reset(strap);
+  pgt_model_pkg::calls::core_reset(strap);
   core_cycles(10);
   @(posedge clk);
   core_rst_n <= 1;
@@ -1383,9 +1383,9 @@ endtask
 task automatic test_apb_work_after_access();
   int gaps[5] = '{2, 7, 30, 200, 1000};
   logic [31:0] value;
-  int set = pgt_model_pkg::set_index(12'd9, 48'h0200_0000_5A5A);
+  int set = pgt_model_pkg::calls::set_index(12'd9, 48'h0200_0000_5A5A);
   logic [31:0] stream_write_command = stream_command_word(
-      PGT_TBL_OP_WRITE, pgt_model_pkg::stream_set_a(12'd40, 48'h0180_C200_4000), 3);
+      PGT_TBL_OP_WRITE, pgt_model_pkg::calls::stream_set_a(12'd40, 48'h0180_C200_4000), 3);
 
   // Nothing pending: no traffic has run, so no timestamp record waits
   reg_check(PGT_REG_IRQ_STATUS, 32'h0, 32'hFF, "no timestamp record waiting");
@@ -1744,7 +1744,7 @@ task automatic test_paused_frame_resume();
   $display("[%0t] %s: port %0d disabled with its preemptable frame paused", $time, test_name,
            port);
   reg_write(PGT_REG_PORT_ENABLE, 32'hFF & ~(32'd1 << port));
-  pgt_model_pkg::abort_port(port);
+  pgt_model_pkg::calls::abort_port(port);
 
   // The port clocks keep running while the MAC holds the client
   wait_ns(2000);
@@ -1802,7 +1802,7 @@ task automatic power_ets_expect(int port, int source, int klass, int index, stri
   longint stamp;
   longint egress;
   longint ingress;
-  int path = pgt_model_pkg::path_of(port, klass);
+  int path = pgt_model_pkg::calls::path_of(port, klass);
   if (power_tx_first[port][path].size() <= index || power_rx_first[source].size() <= index) begin
     fail($sformatf("%s: port %0d record %0d has no first beat at the clients", what, port, index));
     return;
@@ -1918,7 +1918,7 @@ task automatic test_ets_late_record();
   int port = 5;
   int klass = 5;
   int frames = 6;
-  int path = pgt_model_pkg::path_of(port, klass);
+  int path = pgt_model_pkg::calls::path_of(port, klass);
   logic [31:0] data[4];
   power_learn();
   power_ets_clear();

@@ -29,7 +29,7 @@ endfunction
 
 function automatic string stream_key_text(bit [11:0] vid, bit [47:0] mac);
   return $sformatf("VID %0d DA %012x (SA %0d, SB %0d)", vid, mac,
-                   pgt_model_pkg::stream_set_a(vid, mac), pgt_model_pkg::stream_set_b(vid, mac));
+                   pgt_model_pkg::calls::stream_set_a(vid, mac), pgt_model_pkg::calls::stream_set_b(vid, mac));
 endfunction
 
 function automatic string stream_entry_text(stream_entry_t entry);
@@ -86,7 +86,7 @@ endtask
 function automatic void stream_selfcheck();
   if (stream_checked) return;
   stream_checked = 1;
-  if (!pgt_model_pkg::stream_selftest())
+  if (!pgt_model_pkg::calls::stream_selftest())
     fail("model stream sets do not match the worked example");
 endfunction
 
@@ -95,8 +95,8 @@ task automatic stream_find(bit [11:0] vid, bit [47:0] mac, output stream_found_t
   logic [31:0] value;
   logic [31:0] sets;
   int location;
-  int set_a = pgt_model_pkg::stream_set_a(vid, mac);
-  int set_b = pgt_model_pkg::stream_set_b(vid, mac);
+  int set_a = pgt_model_pkg::calls::stream_set_a(vid, mac);
+  int set_b = pgt_model_pkg::calls::stream_set_b(vid, mac);
   stream_entry_t expected = '{default: 0};
   stream_selfcheck();
   reg_write(PGT_REG_STBL_DATA0, mac[31:0]);
@@ -114,8 +114,8 @@ task automatic stream_find(bit [11:0] vid, bit [47:0] mac, output stream_found_t
   found.free_b = sets[27:24];
 
   // Expected answer from the model
-  location = pgt_model_pkg::stream_search(vid, mac);
-  if (location >= 0) expected = pgt_model_pkg::stream_at(location);
+  location = pgt_model_pkg::calls::stream_search(vid, mac);
+  if (location >= 0) expected = pgt_model_pkg::calls::stream_at(location);
   if (value[25:24] !== PGT_TBL_OP_FIND || value[29:26] !== 0 || value[23:18] !== 0 ||
       value[15:7] !== 0)
     fail($sformatf("STBL_CMD reads %08x after a find of %s", value, stream_key_text(vid, mac)));
@@ -131,11 +131,11 @@ task automatic stream_find(bit [11:0] vid, bit [47:0] mac, output stream_found_t
   if (found.set_a != set_a || found.set_b != set_b || sets[15:12] !== 0 || sets[31:28] !== 0 ||
       sets[7] !== 0 || sets[23] !== 0)
     fail($sformatf("STBL_FIND reads %08x for %s", sets, stream_key_text(vid, mac)));
-  if (found.free_a != pgt_model_pkg::stream_free_ways(set_a) ||
-      found.free_b != pgt_model_pkg::stream_free_ways(set_b))
+  if (found.free_a != pgt_model_pkg::calls::stream_free_ways(set_a) ||
+      found.free_b != pgt_model_pkg::calls::stream_free_ways(set_b))
     fail($sformatf("STBL_FIND free ways %x and %x for %s, model %x and %x", found.free_a,
-                   found.free_b, stream_key_text(vid, mac), pgt_model_pkg::stream_free_ways(set_a),
-                   pgt_model_pkg::stream_free_ways(set_b)));
+                   found.free_b, stream_key_text(vid, mac), pgt_model_pkg::calls::stream_free_ways(set_a),
+                   pgt_model_pkg::calls::stream_free_ways(set_b)));
 endtask
 
 // Read one way, checked against the model
@@ -214,8 +214,8 @@ task automatic stream_cuckoo(stream_entry_t entry, int set_a, int set_b, output 
         fail($sformatf("set %0d way %0d is free during a cuckoo search", set, w));
         continue;
       end
-      target = pgt_model_pkg::stream_set_a(resident.vid, resident.mac);
-      if (target == set) target = pgt_model_pkg::stream_set_b(resident.vid, resident.mac);
+      target = pgt_model_pkg::calls::stream_set_a(resident.vid, resident.mac);
+      if (target == set) target = pgt_model_pkg::calls::stream_set_b(resident.vid, resident.mac);
       if (target == set || visited.exists(target)) continue;
       stream_find(resident.vid, resident.mac, other);
       free = target == other.set_a ? other.free_a : other.free_b;
@@ -403,7 +403,7 @@ endtask
 task automatic stream_frames_all(ref stream_entry_t keys[$], input int serial_base);
   foreach (keys[i]) begin
     int port = 2 + i % 4;
-    if (pgt_model_pkg::stream_search(keys[i].vid, keys[i].mac) < 0)
+    if (pgt_model_pkg::calls::stream_search(keys[i].vid, keys[i].mac) < 0)
       fail($sformatf("model misses key %s", stream_key_text(keys[i].vid, keys[i].mac)));
     rx_send(port, stream_frame(keys[i], port, serial_base + i));
   end
@@ -502,10 +502,10 @@ function automatic void stream_trapped_keys(int sets[$], int count, bit [11:0] v
     key.mac = {16'($urandom), 32'($urandom)};
     key.vid = vid;
     tries++;
-    set_a = pgt_model_pkg::stream_set_a(key.vid, key.mac);
+    set_a = pgt_model_pkg::calls::stream_set_a(key.vid, key.mac);
     foreach (sets[i]) inside_a |= set_a == sets[i];
     if (!inside_a || stream_key_used.exists({key.vid, key.mac})) continue;
-    set_b = pgt_model_pkg::stream_set_b(key.vid, key.mac);
+    set_b = pgt_model_pkg::calls::stream_set_b(key.vid, key.mac);
     foreach (sets[i]) inside_b |= set_b == sets[i];
     if (!inside_b) continue;
     stream_key_used[{key.vid, key.mac}] = 1;
@@ -525,8 +525,8 @@ function automatic bit stream_fits(int sets[$], stream_entry_t keys[$]);
     foreach (keys[k]) begin
       bit inside_a = 0;
       bit inside_b = 0;
-      int set_a = pgt_model_pkg::stream_set_a(keys[k].vid, keys[k].mac);
-      int set_b = pgt_model_pkg::stream_set_b(keys[k].vid, keys[k].mac);
+      int set_a = pgt_model_pkg::calls::stream_set_a(keys[k].vid, keys[k].mac);
+      int set_b = pgt_model_pkg::calls::stream_set_b(keys[k].vid, keys[k].mac);
       foreach (sets[i]) begin
         if (!subset[i]) continue;
         inside_a |= set_a == sets[i];
@@ -544,8 +544,8 @@ function automatic bit stream_confined(int sets[$], stream_entry_t key);
   bit inside_a = 0;
   bit inside_b = 0;
   foreach (sets[i]) begin
-    inside_a |= pgt_model_pkg::stream_set_a(key.vid, key.mac) == sets[i];
-    inside_b |= pgt_model_pkg::stream_set_b(key.vid, key.mac) == sets[i];
+    inside_a |= pgt_model_pkg::calls::stream_set_a(key.vid, key.mac) == sets[i];
+    inside_b |= pgt_model_pkg::calls::stream_set_b(key.vid, key.mac) == sets[i];
   end
   return inside_a && inside_b;
 endfunction
@@ -631,7 +631,7 @@ task automatic stream_reset_round(int round, int delay, logic [31:0] late_comman
   core_cycles(delay);
   #(0.3);
   core_rst_n = 0;
-  pgt_model_pkg::core_reset(strap);
+  pgt_model_pkg::calls::core_reset(strap);
   core_cycles(10);
   @(posedge clk);
   fork
@@ -660,14 +660,14 @@ task automatic test_stream_reset_cmd();
   stream_entry_t last_key;
   stream_entry_t old_keys[$];
   stream_entry_t new_keys[$];
-  int zero_set = pgt_model_pkg::stream_set_a(12'd0, 48'd0);
-  int zero_set_b = pgt_model_pkg::stream_set_b(12'd0, 48'd0);
+  int zero_set = pgt_model_pkg::calls::stream_set_a(12'd0, 48'd0);
+  int zero_set_b = pgt_model_pkg::calls::stream_set_b(12'd0, 48'd0);
   int delays[3] = '{0, 1, 3};
   stream_key_used[60'd0] = 1;
 
   // A key whose set A is the last set
   do last_key = stream_random_key(8'h20, 8'd7);
-  while (pgt_model_pkg::stream_set_a(last_key.vid, last_key.mac) != pgt_model_pkg::STREAM_SETS - 1);
+  while (pgt_model_pkg::calls::stream_set_a(last_key.vid, last_key.mac) != pgt_model_pkg::STREAM_SETS - 1);
 
   for (int round = 0; round < 3; round++) begin
     stream_entry_t entry;
@@ -693,7 +693,7 @@ task automatic test_stream_reset_cmd();
     case (round)
       0:
       late_command = stream_command_word(PGT_TBL_OP_WRITE,
-                                         pgt_model_pkg::stream_set_a(entry.vid, entry.mac), 0);
+                                         pgt_model_pkg::calls::stream_set_a(entry.vid, entry.mac), 0);
       1: late_command = stream_command_word(PGT_TBL_OP_FIND, 0, 0);
       default: late_command = stream_command_word(PGT_TBL_OP_READ, zero_found.set, zero_found.way);
     endcase
@@ -753,7 +753,7 @@ task automatic test_stream_move_offsets();
 
   // A key with two distinct sets, sent from 10G port 0 to port 1 with generated numbers
   do key = stream_random_key(8'h02, 8'd20);
-  while (pgt_model_pkg::stream_set_a(key.vid, key.mac) == pgt_model_pkg::stream_set_b(key.vid,
+  while (pgt_model_pkg::calls::stream_set_a(key.vid, key.mac) == pgt_model_pkg::calls::stream_set_b(key.vid,
                                                                                        key.mac));
   begin
     logic [31:0] unused;

@@ -143,7 +143,7 @@ module pgt_rx_bfm #(
       if (trace)
         $display("[%0t] rx port %0d: frame of %0d bytes sent%s", $time, PORT, length,
                  cut ? ", cut by reset" : "");
-      pgt_model_pkg::ingress(frame);
+      pgt_model_pkg::calls::ingress(frame);
 
       // Hold the average at line rate
       extra = length + OVERHEAD - beats * BYTES + debt;

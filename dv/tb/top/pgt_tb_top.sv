@@ -491,7 +491,7 @@ module pgt_tb_top;
   always begin
     #20000;
     $display("[%0t] %s: %0d frames matched, %0d expected", $time, test_name,
-             pgt_model_pkg::matched, pgt_model_pkg::pending());
+             pgt_model_pkg::matched, pgt_model_pkg::calls::pending());
   end
 
   `include "pgt_tests.svh"

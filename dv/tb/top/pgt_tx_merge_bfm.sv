@@ -175,7 +175,7 @@ module pgt_tx_merge_bfm #(
     if (trace)
       $display("[%0t] tx port %0d path %0d: frame of %0d bytes%s", $time, PORT, path,
                frame.data.size(), frame.error ? " with the error flag" : "");
-    pgt_model_pkg::egress(frame);
+    pgt_model_pkg::calls::egress(frame);
   endtask
 
   task automatic take(int path, logic [8*BYTES-1:0] data, logic [BYTES-1:0] keep, logic is_last,
@@ -212,7 +212,7 @@ module pgt_tx_merge_bfm #(
     // Drop partial frames in reset
     if (!rst_n) begin
       if (e_open || p_open) discarded++;
-      if (e_open || p_open) pgt_model_pkg::egress_abort(PORT, e_open, p_open);
+      if (e_open || p_open) pgt_model_pkg::calls::egress_abort(PORT, e_open, p_open);
       e_open = 0;
       p_open = 0;
       p_active = 0;

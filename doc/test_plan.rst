@@ -87,9 +87,11 @@ Build once from the repository root::
 
     make build/top/obj/Vpgt_tb_top
 
-The generated C++ is compiled with three jobs (``TOP_BUILD_JOBS``), because
-gcc takes up to 8 GiB on some of its files. ``COVERAGE=`` leaves out the
-coverage instrumentation for a faster build.
+It takes about three minutes with seven jobs and under 1 GiB per process.
+The tests call the reference model through the static methods of
+``pgt_model_pkg::calls``. Verilator inlines a package function at every call
+but compiles a class method once, so a new test should call the model the same
+way. ``COVERAGE=`` leaves out the coverage instrumentation.
 
 Run a test from the repository root::
 

@@ -1111,6 +1111,14 @@ Test                 Stimulus
                      and class 1 stays open across the swap, twice
 ``arm_endless``      A list that opens a gate armed 10 µs into the endless run of an
                      all-silent list, on a 10G and a 1G port, at two wake leads
+``leading_run``      A swap inside an open entry into a list whose leading silent run
+                     of four entries (3,036 ns) is below the LPI threshold of 3,500 ns
+                     in the first cycle and above it once the 1,000 ns tail wraps in,
+                     on a 10G and a 1G port. LPI over the first leading run must
+                     match the model within 60 ns.
+``swap_held_quiet``  A swap under a hold carried from the old list into an entry 0
+                     that closes class 7, where the hold of the last entry wraps into
+                     entry 0 ahead of a long silent entry 1, on a 10G and a 1G port
 ``swap_long``        A swap on port 3 inside an old entry where classes 0 to 3 never
                      close, into a list that keeps them open for 10 ms in entry 0,
                      longer than a close time can count
@@ -1498,9 +1506,15 @@ of its row (seed 1). Rows that left the table are listed as dropped.
      - M54, M55
      - killed by ``gate/swap_long`` and ``gate/lpi_runs``
    * - ``gate``
-     - M56, M58
-     - survived. Both rows pass every test of the gate bench, and the
-       README lists them as known issues.
+     - M56
+     - killed by ``gate/leading_run``, where ``lpi_req`` rises at the
+       fourth entry of the first leading run
+   * - ``gate``
+     - M58
+     - survived ``gate/swap_held_quiet``, as it survived the other gate
+       bench tests before. By reading, the fault cannot reach an output,
+       because every close is flagged while a swap is armed. No proof was
+       made, and the README lists it as a known issue.
    * - ``gate``
      - M57
      - named ``top/edge_gate``, which must see the gate scheduler enable
@@ -1545,8 +1559,10 @@ The last run of the rows touched here (M18, M22, M27, M31 and M43 in one
 shared top-level build, ``JOBS=2``) took 8 minutes 54 seconds of wall time,
 of which the build took about 6 minutes. After the egress fixes were merged,
 M20, M22 and M27 were run again in one shared build and all three were killed
-in 7 minutes 20 seconds. ``make mutants`` fails while M43, M56 and M58
-survive, unless the known issues of the README list them.
+in 7 minutes 20 seconds. M56 and M58 were last run in one shared gate build
+(``dv/mutants/run.sh --jobs 2 --update M56 M58``), which took 1 minute 36
+seconds. ``make mutants`` fails while M43 and M58 survive, unless the known
+issues of the README list them.
 
 Before these rows were settled, ``make mutants`` failed with 7 survivors. With ``JOBS=2`` on a
 shared machine (load average about 18), ``make mutants`` over every unit took

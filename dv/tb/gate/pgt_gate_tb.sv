@@ -1322,6 +1322,115 @@ module pgt_gate_tb;
     end
   endtask
 
+  // A swap inside an open entry into a list whose leading silent run spans four entries. In
+  // the first cycle that run is below the LPI threshold, and from the next cycle on the silent
+  // tail of the cycle lifts it above.
+  task automatic test_leading_run();
+    pgt_gate_list old_list = new_list(now_ns() + 10_000, 2, 0, 1000);
+    pgt_gate_list list;
+    longint base;
+    longint run_end;
+    longint lpi_cycles[8];
+    longint model_cycles[8];
+    longint difference;
+    min_sleep = 3000;
+    set_entry(old_list, 0, 8'h01, 0, 3000);
+    set_entry(old_list, 1, 8'h03, 0, 2000);
+    close_cycle(old_list);
+    for (int p = 1; p < 6; p += 4) begin
+      enable(p, 1);
+      write_list(p, old_list);
+      commit(p);
+    end
+    run_ns(12_000);
+
+    // Arm the swap 1,000 ns into old entry 0
+    base = old_list.base + ((now_ns() + 20_000 - old_list.base) / old_list.cycle + 1) *
+        old_list.cycle + 1000;
+    list = new_list(base, 6, 0, 500);
+    for (int k = 0; k < 3; k++) set_entry(list, k, 8'h00, 0, 512);
+    set_entry(list, 3, 8'h00, 0, 1500);
+    set_entry(list, 4, 8'h01, 0, 3000);
+    set_entry(list, 5, 8'h00, 0, 1000);
+    close_cycle(list);
+    for (int p = 1; p < 6; p += 4) begin
+      write_list(p, list);
+      commit(p);
+    end
+
+    // Add up LPI over the first leading run, in the design and in the model
+    run_end = base + list.offset(4);
+    foreach (lpi_cycles[p]) begin
+      lpi_cycles[p] = 0;
+      model_cycles[p] = 0;
+    end
+    while (now_ns() < base) @(posedge clk);
+    while (now_ns() < run_end) begin
+      @(posedge clk);
+      for (int p = 1; p < 6; p += 4) begin
+        if (gsc_lpi[p]) lpi_cycles[p]++;
+        if (ports[p].lpi(now_ns())) model_cycles[p]++;
+      end
+    end
+    for (int p = 1; p < 6; p += 4) begin
+      difference = longint'(real'(lpi_cycles[p] - model_cycles[p]) * CORE_NS);
+      note($sformatf("port %0d LPI high for %0d cycles of the first leading run, model %0d",
+                     p, lpi_cycles[p], model_cycles[p]));
+      if (difference > 60 || difference < -60)
+        fail($sformatf("port %0d LPI over the first leading run is %0d ns off the model", p,
+                       difference));
+    end
+
+    // Later cycles, where the run wraps
+    run_ns(base + 4 * list.cycle - now_ns());
+    for (int p = 1; p < 6; p += 4)
+      if (swaps_seen[p] != 2) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
+  endtask
+
+  // A swap under a hold that the old list carries across it, into an entry 0 that closes
+  // class 7. In later cycles the hold of entry 2 wraps into entry 0 and lasts into the long
+  // silent entry 1, so entry 0 is quiet only with that hold.
+  task automatic test_swap_held_quiet();
+    pgt_gate_list old_list = new_list(now_ns() + 10_000, 2, 1000, 1000);
+    pgt_gate_list list;
+    longint base;
+    min_sleep = 2000;
+    set_entry(old_list, 0, 8'h80, 1, 3000);
+    set_entry(old_list, 1, 8'h81, 0, 3000);
+    close_cycle(old_list);
+    for (int p = 0; p < 4; p += 2) begin
+      enable(p, 1);
+      write_list(p, old_list);
+      commit(p);
+    end
+    run_ns(12_000);
+
+    // Arm the swap 1,000 ns into old entry 1
+    base = old_list.base + ((now_ns() + 20_000 - old_list.base) / old_list.cycle + 1) *
+        old_list.cycle + 4000;
+    list = new_list(base, 3, 1000, 1000);
+    set_entry(list, 0, 8'h01, 0, 2000);
+    set_entry(list, 1, 8'h00, 2, 4000);
+    set_entry(list, 2, 8'h80, 1, 2000);
+    close_cycle(list);
+    for (int p = 0; p < 4; p += 2) begin
+      write_list(p, list);
+      commit(p);
+    end
+
+    // Hold and the class 7 flag just before the base time
+    while (now_ns() < base - 100) @(posedge clk);
+    for (int p = 0; p < 4; p += 2) begin
+      note($sformatf("port %0d before the swap: hold %0b, class 7 whole-frame flag %0b, model %0b",
+                     p, gsc_hold[p], gsc_close_lpi[p*8+7], ports[p].close_lpi(7, now_ns())));
+      if (!ports[p].hold(base)) fail($sformatf("model of port %0d carries no hold across the swap",
+                                               p));
+    end
+    run_ns(base + 4 * list.cycle - now_ns());
+    for (int p = 0; p < 4; p += 2)
+      if (swaps_seen[p] != 2) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -1399,6 +1508,8 @@ module pgt_gate_tb;
       "swap_minimum": test_swap_minimum();
       "swap_on_edge": test_swap_on_edge();
       "arm_endless": test_arm_endless();
+      "leading_run": test_leading_run();
+      "swap_held_quiet": test_swap_held_quiet();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

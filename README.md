@@ -187,17 +187,15 @@ Failing checks:
   whose M43 row names `top/ets_late_record` kills the mutant there (control passed,
   `a_record_clocked` on port 5). The row in `dv/mutants/mutants.tsv` now names
   `ets_late_record` and has not been run from the table since.
-- Mutant M56: with the test that clears `first_cycle` in `pgt_gate_engine` inverted, the flag
-  falls when the engine steps into entry 1 of the first cycle after a swap, not at the next
-  entry 0, and every gate bench test still passes. By reading, the flag marks only fetches of
-  entries in a leading silent run of the new list, so the fault shows only where the fourth or a
-  later entry still belongs to that run, or a commit reads such an entry again. The run is then
-  judged for LPI with a wrapped part that the first cycle does not have. No gate bench test has
-  such a list, and no test or proof was added for it.
 - Mutant M58: with `&` in place of `|` in the quiet flags that `pgt_gate_reader` gives a class
-  closed in entry 0 of a new list, every gate bench test still passes. The quiet and unheld quiet
-  flags of that entry differ only where its quiet judgement depends on a hold carried across the
-  swap, and no test makes them differ there. No test or proof was added for it.
+  closed in entry 0 of a new list, the row survives `gate/swap_held_quiet`, as it survived every
+  other gate bench test before. That test swaps under a hold that the old list carries across
+  the base time, into an entry 0 that closes class 7 and whose own hold wraps in from the end of
+  the cycle, so the quiet and unheld quiet flags of entry 0 differ. By reading, the fault cannot
+  reach an output. The flags go only into entries read for an armed swap, which are in force
+  only while the swap is armed, and `pgt_gate_engine` flags every close while a swap is armed.
+  No eqy proof was made, because the argument spans the reader, the engine and the commit state
+  of `pgt_gate_sched`.
 
 Missed or unmeasured targets:
 

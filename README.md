@@ -272,8 +272,7 @@ Checks not run or not in CI:
   listed test may now pass and an unlisted one may fail. The last `.ci/run`, of an earlier
   design, took 64 minutes 12 seconds against its 30-minute target.
 - Mutant rows M32, M33 and M36 of the gate scheduler were dropped because the scheduler's
-  rework removed their lines, and no replacement rows have been drawn yet, so the gate
-  scheduler has five mutant rows where it had eight.
+  rework removed their lines. Rows M56 to M58 were drawn in their place with `draw.sh` (seed 5).
 - `make formal` proves the FIFO, the round-robin arbiter, the commit order, the
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
   the cell allocator (64 cells), the free walker (frames of up to 4 cells from 4), the read

@@ -586,8 +586,13 @@ Tests
        disabled at a random moment 20 times and enabled 700 core cycles
        later each time
      - No checker assertion (``a_start_enabled`` among them), and a frame
-       forwarded to port 1 once the buffer is empty
-
+       forwarded to port 1 once the buffer is empty. The model takes a
+       frame's mask at its last beat. A frame that ended while port 1 was
+       disabled, up to 2 µs before the enabling write, may reach port 1,
+       because its commit can follow the write. Once one such frame is sent,
+       every later one of the same ingress port and write must be sent too,
+       because a port's frames are committed in the order of their last
+       beats. DROP_NO_PORT of port 0 is not compared.
    * - ``rx_reset_pulse_count``
      - Three frames on each of ports 3 (200 bytes) and 0 (400 bytes), each
        cut by a receive reset of 0.6 ns around a port edge 2, 7 or 27 beats
@@ -1672,6 +1677,14 @@ by egress selection (``c_withdrawn``). That cover point has since been
 removed, because ``pgt_start_ready.sby`` proves that the buffer takes every
 offer of an enabled port that is not aborting in the cycle it is made, so no
 offer waits and none can be withdrawn.
+
+The cover point ``c_write_after_search`` of the stream table checker looks
+for a write three cycles after a search's second read. A search reads the RAM
+one and two cycles after its issue, and a write reads one cycle and writes
+three cycles after its own. Nothing issues in the cycle after a search, so the
+earliest write issues two cycles after it and writes three cycles after its
+second read. The lookup bench hits it in ``stream``, ``stream_move`` and
+``throughput``, and the top level in ``stream_move_traffic``.
 
 The pulse synchronizer test (``pgt_sync_tb``) asserts the destination reset
 between the source edge that raises a pulse and the edge that samples it, and

@@ -471,8 +471,10 @@ module pgt_lookup_stream_chk #(
   c_write_before_search :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) write_s4 ##1 search_read_a);
 
+  // A write issued two cycles after a search reads in the cycle after the second read and
+  // writes two cycles later, which is the closest a write can come after a search.
   c_write_after_search :
-  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) read_b_s3 ##1 write_s4);
+  cover property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) read_b_s3 ##3 write_s4);
 
   c_kept_key_written :
   cover property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) kept_key_written);

@@ -164,6 +164,16 @@ package pgt_model_pkg;
 
   enable_race_t enable_races[$];
 
+  // Replicas queued for such a race, by egress port, with the enabling write they followed
+  typedef struct {
+    int id;
+    int source;
+    int serial;
+  } race_replica_t;
+
+  race_replica_t race_replicas[8][$];
+  int enable_serial[8];
+
   // Frames seen at the clients, kept per port while capture is on
   bit [7:0] capture_enable = 0;
   pgt_frame captured[8][$];
@@ -259,6 +269,7 @@ package pgt_model_pkg;
     frer_delivered.delete();
     enable_races.delete();
     for (int p = 0; p < 8; p++) begin
+      race_replicas[p].delete();
       port_cfg[p] = 32'h0100_0001;
       nonstream_mask[p] = zone ? (p == 1 ? 8'hFC : 8'hFD) : 8'hFF;
       for (int k = 0; k < PGT_CNT_PER_PORT; k++) counters[p][k] = 0;
@@ -843,6 +854,7 @@ package pgt_model_pkg;
     expected[port][best_class].delete(best_index);
     check_window(port, frame.id);
     matched++;
+    enable_race_sent(port, frame.id);
     count(port, path == 0 ? PGT_CNT_TX_EXPRESS : PGT_CNT_TX_PREEMPT);
 
     // Free the replica and start the next
@@ -944,10 +956,36 @@ package pgt_model_pkg;
     free_desc--;
     queued[q].push_back(replica);
     queue_cells[q] += race.stored.cells;
+    race_replicas[p].push_back('{id: copy.id, source: copy.source, serial: enable_serial[p]});
     start_next(p, copy.path);
     if (trace)
       $display("[%0t] model: frame %0d may reach port %0d, enabled %0d ns after its last beat",
                $time, race.frame.id, p, $time - race.time_ns);
+  endfunction
+
+  // Frames of one ingress port reach the commit in the order of their last beats. Once a race
+  // replica is sent, it was committed after the enabling write, and so was every later frame of
+  // its ingress port, so the later race replicas of that write are no longer optional.
+  function automatic void enable_race_sent(int port, int id);
+    int serial = -1;
+    int source = -1;
+    foreach (race_replicas[port][i])
+      if (race_replicas[port][i].id == id) begin
+        serial = race_replicas[port][i].serial;
+        source = race_replicas[port][i].source;
+      end
+    if (serial < 0) return;
+    foreach (race_replicas[port][i]) begin
+      race_replica_t race = race_replicas[port][i];
+      if (race.serial != serial || race.source != source || race.id <= id) continue;
+      for (int c = 0; c < 8; c++)
+        foreach (expected[port][c][k]) if (expected[port][c][k].id == race.id) begin
+          expected[port][c][k].optional = 0;
+          if (trace)
+            $display("[%0t] model: frame %0d must reach port %0d, after frame %0d of its port",
+                     $time, race.id, port, id);
+        end
+    end
   endfunction
 
   // Only an enabled port keeps a cell in reserve. A disabled port's queues are flushed and its
@@ -956,7 +994,9 @@ package pgt_model_pkg;
     bit [7:0] rising = enable & ~port_enable;
     free_cells += $countones(port_enable & ~enable) - $countones(enable & ~port_enable);
     for (int p = 0; p < 8; p++) begin
+      if (rising[p]) enable_serial[p]++;
       if (!port_enable[p] || enable[p]) continue;
+      race_replicas[p].delete();
       for (int c = 0; c < 8; c++) begin
         foreach (expected[p][c][i]) expected[p][c][i].optional = 1;
         foreach (queued[p*8+c][i]) release_replica(queued[p*8+c][i]);

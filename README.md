@@ -159,18 +159,14 @@ Failing checks:
   the specification here. Only 3 of the 4 openings are measured (not analysed). The
   preemptable frames of port 0 also leave out of receive order after the fourth swap, and
   TX_PREEMPT reads 58 where the model has 57.
-- Test `top/disable_at_start`: `a_start_enabled` no longer fires, but the model reports frames
-  of port 1 as unexpected, because it takes a frame's mask when the frame leaves the receive
-  client, and a frame that leaves just before an enabling write is committed to the port after
-  it. This is a fault of the bench.
 - Test `top/commit_read_write`: the list RAM checker does not fire, but `lpi_req` falls at the
   base time of each list armed in an endless silent run instead of `WAKE_LEAD` before it, on
   every port, the fault reduced in `arm_endless_run`.
-- Coverage is below its target for cover points while `c_write_after_search` (a stream table
-  write in the cycle after a search's second read) is not hit. By reading of the issue schedule
-  (a search takes the RAM in its second and third cycles, a write in its second and fourth) no
-  write can land there, so the cover point is unreachable as written and its window should
-  follow the earliest write the schedule allows. No exclusion is used.
+- The specification does not bound the time from a frame's last beat to its commit, so the
+  model lets a frame that ended while a port was disabled reach that port after the enabling
+  write only when it ended within 2 µs of the write, which is a bound of the bench. Around a
+  disable or an enable the model cannot tell whether DROP_NO_PORT counts the frame, so
+  `top/disable_at_start` does not compare that counter.
 - The receive FIFO of a 10G port overflows only with the core clock below about 234 MHz, so
   `rx_overflow` exercises the truncation at 100 MHz, where the other timing figures of the
   specification do not hold. No 1G port truncates at 600 MHz.

@@ -858,8 +858,9 @@ specification requires.
        class 6 frame E1 adds to its projection before hold rises, an express
        class 7 frame E2 starts while hold is high over the projected frame,
        and a 64-byte preemptable class 1 frame P2 waits for an opening after
-       hold falls. The reference model steps ``Ex`` and ``Pp`` through the
-       core cycles of the round and sets the close of P2's window so that P2
+       hold falls. The reference model steps ``Ex``, ``Pp`` and ``Kp``
+       through the core cycles of the round by the PTP time the core sees
+       pass in each cycle, and sets the close of P2's window so that P2
        just fits at its decision with ``Uc`` 1 ns short (ports 0 and 2), or
        fits in no cycle of the window with ``Uc`` exact (ports 1 and 3).
        Two rounds.
@@ -876,6 +877,14 @@ specification requires.
        opening, so that ``Kp`` leaves E room over the rest of P1. The
        boundaries are set as in ``guard_side_hold``.
      - As for ``guard_side_hold``
+   * - ``guard_offer_cycle``
+     - An express class 7 frame of 1,000 bytes on port 0 and one of 200
+       bytes on port 2 wait at the head of their queues for a 2 µs class 7
+       window. The cycle of 30,017 ns moves the opening across the phases
+       of ``ptp_time``. Four openings.
+     - Each start offered in the decision cycle of its opening, seen by the
+       offer monitor, where ``t + L_max`` lies 4 to 8 ns after the opening.
+       Openings within ``G``
    * - ``release_step_second``
      - Ports 1 and 3 open class 7 halfway through a 10 µs cycle, the 1G list
        5 ns later so that both frames are decided in one core cycle. The time
@@ -1632,15 +1641,20 @@ the run order, fixed after that run, and ``make formal``, ``make coverage`` and
      - fail
      - P2 fits at its decision with ``Uc`` 1 ns short (slack 0.93 ns at 10G,
        0.33 ns at 1G) but is never offered in its window. Where P2 misses its
-       window by 0.73 and 0.33 ns it is not started. As the offer monitor
-       counts cycles, every start at an opening is offered 2 cycles before
-       the decision cycle of the Guard bands section.
+       window by 0.07 and 0.67 ns it is not started. P1, E1 and E2 are
+       offered 2 cycles before their decision cycle.
    * - ``guard_accept_idle``
      - fail
-     - P2 fits with 0.13 ns of slack at 10G and 0.67 ns at 1G and is never
+     - P2 fits with 0.13 ns of slack at 10G and 0.33 ns at 1G and is never
        offered in its window. E is offered at its opening at 10G, with room
-       under ``Kp``. Every start at an opening is seen 2 cycles before the
-       decision cycle, as in ``guard_side_hold``.
+       under ``Kp``. P1 and E are offered 2 cycles before their decision
+       cycle.
+   * - ``guard_offer_cycle``
+     - fail
+     - Every start is offered 1 or 2 cycles before its decision cycle (2 in
+       the first opening, 1 in the other three, on both ports), where
+       ``t + L_max`` lies 2.67 to 3.87 ns after the opening. The openings
+       reach the clients within ``G`` (worst 7.4 ns).
    * - ``release_step_second``
      - fail
      - In a run with steps from 1 to 6 cycles after the decision cycle, a

@@ -1117,11 +1117,15 @@ package pgt_model_pkg;
     // The end of the current cycle. The preemptable projection stands still while hold is high
     // and, with preemption, while an express frame is projected, the one just started included.
     // Kp is unset once the preemptable projection has run out.
-    function void advance(bit hold, bit preemption);
+    //
+    // Pass the PTP time that the core sees pass in the cycle (elapsed, in 1/15 ns). The
+    // projections are PTP times and ptp_time moves in whole nanoseconds, so stepping a fixed
+    // 5/3 ns a cycle drifts by up to 1 ns from the decision times of the Guard bands section.
+    function void advance(bit hold, bit preemption, longint elapsed = GUARD_CYCLE);
       if (!hold && !(preemption && express_left > 0))
-        preempt_left = preempt_left > GUARD_CYCLE ? preempt_left - GUARD_CYCLE : 0;
-      express_left = express_left > GUARD_CYCLE ? express_left - GUARD_CYCLE : 0;
-      whole_left -= GUARD_CYCLE;
+        preempt_left = preempt_left > elapsed ? preempt_left - elapsed : 0;
+      express_left = express_left > elapsed ? express_left - elapsed : 0;
+      whole_left -= elapsed;
       if (preempt_left == 0) begin
         whole_set = 0;
         whole_left = 0;

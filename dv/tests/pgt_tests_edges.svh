@@ -150,7 +150,7 @@ function automatic pgt_model_pkg::pgt_guard edges_guard_run(int port, edges_star
       guard.start(starts[i].express, starts[i].length, preemption, starts[i].whole,
                   starts[i].deadline - now);
     end
-    guard.advance(hold, preemption);
+    guard.advance(hold, preemption, 15 * (edges_ptp_in(cycle + 1) - now));
   end
   return guard;
 endfunction
@@ -173,7 +173,7 @@ function automatic longint edges_boundary(pgt_model_pkg::pgt_guard guard, edges_
       longint short = probe.need(last.express, last.length, preemption, last.whole) -
           15 * (close - edges_ptp_in(cycle));
       if (short < margin) margin = short;
-      probe.advance(0, preemption);
+      probe.advance(0, preemption, 15 * (edges_ptp_in(cycle + 1) - edges_ptp_in(cycle)));
     end
     if (margin > 0) return close;
     close--;
@@ -424,6 +424,67 @@ endtask
 // With preemption, an express start while no express frame is projected
 task automatic test_guard_accept_idle();
   edges_guard_rounds("accept_idle", 1, 2);
+endtask
+
+// One express frame waits for a class 7 opening on a 10G and a 1G port, four openings at
+// different phases of the PTP time. Its start must be offered in the decision cycle of the Guard
+// bands section, where t + L_max lies 4 to 8 ns after the opening.
+task automatic test_guard_offer_cycle();
+  int ports[2] = '{0, 2};
+  int lengths[2] = '{1000, 200};
+  longint cycle = 30_017;
+  longint base;
+  bit [7:0] gates[$] = '{8'h04, 8'h84, 8'h04};
+  int ops[$] = '{0, 0, 0};
+  longint intervals[$] = '{20_000, 2_000, 8_017};
+  edges_learn();
+  foreach (ports[i]) port_paths(ports[i], 8'h00, 0);
+  base = ptp_now() + 30_000;
+  @(negedge clk);
+  foreach (ports[i])
+    gate_list(ports[i], base, cycle, gates, ops, intervals);
+
+  for (int round = 0; round < 4; round++) begin
+    longint opening = base + round * cycle + 20_000;
+    longint unsigned predicted[2];
+    longint ptp_near[2][$];
+    wait_until(opening - 19_000);
+    @(negedge clk);
+
+    // Queue the frames and note the PTP time of the cycles around each decision
+    foreach (ports[i]) begin
+      predicted[i] = edges_decision(ports[i], opening);
+      ptp_near[i].delete();
+      for (int k = -4; k <= 4; k++)
+        ptp_near[i].push_back(edges_ptp_in(longint'(predicted[i]) + k));
+      rx_send(ports[i] ^ 1, gate_frame(ports[i], ports[i] ^ 1, lengths[i], 7));
+    end
+    wait_until(opening + 3000);
+
+    // Compare each offer with its decision cycle
+    foreach (ports[i]) begin
+      real latency = ports[i] < PGT_XG_PORTS ? 232.0 * CORE_PERIOD + 19.2 :
+          232.0 * CORE_PERIOD + 24.0;
+      longint unsigned seen = edges_offer(ports[i], 7, 0, predicted[i] - 200);
+      longint offset = longint'(seen) - longint'(predicted[i]);
+      if (seen == 0) begin
+        fail($sformatf("round %0d port %0d: express frame never offered", round, ports[i]));
+        continue;
+      end
+      if (offset >= -4 && offset <= 4)
+        $display("[%0t] %s: round %0d port %0d: offered %0d cycles from its decision cycle, t + L_max lies %0.2f ns after the opening (4 to 8 ns at the decision cycle)",
+                 $time, test_name, round, ports[i], offset,
+                 real'(ptp_near[i][offset + 4]) + latency - real'(opening));
+      else
+        $display("[%0t] %s: round %0d port %0d: offered %0d cycles from its decision cycle",
+                 $time, test_name, round, ports[i], offset);
+      if (offset != 0)
+        fail($sformatf("round %0d port %0d: express frame offered %0d cycles after the decision cycle the specification gives",
+                       round, ports[i], offset));
+    end
+  end
+  drain(100_000);
+  check_gate_edges(8'h05, base);
 endtask
 
 // Bound of each case of release_step_second, and the stage it has reached
@@ -699,6 +760,15 @@ initial begin
   if (test_name == "guard_accept_idle") begin
     test_found = 1;
     test_guard_accept_idle();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_offer_cycle") begin
+    test_found = 1;
+    test_guard_offer_cycle();
     test_finished = 1;
   end
 end

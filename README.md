@@ -136,15 +136,23 @@ listed test that passes. `make mutants` does the same for a surviving mutant nam
 
 Failing checks:
 
-- Test `top/guard_side_hold`: a preemptable frame whose tail fits before its hold rise with
-  less than about 1 ns to spare is never started. The selector's decision margin keeps 1 ns for
-  scheduler times that are several cycles old, and the offer monitor also counts every start at
-  an opening 2 core cycles before the decision cycle of the Guard bands section.
-- Test `top/guard_accept_idle`: at 1G a preemptable frame that fits its window with 0.67 ns to
-  spare after an express start is never started, for the same margin. At 10G the plan expects
-  an express frame over a whole-frame preemptable frame that the express room of the Guard
-  bands section holds back, because the transaction-level guard model does not keep `Kp` yet,
-  so E is never offered and P2 starts in a window where the plan says it does not fit.
+- Test `top/guard_side_hold`: P2, a preemptable frame that fits at its decision with `Uc`
+  1 ns short (0.93 ns to spare at 10G and 0.33 ns at 1G on seed 1), is never offered in its
+  window. The selector's decision margin keeps 1 ns for scheduler times that are several cycles
+  old. Where P2 misses its window (by 0.07 ns at 10G and 0.67 ns at 1G) it is not started, as
+  expected. P1, E1 and E2 are offered 2 core cycles before their decision cycle, the fault of
+  `guard_offer_cycle`.
+- Test `top/guard_accept_idle`: P2 fits at its decision with `Uc` 1 ns short (0.13 ns to spare
+  at 10G and 0.33 ns at 1G on seed 1) and is never offered in its window, for the same margin.
+  The guard model keeps `Kp`, and E is offered at its opening at 10G, with room under `Kp` over
+  the rest of P1. P1 and E are offered 2 core cycles before their decision cycle, as in
+  `guard_side_hold`.
+- Test `top/guard_offer_cycle`: an express frame that waits at the head of its queue for a
+  class 7 opening is offered 1 or 2 core cycles before the decision cycle of the Guard bands
+  section, on a 10G and a 1G port alike. At the offer `t + L_max` lies 2.67 to 3.87 ns after
+  the opening, where the specification gives 4 to 8 ns. In `guard_side_hold` and
+  `guard_accept_idle` the offer monitor's cycle count agrees with a count from the simulation
+  time of the edge that took each start.
 - Test `top/release_step_second`: on this design the test runs until the cycle watchdog
   (4,000,000 core cycles) with every frame matched, so it waits for an event that never comes.
   Not analysed further. On the design before the release carried its seconds from the offer
@@ -292,7 +300,8 @@ Checks not run or not in CI:
 Weaknesses:
 
 - The egress selector offers a frame one core cycle after the scheduler's opening, where the
-  Gate scheduler section of the interface gives three. Found by reading, with no test yet.
+  Gate scheduler section of the interface gives three. Found by reading, and seen by the offer
+  monitor in `top/guard_offer_cycle`.
 - A change of the nearest due opening that arrives with no entry edge does not wake the gate
   scheduler slice, and the slice's 12 ns wake lead is sized for a 600 MHz core clock. The slice
   also wakes early once per second. Found by reading.

@@ -153,12 +153,6 @@ Failing checks:
   the opening, where the specification gives 4 to 8 ns. In `guard_side_hold` and
   `guard_accept_idle` the offer monitor's cycle count agrees with a count from the simulation
   time of the edge that took each start.
-- Test `top/release_step_second`: on this design the test runs until the cycle watchdog
-  (4,000,000 core cycles) with every frame matched, so it waits for an event that never comes.
-  Not analysed further. On the design before the release carried its seconds from the offer
-  cycle, a step of +2 s less 3 µs two core cycles after an offer held the frame about 3.4 µs
-  instead of presenting it at once, and `a_release_not_early` fired on a frame presented at
-  once after a +2 s step.
 - Test `top/swap_near_entry_xg`: the express frame of a new entry 0 starts 22.5 ns after its
   opening, beyond the test's limit of 2 Tp. Each base time lies 30 ns after the start of an old
   entry that opens class 6, and a port shows one opening at a time, so the opening of new
@@ -167,9 +161,11 @@ Failing checks:
   the specification here. Only 3 of the 4 openings are measured (not analysed). The
   preemptable frames of port 0 also leave out of receive order after the fourth swap, and
   TX_PREEMPT reads 58 where the model has 57.
-- Test `top/commit_read_write`: the list RAM checker does not fire, but `lpi_req` falls at the
-  base time of each list armed in an endless silent run instead of `WAKE_LEAD` before it, on
-  every port, the fault reduced in `arm_endless_run`.
+- Tests `top/express_latency_2`, `top/express_latency_3` and `top/swap_hold_entry`: for one
+  core cycle the gate scheduler gives `until_close` 0 ns for every class of a port whose gates
+  stay open (port 0 at PTP 1,000,000,053,258 ns in `express_latency_2`, port 6 in
+  `swap_hold_entry`), and `pgt_gate_close_chk` fires. The value is right again in the next
+  cycle. The cause was not found.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a

@@ -107,6 +107,11 @@ module pgt_egress_select (
   localparam integer NS_UNITS = 15;
   localparam integer MARGIN_UNITS = EDGE_UNITS + DECISION_CYCLES * CYCLE_UNITS + NS_UNITS;
 
+  // Part of the margin that stands for the age of the sampled gate times. The
+  // offer is checked again against the gate times of its own cycle, with this
+  // part taken back off the projected end.
+  localparam integer STALE_UNITS = MARGIN_UNITS - EDGE_UNITS;
+
   // Age of a whole-frame limit when it lands, from the close and hold times
   // sampled in the cycle before the start to the cycle after the update. One
   // nanosecond more covers a sample whose whole nanoseconds stepped unevenly.
@@ -129,6 +134,7 @@ module pgt_egress_select (
   localparam [TIME_WIDTH-1:0] LIMIT_LAND = LIMIT_LAND_UNITS[TIME_WIDTH-1:0];
   localparam [WIRE_WIDTH-1:0] WIRE_TAIL = TAIL_UNITS[WIRE_WIDTH-1:0];
   localparam [WIRE_WIDTH-1:0] WIRE_MARGIN = MARGIN_UNITS[WIRE_WIDTH-1:0];
+  localparam [TIME_WIDTH:0] STALE = STALE_UNITS[TIME_WIDTH:0];
   localparam [WIRE_WIDTH-1:0] WIRE_CYCLE = CYCLE_UNITS[WIRE_WIDTH-1:0];
   localparam [PGT_LENGTH_WIDTH-1:0] FRAME_MIN = PGT_FRAME_MIN[PGT_LENGTH_WIDTH-1:0];
   localparam [PGT_LENGTH_WIDTH-1:0] RTAG_BYTES = PGT_RTAG_BYTES[PGT_LENGTH_WIDTH-1:0];
@@ -148,6 +154,7 @@ module pgt_egress_select (
   wire    [                  7:0] egr_head_ready;
   wire    [                  7:0] egr_relaxed_all;
   wire    [     8*TIME_WIDTH-1:0] egr_until_s3_all;
+  wire    [     8*TIME_WIDTH-1:0] egr_end_s5_all;
 
   // Guard band
   reg     [       TIME_WIDTH-1:0] egr_hold_until_s3;
@@ -206,6 +213,7 @@ module pgt_egress_select (
   reg                             egr_offer_whole;
   reg                             egr_offer_timed;
   reg     [OFFER_SPLIT_WIDTH-1:0] egr_offer_release;
+  reg     [       TIME_WIDTH-1:0] egr_offer_end;
   reg                             egr_abort_q;
 
   reg     [                  7:0] egr_eligible;
@@ -216,6 +224,10 @@ module pgt_egress_select (
 
   wire                            egr_accept;
   wire                            egr_offer_allowed;
+  wire    [      UNTIL_WIDTH-1:0] egr_offer_close_ns;
+  wire    [         TIME_WIDTH:0] egr_offer_close;
+  wire    [         TIME_WIDTH:0] egr_offer_hold;
+  wire                            egr_offer_fits;
   wire                            egr_config_changed;
   wire                            egr_can_offer;
   wire    [       TIME_WIDTH-1:0] egr_hold_wide;
@@ -374,6 +386,7 @@ module pgt_egress_select (
       end
 
       assign egr_fit_s6_all[c] = egr_fit_s6;
+      assign egr_end_s5_all[c*TIME_WIDTH+:TIME_WIDTH] = egr_end_s5;
     end
   endgenerate
 
@@ -693,13 +706,23 @@ module pgt_egress_select (
     gsc_open_time[PGT_RELEASE_NS_WIDTH-1:0]
   };
 
+  // Check the offered end against the close and hold times of the offer cycle
+  assign egr_offer_close_ns = gsc_until_close[egr_offer_class*UNTIL_WIDTH+:UNTIL_WIDTH];
+  assign egr_offer_close = {{(TIME_WIDTH - UNTIL_WIDTH - 3) {1'b0}}, egr_offer_close_ns, 4'd0} -
+      {{(TIME_WIDTH + 1 - UNTIL_WIDTH) {1'b0}}, egr_offer_close_ns} + STALE;
+  assign egr_offer_hold = {{(TIME_WIDTH - UNTIL_WIDTH - 3) {1'b0}}, gsc_until_hold, 4'd0} -
+      {{(TIME_WIDTH + 1 - UNTIL_WIDTH) {1'b0}}, gsc_until_hold} + STALE;
+  assign egr_offer_fits = ({1'b0, egr_offer_end} <= egr_offer_close) &
+      ((egr_offer_path == PATH_EXPRESS) | ({1'b0, egr_offer_end} <= egr_offer_hold));
+
   // Offer one start for one cycle, express first. The buffer takes every
   // offer of an enabled port that is not aborting in the cycle it is made, as
   // pgt_start_ready.sby proves, so no offer is held. The valid is masked if
-  // the gate has closed or hold has risen over a preemptable offer since the
-  // decision, and the offer then lapses.
+  // the gate has closed, hold has risen over a preemptable offer, or the frame
+  // no longer fits the gate times of the offer cycle, and the offer then
+  // lapses.
   assign egr_offer_allowed = (|(gsc_open & egr_offer_select)) &
-      ~((egr_offer_path == PATH_PREEMPT) & gsc_hold);
+      ~((egr_offer_path == PATH_PREEMPT) & gsc_hold) & egr_offer_fits;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -710,6 +733,7 @@ module pgt_egress_select (
       egr_offer_whole   <= 1'b0;
       egr_offer_timed   <= 1'b0;
       egr_offer_release <= {OFFER_SPLIT_WIDTH{1'b0}};
+      egr_offer_end     <= {TIME_WIDTH{1'b0}};
     end else if (egr_abort_q || !cfg_port_enable) begin
       egr_offer_valid <= 1'b0;
     end else if (egr_offer_valid) begin
@@ -722,6 +746,7 @@ module pgt_egress_select (
       egr_offer_whole   <= 1'b0;
       egr_offer_timed   <= gsc_open_early[egr_express_class];
       egr_offer_release <= egr_open_release;
+      egr_offer_end     <= egr_end_s5_all[egr_express_class*TIME_WIDTH+:TIME_WIDTH];
     end else if (egr_can_offer && egr_preempt_found) begin
       egr_offer_valid   <= 1'b1;
       egr_offer_class   <= egr_preempt_class;
@@ -730,6 +755,7 @@ module pgt_egress_select (
       egr_offer_whole   <= ~egr_relaxed_all[egr_preempt_class];
       egr_offer_timed   <= gsc_open_early[egr_preempt_class];
       egr_offer_release <= egr_open_release;
+      egr_offer_end     <= egr_end_s5_all[egr_preempt_class*TIME_WIDTH+:TIME_WIDTH];
     end
   end
 

@@ -99,24 +99,19 @@ module pgt_egress_select (
   localparam integer LMAX_UNITS = LMAX_CORE_CYCLES * CYCLE_UNITS +
       LMAX_PORT_CYCLES * PORT_CYCLE_UNITS;
 
-  // Edge tolerance of two port cycles, the age of a gate time between its
-  // sample and the offer, and one nanosecond because the scheduler's times
-  // are whole nanoseconds that need not step evenly over those cycles
+  // Edge tolerance of two port cycles, and the age of a gate time between its
+  // sample and the offer. The age is exact while the whole nanoseconds step
+  // by 5 in 3 cycles. Any other step is caught by the check in the offer
+  // cycle, which takes the age back off the projected end.
   localparam integer EDGE_UNITS = 2 * PORT_CYCLE_UNITS;
   localparam integer DECISION_CYCLES = 3;
-  localparam integer NS_UNITS = 15;
-  localparam integer MARGIN_UNITS = EDGE_UNITS + DECISION_CYCLES * CYCLE_UNITS + NS_UNITS;
-
-  // Part of the margin that stands for the age of the sampled gate times. The
-  // offer is checked again against the gate times of its own cycle, with this
-  // part taken back off the projected end.
-  localparam integer STALE_UNITS = MARGIN_UNITS - EDGE_UNITS;
+  localparam integer STALE_UNITS = DECISION_CYCLES * CYCLE_UNITS;
+  localparam integer MARGIN_UNITS = EDGE_UNITS + STALE_UNITS;
 
   // Age of a whole-frame limit when it lands, from the close and hold times
-  // sampled in the cycle before the start to the cycle after the update. One
-  // nanosecond more covers a sample whose whole nanoseconds stepped unevenly.
-  localparam integer LIMIT_AGE_CYCLES = 5;
-  localparam integer LIMIT_AGE_UNITS = LIMIT_AGE_CYCLES * CYCLE_UNITS + NS_UNITS;
+  // of the offer cycle to the cycle after the update
+  localparam integer LIMIT_AGE_CYCLES = 4;
+  localparam integer LIMIT_AGE_UNITS = LIMIT_AGE_CYCLES * CYCLE_UNITS;
   localparam integer LIMIT_LAND_UNITS = LIMIT_AGE_UNITS - CYCLE_UNITS;
 
   // Cycles before a new head or a start reaches the decision
@@ -153,7 +148,6 @@ module pgt_egress_select (
   wire    [                  7:0] egr_fit_s6_all;
   wire    [                  7:0] egr_head_ready;
   wire    [                  7:0] egr_relaxed_all;
-  wire    [     8*TIME_WIDTH-1:0] egr_until_s3_all;
   wire    [     8*TIME_WIDTH-1:0] egr_end_s5_all;
 
   // Guard band
@@ -180,8 +174,7 @@ module pgt_egress_select (
   reg     [       TIME_WIDTH-1:0] egr_upd_block_s1;
   reg     [       WIRE_WIDTH-1:0] egr_upd_wire_s1;
   reg                             egr_upd_whole_s1;
-  reg     [       TIME_WIDTH-1:0] egr_upd_close_s1;
-  reg     [       TIME_WIDTH-1:0] egr_upd_hold_s1;
+  reg     [      UNTIL_WIDTH-1:0] egr_upd_limit_s1;
   reg                             egr_upd_valid_s2;
   reg                             egr_upd_path_s2;
   reg                             egr_upd_side_s2;
@@ -236,6 +229,7 @@ module pgt_egress_select (
   wire    [       TIME_WIDTH-1:0] egr_all_free_now;
   wire    [       TIME_WIDTH-1:0] egr_all_free_s3;
   wire    [       WIRE_WIDTH-1:0] egr_upd_wire_now;
+  wire    [       TIME_WIDTH-1:0] egr_upd_limit_wide;
   wire                            egr_upd_tail_now;
   wire                            egr_upd_express_s3;
   wire                            egr_upd_preempt_s3;
@@ -360,8 +354,6 @@ module pgt_egress_select (
         end
       end
 
-      assign egr_until_s3_all[c*TIME_WIDTH+:TIME_WIDTH] = egr_until_s3;
-
       // Project the end of the frame, or of its tail under the relaxed rule
       assign free_s4   = cfg_path_map[c] ? egr_free_preempt_s4 : egr_free_express_s4;
       assign amount_s4 = relaxed ? egr_tail_s4 : egr_cost_s4;
@@ -475,13 +467,12 @@ module pgt_egress_select (
       egr_upd_block_s1 <= {TIME_WIDTH{1'b0}};
       egr_upd_wire_s1  <= {WIRE_WIDTH{1'b0}};
       egr_upd_whole_s1 <= 1'b0;
-      egr_upd_close_s1 <= {TIME_WIDTH{1'b0}};
-      egr_upd_hold_s1  <= {TIME_WIDTH{1'b0}};
+      egr_upd_limit_s1 <= {UNTIL_WIDTH{1'b0}};
     end else begin
       egr_upd_valid_s1 <= egr_accept;
       egr_upd_whole_s1 <= egr_accept & (egr_offer_path == PATH_PREEMPT) & egr_offer_whole;
-      egr_upd_close_s1 <= egr_until_s3_all[egr_offer_class*TIME_WIDTH+:TIME_WIDTH];
-      egr_upd_hold_s1  <= egr_hold_until_s3;
+      egr_upd_limit_s1 <= (egr_offer_close_ns < gsc_until_hold) ? egr_offer_close_ns :
+          gsc_until_hold;
       egr_upd_path_s1 <= egr_offer_path;
       egr_upd_side_s1  <= egr_accept & (egr_offer_path == PATH_EXPRESS) & ~preempt_active &
           (egr_preempt_left != 0);
@@ -496,7 +487,10 @@ module pgt_egress_select (
     end
   end
 
-  // Start update, growth over the present projection in two adds
+  // Start update, growth over the present projection in two adds, and the
+  // limit in units
+  assign egr_upd_limit_wide = {{(TIME_WIDTH - UNTIL_WIDTH) {1'b0}}, egr_upd_limit_s1};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_upd_valid_s2 <= 1'b0;
@@ -515,8 +509,7 @@ module pgt_egress_select (
       egr_upd_tail_s2  <= egr_upd_block_s1 + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_wire_s1};
       egr_upd_delay_s2 <= egr_upd_wire_s1;
       egr_upd_whole_s2 <= egr_upd_whole_s1;
-      egr_upd_limit_s2 <= (egr_upd_close_s1 < egr_upd_hold_s1) ? egr_upd_close_s1 :
-          egr_upd_hold_s1;
+      egr_upd_limit_s2 <= (egr_upd_limit_wide << 4) - egr_upd_limit_wide;
     end
   end
 

@@ -273,22 +273,24 @@ its own cycle, so the 2 cycles are not used. The egress checker asserts this
 in every top-level test, and ``make formal`` proves it (see below). A close or hold time is scaled in
 one stage and compared with the projected end in the next, so a new gate time
 reaches an offer in 3 core cycles, as the selection step of ``L_max`` assumes.
-The margin added to every frame is the edge tolerance of two port cycles,
-those 3 core cycles and 1 ns, because the scheduler's whole nanoseconds need
-not fall by exactly 5 over 3 cycles. The highest passing class on a free path
-is offered, express first, and no new offer is made for eight cycles after a
+The margin added to every frame is the edge tolerance of two port cycles and
+those 3 core cycles (5 ns), which is exact while the scheduler's whole
+nanoseconds fall by 5 over 3 cycles. In the offer cycle the offered end, less
+the 3 cycles, is compared once more with the close time of the offered class
+and, for a preemptable offer, with the hold time, both as the scheduler gives
+them in that cycle. An offer that fails this check lapses, so every start
+keeps the guard-band rules with the gate times of its decision cycle even when
+the nanoseconds step unevenly. The highest passing class on a free path is
+offered, express first, and no new offer is made for eight cycles after a
 start.
 
 A close time of 0 stops every start of its class. A saturated close or hold
 time is scaled like any other, so it bounds a frame by its value rather than
 letting every frame pass. The projections are kept two bits wider than the
 wider of a scaled close time and a wire time, because a projection can pass
-the largest close time by one frame, its tail and ``L_max``. Because the
-selector decides on a value 3 cycles old, it relies on the scheduler never to
-force a close time to 0 while an offer can stand. Apart from a closed gate, a
-forced 0 must start while every queue of the port is empty and last until the
-times are valid again, so no offer is made on a value sampled before such a
-gap.
+the largest close time by one frame, its tail and ``L_max``. A close time that
+the scheduler forces to 0 while an offer stands makes that offer lapse,
+because of the check in the offer cycle.
 
 An express candidate is tested from ``max(t + L_max, Ex)`` plus the part of the
 preemptable projection that cannot be preempted (at most ``Np``), or from the
@@ -308,8 +310,9 @@ the rule takes in that cycle, or the whole wire time when hold is high then.
 A preemptable start under the whole-frame rule carries the earlier of its
 close and hold times through the update pipeline. The selector keeps the
 earliest such limit (``egr_whole_left``) while preemptable frames are
-projected, counting it down in every cycle and aging a new limit by the 5
-cycles and 1 ns between its sample and its landing. The limit is cleared when
+projected, counting it down in every cycle. A new limit is taken from the
+close and hold times of the offer cycle, in which the start is taken, and is
+aged by the 4 cycles to its landing. The limit is cleared when
 ``Pp`` runs out with no preemptable start in flight. From the limit less
 ``Pp`` the selector forms the room that an express candidate must fit when
 preemption is active. An express frame therefore never pushes a whole-frame
@@ -319,7 +322,9 @@ also covers its age.
 
 An offer stands for one core cycle. Its valid is masked in that cycle if its
 gate has closed, or hold has risen over a preemptable offer, since the
-decision, so no preemptable start is ever taken while ``gsc_hold`` is high. A
+decision, so no preemptable start is ever taken while ``gsc_hold`` is high. It
+is also masked if the frame no longer fits the close or hold time of that
+cycle. A
 masked offer lapses, and the class is decided again. When the offered class is
 open only early (``gsc_open_early``), the offer carries ``gsc_open_time`` as
 its release time, placed in whole seconds. The scheduler gives only bit 0 of

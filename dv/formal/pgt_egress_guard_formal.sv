@@ -296,11 +296,11 @@ module pgt_egress_guard_formal (
       (!u_select.egr_upd_side_s3 || (express_s3 && !preempt));
 
   // Check a new offer against the selector's own projections. The decision
-  // saw them four cycles before the offer with a margin of 282 units, and
+  // saw them four cycles before the offer with a margin of 267 units, and
   // the close has moved three cycles since the report behind it was sampled.
   localparam [W-1:0] REPORT_LIMIT = 20'd30705;
-  localparam [W-1:0] DECISION_MARGIN = 20'd282;
-  localparam [W-1:0] OFFER_MARGIN = 20'd207;
+  localparam [W-1:0] DECISION_MARGIN = 20'd267;
+  localparam [W-1:0] OFFER_MARGIN = 20'd192;
 
   wire [W-1:0] own_express = own_express_left;
   wire [W-1:0] own_preempt = own_preempt_left;
@@ -325,8 +325,8 @@ module pgt_egress_guard_formal (
   // settle count shows, and the per-class stages once the head has stood long
   // enough. The margin shrinks by one cycle of projection and one of close
   // from the end at stage 5 to the fit at stage 6, and again to the offer.
-  localparam [W-1:0] FIT_MARGIN = 20'd232;
-  localparam [17:0] WIRE_MARGIN = 18'd282;
+  localparam [W-1:0] FIT_MARGIN = 20'd217;
+  localparam [17:0] WIRE_MARGIN = 18'd267;
   localparam [17:0] WIRE_TAIL = 18'd1476;
 
   reg warm = 1'b0;
@@ -362,9 +362,10 @@ module pgt_egress_guard_formal (
   endfunction
 
   wire [W-1:0] own_whole = u_select.egr_whole_left;
-  wire [W-1:0] limit_pick_s1 = earlier(u_select.egr_upd_close_s1, u_select.egr_upd_hold_s1);
-  wire [W-1:0] limit_flight = u_select.egr_upd_whole_s1 ? less_floor(limit_pick_s1, 2 * CYCLE) :
-      u_select.egr_upd_whole_s2 ? less_floor(u_select.egr_upd_limit_s2, 3 * CYCLE) :
+  wire [W-1:0] limit_pick_ns = {{(W - UNTIL_WIDTH) {1'b0}}, u_select.egr_upd_limit_s1};
+  wire [W-1:0] limit_pick_s1 = (limit_pick_ns << 4) - limit_pick_ns;
+  wire [W-1:0] limit_flight = u_select.egr_upd_whole_s1 ? less_floor(limit_pick_s1, CYCLE) :
+      u_select.egr_upd_whole_s2 ? less_floor(u_select.egr_upd_limit_s2, 2 * CYCLE) :
       u_select.egr_upd_limited_s3 ? u_select.egr_upd_limit_compare_s3 : UNSET;
   wire limit_stage_kept =
       (!u_select.egr_upd_whole_s1 || (flight_s1 && !express_s1 && (limit_pick_s1 <= REPORT_LIMIT))) &&

@@ -137,11 +137,16 @@ listed test that passes. `make mutants` does the same for a surviving mutant nam
 Failing checks:
 
 - Test `top/guard_side_hold`: a preemptable frame whose tail fits before its hold rise with
-  less than about 1 ns to spare is never started. The selector's decision margin keeps 1 ns for
-  scheduler times that are several cycles old, and the offer monitor also counts every start at
-  an opening 2 core cycles before the decision cycle of the Guard bands section.
+  less than about 1 ns to spare (0.93 ns at port 0, 0.33 ns at port 2) is still never started,
+  although the decision margin no longer keeps 1 ns for the age of the scheduler times. The
+  likely cause, not yet confirmed in a trace, is that the preemptable projection a candidate
+  counts from is sampled 2 core cycles before the close and hold times it is compared with, so
+  a projection that is counting down is taken as up to 3.3 ns longer than at the decision. The
+  offer monitor also counts every start at an opening 2 core cycles before the decision cycle
+  of the Guard bands section.
 - Test `top/guard_accept_idle`: at 1G a preemptable frame that fits its window with 0.67 ns to
-  spare after an express start is never started, for the same margin. At 10G the plan expects
+  spare after an express start is still never started, likely for the same age of the
+  preemptable projection. At 10G the plan expects
   an express frame over a whole-frame preemptable frame that the express room of the Guard
   bands section holds back, because the transaction-level guard model does not keep `Kp` yet,
   so E is never offered and P2 starts in a window where the plan says it does not fit.

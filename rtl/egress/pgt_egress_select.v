@@ -99,19 +99,19 @@ module pgt_egress_select (
   localparam integer LMAX_UNITS = LMAX_CORE_CYCLES * CYCLE_UNITS +
       LMAX_PORT_CYCLES * PORT_CYCLE_UNITS;
 
-  // Edge tolerance of two port cycles, the age of a gate time between its
-  // sample and the offer, and one nanosecond because the scheduler's times
-  // are whole nanoseconds that need not step evenly over those cycles
+  // Edge tolerance of two port cycles, and the age of a gate time between its
+  // sample and the offer. The age is exact while the whole nanoseconds step
+  // by 5 in 3 cycles. Any other step is caught by the check in the offer
+  // cycle, which takes the age back off the projected end.
   localparam integer EDGE_UNITS = 2 * PORT_CYCLE_UNITS;
   localparam integer DECISION_CYCLES = 3;
-  localparam integer NS_UNITS = 15;
-  localparam integer MARGIN_UNITS = EDGE_UNITS + DECISION_CYCLES * CYCLE_UNITS + NS_UNITS;
+  localparam integer STALE_UNITS = DECISION_CYCLES * CYCLE_UNITS;
+  localparam integer MARGIN_UNITS = EDGE_UNITS + STALE_UNITS;
 
   // Age of a whole-frame limit when it lands, from the close and hold times
-  // sampled in the cycle before the start to the cycle after the update. One
-  // nanosecond more covers a sample whose whole nanoseconds stepped unevenly.
-  localparam integer LIMIT_AGE_CYCLES = 5;
-  localparam integer LIMIT_AGE_UNITS = LIMIT_AGE_CYCLES * CYCLE_UNITS + NS_UNITS;
+  // of the offer cycle to the cycle after the update
+  localparam integer LIMIT_AGE_CYCLES = 4;
+  localparam integer LIMIT_AGE_UNITS = LIMIT_AGE_CYCLES * CYCLE_UNITS;
   localparam integer LIMIT_LAND_UNITS = LIMIT_AGE_UNITS - CYCLE_UNITS;
 
   // Cycles before a new head or a start reaches the decision
@@ -129,6 +129,7 @@ module pgt_egress_select (
   localparam [TIME_WIDTH-1:0] LIMIT_LAND = LIMIT_LAND_UNITS[TIME_WIDTH-1:0];
   localparam [WIRE_WIDTH-1:0] WIRE_TAIL = TAIL_UNITS[WIRE_WIDTH-1:0];
   localparam [WIRE_WIDTH-1:0] WIRE_MARGIN = MARGIN_UNITS[WIRE_WIDTH-1:0];
+  localparam [TIME_WIDTH:0] STALE = STALE_UNITS[TIME_WIDTH:0];
   localparam [WIRE_WIDTH-1:0] WIRE_CYCLE = CYCLE_UNITS[WIRE_WIDTH-1:0];
   localparam [PGT_LENGTH_WIDTH-1:0] FRAME_MIN = PGT_FRAME_MIN[PGT_LENGTH_WIDTH-1:0];
   localparam [PGT_LENGTH_WIDTH-1:0] RTAG_BYTES = PGT_RTAG_BYTES[PGT_LENGTH_WIDTH-1:0];
@@ -147,7 +148,7 @@ module pgt_egress_select (
   wire    [                  7:0] egr_fit_s6_all;
   wire    [                  7:0] egr_head_ready;
   wire    [                  7:0] egr_relaxed_all;
-  wire    [     8*TIME_WIDTH-1:0] egr_until_s3_all;
+  wire    [     8*TIME_WIDTH-1:0] egr_end_s5_all;
 
   // Guard band
   reg     [       TIME_WIDTH-1:0] egr_hold_until_s3;
@@ -173,8 +174,7 @@ module pgt_egress_select (
   reg     [       TIME_WIDTH-1:0] egr_upd_block_s1;
   reg     [       WIRE_WIDTH-1:0] egr_upd_wire_s1;
   reg                             egr_upd_whole_s1;
-  reg     [       TIME_WIDTH-1:0] egr_upd_close_s1;
-  reg     [       TIME_WIDTH-1:0] egr_upd_hold_s1;
+  reg     [      UNTIL_WIDTH-1:0] egr_upd_limit_s1;
   reg                             egr_upd_valid_s2;
   reg                             egr_upd_path_s2;
   reg                             egr_upd_side_s2;
@@ -206,6 +206,7 @@ module pgt_egress_select (
   reg                             egr_offer_whole;
   reg                             egr_offer_timed;
   reg     [OFFER_SPLIT_WIDTH-1:0] egr_offer_release;
+  reg     [       TIME_WIDTH-1:0] egr_offer_end;
   reg                             egr_abort_q;
 
   reg     [                  7:0] egr_eligible;
@@ -216,6 +217,10 @@ module pgt_egress_select (
 
   wire                            egr_accept;
   wire                            egr_offer_allowed;
+  wire    [      UNTIL_WIDTH-1:0] egr_offer_close_ns;
+  wire    [         TIME_WIDTH:0] egr_offer_close;
+  wire    [         TIME_WIDTH:0] egr_offer_hold;
+  wire                            egr_offer_fits;
   wire                            egr_config_changed;
   wire                            egr_can_offer;
   wire    [       TIME_WIDTH-1:0] egr_hold_wide;
@@ -224,6 +229,7 @@ module pgt_egress_select (
   wire    [       TIME_WIDTH-1:0] egr_all_free_now;
   wire    [       TIME_WIDTH-1:0] egr_all_free_s3;
   wire    [       WIRE_WIDTH-1:0] egr_upd_wire_now;
+  wire    [       TIME_WIDTH-1:0] egr_upd_limit_wide;
   wire                            egr_upd_tail_now;
   wire                            egr_upd_express_s3;
   wire                            egr_upd_preempt_s3;
@@ -348,8 +354,6 @@ module pgt_egress_select (
         end
       end
 
-      assign egr_until_s3_all[c*TIME_WIDTH+:TIME_WIDTH] = egr_until_s3;
-
       // Project the end of the frame, or of its tail under the relaxed rule
       assign free_s4   = cfg_path_map[c] ? egr_free_preempt_s4 : egr_free_express_s4;
       assign amount_s4 = relaxed ? egr_tail_s4 : egr_cost_s4;
@@ -374,6 +378,7 @@ module pgt_egress_select (
       end
 
       assign egr_fit_s6_all[c] = egr_fit_s6;
+      assign egr_end_s5_all[c*TIME_WIDTH+:TIME_WIDTH] = egr_end_s5;
     end
   endgenerate
 
@@ -462,13 +467,12 @@ module pgt_egress_select (
       egr_upd_block_s1 <= {TIME_WIDTH{1'b0}};
       egr_upd_wire_s1  <= {WIRE_WIDTH{1'b0}};
       egr_upd_whole_s1 <= 1'b0;
-      egr_upd_close_s1 <= {TIME_WIDTH{1'b0}};
-      egr_upd_hold_s1  <= {TIME_WIDTH{1'b0}};
+      egr_upd_limit_s1 <= {UNTIL_WIDTH{1'b0}};
     end else begin
       egr_upd_valid_s1 <= egr_accept;
       egr_upd_whole_s1 <= egr_accept & (egr_offer_path == PATH_PREEMPT) & egr_offer_whole;
-      egr_upd_close_s1 <= egr_until_s3_all[egr_offer_class*TIME_WIDTH+:TIME_WIDTH];
-      egr_upd_hold_s1  <= egr_hold_until_s3;
+      egr_upd_limit_s1 <= (egr_offer_close_ns < gsc_until_hold) ? egr_offer_close_ns :
+          gsc_until_hold;
       egr_upd_path_s1 <= egr_offer_path;
       egr_upd_side_s1  <= egr_accept & (egr_offer_path == PATH_EXPRESS) & ~preempt_active &
           (egr_preempt_left != 0);
@@ -483,7 +487,10 @@ module pgt_egress_select (
     end
   end
 
-  // Start update, growth over the present projection in two adds
+  // Start update, growth over the present projection in two adds, and the
+  // limit in units
+  assign egr_upd_limit_wide = {{(TIME_WIDTH - UNTIL_WIDTH) {1'b0}}, egr_upd_limit_s1};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_upd_valid_s2 <= 1'b0;
@@ -502,8 +509,7 @@ module pgt_egress_select (
       egr_upd_tail_s2  <= egr_upd_block_s1 + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_wire_s1};
       egr_upd_delay_s2 <= egr_upd_wire_s1;
       egr_upd_whole_s2 <= egr_upd_whole_s1;
-      egr_upd_limit_s2 <= (egr_upd_close_s1 < egr_upd_hold_s1) ? egr_upd_close_s1 :
-          egr_upd_hold_s1;
+      egr_upd_limit_s2 <= (egr_upd_limit_wide << 4) - egr_upd_limit_wide;
     end
   end
 
@@ -693,13 +699,23 @@ module pgt_egress_select (
     gsc_open_time[PGT_RELEASE_NS_WIDTH-1:0]
   };
 
+  // Check the offered end against the close and hold times of the offer cycle
+  assign egr_offer_close_ns = gsc_until_close[egr_offer_class*UNTIL_WIDTH+:UNTIL_WIDTH];
+  assign egr_offer_close = {{(TIME_WIDTH - UNTIL_WIDTH - 3) {1'b0}}, egr_offer_close_ns, 4'd0} -
+      {{(TIME_WIDTH + 1 - UNTIL_WIDTH) {1'b0}}, egr_offer_close_ns} + STALE;
+  assign egr_offer_hold = {{(TIME_WIDTH - UNTIL_WIDTH - 3) {1'b0}}, gsc_until_hold, 4'd0} -
+      {{(TIME_WIDTH + 1 - UNTIL_WIDTH) {1'b0}}, gsc_until_hold} + STALE;
+  assign egr_offer_fits = ({1'b0, egr_offer_end} <= egr_offer_close) &
+      ((egr_offer_path == PATH_EXPRESS) | ({1'b0, egr_offer_end} <= egr_offer_hold));
+
   // Offer one start for one cycle, express first. The buffer takes every
   // offer of an enabled port that is not aborting in the cycle it is made, as
   // pgt_start_ready.sby proves, so no offer is held. The valid is masked if
-  // the gate has closed or hold has risen over a preemptable offer since the
-  // decision, and the offer then lapses.
+  // the gate has closed, hold has risen over a preemptable offer, or the frame
+  // no longer fits the gate times of the offer cycle, and the offer then
+  // lapses.
   assign egr_offer_allowed = (|(gsc_open & egr_offer_select)) &
-      ~((egr_offer_path == PATH_PREEMPT) & gsc_hold);
+      ~((egr_offer_path == PATH_PREEMPT) & gsc_hold) & egr_offer_fits;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -710,6 +726,7 @@ module pgt_egress_select (
       egr_offer_whole   <= 1'b0;
       egr_offer_timed   <= 1'b0;
       egr_offer_release <= {OFFER_SPLIT_WIDTH{1'b0}};
+      egr_offer_end     <= {TIME_WIDTH{1'b0}};
     end else if (egr_abort_q || !cfg_port_enable) begin
       egr_offer_valid <= 1'b0;
     end else if (egr_offer_valid) begin
@@ -722,6 +739,7 @@ module pgt_egress_select (
       egr_offer_whole   <= 1'b0;
       egr_offer_timed   <= gsc_open_early[egr_express_class];
       egr_offer_release <= egr_open_release;
+      egr_offer_end     <= egr_end_s5_all[egr_express_class*TIME_WIDTH+:TIME_WIDTH];
     end else if (egr_can_offer && egr_preempt_found) begin
       egr_offer_valid   <= 1'b1;
       egr_offer_class   <= egr_preempt_class;
@@ -730,6 +748,7 @@ module pgt_egress_select (
       egr_offer_whole   <= ~egr_relaxed_all[egr_preempt_class];
       egr_offer_timed   <= gsc_open_early[egr_preempt_class];
       egr_offer_release <= egr_open_release;
+      egr_offer_end     <= egr_end_s5_all[egr_preempt_class*TIME_WIDTH+:TIME_WIDTH];
     end
   end
 

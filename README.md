@@ -136,17 +136,20 @@ listed test that passes. `make mutants` does the same for a surviving mutant nam
 
 Failing checks:
 
-- Test `top/guard_side_hold`: P2, a preemptable frame that fits at its decision with `Uc`
-  1 ns short (0.93 ns to spare at 10G and 0.33 ns at 1G on seed 1), is never offered in its
-  window. The selector's decision margin keeps 1 ns for scheduler times that are several cycles
-  old. Where P2 misses its window (by 0.07 ns at 10G and 0.67 ns at 1G) it is not started, as
-  expected. P1, E1 and E2 are offered 2 core cycles before their decision cycle, the fault of
-  `guard_offer_cycle`.
-- Test `top/guard_accept_idle`: P2 fits at its decision with `Uc` 1 ns short (0.13 ns to spare
-  at 10G and 0.33 ns at 1G on seed 1) and is never offered in its window, for the same margin.
-  The guard model keeps `Kp`, and E is offered at its opening at 10G, with room under `Kp` over
-  the rest of P1. P1 and E are offered 2 core cycles before their decision cycle, as in
-  `guard_side_hold`.
+- Test `top/guard_side_hold`: P2, a preemptable frame that fits at its decision (0.93 ns to
+  spare at 10G and 0.33 ns at 1G on seed 1), is never offered in its window, although every
+  offer is now checked against `Uc` and `Uh` of its own decision cycle and the decision margin
+  no longer keeps 1 ns. The likely cause, not confirmed in a trace, is that the preemptable
+  projection P2 counts from is sampled 2 core cycles before the close and hold times it is
+  compared with, so a projection that is counting down is taken as up to 3.3 ns longer than at
+  the decision. Where P2 misses its window (by 0.07 ns at 10G and 0.67 ns at 1G) it is not
+  started, as expected. P1, E1 and E2 are offered 2 core cycles before their decision cycle,
+  the fault of `guard_offer_cycle`.
+- Test `top/guard_accept_idle`: P2 fits at its decision (0.13 ns to spare at 10G and 0.67 ns at
+  1G on seed 1) and is never offered in its window, likely for the same age of the preemptable
+  projection. The guard model keeps `Kp`, and E is offered at its opening at 10G, with room
+  under `Kp` over the rest of P1. P1 and E are offered 2 core cycles before their decision
+  cycle, as in `guard_side_hold`.
 - Test `top/guard_offer_cycle`: an express frame that waits at the head of its queue for a
   class 7 opening is offered 1 or 2 core cycles before the decision cycle of the Guard bands
   section, on a 10G and a 1G port alike. At the offer `t + L_max` lies 2.67 to 3.87 ns after

@@ -682,7 +682,7 @@ The register file hold covers the counter sweep, which writes a word two stages
 after it reads it.
 The bound power checker asserts that no posted gate event comes due while the
 gate scheduler sleeps, and that every running port holds its next set when the
-gate enable falls. It also asserts that the gate scheduler stays clocked for 7 cycles
+gate enable falls. It also asserts that the gate scheduler stays clocked for 11 cycles
 after the last queue empties, so that the scheduler can clear its close times.
 
 The gate scheduler sends the register file one event, the swap pulse
@@ -893,16 +893,20 @@ lengths of every entry stepped over in that span.
 elapsed. It is 0 for a closed class, while the port realigns, and while the
 scheduler's close times may be stale:
 
-* from the fifth cycle in a row in which every queue of the switch is empty,
+* from the ninth cycle in a row in which every queue of the switch is empty,
   so that the values frozen while the slice clock is stopped are 0, and
 * for 8 cycles after a queue becomes non-empty when every queue had been
   empty for 8 cycles or more, because the slice clock may have stopped and
   the elapsed-time pipeline must refill.
 
 While any queue holds frames, the value is never forced to 0. It falls as time
-passes, and it can drop when a swap is armed or the port realigns. This relies
-on the power control keeping the scheduler slice clocked for at least 7 cycles
-after ``q_port_busy`` falls. ``gsc_until_hold`` is 0 while hold is high.
+passes, and it can drop when a swap is armed or the port realigns. The values
+are cleared at the same idle count that starts the refill, because the output
+register shows in the first busy cycle what was taken in the last idle one. A
+clear after fewer idle cycles would show 0 for a cycle when a queue fills after
+a short gap. This relies on the power control keeping the scheduler slice
+clocked for at least 11 cycles after ``q_port_busy`` falls. ``gsc_until_hold``
+is 0 while hold is high.
 
 Hold and LPI are taken from the current set, or from the next set once the
 view switch point is passed. A hold carried over a swap falls at the new

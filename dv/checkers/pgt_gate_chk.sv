@@ -17,7 +17,9 @@ module pgt_gate_chk #(
     input logic [  63:0] gsc_open_early,
     input logic [64*UNTIL_WIDTH-1:0] gsc_until_close,
     input logic [   7:0] gsc_hold,
-    input logic [   7:0] gsc_lpi
+    input logic [   7:0] gsc_lpi,
+    input logic [   7:0] q_port_busy,
+    input logic          until_live
 );
 
   `include "pgt_defs.vh"
@@ -37,6 +39,33 @@ module pgt_gate_chk #(
     if (!rst_n || ptp_step) since_step <= 0;
     else if (since_step < 100_000) since_step <= since_step + 1;
   end
+
+  // Idle cycles in a row, and busy cycles since a queue filled after a long idle run
+  localparam int unsigned STOP_IDLE = 8;
+  localparam int unsigned REFILL_CYCLES = 8;
+  int unsigned idle_run;
+  int unsigned since_refill;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      idle_run <= 1000;
+      since_refill <= 0;
+    end else if (|q_port_busy) begin
+      idle_run <= 0;
+      if (idle_run >= STOP_IDLE) since_refill <= 1;
+      else if (since_refill < 1000) since_refill <= since_refill + 1;
+    end else if (idle_run < 1000) begin
+      idle_run <= idle_run + 1;
+    end
+  end
+
+  // Close times are forced to 0 only after a long idle run and during the refill that follows
+  // it. A queue that fills after a shorter run must see live times at once, because the
+  // registered close times shown in that cycle were taken in the last idle cycle.
+  a_close_times_live :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      |q_port_busy && idle_run <= STOP_IDLE && since_refill >= REFILL_CYCLES |->
+      $past(until_live))
+  else $error("close times forced to 0 with a queue busy after %0d idle cycles", idle_run);
 
   // Register writes come from one APB access at a time
   a_one_write :

@@ -240,8 +240,9 @@ module pgt_gate_close_chk #(
       bit stale;
       now = pgt_gate_model_pkg::ptp_ns(ptp_time);
 
-      // The scheduler may force its close times to 0 from the fifth idle cycle and for 8
-      // cycles after the first queue fills again; a cycle of slack on each side
+      // The scheduler may force its close times to 0 from the ninth idle cycle, and for 8
+      // cycles after a queue fills again when all had been empty for 8 cycles or more. Each
+      // bound keeps a cycle of slack.
       if (q_port_busy == 8'd0) begin
         if (empty_run < 1000) empty_run++;
       end else begin
@@ -249,7 +250,7 @@ module pgt_gate_close_chk #(
         else if (since_busy < 1000) since_busy++;
         empty_run = 0;
       end
-      stale = empty_run >= 4 || since_busy < 10;
+      stale = empty_run >= 8 || since_busy < 10;
       for (int p = 0; p < 8; p++) check_port(p, now, stale);
     end
   end

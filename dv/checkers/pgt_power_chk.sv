@@ -213,20 +213,20 @@ module pgt_power_chk (
   else $error("gate event at %0d.%09d due with the scheduler asleep", gsc_next_event[79:32],
               gsc_next_event[31:0]);
 
-  // The scheduler clears its close times a few cycles after the last queue
-  // empties, so it must stay clocked for 7 cycles after that
-  logic [2:0] queue_rest;
+  // The scheduler clears its close times in the ninth cycle after the last queue
+  // empties, so it must stay clocked for 11 cycles after that
+  logic [3:0] queue_rest;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) queue_rest <= '0;
-    else if (|q_port_busy) queue_rest <= 3'd7;
+    else if (|q_port_busy) queue_rest <= 4'd11;
     else if (queue_rest != 0) queue_rest <= queue_rest - 1'b1;
   end
 
   a_gate_queue_tail :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
       queue_rest != 0 |-> gate_en)
-  else $error("gate scheduler asleep %0d cycles after the last queue emptied", 8 - queue_rest);
+  else $error("gate scheduler asleep %0d cycles after the last queue emptied", 12 - queue_rest);
 
   // The gate slice must not sleep while a port fetches its next set, or the
   // events of that set are missing from gsc_next_event during the sleep

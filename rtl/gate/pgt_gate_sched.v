@@ -231,20 +231,18 @@ module pgt_gate_sched (
     end
   end
 
-  // Close times are shown only while a queue holds frames. They are forced to 0 after
-  // ZERO_IDLE idle cycles, so that the values frozen while the slice clock is stopped are
-  // safe. This relies on the slice staying enabled for more than ZERO_IDLE + 2 cycles after
-  // q_port_busy falls. After STOP_IDLE idle cycles the clock may have stopped, and the times
-  // stay 0 until the elapsed-time pipeline has been refilled.
-  localparam [3:0] ZERO_IDLE = 4'd4;
+  // Force the close times to 0 once every queue has been empty for STOP_IDLE cycles, and
+  // until the elapsed-time pipeline has refilled, so that values frozen while the slice
+  // clock is stopped are safe. An earlier clear would show 0 in the first cycle a queue
+  // fills again. This relies on the slice staying enabled for more than STOP_IDLE + 2
+  // cycles after q_port_busy falls.
   localparam [3:0] STOP_IDLE = 4'd8;
   localparam [2:0] REFRESH_CYCLES = 3'd6;
 
   reg  [                 3:0] idle_cycles;
   reg  [                 2:0] refresh_left;
   wire                        any_busy = |q_port_busy;
-  wire                        until_live = any_busy ?
-      (idle_cycles != STOP_IDLE && refresh_left == 3'd0) : (idle_cycles < ZERO_IDLE);
+  wire                        until_live = (idle_cycles != STOP_IDLE) && (refresh_left == 3'd0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -322,7 +322,7 @@ Weaknesses:
   safe but costs throughput.
 - The gate scheduler forces every close time to 0 while all queues of the switch are empty, and
   for 8 cycles after a queue fills when all had been empty for 8 cycles or more, which holds
-  back that start. This relies on the gate slice staying clocked for 7 cycles after the last
+  back that start. This relies on the gate slice staying clocked for 11 cycles after the last
   queue empties, which the power checker asserts.
 - The buffer takes every start offer in the cycle it is made while the port is enabled and not
   aborting (`pgt_start_ready.sby`, k-induction at depth 3), which rests on one assumption about

@@ -809,9 +809,12 @@ specification requires.
        + 1)`` cycles, never late or hung
    * - ``swap_near_entry_xg``
      - 10G port 0 with hold up and a preemptable stream swaps 30 ns after an
-       entry starts, four times. New entry 0 opens class 7 for a waiting
-       frame and releases hold.
-     - New entry 0's opening and hold edges within ``G``
+       entry that opens class 6 starts, four times, each commit made while
+       no swap is armed. New entry 0 opens class 7 for a waiting frame and
+       releases hold.
+     - Every commit taken, an express frame measured at each of the four
+       openings, no earlier than ``G`` before it and no later than
+       ``L_max`` less 30 ns after it, hold edges within ``G``
    * - ``step_in_commit``
      - Every port runs 64 entries of 512 ns with a silent stretch and a hold
        entry. Port 7 commits a second 64-entry list and the time steps into

@@ -847,6 +847,8 @@ package pgt_model_pkg;
                         port, best_class, frame.id, ahead.id, ahead.source));
       end
     end
+    if (trace)
+      $display("[%0t] model: frame %0d sent on port %0d path %0d", $time, frame.id, port, path);
     if (egress_log_enable)
       egress_log.push_back('{port: port, path: path, klass: best_class, id: frame.id,
                              time_ns: $time});

@@ -269,21 +269,23 @@ task automatic check_gate_edges(bit [7:0] ports, longint from = 0);
     seen_opening[key] = 1;
     if (offset > 2000.0) continue;
     openings++;
-    if (offset < 0) offset = -offset;
 
-    // Another opening less than L_max before this one lets the frame start later
+    // Another opening less than L_max before this one lets the frame start up to L_max less
+    // the gap late, but never early
     begin
       pgt_gate_model_pkg::pgt_gate_port model = pgt_gate_model_pkg::port_model(start.port);
       longint gap = model.opening_gap(start.opening);
-      real allowed = tolerance(start.port) +
-          (gap == pgt_gate_model_pkg::NEVER ? 0.0 : model.lead_ns - real'(gap));
-      if (offset > tolerance(start.port))
+      real allowed = tolerance(start.port);
+      real excess;
+      if (offset >= 0 && gap != pgt_gate_model_pkg::NEVER && model.lead_ns - real'(gap) > allowed)
+        allowed = model.lead_ns - real'(gap);
+      excess = (offset < 0 ? -offset : offset) - allowed;
+      if (offset > tolerance(start.port) || offset < -tolerance(start.port))
         $display("[%0t] %s: port %0d class %0d opening at %0d ns, express frame offered %0.1f ns after it, %0.1f ns allowed",
-                 $time, test_name, start.port, start.klass, start.opening,
-                 start.offered - real'(start.opening), allowed);
-      if (offset - allowed > worst_port_excess[start.port])
-        worst_port_excess[start.port] = offset - allowed;
+                 $time, test_name, start.port, start.klass, start.opening, offset, allowed);
+      if (excess > worst_port_excess[start.port]) worst_port_excess[start.port] = excess;
     end
+    if (offset < 0) offset = -offset;
     if (offset > worst_open) worst_open = offset;
     if (offset > worst_port_open[start.port]) worst_port_open[start.port] = offset;
     if (start.offered - real'(start.opening) > worst_latency)
@@ -1256,28 +1258,38 @@ task automatic test_base_time_lead();
   check_gate_edges(8'hFF, strobe + 3000);
 endtask
 
-// A 10G swap 30 ns after an old entry starts, with hold up and a preemptable stream
+// A 10G swap 30 ns after an old entry starts, with hold up and a preemptable stream. The old
+// entry opens class 6, so the class 7 opening of new entry 0 is shown only once that one is due,
+// and its express frame may start up to L_max less 30 ns late.
 task automatic test_swap_near_entry_xg();
   longint old_base;
   longint cycle = 8000;
   longint base = 0;
+  longint bases[4];
+  pgt_gate_model_pkg::pgt_gate_port model = pgt_gate_model_pkg::port_model(0);
   learn_gate_stations();
   port_paths(0, 8'h01, 1);
   old_base = ptp_now() + 20_000;
   gate_list(0, old_base, cycle, '{8'h01, 8'h41}, '{2, 1}, '{4000, 4000}, 1000);
   gate_stream(0, 1, 1518, 0, 120_000);
   gate_opening_check = 1;
-  express_latency_limit = 40.0 * 5.0 / 3.0 + 3.0 * 6.4;
+
+  // Start the rounds with the first list in force, because a commit is ignored while a swap
+  // is armed
+  wait_until(old_base);
   for (int round = 0; round < 4; round++) begin
     longint entry;
 
-    // The set-and-hold entry of the old list or of the list swapped in last round. Class 0
-    // has hold low from the opening of the new entry 1 until 1 us before entry 2.
+    // Aim at the set-and-hold entry of the old list or of the list swapped in last round. Class
+    // 0 has hold low from the opening of the new entry 1 until 1 us before entry 2.
     wait_until(ptp_now() + 3000);
     entry = round == 0 ? next_start(old_base, cycle, 14_000) + 4000 :
         next_start(base, cycle, 14_000) + 5000;
     base = entry + 30;
+    bases[round] = base;
     gate_list(0, base, cycle, '{8'h80, 8'h01, 8'h41}, '{2, 0, 1}, '{2000, 3000, 3000}, 1000);
+    if (!model.armed(ptp_now()) || model.armed_base() != base)
+      fail($sformatf("round %0d: the commit of base time %0d ns was not taken", round, base));
     $display("[%0t] %s: round %0d, base time %0d ns, 30 ns after an entry starts", $time,
              test_name, round, base);
     wait_until(base - 3000);
@@ -1287,8 +1299,18 @@ task automatic test_swap_near_entry_xg();
   wait_until(ptp_now() + 10_000);
   drain(200_000);
   check_gate_edges(8'h01, old_base);
-  if (gate_openings_measured < 4)
-    fail($sformatf("%0d of 4 openings at a base time measured", gate_openings_measured));
+
+  // Every base time must have had its express frame judged
+  foreach (bases[round]) begin
+    bit measured = 0;
+    foreach (pgt_gate_model_pkg::express_starts[i])
+      if (pgt_gate_model_pkg::express_starts[i].port == 0 &&
+          pgt_gate_model_pkg::express_starts[i].opening == bases[round])
+        measured = 1;
+    if (!measured)
+      fail($sformatf("round %0d: no express frame measured at the opening of base time %0d ns",
+                     round, bases[round]));
+  end
 endtask
 
 // A step that lands in entry 63 while a 64-entry commit pass runs

@@ -320,6 +320,9 @@ module pgt_tx_merge_bfm #(
           p_active = 1;
         end
       end else if (preempt_now && gap_q == 0) begin
+        if (trace)
+          $display("[%0t] tx port %0d: preemptable frame paused after %0d bytes", $time, PORT,
+                   p_bytes);
         p_active = 0;
         p_paused = 1;
         p_fragment = 0;

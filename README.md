@@ -159,14 +159,20 @@ Failing checks:
   cycle, a step of +2 s less 3 µs two core cycles after an offer held the frame about 3.4 µs
   instead of presenting it at once, and `a_release_not_early` fired on a frame presented at
   once after a +2 s step.
-- Test `top/swap_near_entry_xg`: the express frame of a new entry 0 starts 22.5 ns after its
-  opening, beyond the test's limit of 2 Tp. Each base time lies 30 ns after the start of an old
-  entry that opens class 6, and a port shows one opening at a time, so the opening of new
-  entry 0 is shown only once that nearer opening is due. The Edges at the clients section
-  allows such a frame to start up to `L_max` less the 30 ns late, so the test is stricter than
-  the specification here. Only 3 of the 4 openings are measured (not analysed). The
-  preemptable frames of port 0 also leave out of receive order after the fourth swap, and
-  TX_PREEMPT reads 58 where the model has 57.
+- Test `top/swap_near_entry_xg`: the preemptable stream of 1,518-byte frames from port 1
+  fills the class 0 queue of port 0 past its threshold, and there the model drops a different
+  frame from the design. The model keeps a frame in its queue's cells until its last beat
+  leaves the client and decides the drop at the last receive beat, where the Commit section
+  counts a frame until its last word has been read and decides at the commit. A preemptable
+  frame that resumes after a hold pause has its last word read shortly before its end, so a
+  frame that arrives in that time is dropped by the model and queued by the design (frame 60
+  on seed 1, 122 ns before the end of the frame ahead), and the design drops a later frame in
+  turn. Because the stream alternates between two frame contents and the model matches frames
+  by content, this shows as frames sent out of order, one unexpected frame and one never sent,
+  and TX_PREEMPT reads 60 where the model has 59. No design fault was found. The express frames
+  of the four new entries 0 start 20.9 to 28.1 ns after their openings, within the `L_max` less
+  30 ns (375.9 ns) that the Edges at the clients section allows for an opening 30 ns after
+  another, and all four are measured.
 - Test `top/commit_read_write`: the list RAM checker does not fire, but `lpi_req` falls at the
   base time of each list armed in an endless silent run instead of `WAKE_LEAD` before it, on
   every port, the fault reduced in `arm_endless_run`.
@@ -300,7 +306,8 @@ Weaknesses:
   also wakes early once per second. Found by reading.
 - At the queue threshold the schedule-free bench model frees a frame's cells at its end, where
   the design frees them as the last word is read, so the two can drop different frames. The
-  model, not the design, differs here.
+  model also decides at the last receive beat rather than at the commit. The model, not the
+  design, differs here, and `swap_near_entry_xg` fails on it.
 - `Uh` reads 0 for a time after every set-and-release entry start, where the model has the
   distance to the next hold rise, which holds back preemptable starts there. The gate close
   checker's property for it runs only with `+GATE_HOLD_SHORT` (it fires in `gate_random`,

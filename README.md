@@ -173,6 +173,10 @@ Failing checks:
   of the four new entries 0 start 20.9 to 28.1 ns after their openings, within the `L_max` less
   30 ns (375.9 ns) that the Edges at the clients section allows for an opening 30 ns after
   another, and all four are measured.
+- Test `top/swap_hold_entry`: on this design the gate close checker stops the run at
+  98.8 µs of simulation (seed 1), where `Uc` of class 0 on port 6 reads 0 and the model has
+  it saturated at 16,777,215 ns. It fails the same way with and without the check changes made
+  for `swap_near_entry_xg`. Not analysed.
 - Test `top/commit_read_write`: the list RAM checker does not fire, but `lpi_req` falls at the
   base time of each list armed in an endless silent run instead of `WAKE_LEAD` before it, on
   every port, the fault reduced in `arm_endless_run`.

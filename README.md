@@ -156,19 +156,24 @@ Failing checks:
   the opening, where the specification gives 4 to 8 ns. In `guard_side_hold` and
   `guard_accept_idle` the offer monitor's cycle count agrees with a count from the simulation
   time of the edge that took each start.
-- Test `top/swap_near_entry_xg`: the express frame of a new entry 0 starts 22.5 ns after its
-  opening, beyond the test's limit of 2 Tp. Each base time lies 30 ns after the start of an old
-  entry that opens class 6, and a port shows one opening at a time, so the opening of new
-  entry 0 is shown only once that nearer opening is due. The Edges at the clients section
-  allows such a frame to start up to `L_max` less the 30 ns late, so the test is stricter than
-  the specification here. Only 3 of the 4 openings are measured (not analysed). The
-  preemptable frames of port 0 also leave out of receive order after the fourth swap, and
-  TX_PREEMPT reads 58 where the model has 57.
-- Tests `top/express_latency_2`, `top/express_latency_3` and `top/swap_hold_entry`: for one
-  core cycle the gate scheduler gives `until_close` 0 ns for every class of a port whose gates
-  stay open (port 0 at PTP 1,000,000,053,258 ns in `express_latency_2`, port 6 in
-  `swap_hold_entry`), and `pgt_gate_close_chk` fires. The value is right again in the next
-  cycle. The cause was not found.
+- Test `top/swap_near_entry_xg`: the preemptable stream of 1,518-byte frames from port 1
+  fills the class 0 queue of port 0 past its threshold, and there the model drops a different
+  frame from the design. The model keeps a frame in its queue's cells until its last beat
+  leaves the client and decides the drop at the last receive beat, where the Commit section
+  counts a frame until its last word has been read and decides at the commit. A preemptable
+  frame that resumes after a hold pause has its last word read shortly before its end, so a
+  frame that arrives in that time is dropped by the model and queued by the design (frame 60
+  on seed 1, 122 ns before the end of the frame ahead), and the design drops a later frame in
+  turn. Because the stream alternates between two frame contents and the model matches frames
+  by content, this shows as frames sent out of order, one unexpected frame and one never sent,
+  and TX_PREEMPT reads 60 where the model has 59. No design fault was found. The express frames
+  of the four new entries 0 start 20.9 to 28.1 ns after their openings, within the `L_max` less
+  30 ns (375.9 ns) that the Edges at the clients section allows for an opening 30 ns after
+  another, and all four are measured.
+- Test `top/swap_hold_entry`: on the design before the gate scheduler cleared its close times
+  only where the refill covers them, the gate close checker stopped the run at 98.8 µs of
+  simulation (seed 1), where `Uc` of class 0 on port 6 read 0 and the model had it saturated
+  at 16,777,215 ns. It has not been run since that change.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a
@@ -299,7 +304,8 @@ Weaknesses:
   also wakes early once per second. Found by reading.
 - At the queue threshold the schedule-free bench model frees a frame's cells at its end, where
   the design frees them as the last word is read, so the two can drop different frames. The
-  model, not the design, differs here.
+  model also decides at the last receive beat rather than at the commit. The model, not the
+  design, differs here, and `swap_near_entry_xg` fails on it.
 - `Uh` reads 0 for a time after every set-and-release entry start, where the model has the
   distance to the next hold rise, which holds back preemptable starts there. The gate close
   checker's property for it runs only with `+GATE_HOLD_SHORT` (it fires in `gate_random`,

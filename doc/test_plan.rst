@@ -1536,9 +1536,9 @@ of its row (seed 1). Rows that left the table are listed as dropped.
        made, and the README lists it as a known issue.
    * - ``gate``
      - M57
-     - named ``top/edge_gate``, which must see the gate scheduler enable
-       fall, and not yet run. The comparator is instantiated only at the top
-       level, and with the fault its wake output stays high.
+     - killed by ``top/edge_gate``, which must see the gate scheduler enable
+       fall. The comparator is instantiated only at the top level, and with
+       the fault its wake output stays high.
    * - ``gate``
      - M32, M33, M36
      - dropped, because their lines left ``pgt_gate_sched`` and
@@ -1556,14 +1556,9 @@ of its row (seed 1). Rows that left the table are listed as dropped.
      - killed by ``top/edge_table``
    * - ``power``
      - M43
-     - named ``top/ets_late_record`` and not yet run there. It
-       survived ``top/apb_wake`` in the shared build of the integrated
-       design. It also survived ``smoke``, ``ets``, ``gate_regs``,
-       ``bank_sleep``, ``edge_table``, ``edge_counters``, ``edge_gate``,
-       ``gate_all_open``, ``frer_end_to_end``, ``reset_core``,
-       ``bank_wake_burst`` and ``edge_traffic``. An eqy run over
-       ``pgt_power_ctrl`` differs only in the register file work term
-       itself (1 of 312 partitions).
+     - killed by ``top/ets_late_record``, whose 10 MHz transmit clock
+       leaves a waiting record as the only work. It survived
+       ``top/apb_wake`` and twelve other top-level tests before.
 
 M18 differs from the product line only when the loaded nanoseconds reach
 2^31 after the wrap, which needs a ``ptp_time`` nanoseconds field of about
@@ -1580,8 +1575,10 @@ of which the build took about 6 minutes. After the egress fixes were merged,
 M20, M22 and M27 were run again in one shared build and all three were killed
 in 7 minutes 20 seconds. M56 and M58 were last run in one shared gate build
 (``dv/mutants/run.sh --jobs 2 --update M56 M58``), which took 1 minute 36
-seconds. ``make mutants`` fails while M43 and M58 survive, unless the known
-issues of the README list them.
+seconds. M57 and M43 were run in one shared top-level build
+(``dv/mutants/run.sh --jobs 2 --update M57 M43``), which took 6 minutes 36
+seconds, and both were killed. ``make mutants`` fails while M58 survives,
+unless the known issues of the README list it.
 
 Before these rows were settled, ``make mutants`` failed with 7 survivors. With ``JOBS=2`` on a
 shared machine (load average about 18), ``make mutants`` over every unit took

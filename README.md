@@ -182,19 +182,6 @@ Failing checks:
 - The receive FIFO of a 10G port overflows only with the core clock below about 234 MHz, so
   `rx_overflow` exercises the truncation at 100 MHz, where the other timing figures of the
   specification do not hold. No 1G port truncates at 600 MHz.
-- Mutant M43: with `psel` and `ets_waiting` dropped from the register file work term while
-  `psel` is low, `ets_without_access` and every other top-level test still pass. The register
-  file enable also follows the buffer slice, which takes `psel` as work and holds it 16 cycles,
-  so every record behind a removed one is taken in the next cycle. By reading, a record reaches
-  the core about 20 ns after its first beat, while the words of the frame keep its port's
-  egress slice clocked. No stimulus that leaves `ets_waiting` as the only work was found. The term is
-  not redundant in `pgt_power_ctrl` alone, so a proof would need the transmit bridge and the
-  other slice enables, and none was made. The power checker's `a_record_clocked` fires under the
-  mutant in `ets_late_record`, whose 10 MHz transmit clock leaves a waiting record as the only
-  work. That test passes on the design, and `dv/mutants/run.sh --table` with a copy of the table
-  whose M43 row names `top/ets_late_record` kills the mutant there (control passed,
-  `a_record_clocked` on port 5). The row in `dv/mutants/mutants.tsv` now names
-  `ets_late_record` and has not been run from the table since.
 - Mutant M58: with `&` in place of `|` in the quiet flags that `pgt_gate_reader` gives a class
   closed in entry 0 of a new list, the row survives `gate/swap_held_quiet`, as it survived every
   other gate bench test before. That test swaps under a hold that the old list carries across

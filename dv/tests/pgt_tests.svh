@@ -95,7 +95,8 @@ task automatic begin_test(logic [1:0] new_strap = PGT_STRAP_PLANE_A, logic [7:0]
   if (!$value$plusargs("CHECK_PCAP=%s", script)) script = "dv/scripts/check_pcap.py";
   if ($test$plusargs("NO_PCAP_CHECK")) pcap_check = 0;
   pgt_model_pkg::trace = $test$plusargs("TRACE");
-  if (!pgt_model_pkg::calls::hash_selftest()) fail("model set index does not match the worked example");
+  if (!pgt_model_pkg::calls::hash_selftest())
+    fail("model set index does not match the worked example");
   open_outputs();
   reset_all(new_strap);
   reg_read(PGT_REG_ID, value);
@@ -1031,7 +1032,8 @@ task automatic check_fields();
       logic [31:0] written;
       written = k == 0 ? 32'hFFFF_FFFF : k == 1 ? 32'h0 : pattern;
       reg_write(fields[i].address, written);
-      if (fields[i].address == PGT_REG_FRER_TICK) written = pgt_model_pkg::calls::frer_tick_stored(written);
+      if (fields[i].address == PGT_REG_FRER_TICK)
+        written = pgt_model_pkg::calls::frer_tick_stored(written);
       reg_check(fields[i].address, written & fields[i].mask, 32'hFFFF_FFFF,
                 "read back with reserved bits clear");
     end

@@ -593,7 +593,8 @@ task automatic rx_overflow_slow_core();
   end
   drain(200_000);
   set_core_clock(600.0);
-  if (pgt_model_pkg::calls::pending() != 0) fail("a frame after the overflow was not received whole");
+  if (pgt_model_pkg::calls::pending() != 0)
+    fail("a frame after the overflow was not received whole");
 
   // Each frame is received or counted once in TRUNCATED, and nothing else is counted
   for (int port = 0; port < 2; port++) begin

@@ -29,7 +29,8 @@ endfunction
 
 function automatic string stream_key_text(bit [11:0] vid, bit [47:0] mac);
   return $sformatf("VID %0d DA %012x (SA %0d, SB %0d)", vid, mac,
-                   pgt_model_pkg::calls::stream_set_a(vid, mac), pgt_model_pkg::calls::stream_set_b(vid, mac));
+                   pgt_model_pkg::calls::stream_set_a(vid, mac),
+                   pgt_model_pkg::calls::stream_set_b(vid, mac));
 endfunction
 
 function automatic string stream_entry_text(stream_entry_t entry);
@@ -134,7 +135,8 @@ task automatic stream_find(bit [11:0] vid, bit [47:0] mac, output stream_found_t
   if (found.free_a != pgt_model_pkg::calls::stream_free_ways(set_a) ||
       found.free_b != pgt_model_pkg::calls::stream_free_ways(set_b))
     fail($sformatf("STBL_FIND free ways %x and %x for %s, model %x and %x", found.free_a,
-                   found.free_b, stream_key_text(vid, mac), pgt_model_pkg::calls::stream_free_ways(set_a),
+                   found.free_b, stream_key_text(vid, mac),
+                   pgt_model_pkg::calls::stream_free_ways(set_a),
                    pgt_model_pkg::calls::stream_free_ways(set_b)));
 endtask
 
@@ -667,7 +669,8 @@ task automatic test_stream_reset_cmd();
 
   // A key whose set A is the last set
   do last_key = stream_random_key(8'h20, 8'd7);
-  while (pgt_model_pkg::calls::stream_set_a(last_key.vid, last_key.mac) != pgt_model_pkg::STREAM_SETS - 1);
+  while (pgt_model_pkg::calls::stream_set_a(last_key.vid, last_key.mac) !=
+         pgt_model_pkg::STREAM_SETS - 1);
 
   for (int round = 0; round < 3; round++) begin
     stream_entry_t entry;
@@ -692,8 +695,8 @@ task automatic test_stream_reset_cmd();
     stream_load(entry);
     case (round)
       0:
-      late_command = stream_command_word(PGT_TBL_OP_WRITE,
-                                         pgt_model_pkg::calls::stream_set_a(entry.vid, entry.mac), 0);
+      late_command = stream_command_word(
+          PGT_TBL_OP_WRITE, pgt_model_pkg::calls::stream_set_a(entry.vid, entry.mac), 0);
       1: late_command = stream_command_word(PGT_TBL_OP_FIND, 0, 0);
       default: late_command = stream_command_word(PGT_TBL_OP_READ, zero_found.set, zero_found.way);
     endcase
@@ -753,8 +756,8 @@ task automatic test_stream_move_offsets();
 
   // A key with two distinct sets, sent from 10G port 0 to port 1 with generated numbers
   do key = stream_random_key(8'h02, 8'd20);
-  while (pgt_model_pkg::calls::stream_set_a(key.vid, key.mac) == pgt_model_pkg::calls::stream_set_b(key.vid,
-                                                                                       key.mac));
+  while (pgt_model_pkg::calls::stream_set_a(key.vid, key.mac) ==
+         pgt_model_pkg::calls::stream_set_b(key.vid, key.mac));
   begin
     logic [31:0] unused;
     reg_write(PGT_REG_FRER_CFG, 32'h0000_0001);

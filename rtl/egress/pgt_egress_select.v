@@ -114,6 +114,13 @@ module pgt_egress_select (
   localparam integer LIMIT_AGE_UNITS = LIMIT_AGE_CYCLES * CYCLE_UNITS;
   localparam integer LIMIT_LAND_UNITS = LIMIT_AGE_UNITS - CYCLE_UNITS;
 
+  // Opening lead in whole nanoseconds, L_max rounded up
+  localparam integer OPEN_LEAD_NS = (LMAX_UNITS + 14) / 15;
+  localparam integer SECOND_NS = 1000000000;
+  localparam integer LEAD_NEXT_NS = OPEN_LEAD_NS - SECOND_NS;
+  localparam signed [PGT_RELEASE_NS_WIDTH:0] LEAD_SAME = $signed(OPEN_LEAD_NS[PGT_RELEASE_NS_WIDTH:0]);
+  localparam signed [PGT_RELEASE_NS_WIDTH:0] LEAD_NEXT = $signed(LEAD_NEXT_NS[PGT_RELEASE_NS_WIDTH:0]);
+
   // Cycles before a new head or a start reaches the decision
   localparam integer AGE_WIDTH = 3;
   localparam [AGE_WIDTH-1:0] HEAD_SETTLE = 3'd6;
@@ -208,6 +215,11 @@ module pgt_egress_select (
   reg     [OFFER_SPLIT_WIDTH-1:0] egr_offer_release;
   reg     [       TIME_WIDTH-1:0] egr_offer_end;
   reg                             egr_abort_q;
+  reg     [PGT_RELEASE_NS_WIDTH:0] egr_open_gap_s1;
+  reg                             egr_open_other_s1;
+  reg                             egr_open_later_s1;
+  reg     [PGT_RELEASE_WIDTH-1:0] egr_open_time_s1;
+  reg                             egr_open_due_s2;
 
   reg     [                  7:0] egr_eligible;
   reg                             egr_express_found;
@@ -657,7 +669,7 @@ module pgt_egress_select (
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
       egr_eligible[class_index] = q_nonempty[class_index] & gsc_open[class_index] &
           egr_fit_s6_all[class_index] & egr_head_ready[class_index] &
-          ~ctx_busy[cfg_path_map[class_index]];
+          (~gsc_open_early[class_index] | egr_open_due_s2) & ~ctx_busy[cfg_path_map[class_index]];
       if (egr_eligible[class_index] && !cfg_path_map[class_index]) begin
         egr_express_found = 1'b1;
         egr_express_class = class_index[2:0];
@@ -698,6 +710,33 @@ module pgt_egress_select (
     egr_open_low,
     gsc_open_time[PGT_RELEASE_NS_WIDTH-1:0]
   };
+
+  // Hold a frame for a shown opening until ptp_time reaches the opening less
+  // L_max. Two register stages put the offer three cycles after the first such
+  // cycle. A changed opening time restarts the check, because the compare
+  // still holds the previous opening.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_open_gap_s1   <= {(PGT_RELEASE_NS_WIDTH + 1) {1'b0}};
+      egr_open_other_s1 <= 1'b0;
+      egr_open_later_s1 <= 1'b0;
+      egr_open_time_s1  <= {PGT_RELEASE_WIDTH{1'b0}};
+      egr_open_due_s2   <= 1'b0;
+    end else begin
+      egr_open_gap_s1 <= {1'b0, gsc_open_time[PGT_RELEASE_NS_WIDTH-1:0]} -
+          {1'b0, ptp_time[PGT_RELEASE_NS_WIDTH-1:0]};
+      egr_open_other_s1 <= egr_open_other;
+      egr_open_later_s1 <= egr_open_later;
+      egr_open_time_s1 <= gsc_open_time;
+      if (gsc_open_time != egr_open_time_s1) begin
+        egr_open_due_s2 <= 1'b0;
+      end else if (!egr_open_other_s1) begin
+        egr_open_due_s2 <= ($signed(egr_open_gap_s1) <= LEAD_SAME);
+      end else begin
+        egr_open_due_s2 <= !egr_open_later_s1 || ($signed(egr_open_gap_s1) <= LEAD_NEXT);
+      end
+    end
+  end
 
   // Check the offered end against the close and hold times of the offer cycle
   assign egr_offer_close_ns = gsc_until_close[egr_offer_class*UNTIL_WIDTH+:UNTIL_WIDTH];

@@ -352,8 +352,7 @@ aged by the 4 cycles to its landing. The limit is cleared when
 ``Pp`` the selector forms the room that an express candidate must fit when
 preemption is active. An express frame therefore never pushes a whole-frame
 fragment past its close into a silent run. The room is registered like a close
-time and compared in the same stage, where the decision margin of the frame
-also covers its age.
+time and compared in the same stage.
 
 An offer stands for one core cycle. Its valid is masked in that cycle if its
 gate has closed, or hold has risen over a preemptable offer, since the

@@ -129,8 +129,9 @@ module pgt_egress_select (
   localparam integer OPEN_LEAD_NS = (LMAX_UNITS + 14) / 15;
   localparam integer SECOND_NS = 1000000000;
   localparam integer LEAD_NEXT_NS = OPEN_LEAD_NS - SECOND_NS;
-  localparam signed [PGT_RELEASE_NS_WIDTH:0] LEAD_SAME = $signed(OPEN_LEAD_NS[PGT_RELEASE_NS_WIDTH:0]);
-  localparam signed [PGT_RELEASE_NS_WIDTH:0] LEAD_NEXT = $signed(LEAD_NEXT_NS[PGT_RELEASE_NS_WIDTH:0]);
+  localparam integer GAP_WIDTH = PGT_RELEASE_NS_WIDTH + 1;
+  localparam signed [GAP_WIDTH-1:0] LEAD_SAME = $signed(OPEN_LEAD_NS[GAP_WIDTH-1:0]);
+  localparam signed [GAP_WIDTH-1:0] LEAD_NEXT = $signed(LEAD_NEXT_NS[GAP_WIDTH-1:0]);
 
   // Cycles before a new head or a start reaches the decision
   localparam integer AGE_WIDTH = 3;
@@ -243,7 +244,7 @@ module pgt_egress_select (
   reg                             egr_offer_above;
   reg                             egr_offer_still;
   reg                             egr_abort_q;
-  reg     [PGT_RELEASE_NS_WIDTH:0] egr_open_gap_s1;
+  reg     [        GAP_WIDTH-1:0] egr_open_gap_s1;
   reg                             egr_open_other_s1;
   reg                             egr_open_later_s1;
   reg     [PGT_RELEASE_WIDTH-1:0] egr_open_time_s1;
@@ -441,7 +442,7 @@ module pgt_egress_select (
   // Leave room for the preemptable remainder before a whole-frame limit. An
   // express start pauses that remainder, so an express frame must end early
   // enough for the remainder to finish before the limit as well.
-  assign egr_room_now  = {1'b0, egr_whole_left} - {1'b0, egr_preempt_left};
+  assign egr_room_now = {1'b0, egr_whole_left} - {1'b0, egr_preempt_left};
   assign egr_room_open = ~preempt_active | (egr_whole_left == TIME_FAR) |
       (egr_preempt_left == {TIME_WIDTH{1'b0}});
 
@@ -599,9 +600,9 @@ module pgt_egress_select (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_upd_valid_s3 <= 1'b0;
-      egr_upd_path_s3  <= 1'b0;
-      egr_upd_side_s3  <= 1'b0;
-      egr_upd_grow_s3  <= {TIME_WIDTH{1'b0}};
+      egr_upd_path_s3 <= 1'b0;
+      egr_upd_side_s3 <= 1'b0;
+      egr_upd_grow_s3 <= {TIME_WIDTH{1'b0}};
       egr_upd_grow_less_s3 <= {TIME_WIDTH{1'b0}};
       egr_upd_delay_s3 <= {WIRE_WIDTH{1'b0}};
       egr_upd_whole_s3 <= {WIRE_WIDTH{1'b0}};
@@ -610,9 +611,9 @@ module pgt_egress_select (
       egr_upd_limit_compare_s3 <= {TIME_WIDTH{1'b0}};
     end else begin
       egr_upd_valid_s3 <= egr_upd_valid_s2;
-      egr_upd_path_s3  <= egr_upd_path_s2;
-      egr_upd_side_s3  <= egr_upd_side_s2;
-      egr_upd_grow_s3  <= egr_upd_gap_s2 + egr_upd_tail_s2;
+      egr_upd_path_s3 <= egr_upd_path_s2;
+      egr_upd_side_s3 <= egr_upd_side_s2;
+      egr_upd_grow_s3 <= egr_upd_gap_s2 + egr_upd_tail_s2;
       egr_upd_grow_less_s3 <= egr_upd_gap_s2 + egr_upd_tail_s2 - CYCLE;
       egr_upd_delay_s3 <= egr_upd_delay_s2;
       egr_upd_whole_s3 <= egr_upd_delay_s2 + WIRE_CYCLE;
@@ -803,7 +804,7 @@ module pgt_egress_select (
   // still holds the previous opening.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      egr_open_gap_s1   <= {(PGT_RELEASE_NS_WIDTH + 1) {1'b0}};
+      egr_open_gap_s1   <= {GAP_WIDTH{1'b0}};
       egr_open_other_s1 <= 1'b0;
       egr_open_later_s1 <= 1'b0;
       egr_open_time_s1  <= {PGT_RELEASE_WIDTH{1'b0}};

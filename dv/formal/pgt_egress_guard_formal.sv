@@ -320,7 +320,15 @@ module pgt_egress_guard_formal (
       (own_preempt_left + preempt_coming < PREEMPT_FAR) &&
       (!express_s1 || wire_in_range(u_select.egr_upd_wire_s1)) &&
       (!express_s2 || wire_in_range(u_select.egr_upd_delay_s2)) &&
-      (!express_s3 || wire_in_range(u_select.egr_upd_delay_s3));
+      (!express_s3 || wire_in_range(u_select.egr_upd_delay_s3)) &&
+      (!flight_s1 || express_s1 || ((u_select.egr_upd_free_s1 >= u_select.egr_upd_left_s1) &&
+                                    (u_select.egr_upd_free_s1 < PREEMPT_FAR) &&
+                                    (u_select.egr_upd_block_s1 == {W{1'b0}}) &&
+                                    (u_select.egr_upd_wire_s1 >= 18'd983))) &&
+      (!flight_s2 || express_s2 || ((u_select.egr_upd_gap_s2 < PREEMPT_FAR) &&
+                                    (u_select.egr_upd_tail_s2 >= 20'd983) &&
+                                    (u_select.egr_upd_tail_s2 < PREEMPT_FAR))) &&
+      (!flight_s3 || express_s3 || (grow_s3 >= 20'd983));
 
   // Carry the decision through the selector's pipeline, one claim per stage,
   // so that each follows from the one before in a single cycle. Stage 3 to 5

@@ -154,10 +154,10 @@ Failing checks:
   causes are likely those of `guard_side_hold`, and this test was not traced. The guard model
   keeps `Kp`, and E is offered at its opening at 10G, with room under `Kp` over the rest of P1.
 - The egress guard band harness was changed with the selector's ages. Of its nine prove tasks,
-  `prove_bounded`, `prove_express_tied`, `prove_preempt_tied`, `prove_whole_tied` and
-  `prove_one_update` passed after the change. `prove_pipeline` and `prove_decided` were still
-  in induction after 30 and 25 minutes on a loaded machine, and `prove_guard`, `prove_start`
-  and the cover task were not run.
+  `prove_bounded`, `prove_decided`, `prove_express_tied`, `prove_preempt_tied`,
+  `prove_whole_tied` and `prove_one_update` passed after the change, `prove_decided` in 1,251 s
+  on a loaded machine. `prove_pipeline` was stopped by its 1,500 s time limit while still in
+  induction, and `prove_guard`, `prove_start` and the cover task were not run.
 - Test `top/swap_near_entry_xg`: the express frame of a new entry 0 starts 22.5 ns after its
   opening, beyond the test's limit of 2 Tp. Each base time lies 30 ns after the start of an old
   entry that opens class 6, and a port shows one opening at a time, so the opening of new

@@ -68,6 +68,19 @@ port counter is read over APB and compared with the model, and
 ``FREE_CELLS`` must read 1,024 less one cell for each enabled port (its
 receive bridge keeps one in reserve) and ``FREE_DESC`` 2,048.
 
+At a queue threshold the model counts a frame in its queue until its last beat
+leaves the client and decides at the last receive beat, where the design counts
+it until its last word is read and decides at the commit. A replica is
+therefore optional when the threshold is passed only with the cells of frames
+at the head of the queue whose rest fits in the transmit FIFO (16 words at
+10G, 4 at 1G), two words of read pipeline and the bytes the client sends in
+100 ns, or only with the cells of other optional replicas. The 100 ns is the
+commit order bound of the Buffer and drops section. Such a replica counts in
+DROP_QUEUE until it is sent, and every other threshold decision is exact. A
+drain that ends with one of them unsent polls ``FREE_CELLS`` until the buffer
+is idle or the count stops changing for 40 reads, so a replica that the design
+kept is sent before the counters are read.
+
 Each test writes one pcap file per egress client (``portN_express.pcap`` and
 ``portN_preempt.pcap``) and the model's expected list ``expected.txt`` into
 ``build/top/<test>/``. A record holds the frame as seen at the client followed
@@ -814,7 +827,9 @@ specification requires.
        releases hold.
      - Every commit taken, an express frame measured at each of the four
        openings, no earlier than ``G`` before it and no later than
-       ``L_max`` less 30 ns after it, hold edges within ``G``
+       ``L_max`` less 30 ns after it, hold edges within ``G``, and the
+       preemptable stream's drops at the class 0 threshold of port 0,
+       among them frames that arrive as a paused frame ahead ends
    * - ``step_in_commit``
      - Every port runs 64 entries of 512 ns with a silent stretch and a hold
        entry. Port 7 commits a second 64-entry list and the time steps into

@@ -80,6 +80,7 @@ package pgt_model_pkg;
     pgt_frame frame;
     pgt_stored stored;
     int queue;
+    bit uncertain;
   endclass
 
   // Registers
@@ -112,6 +113,7 @@ package pgt_model_pkg;
   int queue_cells[64];
   pgt_replica queued[64][$];
   pgt_replica in_progress[8][2];
+  int client_bytes[8][2];
 
   // Scoreboard
   typedef struct {
@@ -151,6 +153,15 @@ package pgt_model_pkg;
 
   // Frames that ended with a wanted destination disabled, kept for a later enabling write
   localparam longint ENABLE_RACE_NS = 2000;
+
+  // Read window of a frame's last word at the queue threshold. The last word can leave the
+  // buffer once the rest of the frame fits in the transmit FIFO and the read and crossing
+  // pipeline behind it, and the commit can trail the last receive beat by up to the 60 core
+  // cycles of the commit order rule, during which the client moves on at line rate.
+  localparam int TX_FIFO_WORDS_XG = 16;
+  localparam int TX_FIFO_WORDS_GE = 4;
+  localparam int TX_PIPELINE_WORDS = 2;
+  localparam int COMMIT_SPREAD_NS = 100;
 
   typedef struct {
     pgt_frame frame;
@@ -278,6 +289,7 @@ package pgt_model_pkg;
       end
       in_progress[p][0] = null;
       in_progress[p][1] = null;
+      client_bytes[p] = '{0, 0};
     end
     for (int q = 0; q < 64; q++) begin
       queue_threshold[q] = 256;
@@ -617,6 +629,71 @@ package pgt_model_pkg;
     if (replica.stored.references == 0) free_cells += replica.stored.cells;
   endfunction
 
+  // Cells of a queue that the design may no longer count at a commit now: replicas that may have
+  // been dropped, and frames at the head whose last word may have been read
+  function automatic int unsure_cells(int q);
+    int port = q / 8;
+    int path = path_of(port, q % 8);
+    int words = port < 2 ? TX_FIFO_WORDS_XG : TX_FIFO_WORDS_GE;
+    int budget = (words + TX_PIPELINE_WORDS) * 16 + COMMIT_SPREAD_NS * (port < 2 ? 10 : 1) / 8;
+    int total = 0;
+    bit started;
+    pgt_replica order[$];
+
+    // Walk the queue in client order
+    if (in_progress[port][path] != null && in_progress[port][path].queue == q)
+      order.push_back(in_progress[port][path]);
+    foreach (queued[q][i]) order.push_back(queued[q][i]);
+    started = in_progress[port][path] == null || in_progress[port][path].queue == q;
+    foreach (order[i]) begin
+      int remaining = order[i].frame.data.size();
+      if (order[i].uncertain) begin
+        total += order[i].stored.cells;
+        continue;
+      end
+      if (budget < 0) continue;
+      if (started) remaining -= client_bytes[port][path];
+      started = 0;
+      if (remaining < 0) remaining = 0;
+      budget -= remaining;
+      if (budget >= 0) total += order[i].stored.cells;
+    end
+    return total;
+  endfunction
+
+  // Replicas still held that may have been dropped at their threshold
+  function automatic int uncertain_pending();
+    int total = 0;
+    for (int q = 0; q < 64; q++) foreach (queued[q][i]) total += queued[q][i].uncertain;
+    for (int p = 0; p < 8; p++)
+      for (int path = 0; path < 2; path++)
+        if (in_progress[p][path] != null) total += in_progress[p][path].uncertain;
+    return total;
+  endfunction
+
+  // Bytes taken so far of the frame in progress at a transmit client
+  function automatic void client_progress(int port, int path, int bytes);
+    client_bytes[port][path] = bytes;
+  endfunction
+
+  // Take out a replica that the design dropped at its threshold
+  function automatic void drop_uncertain(int q, int id);
+    int port = q / 8;
+    for (int path = 0; path < 2; path++)
+      if (in_progress[port][path] != null && in_progress[port][path].queue == q &&
+          in_progress[port][path].frame.id == id && in_progress[port][path].uncertain) begin
+        release_replica(in_progress[port][path]);
+        in_progress[port][path] = null;
+        return;
+      end
+    foreach (queued[q][i])
+      if (queued[q][i].frame.id == id && queued[q][i].uncertain) begin
+        release_replica(queued[q][i]);
+        queued[q].delete(i);
+        return;
+      end
+  endfunction
+
   // A frame has ended at a receive client
   function automatic void ingress(pgt_frame frame);
     int port = frame.port;
@@ -631,6 +708,7 @@ package pgt_model_pkg;
     bit generated = 0;
     bit [15:0] seq = 0;
     int offset;
+    bit uncertain;
     pgt_stored stored;
 
     frame.id = frame_serial++;
@@ -716,10 +794,18 @@ package pgt_model_pkg;
       pgt_frame copy;
       if (!mask[p]) continue;
       offered_replicas++;
+      uncertain = 0;
       if (!audit_mode && queue_cells[q] + cells > queue_threshold[q]) begin
         count(p, PGT_CNT_DROP_QUEUE);
         irq_status[11] = 1;
-        continue;
+        if (queue_cells[q] - unsure_cells(q) + cells > queue_threshold[q]) continue;
+
+        // Keep a replica whose drop depends on the read or commit cycle as optional. It stays
+        // counted as dropped until it is sent.
+        uncertain = 1;
+        if (trace)
+          $display("[%0t] model: frame %0d may or may not pass the threshold of queue %0d", $time,
+                   frame.id, q);
       end
       if (free_desc <= 0) begin
         desc_drops++;
@@ -733,13 +819,14 @@ package pgt_model_pkg;
       copy.path = path_of(p, klass);
       copy.id = frame.id;
       copy.source = port;
-      copy.optional = audit_mode || tx_uncertain[p] || free_desc <= 0;
+      copy.optional = audit_mode || tx_uncertain[p] || free_desc <= 0 || uncertain;
       expected[p][klass].push_back(copy);
       predicted[p][copy.path]++;
       replica = new;
       replica.frame = copy;
       replica.stored = stored;
       replica.queue = q;
+      replica.uncertain = uncertain;
       stored.references++;
       free_desc--;
       queued[q].push_back(replica);
@@ -791,6 +878,8 @@ package pgt_model_pkg;
     int best_index = 0;
     pgt_replica done;
 
+    client_bytes[port][path] = 0;
+
     // Frames ended with the error flag stay out of the pcap files
     if (pcap_fd[port][path] != 0 && !frame.error) pcap_write(pcap_fd[port][path], frame, $time);
     if (capture_enable[port] && !frame.error) captured[port].push_back(frame.copy());
@@ -840,6 +929,7 @@ package pgt_model_pkg;
       if (ahead.source != expected[port][best_class][best_index].source) continue;
       if (ahead.optional) begin
         optional_dropped++;
+        drop_uncertain(port * 8 + best_class, ahead.id);
         expected[port][best_class].delete(i);
         best_index--;
       end else begin
@@ -859,11 +949,22 @@ package pgt_model_pkg;
     enable_race_sent(port, frame.id);
     count(port, path == 0 ? PGT_CNT_TX_EXPRESS : PGT_CNT_TX_PREEMPT);
 
-    // Free the replica and start the next
+    // Free the replica that was sent, or else the one the model started
     done = in_progress[port][path];
+    if (done == null || done.frame.id != frame.id || done.queue != port * 8 + best_class) begin
+      int q = port * 8 + best_class;
+      foreach (queued[q][i])
+        if (queued[q][i].frame.id == frame.id) begin
+          done = queued[q][i];
+          queued[q].delete(i);
+          break;
+        end
+    end
     if (done != null) begin
+      if (done.uncertain && done.frame.id == frame.id) count(port, PGT_CNT_DROP_QUEUE, -1);
+      done.uncertain = 0;
       release_replica(done);
-      in_progress[port][path] = null;
+      if (done == in_progress[port][path]) in_progress[port][path] = null;
     end
     start_next(port, path);
   endfunction
@@ -906,6 +1007,7 @@ package pgt_model_pkg;
 
   // Forget the frames in progress at a port whose transmit side was reset
   function automatic void abort_port(int port);
+    client_bytes[port] = '{0, 0};
     for (int path = 0; path < 2; path++) begin
       if (in_progress[port][path] != null) release_replica(in_progress[port][path]);
       in_progress[port][path] = null;
@@ -1188,6 +1290,14 @@ package pgt_model_pkg;
 
     static function void counters_cleared();
       pgt_model_pkg::counters_cleared();
+    endfunction
+
+    static function void client_progress(int port, int path, int bytes);
+      pgt_model_pkg::client_progress(port, path, bytes);
+    endfunction
+
+    static function int uncertain_pending();
+      return pgt_model_pkg::uncertain_pending();
     endfunction
 
     static function void egress(pgt_frame frame);

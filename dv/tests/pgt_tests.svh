@@ -139,6 +139,21 @@ endfunction
 task automatic drain(longint limit_ns = 2_000_000, longint settle_ns = 2000);
   longint deadline = $time + limit_ns;
   while ($time < deadline && (rx_busy() != 0 || pgt_model_pkg::calls::pending() != 0)) wait_ns(200);
+
+  // Wait out replicas that may have passed their threshold. They are optional, so the design
+  // can still hold them, and the buffer shows it in FREE_CELLS until they are sent.
+  if (pgt_model_pkg::calls::uncertain_pending() != 0) begin
+    logic [31:0] cells;
+    logic [31:0] last = 0;
+    int steady = 0;
+    while ($time < deadline && steady < 40 && pgt_model_pkg::calls::uncertain_pending() != 0) begin
+      reg_read(PGT_REG_FREE_CELLS, cells);
+      if (cells[10:0] == 11'(pgt_model_pkg::calls::idle_free_cells())) break;
+      steady = cells == last ? steady + 1 : 0;
+      last = cells;
+      wait_ns(500);
+    end
+  end
   wait_ns(settle_ns);
   $display("[%0t] %s: drained, %0d matched, %0d still expected", $time, test_name,
            pgt_model_pkg::matched, pgt_model_pkg::calls::pending());

@@ -188,6 +188,7 @@ module pgt_tx_merge_bfm #(
     end
     for (int i = 0; i < BYTES; i++) if (BYTES == 1 || keep[i]) buffer[path].push_back(data[8*i+:8]);
     if (error) errored[path] = 1;
+    pgt_model_pkg::calls::client_progress(PORT, path, buffer[path].size());
     if (path == 1) begin
       if (p_bytes < MIN_FRAGMENT && p_bytes + count >= MIN_FRAGMENT && !is_last)
         void'(expected_frame(1, p_length));

@@ -156,20 +156,6 @@ Failing checks:
   the opening, where the specification gives 4 to 8 ns. In `guard_side_hold` and
   `guard_accept_idle` the offer monitor's cycle count agrees with a count from the simulation
   time of the edge that took each start.
-- Test `top/swap_near_entry_xg`: the preemptable stream of 1,518-byte frames from port 1
-  fills the class 0 queue of port 0 past its threshold, and there the model drops a different
-  frame from the design. The model keeps a frame in its queue's cells until its last beat
-  leaves the client and decides the drop at the last receive beat, where the Commit section
-  counts a frame until its last word has been read and decides at the commit. A preemptable
-  frame that resumes after a hold pause has its last word read shortly before its end, so a
-  frame that arrives in that time is dropped by the model and queued by the design (frame 60
-  on seed 1, 122 ns before the end of the frame ahead), and the design drops a later frame in
-  turn. Because the stream alternates between two frame contents and the model matches frames
-  by content, this shows as frames sent out of order, one unexpected frame and one never sent,
-  and TX_PREEMPT reads 60 where the model has 59. No design fault was found. The express frames
-  of the four new entries 0 start 20.9 to 28.1 ns after their openings, within the `L_max` less
-  30 ns (375.9 ns) that the Edges at the clients section allows for an opening 30 ns after
-  another, and all four are measured.
 - Test `top/swap_hold_entry`: on the design before the gate scheduler cleared its close times
   only where the refill covers them, the gate close checker stopped the run at 98.8 µs of
   simulation (seed 1), where `Uc` of class 0 on port 6 read 0 and the model had it saturated
@@ -302,10 +288,16 @@ Weaknesses:
 - A change of the nearest due opening that arrives with no entry edge does not wake the gate
   scheduler slice, and the slice's 12 ns wake lead is sized for a 600 MHz core clock. The slice
   also wakes early once per second. Found by reading.
-- At the queue threshold the schedule-free bench model frees a frame's cells at its end, where
-  the design frees them as the last word is read, so the two can drop different frames. The
-  model also decides at the last receive beat rather than at the commit. The model, not the
-  design, differs here, and `swap_near_entry_xg` fails on it.
+- The bench cannot see the cycle in which a frame's last word is read or in which a frame is
+  committed, so at a queue threshold the model keeps a replica optional where its drop depends
+  on them, and exact elsewhere. The model counts a frame in its queue until its last beat leaves
+  the client and decides at the last receive beat. A replica is optional when the threshold is
+  passed only with frames whose rest fits in the transmit FIFO, two words of read pipeline and
+  what the client sends in the 100 ns by which the commit may trail the last beat, or only with
+  other optional replicas. It counts in DROP_QUEUE until it is sent, and it sets
+  `IRQ_STATUS[11]` either way. The 100 ns comes from the commit order rule of the Buffer and
+  drops section, because the interface gives no commit latency. The model does not let frames
+  of two ingress ports whose last beats are closer than 100 ns reach one queue in either order.
 - `Uh` reads 0 for a time after every set-and-release entry start, where the model has the
   distance to the next hold rise, which holds back preemptable starts there. The gate close
   checker's property for it runs only with `+GATE_HOLD_SHORT` (it fires in `gate_random`,

@@ -158,10 +158,11 @@ Failing checks:
   `prove_whole_tied` and `prove_one_update` passed after the change, `prove_decided` in 1,251 s
   on a loaded machine. `prove_pipeline` was stopped by its 1,500 s time limit while still in
   induction, and `prove_guard`, `prove_start` and the cover task were not run.
-- Test `top/swap_hold_entry`: on the design before the gate scheduler cleared its close times
-  only where the refill covers them, the gate close checker stopped the run at 98.8 µs of
-  simulation (seed 1), where `Uc` of class 0 on port 6 read 0 and the model had it saturated
-  at 16,777,215 ns. It has not been run since that change.
+- Test `top/swap_hold_entry`: the gate close checker fires once (seed 1), where `Uc` of class 0
+  on port 6 reads 0 for 12 ns at a cycle start of the running list, 130 ns before the base time
+  of an armed list, while class 0 is never closed and the model has it saturated at
+  16,777,215 ns. Every frame, hold edge and counter of the test is as the model expects. The
+  cause was not found.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a

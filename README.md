@@ -95,8 +95,8 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 
 ## Measured results
 
-Figures from the tests on seed 1 in the last `.ci/run`, which ran on an earlier design (see
-the checks not run), from the synthesis of this design, and from layouts of earlier designs.
+Figures from the tests on seed 1 in the `.ci/run` of this design, from the synthesis of this
+design before its last two gate scheduler and egress changes, and from layouts of earlier designs.
 Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
@@ -107,10 +107,10 @@ Each row names the make target that measured it.
 | Minimum-size frames on all eight ports at line rate (500 ppm fast clocks) | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/rate |
 | Express frame at an opening gate, with 1,518-byte preemptable frames saturating a 10G port | worst 4.3 ns after the opening over 1,250 openings at random phases | 40 core cycles plus 3 port cycles (85.9 ns) | `make test`, top/express_latency_1 to _4 and _mixed |
 | Express frame into an idle switch whose gate is open | worst 58.2 ns at 10G and 63.3 ns at 1G after it is queued, over 4 frames each | 40 core cycles plus 3 port cycles (85.9 ns at 10G, 90.7 ns at 1G) | `make test`, top/idle_express |
-| Gate edges at the clients, worst over the passing tests that check them | openings 8.7 ns over 33 tests, hold 5.6 ns and LPI 13.3 ns over 43 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
+| Gate edges at the clients, worst over the passing tests that check them | openings 8.7 ns over 37 tests, hold 5.6 ns and LPI 13.3 ns over 53 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, at least 94.3% of each of 5 runs in which an express frame preempts a preemptable frame started whole before the run, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage, top/preempt_lpi_run and top/dr23_all_silent |
-| Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 4.358%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0%, on the scheduler's one-wake-per-edge change with the held entry 0, before the last wake change and the port changes | under 5% | `make test`, top/idle |
-| Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed in turn with bases 12 µs after each commit, 150 µs | gate scheduler 3.830%, every other slice below 0.02%, on the same design as top/idle | under 5% | `make test`, top/idle_phases |
+| Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 4.358%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
+| Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed in turn with bases 12 µs after each commit, 150 µs | gate scheduler 3.830%, every other slice below 0.02% | under 5% | `make test`, top/idle_phases |
 | Core clock after synthesis, slow corner | worst setup slack −1,466.0 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
 | Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,403.8 ps on the port clocks and +1,267.9 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
 | Cells after synthesis | 998,528 cells, 163,630 flops, 185 RAM macros | under 120,000 flops | `make synth` |
@@ -119,14 +119,17 @@ Each row names the make target that measured it.
 | Layout of a 1G receive bridge, on the design before the receive reset change | 13,221 cells in 2,025.2 µm² of 4,788.8 µm², every net routed, no DRC violation, setup +572.2 ps (WC) and +941.5 ps (BC), hold +18.9 ps (WC and BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=rx_bridge_ge` |
 | Layout of a 1G transmit bridge, on the design before the record order change | 24,353 cells in 3,474.9 µm² of 7,962.9 µm², every net routed, no DRC violation, setup +337.4 ps (WC) and +745.5 ps (BC), hold +27.3 ps (WC) and +20.1 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=tx_bridge_ge` |
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control and the 1G egress selection | every control output known | `make netlist-check` |
-| Line and branch coverage of the RTL | 98.3% of lines, 98.5% of branches, 41 of 42 cover points | 90%, every cover point | `make coverage` |
-| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 23 passed, 0 failed in 2,409 s, of which the guard band proof took 2,408 s | | `make formal` |
-| CI run from a clean clone, eight cores | 64 minutes 12 seconds. The top-level build took 558 s and the top-level tests 3,290 s after it, with the unit benches (2,643 s), formal (2,409 s) and the mutants (3,393 s) beside them | under 30 minutes | `.ci/run` |
+| Line and branch coverage of the RTL | 98.1% of lines, 98.4% of branches, 42 of 42 cover points | 90%, every cover point | `make coverage` |
+| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 29 proof and cover tasks and the 2 simulations passed, 0 failed, in 979 s | | `make formal` |
+| CI run from a clean clone, eight cores | 36 minutes 46 seconds. The top-level build took 259 s and the top-level tests 1,553 s after it, with the unit benches (2,117 s), formal (979 s) and the mutants (2,206 s) beside them | under 30 minutes | `.ci/run` |
 
 `gate_random` and `mix_random_1` print worst openings of 1,461.6 ns and 340.3 ns, from
 openings at which a frame of another class was still on the wire. `commit_lead_past` and
 `step_second_silent` print 633.6 ns and 1,633.3 ns, which were not analysed. These four tests
 check hold and LPI edges but no opening edge, and their openings are not counted above.
+`swap_near_entry_xg` prints 28.1 ns, for openings 30 ns after another, which it judges by the
+`L_max` less 30 ns of the Edges at the clients section. `step_in_commit` prints 118.2 ns and
+passes, which was not analysed.
 
 ## Known issues
 
@@ -191,6 +194,10 @@ Failing checks:
 
 Missed or unmeasured targets:
 
+- `.ci/run` takes 36 minutes 46 seconds on eight cores, against its target of 30 minutes. The
+  mutants are the longest step (2,206 s), and the unit benches (2,117 s) and the top-level tests
+  run beside them, about 20 processes on the eight cores. The top-level tests alone take
+  277 minutes of processor time. No step was cut to meet the figure.
 - The gate scheduler misses its budgets after three attempts. It holds 46,862 flops (15,000
   budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth`. The third attempt goes
   in steps. Its first step (whole-word field names, named port widths) is in this design. Its
@@ -256,15 +263,6 @@ Checks not run or not in CI:
 - `make netlist-test` has not run a test to the end. With power control's synthesized netlist
   (`NETLIST_UNIT=power_ctrl NETLIST_TOP=pgt_power_ctrl NETLIST_TEST=smoke`) Verilator accepts
   the netlist and the cell models, and the build was stopped while compiling C++.
-- `.ci/run` and the top-level tests were not run on this design. Its top-level build ran out of
-  memory three times, twice beside the block's synthesis and once alone with six compile jobs
-  (two gcc processes of 8 GiB each on a 23 GiB machine), and the session's time ran out on a
-  build with two jobs. The top-level bench now compiles with at most `TOP_BUILD_JOBS` (3)
-  jobs, which was not tried before the session ended.
-  On it `make lint` and `make elab` passed, the gate unit bench passed every test, and the transmit bridge bench passed `record_order` and `frame_count`. The
-  failing checks above were last judged on the separate changes before they were merged, so a
-  listed test may now pass and an unlisted one may fail. The last `.ci/run`, of an earlier
-  design, took 64 minutes 12 seconds against its 30-minute target.
 - Mutant rows M32, M33 and M36 of the gate scheduler were dropped because the scheduler's
   rework removed their lines. Rows M56 to M58 were drawn in their place with `draw.sh` (seed 5).
 - `make formal` proves the FIFO, the round-robin arbiter, the commit order, the

@@ -196,8 +196,8 @@ Missed or unmeasured targets:
 
 - `.ci/run` takes 36 minutes 46 seconds on eight cores, against its target of 30 minutes. The
   mutants are the longest step (2,206 s), and the unit benches (2,117 s) and the top-level tests
-  run beside them, about 20 processes on the eight cores. The top-level tests alone take
-  277 minutes of processor time. No step was cut to meet the figure.
+  run beside them, about 20 processes on the eight cores, and the whole run takes 278 minutes
+  of processor time. No step was cut to meet the figure.
 - The gate scheduler misses its budgets after three attempts. It holds 46,862 flops (15,000
   budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth`. The third attempt goes
   in steps. Its first step (whole-word field names, named port widths) is in this design. Its

@@ -222,6 +222,27 @@ module pgt_gate_tb;
     ports[port].enable(value, now_ns());
   endtask
 
+  // Enable a port and commit its first list
+  task automatic start_list(int port, pgt_gate_list list);
+    enable(port, 1);
+    write_list(port, list);
+    commit(port);
+  endtask
+
+  // Swap count and the last swap against the model's base time
+  function automatic bit check_swaps(int port, int count);
+    if (swaps_seen[port] == count) return 1;
+    fail($sformatf("port %0d swapped %0d times", port, swaps_seen[port]));
+    return 0;
+  endfunction
+
+  task automatic check_swap_time(int port, int count);
+    if (!check_swaps(port, count)) return;
+    if (swap_time[port] > expected_base[port] + 20 || swap_time[port] < expected_base[port] - 420)
+      fail($sformatf("port %0d swap %0d ns from the base time, %0d ns after the write", port,
+                     swap_time[port] - expected_base[port], swap_time[port] - commit_time[port]));
+  endtask
+
   // Commit and wait until the annotation pass ends
   task automatic commit(int port, bit wait_armed = 1);
     int waited = 0;
@@ -494,9 +515,7 @@ module pgt_gate_tb;
     for (int p = 0; p < 8; p++) begin
       pgt_gate_list copy = list.copy();
       copy.base = base + p * 333;
-      enable(p, 1);
-      write_list(p, copy);
-      commit(p);
+      start_list(p, copy);
     end
     run_ns(4 * list.cycle + 25_000);
   endtask
@@ -530,9 +549,7 @@ module pgt_gate_tb;
     for (int p = 3; p < 6; p++) begin
       pgt_gate_list copy = list.copy();
       copy.wake_lead = 1200 + 400 * (p - 3);
-      enable(p, 1);
-      write_list(p, copy);
-      commit(p);
+      start_list(p, copy);
     end
     run_ns(6 * list.cycle + 20_000);
   endtask
@@ -548,9 +565,7 @@ module pgt_gate_tb;
     close_cycle(old_list);
     min_sleep = 1000;
     for (int p = 0; p < 8; p++) begin
-      enable(p, 1);
-      write_list(p, old_list);
-      commit(p);
+      start_list(p, old_list);
     end
     run_ns(15_000);
 
@@ -567,8 +582,7 @@ module pgt_gate_tb;
     end
     while (now_ns() < base + 3 * new_list_value.cycle) @(posedge clk);
     for (int p = 0; p < 8; p++) begin
-      if (swaps_seen[p] != 2) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
-      else if (swap_time[p] > base + 20 || swap_time[p] < base - 420)
+      if (check_swaps(p, 2) && (swap_time[p] > base + 20 || swap_time[p] < base - 420))
         fail($sformatf("port %0d swap at %0d ns from its base time", p, swap_time[p] - base));
     end
     note($sformatf("swap pulses %0d ns from the base time on port 7", swap_time[7] - base));
@@ -601,9 +615,7 @@ module pgt_gate_tb;
     close_cycle(list);
     min_sleep = 1000;
     for (int p = 0; p < 8; p++) begin
-      enable(p, 1);
-      write_list(p, list);
-      commit(p);
+      start_list(p, list);
     end
     run_ns(20_000);
 
@@ -844,9 +856,7 @@ module pgt_gate_tb;
       close_cycle(list);
       if (p < 4) list.base = base_for(now_ns() + 15_000, target, position[p], cycle);
       else list.base = base_for(target - 400_000_000, target, position[p], cycle);
-      enable(p, 1);
-      write_list(p, list);
-      commit(p);
+      start_list(p, list);
     end
     run_ns(cycle + 40_000);
 
@@ -870,18 +880,13 @@ module pgt_gate_tb;
       set_entry(list, 0, 8'h0F, 0, 3000);
       set_entry(list, 1, 8'hF0, 0, 5000);
       close_cycle(list);
-      enable(p, 1);
-      write_list(p, list);
-      commit(p);
+      start_list(p, list);
       if (expected_base[p] < commit_time[p] + 8000)
         fail($sformatf("model base of port %0d lies within the commit lead", p));
     end
     run_ns(30_000);
     for (int p = 0; p < 8; p++) begin
-      if (swaps_seen[p] != 1) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
-      else if (swap_time[p] > expected_base[p] + 20 || swap_time[p] < expected_base[p] - 420)
-        fail($sformatf("port %0d swap %0d ns from the base time, %0d ns after the write", p,
-                       swap_time[p] - expected_base[p], swap_time[p] - commit_time[p]));
+      check_swap_time(p, 1);
     end
     note($sformatf("port 5 swapped %0d ns after its commit write", swap_time[5] - commit_time[5]));
   endtask
@@ -897,9 +902,7 @@ module pgt_gate_tb;
     set_entry(old_list, 1, 8'h00, 0, 45_000);
     close_cycle(old_list);
     for (int p = 0; p < 4; p++) begin
-      enable(p, 1);
-      write_list(p, old_list);
-      commit(p);
+      start_list(p, old_list);
     end
     run_ns(60_000);
 
@@ -918,10 +921,7 @@ module pgt_gate_tb;
     end
     run_ns(2 * list.cycle);
     for (int p = 0; p < 4; p++) begin
-      if (swaps_seen[p] != 2) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
-      else if (swap_time[p] > expected_base[p] + 20 || swap_time[p] < expected_base[p] - 420)
-        fail($sformatf("port %0d swap %0d ns from the base time, %0d ns after the write", p,
-                       swap_time[p] - expected_base[p], swap_time[p] - commit_time[p]));
+      check_swap_time(p, 2);
     end
     note($sformatf("port 3 swapped %0d ns after its commit write", swap_time[3] - commit_time[3]));
   endtask
@@ -957,9 +957,7 @@ module pgt_gate_tb;
     set_entry(old_list, 1, 8'hF0, 0, 20_000);
     close_cycle(old_list);
     for (int p = 5; p < 8; p++) begin
-      enable(p, 1);
-      write_list(p, old_list);
-      commit(p);
+      start_list(p, old_list);
     end
     run_ns(45_000);
 
@@ -979,7 +977,7 @@ module pgt_gate_tb;
       if (gsc_commit_pending[p] || gsc_realigning[p])
         fail($sformatf("port %0d still commits or realigns 2,000 cycles after the step", p));
       if (gsc_swap_armed[p]) fail($sformatf("port %0d still has its swap armed", p));
-      if (swaps_seen[p] != 2) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
+      void'(check_swaps(p, 2));
     end
     step_cycle = 0;
     run_ns(2 * list.cycle + 10_000);
@@ -1026,9 +1024,7 @@ module pgt_gate_tb;
     close_cycle(list);
     min_sleep = 1000;
     for (int p = 0; p < 8; p++) begin
-      enable(p, 1);
-      write_list(p, list);
-      commit(p);
+      start_list(p, list);
     end
     run_ns(20_000);
 
@@ -1154,9 +1150,7 @@ module pgt_gate_tb;
     set_entry(old_list, 1, 8'h41, 1, 4000);
     close_cycle(old_list);
     for (int p = 0; p < 8; p++) begin
-      enable(p, 1);
-      write_list(p, old_list);
-      commit(p);
+      start_list(p, old_list);
     end
     run_ns(12_000);
 
@@ -1196,9 +1190,7 @@ module pgt_gate_tb;
       set_entry(list, 1, 8'h01, 0, 5000);
       set_entry(list, 2, 8'h00, 0, tail[p-2]);
       close_cycle(list);
-      enable(p, 1);
-      write_list(p, list);
-      commit(p);
+      start_list(p, list);
     end
     run_ns(8 * 7500 + 20_000);
   endtask
@@ -1263,9 +1255,7 @@ module pgt_gate_tb;
     set_entry(old_list, 1, 8'h03, 0, 4000);
     close_cycle(old_list);
     for (int p = 0; p < 4; p++) begin
-      enable(p, 1);
-      write_list(p, old_list);
-      commit(p);
+      start_list(p, old_list);
     end
     run_ns(12_000);
     for (int round = 0; round < 2; round++) begin
@@ -1290,7 +1280,7 @@ module pgt_gate_tb;
       old_list = list;
     end
     for (int p = 0; p < 4; p++)
-      if (swaps_seen[p] != 3) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
+      void'(check_swaps(p, 3));
   endtask
 
   // A list that opens a gate is armed inside the endless silent run of an all-silent list,
@@ -1338,9 +1328,7 @@ module pgt_gate_tb;
     set_entry(old_list, 1, 8'h03, 0, 2000);
     close_cycle(old_list);
     for (int p = 1; p < 6; p += 4) begin
-      enable(p, 1);
-      write_list(p, old_list);
-      commit(p);
+      start_list(p, old_list);
     end
     run_ns(12_000);
 
@@ -1384,7 +1372,7 @@ module pgt_gate_tb;
     // Later cycles, where the run wraps
     run_ns(base + 4 * list.cycle - now_ns());
     for (int p = 1; p < 6; p += 4)
-      if (swaps_seen[p] != 2) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
+      void'(check_swaps(p, 2));
   endtask
 
   // A swap under a hold that the old list carries across it, into an entry 0 that closes
@@ -1399,9 +1387,7 @@ module pgt_gate_tb;
     set_entry(old_list, 1, 8'h81, 0, 3000);
     close_cycle(old_list);
     for (int p = 0; p < 4; p += 2) begin
-      enable(p, 1);
-      write_list(p, old_list);
-      commit(p);
+      start_list(p, old_list);
     end
     run_ns(12_000);
 
@@ -1428,7 +1414,7 @@ module pgt_gate_tb;
     end
     run_ns(base + 4 * list.cycle - now_ns());
     for (int p = 0; p < 4; p += 2)
-      if (swaps_seen[p] != 2) fail($sformatf("port %0d swapped %0d times", p, swaps_seen[p]));
+      void'(check_swaps(p, 2));
   endtask
 
   // Verdict

@@ -38,6 +38,8 @@ if [ "$mode" = run ]; then
   bench=$1 binary=$2 seed=$3
   shift 3
   mkdir -p "build/$bench"
+  rm -f "build/$bench/verdicts.txt"
+  touch "build/$bench/verdicts.txt"
   export -f run_one
   export RUN_ARGS
 
@@ -55,7 +57,13 @@ if [ "$mode" = run ]; then
       read -r _ b t verdict _ <<<"$line"
       seconds=$(awk '{ print $(NF - 1) }' <<<"$line")
       echo "$verdict $b/$t $seconds" >>"$results"
+      echo "$verdict" >>"build/$bench/verdicts.txt"
     done
+
+  # Tally of this run
+  passed=$(grep -c '^PASS' "build/$bench/verdicts.txt")
+  echo "$bench: $passed passed, $(($# - passed)) failed of $# tests"
+  rm -f "build/$bench/verdicts.txt"
   exit 0
 fi
 

@@ -852,8 +852,20 @@ The engine holds the current set and the next set. Every cycle it computes the
 time elapsed since the current entry start from ``ptp_time`` (one stage for
 the input register, three for the difference, one for an entry change in
 flight) and compares it with the offsets of the set. All outputs are
-registered, seven cycles after ``ptp_time``, and every lead below includes
-those 12 ns.
+registered, six cycles (10 ns) after ``ptp_time``. The opening and
+synchronizer leads below round those 10 ns up to 12 ns.
+
+The close and hold times (``gsc_until_*``) are not given a fixed lead. The
+scheduler measures how far ``ptp_time`` has moved since the sample the engines
+use, from the ``ptp_time`` of two cycles before the outputs are shown, and
+adds 4 ns for those two cycles, the most that ``ptp_time`` advances in them at
+600 MHz. Each engine subtracts this lead from its close and hold offsets in
+the output stage. A close or hold time is then exact or 1 ns short, as the
+Guard bands section of the specification allows, however the whole
+nanoseconds step. The lead keeps that bound for a core clock from 500 to 667
+MHz. For four cycles from a step of ``ptp_time`` the lead
+cannot be measured and takes its largest value (255 ns), so the close and hold
+times can only be short until the realignment forces them to 0.
 
 ====================  ==================  ==================  =================
 Lead                  10G ports           1G ports            Applied to
@@ -862,7 +874,6 @@ Opening               406 ns + 12 ns      411 ns + 12 ns      ``gsc_open``,
                                                               ``gsc_open_early``
 Synchronizer          13 ns + 12 ns       16 ns + 12 ns       ``gsc_hold``,
                                                               ``gsc_lpi``
-Close and hold times  12 ns               12 ns               ``gsc_until_*``
 ====================  ==================  ==================  =================
 
 The opening lead is ``L_max`` rounded up to whole ns. The synchronizer lead is

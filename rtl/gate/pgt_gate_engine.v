@@ -10,6 +10,7 @@ module pgt_gate_engine (
     new_bank,
     bank_last,
     until_live,
+    until_lead,
     realign_freeze,
     realign_load,
     load_pseudo,
@@ -58,6 +59,7 @@ module pgt_gate_engine (
   input wire new_bank;
   input wire [2*PGT_GCL_INDEX_WIDTH-1:0] bank_last;
   input wire until_live;
+  input wire [GSC_LEAD_WIDTH-1:0] until_lead;
 
   // Realignment
   input wire realign_freeze;
@@ -187,9 +189,10 @@ module pgt_gate_engine (
   function automatic [UW-1:0] until_of;
     input [TW-1:0] event_time;
     input [TW-1:0] now_offset;
+    input [GSC_LEAD_WIDTH-1:0] lead;
     reg [TW-1:0] left;
     begin
-      left = event_time - now_offset;
+      left = event_time - now_offset - {{(TW - GSC_LEAD_WIDTH) {1'b0}}, lead};
       if (event_time == GSC_NEVER) begin
         until_of = {UW{1'b1}};
       end else if (left[TW-1]) begin
@@ -583,8 +586,8 @@ module pgt_gate_engine (
         if (until_live && (stall ? (swap_wait && cur_next_gates[class_index]) :
                            shown_gates[class_index])) begin
           until_close[class_index*UW+:UW] <= far_gates[class_index] ?
-              until_of(far_close[class_index*TW+:TW], elapsed) :
-              until_of(cur[GSC_SET_CLOSE_LSB+class_index*TW+:TW], elapsed);
+              until_of(far_close[class_index*TW+:TW], elapsed, until_lead) :
+              until_of(cur[GSC_SET_CLOSE_LSB+class_index*TW+:TW], elapsed, until_lead);
         end else begin
           until_close[class_index*UW+:UW] <= {UW{1'b0}};
         end
@@ -593,7 +596,8 @@ module pgt_gate_engine (
       // time would need the new list's runs, and the whole-frame rule is always safe.
       close_lpi <= hold_carried ? (cur[GSC_SET_CLOSE_QUIET_LSB+:8] | {8{cur[GSC_SET_RISE_QUIET] | armed}}) :
           (cur[GSC_SET_CLOSE_QUIET_UNHELD_LSB+:8] | {8{cur[GSC_SET_RISE_QUIET_UNHELD] | armed}});
-      until_hold <= (cur_silent || hold_carried) ? {UW{1'b0}} : until_of(cur_rise, elapsed);
+      until_hold <= (cur_silent || hold_carried) ? {UW{1'b0}} :
+          until_of(cur_rise, elapsed, until_lead);
       hold <= next_view ? next_hold : cur_hold;
       lpi <= (!stall || swap_wait) && (next_view ? next_lpi : cur_lpi);
     end

@@ -62,7 +62,6 @@ module pgt_gate_reader (
   localparam [TW-1:0] OPEN_LEAD_GE = GSC_LMAX_GE_NS + GSC_PIPE_NS;
   localparam [TW-1:0] SYNC_LEAD_XG = GSC_SYNC_XG_NS + GSC_PIPE_NS;
   localparam [TW-1:0] SYNC_LEAD_GE = GSC_SYNC_GE_NS + GSC_PIPE_NS;
-  localparam [TW-1:0] PIPE_LEAD = GSC_PIPE_NS;
   localparam [PGT_PORT_WIDTH-1:0] XG_PORTS = PGT_XG_PORTS[PGT_PORT_WIDTH-1:0];
   localparam [TW-1:0] COMMIT_LEAD_NS = 34'd8000;
 
@@ -468,10 +467,9 @@ module pgt_gate_reader (
       set_r6[GSC_SET_HOLD_AT_LSB+:TW] <= less_lead(rise_r5, SYNC_LEAD_GE);
       set_r6[GSC_SET_LPI_AT_LSB+:TW] <= less_lead(lpi_end_r5, SYNC_LEAD_GE);
     end
-    set_r6[GSC_SET_RISE_LSB+:TW] <= less_lead(rise_r5, PIPE_LEAD);
+    set_r6[GSC_SET_RISE_LSB+:TW] <= rise_r5;
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
-      set_r6[GSC_SET_CLOSE_LSB+class_index*TW+:TW] <=
-          less_lead(close_r5[class_index*TW+:TW], PIPE_LEAD);
+      set_r6[GSC_SET_CLOSE_LSB+class_index*TW+:TW] <= close_r5[class_index*TW+:TW];
     end
     set_r6[GSC_SET_GATES_LSB+:8] <= word_r5[GSC_WORD_GATES_LSB+:8];
     set_r6[GSC_SET_OPERATION_LSB+:2] <= word_r5[GSC_WORD_OPERATION_LSB+:2];

@@ -231,6 +231,33 @@ module pgt_gate_sched (
     end
   end
 
+  // Measure the lead of the close and hold deadlines. The engines show them from the time
+  // of 6 cycles before, so the difference to the latest ptp_time, plus the most it can
+  // advance in the cycles left, makes them at most 1 ns short and never long.
+  localparam integer LW = GSC_LEAD_WIDTH;
+
+  reg [3*LW-1:0] now_low_delay;
+  reg [     2:0] step_delay;
+  reg [  LW-1:0] until_lead;
+
+  // Take the largest lead while a step is inside the measured span, so that the times can
+  // only be short until the realignment forces them to 0
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_low_delay <= {3 * LW{1'b0}};
+      step_delay <= 3'd0;
+      until_lead <= {LW{1'b1}};
+    end else begin
+      now_low_delay <= {now_low_delay[2*LW-1:0], now_q[LW-1:0]};
+      step_delay <= {step_delay[1:0], ptp_step};
+      if (ptp_step || step_delay != 3'd0) begin
+        until_lead <= {LW{1'b1}};
+      end else begin
+        until_lead <= ptp_time[LW-1:0] - now_low_delay[2*LW+:LW] + GSC_LEAD_AHEAD_NS;
+      end
+    end
+  end
+
   // Force the close times to 0 once every queue has been empty for STOP_IDLE cycles, and
   // until the elapsed-time pipeline has refilled, so that values frozen while the slice
   // clock is stopped are safe. An earlier clear would show 0 in the first cycle a queue
@@ -681,6 +708,7 @@ module pgt_gate_sched (
           .new_bank        (~op_bank[gp]),
           .bank_last       (bank_last[gp*2*IW+:2*IW]),
           .until_live      (until_live),
+          .until_lead      (until_lead),
           .realign_freeze  (align_freeze[gp]),
           .realign_load    (align_load[gp]),
           .load_pseudo     (load_pseudo),

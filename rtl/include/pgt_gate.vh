@@ -69,11 +69,18 @@ localparam integer GSC_SET_RISE_QUIET_UNHELD = GSC_SET_CLOSE_QUIET_UNHELD_LSB + 
 localparam integer GSC_SET_CARRY = GSC_SET_RISE_QUIET_UNHELD + 1;
 localparam integer GSC_SET_WIDTH = GSC_SET_CARRY + 1;
 
-// Leads in ns. The engine output lags ptp_time by 7 core cycles (11.7 ns).
+// Leads in ns. The engine outputs lag ptp_time by 6 core cycles (10 ns), which the openings,
+// hold and LPI round up to 12 ns.
 localparam [GSC_TIME_WIDTH-1:0] GSC_PIPE_NS = 34'd12;
 localparam [GSC_TIME_WIDTH-1:0] GSC_LMAX_XG_NS = 34'd406;
 localparam [GSC_TIME_WIDTH-1:0] GSC_LMAX_GE_NS = 34'd411;
 localparam [GSC_TIME_WIDTH-1:0] GSC_SYNC_XG_NS = 34'd13;
 localparam [GSC_TIME_WIDTH-1:0] GSC_SYNC_GE_NS = 34'd16;
+
+// Measured lead of the close and hold deadlines over the engine pipeline. The last sample
+// of ptp_time it takes is 2 core cycles before the deadlines are shown, and those cycles
+// are taken as 4 ns, the most ptp_time advances in them.
+localparam integer GSC_LEAD_WIDTH = 8;
+localparam [GSC_LEAD_WIDTH-1:0] GSC_LEAD_AHEAD_NS = 8'd4;
 
 /* verilator lint_on UNUSEDPARAM */

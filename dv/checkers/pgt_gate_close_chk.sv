@@ -35,14 +35,11 @@ module pgt_gate_close_chk #(
   localparam bit CHECK_HOLD = 1;
   localparam bit CHECK_LPI = 1;
 
-  // Switched off: the scheduler gives Uc and Uh exactly 2 ns below the distance at ptp_time in
-  // every cycle, where the Guard bands section allows 1 ns, so these fail every gate test
-  localparam bit CHECK_CLOSE_EARLY = 0;
-  localparam bit CHECK_HOLD_EARLY = 0;
-
-  // Uc and Uh more than SHORT_SLACK ns below the distance, beyond that known shortfall. The Uh
-  // property runs only with +GATE_HOLD_SHORT, because Uh reads 0 after every set-and-release
-  // entry start.
+  // Uc and Uh at most 1 ns below the distance at ptp_time, and Uc and Uh more than SHORT_SLACK
+  // ns below it. The Uh properties run only with +GATE_HOLD_SHORT, because Uh reads 0 after
+  // every set-and-release entry start.
+  localparam bit CHECK_CLOSE_EARLY = 1;
+  localparam bit CHECK_HOLD_EARLY = 1;
   localparam bit CHECK_CLOSE_SHORT = 1;
   localparam bit CHECK_HOLD_SHORT = 1;
   localparam longint SHORT_SLACK = 3;
@@ -215,7 +212,7 @@ module pgt_gate_close_chk #(
           distance_hold == pgt_gate_model_pkg::NEVER ? pgt_gate_model_pkg::NEVER : distance_hold - 1
       );
       hold_checks++;
-      wrong = (CHECK_HOLD_LATE && value > high) || (CHECK_HOLD_EARLY && value < low) ||
+      wrong = (CHECK_HOLD_LATE && value > high) || (CHECK_HOLD_EARLY && hold_short && value < low) ||
           (CHECK_HOLD_SHORT && hold_short && value + SHORT_SLACK < high);
       if (wrong && !wrong_flag[p][2]) begin
         failures++;

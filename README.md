@@ -140,19 +140,28 @@ listed test that passes. `make mutants` does the same for a surviving mutant nam
 Failing checks:
 
 - Test `top/guard_side_hold`: P2, a preemptable frame that fits at its decision (0.93 ns to
-  spare at 10G and 0.33 ns at 1G on seed 1), is never offered in its window, although every
-  offer is now checked against `Uc` and `Uh` of its own decision cycle and the decision margin
-  no longer keeps 1 ns. The likely cause, not confirmed in a trace, is that the preemptable
-  projection P2 counts from is sampled 2 core cycles before the close and hold times it is
-  compared with, so a projection that is counting down is taken as up to 3.3 ns longer than at
-  the decision. Where P2 misses its window (by 0.07 ns at 10G and 0.67 ns at 1G) it is not
-  started, as expected. P1, E1 and E2 are offered 2 core cycles before their decision cycle,
-  the fault of `guard_offer_cycle`.
-- Test `top/guard_accept_idle`: P2 fits at its decision (0.13 ns to spare at 10G and 0.67 ns at
-  1G on seed 1) and is never offered in its window, likely for the same age of the preemptable
-  projection. The guard model keeps `Kp`, and E is offered at its opening at 10G, with room
-  under `Kp` over the rest of P1. P1 and E are offered 2 core cycles before their decision
-  cycle, as in `guard_side_hold`.
+  spare at 10G and 0.33 ns at 1G on seed 1), is never offered in its window. `Uc` and `Uh` are
+  now exact or 1 ns short, as the gate close checker asserts, so the cause lies in the
+  selector's preemptable projection `Pp`. A trace on port 0 shows `Pp` at 931.20 ns in P2's
+  decision cycle, where the guard model has 927.87 ns, and finds two causes. A start changes
+  a projection 3 cycles after it is taken, from the projection at the start less the
+  count-down of those cycles. A projection of 0 does not count down, so a preemptable start
+  from no projection, such as P1, lands 4 core cycles (6.7 ns) long, and one from a running
+  projection lands 1 cycle long. P1 is offered 2 cycles early, which takes 2 of those cycles
+  back. Then a class is judged at its fit against `Pp` of 5 cycles before the decision and
+  `Uc` of 3 cycles before it, and in the offer cycle against `Pp` of 4 cycles before, while
+  the margin allows for the age of `Uc` alone. A `Pp` that counts down is therefore taken as
+  8.3 ns longer at the fit and 6.7 ns longer in the offer cycle. Where P2 misses its window
+  (by 0.07 ns at 10G and 0.67 ns at 1G) it is not started, as expected. P1, E1 and E2 are
+  offered 2 core cycles before their decision cycle, the fault of `guard_offer_cycle`.
+- Test `top/guard_accept_idle`: P2 fits at its decision (0.13 ns to spare at 10G and 0.33 ns at
+  1G on seed 1) and is never offered in its window, for the causes given for
+  `guard_side_hold`. On port 0 `Pp` reads 552.80 ns at P2's decision, where the guard model has
+  544.47 ns. Beside P1's landing, E starts from no express projection, so the express
+  projection lands 3 cycles long as well and `Pp` stands still 3 cycles longer behind it. The
+  guard model keeps `Kp`, and E is offered at its opening at 10G, with room under `Kp` over
+  the rest of P1. P1 and E are offered 2 core cycles before their decision cycle, as in
+  `guard_side_hold`.
 - Test `top/guard_offer_cycle`: an express frame that waits at the head of its queue for a
   class 7 opening is offered 1 or 2 core cycles before the decision cycle of the Guard bands
   section, on a 10G and a 1G port alike. At the offer `t + L_max` lies 2.67 to 3.87 ns after

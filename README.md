@@ -140,9 +140,9 @@ listed test that passes. `make mutants` does the same for a surviving mutant nam
 Failing checks:
 
 - Test `top/guard_side_hold`: P2, a preemptable frame that fits at its decision (0.93 ns to
-  spare at 10G and 0.33 ns at 1G on seed 1), is never offered in its window. `Uc` and `Uh` are
-  now exact or 1 ns short, as the gate close checker asserts, so the cause lies in the
-  selector's preemptable projection `Pp`. A trace on port 0 shows `Pp` at 931.20 ns in P2's
+  spare at 10G and 0.33 ns at 1G on seed 1), is never offered in its window. `Uc` is now
+  exact or 1 ns short, as the gate close checker asserts, and so is `Uh`, so the cause lies in
+  the selector's preemptable projection `Pp`. A trace on port 0 shows `Pp` at 931.20 ns in P2's
   decision cycle, where the guard model has 927.87 ns, and finds two causes. A start changes
   a projection 3 cycles after it is taken, from the projection at the start less the
   count-down of those cycles. A projection of 0 does not count down, so a preemptable start

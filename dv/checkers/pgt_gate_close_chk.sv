@@ -35,19 +35,19 @@ module pgt_gate_close_chk #(
   localparam bit CHECK_HOLD = 1;
   localparam bit CHECK_LPI = 1;
 
-  // Switched off: the scheduler gives Uc and Uh exactly 2 ns below the distance at ptp_time in
-  // every cycle, where the Guard bands section allows 1 ns, so these fail every gate test
-  localparam bit CHECK_CLOSE_EARLY = 0;
-  localparam bit CHECK_HOLD_EARLY = 0;
+  // Uc and Uh at most BOUND_SLACK below the exact distance at ptp_time, the floor of the Guard
+  // bands section
+  localparam bit CHECK_CLOSE_EARLY = 1;
+  localparam bit CHECK_HOLD_EARLY = 1;
+  localparam longint BOUND_SLACK = 1;
 
-  // Uc and Uh more than SHORT_SLACK ns below the distance, beyond that known shortfall. The Uh
-  // property runs only with +GATE_HOLD_SHORT, because Uh reads 0 after every set-and-release
-  // entry start.
-  localparam bit CHECK_CLOSE_SHORT = 1;
-  localparam bit CHECK_HOLD_SHORT = 1;
-  localparam longint SHORT_SLACK = 3;
-  bit hold_short = 0;
-  initial hold_short = $test$plusargs("GATE_HOLD_SHORT");
+  // First value below the floor, for the end-of-run summary
+  longint bound_failures = 0;
+  longint first_short_at = -1;
+  longint first_short_cycle = 0;
+  string first_short = "";
+  longint close_short[8][8];
+  longint hold_short[8];
 
   logic rst_n_seen;
   pgt_chk_arm u_arm (
@@ -80,6 +80,15 @@ module pgt_gate_close_chk #(
   function automatic longint saturate(longint value);
     if (value < 0) return 0;
     return value >= LIMIT ? LIMIT : value;
+  endfunction
+
+  // Keep the first value below the floor of the run
+  function automatic void note_short(string what, longint now, longint high);
+    bound_failures++;
+    if (first_short_at >= 0) return;
+    first_short_at = now;
+    first_short_cycle = pgt_tb_pkg::core_cycle;
+    first_short = $sformatf("%s, model %0d ns", what, high);
   endfunction
 
   function automatic void check_port(int p, longint now, bit stale);
@@ -162,16 +171,23 @@ module pgt_gate_close_chk #(
                high);
       end
       wrong_late[p][c] = wrong;
-      wrong = (CHECK_CLOSE_EARLY && value < low) || (CHECK_CLOSE_SHORT && value + SHORT_SLACK < high);
+      wrong = CHECK_CLOSE_EARLY && value + BOUND_SLACK < high;
       if (!wrong && wrong_early[p][c])
         $display("gate close checker: port %0d class %0d until_close agrees again at %0d ns, after %0d ns",
                  p, c, now, now - close_since[p][c]);
       if (wrong && !wrong_early[p][c]) begin
         failures++;
         close_since[p][c] = now;
+        note_short($sformatf("port %0d class %0d until_close %0d ns", p, c, value), now, high);
         $error("port %0d class %0d until_close %0d ns at %0d ns, model %0d to %0d ns", p, c, value,
                now, low, high);
       end
+
+      // Note every change of the shortfall within a run
+      if (wrong && wrong_early[p][c] && high - value != close_short[p][c])
+        $display("gate close checker: port %0d class %0d until_close %0d ns short at %0d ns", p, c,
+                 high - value, now);
+      close_short[p][c] = wrong ? high - value : 0;
       wrong_early[p][c] = wrong;
     end
 
@@ -215,14 +231,20 @@ module pgt_gate_close_chk #(
           distance_hold == pgt_gate_model_pkg::NEVER ? pgt_gate_model_pkg::NEVER : distance_hold - 1
       );
       hold_checks++;
-      wrong = (CHECK_HOLD_LATE && value > high) || (CHECK_HOLD_EARLY && value < low) ||
-          (CHECK_HOLD_SHORT && hold_short && value + SHORT_SLACK < high);
+      wrong = (CHECK_HOLD_LATE && value > high) ||
+          (CHECK_HOLD_EARLY && value + BOUND_SLACK < high);
       if (wrong && !wrong_flag[p][2]) begin
         failures++;
         flag_since[p][2] = now;
+        if (value + BOUND_SLACK < high)
+          note_short($sformatf("port %0d until_hold %0d ns", p, value), now, high);
         $error("port %0d until_hold %0d ns at %0d ns, model %0d to %0d ns", p, value, now, low,
                high);
       end
+      if (wrong && wrong_flag[p][2] && high - value != hold_short[p])
+        $display("gate close checker: port %0d until_hold %0d ns short at %0d ns", p,
+                 high - value, now);
+      hold_short[p] = wrong ? high - value : 0;
     end
     if (!wrong && wrong_flag[p][2])
       $display("gate close checker: port %0d until_hold agrees again at %0d ns, after %0d ns", p,
@@ -255,7 +277,7 @@ module pgt_gate_close_chk #(
     end
   end
 
-  final
+  final begin
     $display(
         "gate close checker: %0d close distances, %0d hold distances, %0d gate states checked, %0d failures",
         close_checks,
@@ -263,5 +285,9 @@ module pgt_gate_close_chk #(
         state_checks,
         failures
     );
+    if (first_short_at >= 0)
+      $display("gate close checker: %0d values more than %0d ns short, first at %0d ns (core cycle %0d): %s",
+               bound_failures, BOUND_SLACK, first_short_at, first_short_cycle, first_short);
+  end
 
 endmodule

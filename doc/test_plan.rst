@@ -902,6 +902,19 @@ specification requires.
        opening, so that ``Kp`` leaves E room over the rest of P1. The
        boundaries are set as in ``guard_side_hold``.
      - As for ``guard_side_hold``
+   * - ``guard_fit_margin``
+     - Ports 0 to 3, one list of two parts. In part A, with preemption off,
+       a preemptable class 6 frame (1,000 bytes at 10G, 200 at 1G) waits
+       alone for its opening. In part B, with preemption on, a preemptable
+       class 0 frame P1 opens the round, an express class 7 frame E starts
+       over it so that ``Pp`` stands still, and a 64-byte preemptable class
+       1 frame P2 waits for an opening after E has ended. The guard model
+       places the hold rise after the last frame of each part so that its
+       whole frame fits at its decision with 1 to 1.5 ns to spare (ports 0
+       and 2, so it still fits with ``Uh`` 1 ns short) or 2.5 to 3.5 ns
+       (ports 1 and 3).
+     - Every start offered in the decision cycle of the model, seen by the
+       offer monitor. Wire intervals, hold edges
    * - ``guard_offer_cycle``
      - An express class 7 frame of 1,000 bytes on port 0 and one of 200
        bytes on port 2 wait at the head of their queues for a 2 µs class 7
@@ -1068,11 +1081,9 @@ the gate scheduler gives egress selection:
   value of their field,
 * hold and LPI evaluated two port cycles early.
 
-The floor of 1 ns below the exact distance that the Guard bands section allows
-is also coded, but switched off, because the scheduler reads exactly 2 ns short
-in every cycle. A ``Uc`` more than 3 ns below the exact distance is
-reported, and so is such a ``Uh`` when the run asks for it with
-``+GATE_HOLD_SHORT``. A later opening shown after a nearer one less than
+It also reports the first cycle of every run of cycles in which ``Uc`` or
+``Uh`` is more than 1 ns below the exact distance, the floor of the Guard bands
+section, and prints the first such value of the simulation at the end. A later opening shown after a nearer one less than
 ``L_max`` before it is not judged until it passes, and the express start for it
 may be ``L_max`` less the gap late.
 
@@ -1687,6 +1698,13 @@ the run order, fixed after that run, and ``make formal``, ``make coverage`` and
        offered in its window. E is offered at its opening at 10G, with room
        under ``Kp``. P1 and E are offered 2 cycles before their decision
        cycle.
+   * - ``guard_fit_margin``
+     - fail
+     - In part B, P2 is never offered before its hold rise on any port,
+       although it keeps 1.33 ns to spare on ports 1 and 3 with ``Uh`` 2 ns
+       short. In part A every frame is offered 2 cycles before its decision
+       cycle and starts before its hold rise. The gate close checker finds
+       ``Uc`` and ``Uh`` 2 ns short.
    * - ``guard_offer_cycle``
      - fail
      - Every start is offered 1 or 2 cycles before its decision cycle (2 in

@@ -426,6 +426,183 @@ task automatic test_guard_accept_idle();
   edges_guard_rounds("accept_idle", 1, 2);
 endtask
 
+// Hold rise that leaves a preemptable frame a chosen whole-frame margin at its decision, from
+// the guard model stepped up to that decision. Margin returns the slack with Uh exact, in 1/15 ns.
+function automatic longint fit_hold_rise(int port, edges_start_t plan[$], bit preemption,
+                                         longint low_units, ref string problem,
+                                         output longint margin, output longint need,
+                                         output longint preempt_units);
+  pgt_model_pkg::pgt_guard guard;
+  edges_start_t last = plan[plan.size()-1];
+  longint preempt_at[$];
+  longint express_at[$];
+  bit hold_at[$];
+  longint now;
+  longint rise;
+  guard = edges_guard_run(port, plan, 0, 0, preemption, problem, preempt_at, express_at, hold_at);
+  now = edges_ptp_in(edges_decision(port, last.opening));
+  need = guard.need(0, last.length, preemption, 1);
+  preempt_units = guard.preempt_left;
+  rise = now + (need + low_units + 14) / 15;
+  margin = 15 * (rise - now) - need;
+  return rise;
+endfunction
+
+// A preemptable frame just ahead of a hold rise: 1 to 1.5 ns of whole-frame slack on ports 0 and
+// 2, so that it still fits with Uh 1 ns short, and 2.5 to 3.5 ns on ports 1 and 3. Part A has
+// preemption off and the frame alone, part B has preemption on and the frame behind a
+// preemptable frame whose projection an express frame holds still.
+task automatic test_guard_fit_margin();
+  longint base;
+  longint pre = 20_000;
+  longint gap = 20_000;
+  longint cycle[4];
+  longint part_b[4];
+  longint hold_advance[4];
+  longint rise[4][2];
+  edges_start_t plan[4][2][$];
+  bit [7:0] gates[4][$];
+  int ops[4][$];
+  longint intervals[4][$];
+  edges_learn();
+  for (int port = 0; port < 4; port++) port_paths(port, 8'h43, 0);
+  base = ptp_now() + 30_000;
+  @(negedge clk);
+
+  // Plan both parts of each port and place each hold rise from the guard model
+  for (int port = 0; port < 4; port++) begin
+    bit xg = port < PGT_XG_PORTS;
+    longint low_units = port % 2 == 0 ? 8 : 38;
+    longint far = base + 200_000;
+    longint s = base + pre;
+    longint e_at = 600;
+    longint p2_at = xg ? 2000 : 3200;
+    longint margin;
+    longint need;
+    longint preempt_units;
+    string problem = "";
+    hold_advance[port] = xg ? 600 : 1000;
+
+    // Part A: P alone under the whole-frame rule
+    plan[port][0].delete();
+    plan[port][0].push_back('{"P", 6, 0, xg ? 1000 : 200, s, far, 1});
+    rise[port][0] = fit_hold_rise(port, plan[port][0], 0, low_units, problem, margin, need,
+                                  preempt_units);
+    plan[port][0][0].deadline = rise[port][0];
+    if (margin < 15 || margin > 15 * (low_units / 15) + 23)
+      problem = $sformatf("P's slack %0d units lies outside its range", margin);
+    $display("[%0t] %s: port %0d part A, P needs %0.2f ns at its decision (%0d ns), hold rises %0d ns after it, slack %0.2f ns",
+             $time, test_name, port, real'(need) / 15.0, edges_ptp_in(edges_decision(port, s)),
+             rise[port][0] - edges_ptp_in(edges_decision(port, s)), real'(margin) / 15.0);
+
+    // Part B: P1, then E while P1 is projected, then P2 from the projection P1 left
+    part_b[port] = rise[port][0] - base + hold_advance[port] + 4000 + gap;
+    s = base + part_b[port];
+    plan[port][1].delete();
+    plan[port][1].push_back('{"P1", 0, 0, xg ? 1518 : 200, s, far, 0});
+    plan[port][1].push_back('{"E", 7, 1, xg ? 500 : 100, s + e_at, far, 0});
+    plan[port][1].push_back('{"P2", 1, 0, 64, s + p2_at, far, 0});
+    rise[port][1] = fit_hold_rise(port, plan[port][1], 1, low_units, problem, margin, need,
+                                  preempt_units);
+    $display("[%0t] %s: port %0d part B, P2 needs %0.2f ns at its decision (%0d ns) from a preemptable projection of %0.2f ns, hold rises %0d ns after it, slack %0.2f ns",
+             $time, test_name, port, real'(need) / 15.0,
+             edges_ptp_in(edges_decision(port, s + p2_at)), real'(preempt_units) / 15.0,
+             rise[port][1] - edges_ptp_in(edges_decision(port, s + p2_at)),
+             real'(margin) / 15.0);
+    if (margin < 15 || margin > 15 * (low_units / 15) + 23)
+      problem = $sformatf("P2's slack %0d units lies outside its range", margin);
+    if (preempt_units <= (xg ? 96 * 3 : 120 * 3) + 232 * 25)
+      problem = "P2's wire-free time does not come from the preemptable projection";
+
+    // Check P1 and E against their real limits
+    foreach (plan[port][1][i]) plan[port][1][i].deadline = rise[port][1];
+    begin
+      longint preempt_at[$];
+      longint express_at[$];
+      bit hold_at[$];
+      pgt_model_pkg::pgt_guard guard;
+      guard = edges_guard_run(port, plan[port][1], rise[port][1], rise[port][1] + 1000, 1,
+                              problem, preempt_at, express_at, hold_at);
+      if (preempt_at[1] <= 0)
+        problem = "E is not decided over a projected preemptable frame";
+    end
+    if (problem != "") begin
+      $display("FAIL %s: stimulus of port %0d: %s", test_name, port, problem);
+      $finish;
+    end
+
+    // List of both parts, with a filler class in every entry
+    gates[port] = '{8'h04, 8'h44, 8'h44, 8'h44, 8'h04, 8'h05, 8'h85, 8'h87, 8'h87, 8'h87, 8'h04};
+    ops[port] = '{0, 0, 1, 2, 0, 0, 0, 0, 1, 2, 0};
+    intervals[port] = '{pre, rise[port][0] + hold_advance[port] - base - pre, 1000, 3000,
+                        part_b[port] - (rise[port][0] + hold_advance[port] - base) - 4000,
+                        e_at, p2_at - e_at,
+                        rise[port][1] + hold_advance[port] - base - part_b[port] - p2_at, 1000,
+                        3000, 10_000};
+    cycle[port] = 0;
+    foreach (intervals[port][i]) begin
+      if (intervals[port][i] < 512) begin
+        $display("FAIL %s: stimulus of port %0d: entry %0d lasts %0d ns", test_name, port, i,
+                 intervals[port][i]);
+        $finish;
+      end
+      cycle[port] += intervals[port][i];
+    end
+  end
+
+  // Commit the lists, then run part A with preemption off and part B with it on
+  for (int port = 0; port < 4; port++)
+    gate_list(port, base, cycle[port], gates[port], ops[port], intervals[port], hold_advance[port]);
+  for (int part = 0; part < 2; part++) begin
+    longint unsigned predicted[4][$];
+    longint window[4];
+    longint first_b = part_b[0];
+    longint last_b = part_b[0];
+    longint queue_at;
+    foreach (part_b[port]) begin
+      if (part_b[port] < first_b) first_b = part_b[port];
+      if (part_b[port] > last_b) last_b = part_b[port];
+    end
+    queue_at = part == 0 ? base + 1000 : base + first_b - 15_000;
+    wait_until(queue_at - 2000);
+    if (part == 1) for (int port = 0; port < 4; port++) tx_preempt(port, 1);
+    wait_until(queue_at);
+    @(negedge clk);
+    for (int port = 0; port < 4; port++) begin
+      predicted[port].delete();
+      window[port] = longint'(edges_cycle_at(rise[port][part]));
+      foreach (plan[port][part][i]) begin
+        edges_start_t start = plan[port][part][i];
+        predicted[port].push_back(edges_decision(port, start.opening));
+        rx_send(port ^ 1, gate_frame(port, port ^ 1, start.length, start.klass));
+      end
+    end
+    wait_until(base + (part == 0 ? pre : last_b) + 12_000);
+
+    // Decision cycles seen by the offer monitor against the model's
+    for (int port = 0; port < 4; port++)
+      foreach (plan[port][part][i]) begin
+        edges_start_t start = plan[port][part][i];
+        longint unsigned seen = edges_offer(port, start.klass, start.express ? 0 : 1,
+                                            predicted[port][0] - 200);
+        longint offset = longint'(seen) - longint'(predicted[port][i]);
+        longint rise_in = window[port] - longint'(predicted[port][i]);
+        string late = offset >= rise_in ? ", after hold rose" : "";
+        $display("[%0t] %s: part %s port %0d: %s offered %0d cycles from its decision cycle %0d, hold rises %0d cycles after it",
+                 $time, test_name, part == 0 ? "A" : "B", port, start.name,
+                 seen == 0 ? 99999 : offset, predicted[port][i], rise_in);
+        if (seen == 0)
+          fail($sformatf("part %s port %0d: %s never offered", part == 0 ? "A" : "B", port,
+                         start.name));
+        else if (offset != 0)
+          fail($sformatf("part %s port %0d: %s offered %0d cycles from the decision cycle of the model%s",
+                         part == 0 ? "A" : "B", port, start.name, offset, late));
+      end
+  end
+  drain(200_000);
+  check_gate_edges(8'h0F, base);
+endtask
+
 // One express frame waits for a class 7 opening on a 10G and a 1G port, four openings at
 // different phases of the PTP time. Its start must be offered in the decision cycle of the Guard
 // bands section, where t + L_max lies 4 to 8 ns after the opening.
@@ -760,6 +937,15 @@ initial begin
   if (test_name == "guard_accept_idle") begin
     test_found = 1;
     test_guard_accept_idle();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_fit_margin") begin
+    test_found = 1;
+    test_guard_fit_margin();
     test_finished = 1;
   end
 end

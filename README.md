@@ -164,29 +164,29 @@ Failing checks:
   band proofs (`prove_guard` and `prove_pipeline`) did not end within 50 minutes on it, so it
   is not part of this design.
 - The gate close checker reports every run of cycles in which `Uc` or `Uh` is more than 1 ns
-  below the exact distance at `ptp_time`, the floor of the Guard bands section. It had allowed
-  3 ns (`SHORT_SLACK`), with the 1 ns floor switched off. On seed 1 it fires in every gate test
-  it was run on but `gate_quick`. The first value of each of 2,304 runs of `Uc` and 109 runs of
+  below the exact distance at `ptp_time`, the floor of the Guard bands section. It had allowed 3
+  ns (`SHORT_SLACK`), with the 1 ns floor switched off. On seed 1 it fires in every gate test it
+  was run on but `gate_quick`. The first value of each of 2,304 runs of `Uc` and 109 runs of
   `Uh` is exactly 2 ns short, and in 74 more runs `Uh` reads 0 just after hold falls, while the
   next rise is 4.9 to 36.5 µs away. In `guard_fit_margin` that 0 lasts about 8 ns (port 0, from
-  1000000088133 ns) before `Uh` is 2 ns short again. The 2 ns alone explains P2 in `guard_side_hold` and
-  `guard_accept_idle`. In `guard_side_hold` (port 0, class 1) `Uc` reads 1,013 ns at
-  1000000063391 ns where the exact distance is 1,015 ns, and it stays more than 1 ns short
-  through P2's decision, where the exact distance is 1,013 ns and P2 needs 1,011.07 ns. The check was run on `guard_side_hold`,
-  `guard_accept_idle`, `guard_fit_margin` and the tests listed after this entry, and on no other
-  test, so other top-level tests with a gate list may fail in it too.
-- Test `top/guard_fit_margin`: in part B, P2 is not offered before its hold rise on any of
-  ports 0 to 3, although the guard model gives it 1.33 ns to spare with `Uh` 1 ns short on
-  ports 0 and 2, and 3.33 ns with `Uh` exact on ports 1 and 3. With `Uh` 2 ns short, ports 1
-  and 3 still have 1.33 ns to spare, so the selector counts P2 from a wire-free time more than
-  1.33 ns later than the model's, which is the projection that E held still. On port 1, P2's
-  decision cycle is 51530 (1000000085883 ns), `Uh` reads 649 ns there (2 ns short throughout,
-  by the gate close checker), P2 needs 647.67 ns, and it is offered 1,361 cycles later, after
-  hold falls. Port 3 is decided at 1000000088455 ns with `Uh` 2,112 ns for a need of
-  2,110.67 ns and is offered 2,479 cycles late. In part A, where
-  the frame is alone, every frame is offered 2 cycles before its decision cycle, as in
-  `guard_offer_cycle`, and starts before its hold rise. P1 and E of part B are offered 1 or 2
-  cycles early.
+  1000000088133 ns) before `Uh` is 2 ns short again. The 2 ns alone explains P2 in
+  `guard_side_hold` and `guard_accept_idle`. In `guard_side_hold` (port 0, class 1) `Uc` reads
+  1,013 ns at 1000000063391 ns where the exact distance is 1,015 ns, and it stays more than 1 ns
+  short through P2's decision, where the exact distance is 1,013 ns and P2 needs 1,011.07 ns.
+  The check was run on `guard_side_hold`, `guard_accept_idle`, `guard_fit_margin` and the tests
+  listed after this entry, and on no other test, so other top-level tests with a gate list may
+  fail in it too.
+- Test `top/guard_fit_margin`: in part B, P2 is not offered before its hold rise on any of ports
+  0 to 3, although the guard model gives it 1.33 ns to spare with `Uh` 1 ns short on ports 0 and
+  2, and 3.33 ns with `Uh` exact on ports 1 and 3. With `Uh` 2 ns short, ports 1 and 3 still
+  have 1.33 ns to spare, so the selector counts P2 from a wire-free time more than 1.33 ns later
+  than the model's, which is the projection that E held still. On port 1, P2's decision cycle is
+  51530 (1000000085883 ns), `Uh` reads 649 ns there (2 ns short throughout, by the gate close
+  checker), P2 needs 647.67 ns, and it is offered 1,361 cycles later, after hold falls. Port 3
+  is decided at 1000000088455 ns with `Uh` 2,112 ns for a need of 2,110.67 ns and is offered
+  2,479 cycles late. In part A, where the frame is alone, every frame is offered 2 cycles before
+  its decision cycle, as in `guard_offer_cycle`, and starts before its hold rise. P1 and E of
+  part B are offered 1 or 2 cycles early.
 - Test `top/guard_paused`: fails only in the 1 ns floor of the gate close checker (42 runs,
   the first at 1000000021261 ns, port 3 class 0 `Uc` 39,565 ns for 39,567 ns).
 - Test `top/guard_close`: fails only in the 1 ns floor (25 runs, the first at 1000000045493 ns,

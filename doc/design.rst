@@ -270,19 +270,52 @@ ns at 10G, 410.7 ns at 1G). It is selection, up to 2 cycles for the buffer to
 take the offer, dequeue, 218 cycles of read grants, RAM read and edit (231
 cycles), rounded up, plus the FIFO crossing. The buffer takes every offer in
 its own cycle, so the 2 cycles are not used. The egress checker asserts this
-in every top-level test, and ``make formal`` proves it (see below). A close or hold time is scaled in
-one stage and compared with the projected end in the next, so a new gate time
-reaches an offer in 3 core cycles, as the selection step of ``L_max`` assumes.
-The margin added to every frame is the edge tolerance of two port cycles and
-those 3 core cycles (5 ns), which is exact while the scheduler's whole
-nanoseconds fall by 5 over 3 cycles. In the offer cycle the offered end, less
-the 3 cycles, is compared once more with the close time of the offered class
-and, for a preemptable offer, with the hold time, both as the scheduler gives
-them in that cycle. An offer that fails this check lapses, so every start
-keeps the guard-band rules with the gate times of its decision cycle even when
-the nanoseconds step unevenly. The highest passing class on a free path is
-offered, express first, and no new offer is made for eight cycles after a
-start.
+in every top-level test, and ``make formal`` proves it (see below).
+
+The decision time ``t`` of the specification is the offer cycle, and every
+term of a rule is meant as its value in that cycle. The pipeline samples its
+inputs earlier, so each sample is aged to ``t`` as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Sample
+     - Age at ``t``
+     - Treatment
+   * - Close and hold times in the fit
+     - 3 cycles
+     - Exactly 5 ns longer than at ``t`` while the whole nanoseconds fall by 5 over 3 cycles
+   * - ``Ex`` and ``Pp`` in the fit
+     - 5 cycles
+     - ``L_max`` floor raised by 5 cycles, and the 2 cycles between the two samples taken off the margin
+   * - ``Ex`` and ``Pp`` in the offered end
+     - 4 cycles
+     - One cycle added back when a projection lies above ``L_max`` plus 4 cycles, and one for every cycle in which ``Pp`` stood still
+   * - Close and hold times in the offer check
+     - 0 cycles
+     - Compared as the scheduler gives them, plus the 3 cycles that the offered end still carries
+
+The margin added to every frame is therefore the edge tolerance of two port
+cycles less 2 core cycles. With the floor, the fit is the rule at ``t`` while
+``Pp`` counts down, and it overstates the room by a cycle for every cycle in
+which ``Pp`` stood still. The check in the offer cycle is the rule at ``t`` in
+every case. An offer that fails it lapses, so every start keeps the
+guard-band rules with the gate times of its own cycle even when the
+nanoseconds step unevenly or ``Pp`` stood still. The room under ``Kp`` is
+checked in the fit only, from a sample 3 cycles old, which stays on the safe
+side by up to 3 cycles. The highest passing class on a free path is offered,
+express first, and no new offer is made for eight cycles after a start.
+
+A class that is open only early (``gsc_open_early``) waits for its opening
+``O`` in the selector. The scheduler shows an opening one or two cycles before
+``ptp_time`` reaches ``O - L_max``, because its own pipeline lead is longer
+than the latency of its view of time. The selector subtracts ``ptp_time`` from
+``gsc_open_time`` and compares the difference with ``L_max`` rounded up to
+whole nanoseconds (406 ns at 10G, 411 ns at 1G) in the next stage. A class
+becomes eligible two cycles after the first cycle at or past ``O - L_max``, so
+its offer comes three cycles after it, as the specification gives. A change of
+``gsc_open_time`` restarts the compare.
 
 A close time of 0 stops every start of its class. A saturated close or hold
 time is scaled like any other, so it bounds a frame by its value rather than
@@ -303,9 +336,11 @@ while hold is high, so a paused frame keeps its unsent remainder, and while an
 express frame is projected with preemption active. That stop begins in the
 cycle in which the buffer takes the express start, before its update is in
 flight. A start changes the projections three cycles after it is taken, at the
-end of the update pipeline. The side add of an express start without
-preemption therefore adds the wire time less the one cycle of count-down that
-the rule takes in that cycle, or the whole wire time when hold is high then.
+end of the update pipeline. Every add to a projection in that cycle therefore
+adds its growth less the one cycle of count-down that the rule takes in that
+cycle, or the whole growth when the projection stands still then. This holds
+for an express start, a preemptable start and the side add of an express start
+without preemption alike.
 
 A preemptable start under the whole-frame rule carries the earlier of its
 close and hold times through the update pipeline. The selector keeps the
@@ -317,8 +352,7 @@ aged by the 4 cycles to its landing. The limit is cleared when
 ``Pp`` the selector forms the room that an express candidate must fit when
 preemption is active. An express frame therefore never pushes a whole-frame
 fragment past its close into a silent run. The room is registered like a close
-time and compared in the same stage, where the decision margin of the frame
-also covers its age.
+time and compared in the same stage.
 
 An offer stands for one core cycle. Its valid is masked in that cycle if its
 gate has closed, or hold has risen over a preemptable offer, since the

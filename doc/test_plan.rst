@@ -1402,6 +1402,9 @@ reached. The reported times, in whole nanoseconds, may lie below the true
 ones but never above them. The configuration (R-tag rule, path map,
 preemption, whole-frame flags) is free but held from reset. The buffer takes
 an offer in its cycle or not at all, as the start harness proves.
+The opening time and ``ptp_time`` are tied to zero, so every class shown
+open early is due. The opening compare can only withhold an offer, so the
+guard claims cover the earliest offers the selector can make.
 
 The harness also carries the assertions that make the guard inductive, and
 they are proved with it. Its projections are tied to the selector's
@@ -1412,16 +1415,42 @@ update lands. Each new offer is checked against the selector's own projections
 with the decision margin, and every stage of the decision pipeline carries its
 own claim (wire time per head, projections sampled at stages 3 and 4, the
 express room at stage 3, the projected end at stage 5 and the fit at stage 6),
-so that each claim follows from the one before in one cycle. Further claims
-keep the head lengths to the harness's four values, the configuration
-registers equal to the configuration, an offer on a head unchanged since its
-decision, and the first cycle after reset at the reset values. With these,
-k-induction at depth 1 proves every assertion. Each of nine prove tasks checks one group of
-the assertions in a cycle after one in which every group held, which over all groups is the
-same induction. With bitwuzla on one core the tasks take 380 s in all and the longest 210 s,
-where one task over all groups took 700 s (yices had not ended after 15 minutes). Before the selector was
-corrected, k-induction at depth 12 failed on the tie of ``Pp`` where the side
-add of an express start without preemption landed on a cycle with hold high.
+so that each claim follows from the one before in one cycle. The offered end
+is sampled from projections four cycles old, so the harness also keeps the
+selector's projections of the last four cycles and ties each to the next by
+a count-down, or by none in a cycle the selector recorded as standing still.
+Further claims keep the head lengths to the harness's four values, the
+configuration registers equal to the configuration, an offer on a head
+unchanged since its decision, and the first cycle after reset at the reset
+values. With these, k-induction at depth 1 proves every assertion.
+
+Each of fourteen prove tasks checks one group of the assertions in a cycle
+after one in which every group held, which over all groups is the same
+induction. The stage claims form four groups, one for each class and one for
+the rest. Some groups also take others as given in their own cycle, as the
+table shows. Each group so taken is proved from the cycle before alone, so
+the order has no loop and the induction stays sound. The check of an offer
+against the gate times of its cycle, and the guard, then follow from facts of
+their own cycle.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Task
+     - Groups taken in its own cycle
+   * - ``prove_decided`` (offer against the gate times of its cycle),
+       ``prove_decided_room`` (report limit and room under ``Kp``)
+     - Back history, settled pipeline
+   * - ``prove_guard``
+     - Back history, settled pipeline, both offer checks, ties, bounds, one update in flight
+
+With bitwuzla on a loaded machine the tasks took 871 s in all and the longest
+(``prove_decided``) 386 s. One earlier split into nine tasks, with no group
+taken in its own cycle, did not end the guard and stage tasks within 50
+minutes once the offered end was aged. Before the selector was corrected,
+k-induction at depth 12 failed on the tie of ``Pp`` where the side add of an
+express start without preemption landed on a cycle with hold high.
 
 The start harness joins one selector to the read engine. The heads of the
 selector's eight queues arrive freely, and a head changes only while its

@@ -3,19 +3,28 @@ prove_guard prove
 prove_pipeline prove
 prove_express_tied prove
 prove_decided prove
+prove_decided_room prove
 prove_preempt_tied prove
 prove_bounded prove
 prove_whole_tied prove
 prove_one_update prove
+prove_back prove
+prove_class_0 prove
+prove_class_1 prove
+prove_class_2 prove
 prove_start prove
 cover
 
 [options]
 # The ties and stage claims of the harness make every assertion inductive in
 # one step, so k-induction at depth 1 proves it. Each prove task checks one
-# group of assertions after a cycle in which all groups held. One task over
-# all groups took 700 s on one core, and the nine tasks take 380 s in all, of
-# which the guard group takes 210 s.
+# group of assertions after a cycle in which all groups held. The two offer
+# checks and the guard also take some groups of their own cycle as given.
+# This is sound because each group so taken is proved from the cycle before
+# alone, so the order has no loop. The opening time and ptp_time are tied to
+# zero, which leaves every early opening due, because the opening compare can
+# only withhold an offer. On a loaded machine the fourteen tasks took
+# 871 s in all, the longest (prove_decided) 386 s.
 prove: mode prove
 prove: depth 1
 cover: mode cover
@@ -34,7 +43,12 @@ prove_whole_tied: read_slang -DFORMAL -DGUARD_GROUP=GROUP_WHOLE_TIED -I. pgt_egr
 prove_bounded: read_slang -DFORMAL -DGUARD_GROUP=GROUP_BOUNDED -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
 prove_one_update: read_slang -DFORMAL -DGUARD_GROUP=GROUP_ONE_UPDATE -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
 prove_decided: read_slang -DFORMAL -DGUARD_GROUP=GROUP_DECIDED -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_decided_room: read_slang -DFORMAL -DGUARD_GROUP=GROUP_DECIDED_ROOM -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
 prove_pipeline: read_slang -DFORMAL -DGUARD_GROUP=GROUP_PIPELINE -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_back: read_slang -DFORMAL -DGUARD_GROUP=GROUP_BACK -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_class_0: read_slang -DFORMAL -DGUARD_GROUP=GROUP_CLASS_0 -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_class_1: read_slang -DFORMAL -DGUARD_GROUP=GROUP_CLASS_1 -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_class_2: read_slang -DFORMAL -DGUARD_GROUP=GROUP_CLASS_2 -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
 cover: read_slang -DFORMAL -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
 prep -top pgt_egress_guard_formal
 flatten

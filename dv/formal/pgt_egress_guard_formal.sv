@@ -31,6 +31,9 @@ module pgt_egress_guard_formal (
   localparam [W-1:0] LMAX = 20'd6088;
   localparam [W-1:0] NP = 20'd1476;
   localparam [W-1:0] EDGE = 20'd192;
+  localparam [W-1:0] FLOOR = 20'd6213;
+  localparam [W-1:0] OFFER_FLOOR = 20'd6188;
+  localparam [W-1:0] STALE = 20'd75;
 
   reg                          rst_n = 1'b0;
   reg                          backbone;
@@ -132,6 +135,10 @@ module pgt_egress_guard_formal (
   assign start_ready = ready_offer;
   assign accept = start_valid && start_ready;
 
+  // Tie the opening time and ptp_time to zero. The opening compare can only
+  // withhold a class shown open early, and with both at zero every such class
+  // is due from the second cycle, so the claims cover the earliest offers the
+  // selector can make.
   pgt_egress_select #(
       .XG(1),
       .UNTIL_WIDTH(UNTIL_WIDTH)
@@ -296,10 +303,10 @@ module pgt_egress_guard_formal (
       (!u_select.egr_upd_side_s3 || (express_s3 && !preempt));
 
   // Check a new offer against the selector's own projections. The decision
-  // saw them four cycles before the offer with a margin of 267 units, and
-  // the close has moved three cycles since the report behind it was sampled.
+  // saw them five cycles before the offer with a margin of 142 units, two
+  // cycles older than the report of the close behind it.
   localparam [W-1:0] REPORT_LIMIT = 20'd30705;
-  localparam [W-1:0] DECISION_MARGIN = 20'd267;
+  localparam [W-1:0] DECISION_MARGIN = 20'd142;
   localparam [W-1:0] OFFER_MARGIN = 20'd192;
 
   wire [W-1:0] own_express = own_express_left;
@@ -317,7 +324,15 @@ module pgt_egress_guard_formal (
       (own_preempt_left + preempt_coming < PREEMPT_FAR) &&
       (!express_s1 || wire_in_range(u_select.egr_upd_wire_s1)) &&
       (!express_s2 || wire_in_range(u_select.egr_upd_delay_s2)) &&
-      (!express_s3 || wire_in_range(u_select.egr_upd_delay_s3));
+      (!express_s3 || wire_in_range(u_select.egr_upd_delay_s3)) &&
+      (!flight_s1 || express_s1 || ((u_select.egr_upd_free_s1 >= u_select.egr_upd_left_s1) &&
+                                    (u_select.egr_upd_free_s1 < PREEMPT_FAR) &&
+                                    (u_select.egr_upd_block_s1 == {W{1'b0}}) &&
+                                    (u_select.egr_upd_wire_s1 >= 18'd983))) &&
+      (!flight_s2 || express_s2 || ((u_select.egr_upd_gap_s2 < PREEMPT_FAR) &&
+                                    (u_select.egr_upd_tail_s2 >= 20'd983) &&
+                                    (u_select.egr_upd_tail_s2 < PREEMPT_FAR))) &&
+      (!flight_s3 || express_s3 || (grow_s3 >= 20'd983));
 
   // Carry the decision through the selector's pipeline, one claim per stage,
   // so that each follows from the one before in a single cycle. Stage 3 to 5
@@ -325,8 +340,8 @@ module pgt_egress_guard_formal (
   // settle count shows, and the per-class stages once the head has stood long
   // enough. The margin shrinks by one cycle of projection and one of close
   // from the end at stage 5 to the fit at stage 6, and again to the offer.
-  localparam [W-1:0] FIT_MARGIN = 20'd217;
-  localparam [17:0] WIRE_MARGIN = 18'd267;
+  localparam [W-1:0] FIT_MARGIN = 20'd92;
+  localparam [17:0] WIRE_MARGIN = 18'd142;
   localparam [17:0] WIRE_TAIL = 18'd1476;
 
   reg warm = 1'b0;
@@ -340,19 +355,108 @@ module pgt_egress_guard_formal (
       later(LMAX, own_express_left) + earlier(own_preempt_left, NP) :
       later(later(LMAX, own_express_left), own_preempt_left);
   wire [W-1:0] free_preempt_now = later(later(LMAX, own_express_left), own_preempt_left);
+  wire [W-1:0] floor_express_now = preempt ?
+      later(FLOOR, own_express_left) + earlier(own_preempt_left, NP) :
+      later(later(FLOOR, own_express_left), own_preempt_left);
+  wire [W-1:0] floor_preempt_now = later(later(FLOOR, own_express_left), own_preempt_left);
+
+  // Projections of the last four cycles. Each follows from the one before it
+  // by a count-down, or by none in a cycle the selector recorded as standing
+  // still, once no start has landed since.
+  reg [W-1:0] express_back1;
+  reg [W-1:0] express_back2;
+  reg [W-1:0] express_back3;
+  reg [W-1:0] express_back4;
+  reg [W-1:0] preempt_back1;
+  reg [W-1:0] preempt_back2;
+  reg [W-1:0] preempt_back3;
+  reg [W-1:0] preempt_back4;
+  reg [2:0] aged = 3'd0;
+
+  always @(posedge clk) begin
+    express_back1 <= own_express_left;
+    express_back2 <= express_back1;
+    express_back3 <= express_back2;
+    express_back4 <= express_back3;
+    preempt_back1 <= own_preempt_left;
+    preempt_back2 <= preempt_back1;
+    preempt_back3 <= preempt_back2;
+    preempt_back4 <= preempt_back3;
+    if (!rst_n) aged <= 3'd0;
+    else if (aged != 3'd7) aged <= aged + 3'd1;
+  end
+
+  wire [3:0] still = u_select.egr_preempt_still;
+
+  function automatic [W-1:0] step_unless(input stood, input [W-1:0] left);
+    step_unless = stood ? left : step(left);
+  endfunction
+
+  wire back1_kept = (aged < 3'd2) || (settle < 3'd4) ||
+      ((own_preempt_left == step_unless(still[0], preempt_back1)) &&
+       (own_express_left == step(express_back1)));
+  wire back2_kept = (aged < 3'd3) || (settle < 3'd5) ||
+      ((preempt_back1 == step_unless(still[1], preempt_back2)) &&
+       (express_back1 == step(express_back2)));
+  wire back3_kept = (aged < 3'd4) || (settle < 3'd6) ||
+      ((preempt_back2 == step_unless(still[2], preempt_back3)) &&
+       (express_back2 == step(express_back3)));
+  wire back4_kept = (aged < 3'd5) || (settle < 3'd7) ||
+      ((preempt_back3 == step_unless(still[3], preempt_back4)) &&
+       (express_back3 == step(express_back4)));
+
+  // Wire-free times and flags of the offer stages from the projections they
+  // were sampled from
+  function automatic [W-1:0] free_of(input express_path, input [W-1:0] express_then,
+                                     input [W-1:0] preempt_then);
+    free_of = (express_path && preempt) ?
+        later(FLOOR, express_then) + earlier(preempt_then, NP) :
+        later(later(FLOOR, express_then), preempt_then);
+  endfunction
+
+  function automatic above_of(input express_path, input [W-1:0] express_then,
+                              input [W-1:0] preempt_then);
+    above_of = (express_then > OFFER_FLOOR) ||
+        (!(express_path && preempt) && (preempt_then > OFFER_FLOOR));
+  endfunction
+
+  function automatic still_of(input express_path, input [W-1:0] preempt_then);
+    still_of = !(express_path && preempt) && (preempt_then > LMAX);
+  endfunction
+
+  wire sample3_kept = (aged < 3'd2) ||
+      ((u_select.egr_preempt_s3 == preempt_back1) &&
+       (u_select.egr_lmax_express_s3 == later(FLOOR, express_back1)) &&
+       (u_select.egr_tail_block_s3 == earlier(preempt_back1, NP)) &&
+       (u_select.egr_preempt_active_s3 == preempt) &&
+       (u_select.egr_express_above_s3 == (express_back1 > OFFER_FLOOR)) &&
+       (u_select.egr_preempt_above_s3 == (preempt_back1 > OFFER_FLOOR)) &&
+       (u_select.egr_preempt_behind_s3 == (preempt_back1 > LMAX)));
+  wire sample4_kept = (aged < 3'd3) ||
+      ((u_select.egr_free_express_s4 == free_of(1'b1, express_back2, preempt_back2)) &&
+       (u_select.egr_free_preempt_s4 == free_of(1'b0, express_back2, preempt_back2)) &&
+       (u_select.egr_above_express_s4 == above_of(1'b1, express_back2, preempt_back2)) &&
+       (u_select.egr_above_preempt_s4 == above_of(1'b0, express_back2, preempt_back2)) &&
+       (u_select.egr_still_express_s4 == still_of(1'b1, preempt_back2)) &&
+       (u_select.egr_still_preempt_s4 == still_of(1'b0, preempt_back2)));
+  wire sample5_kept = (aged < 3'd4) ||
+      ((u_select.egr_above_express_s5 == above_of(1'b1, express_back3, preempt_back3)) &&
+       (u_select.egr_above_preempt_s5 == above_of(1'b0, express_back3, preempt_back3)) &&
+       (u_select.egr_still_express_s5 == still_of(1'b1, preempt_back3)) &&
+       (u_select.egr_still_preempt_s5 == still_of(1'b0, preempt_back3)));
 
   function automatic near(input [W-1:0] value, input [W-1:0] floor, input [W-1:0] slack);
     near = (value >= floor) && (value <= floor + slack);
   endfunction
 
   wire stage3_kept = !warm || (settle < 3'd4) ||
-      (near(u_select.egr_lmax_express_s3, later(LMAX, own_express_left), CYCLE) &&
+      (near(u_select.egr_lmax_express_s3, later(FLOOR, own_express_left), CYCLE) &&
        near(u_select.egr_tail_block_s3, earlier(own_preempt_left, NP), CYCLE) &&
        near(u_select.egr_preempt_s3, own_preempt_left, CYCLE) &&
        (u_select.egr_preempt_active_s3 == preempt));
   wire stage4_kept = !warm || (settle < 3'd5) ||
-      (near(u_select.egr_free_express_s4, free_express_now, 4 * CYCLE) &&
-       near(u_select.egr_free_preempt_s4, free_preempt_now, 4 * CYCLE));
+      (near(u_select.egr_free_express_s4, floor_express_now, 4 * CYCLE) &&
+       near(u_select.egr_free_preempt_s4, floor_preempt_now, 4 * CYCLE));
   // Whole-frame limits. A limit in flight is taken as it will stand after the
   // update, and with the selector's own limit it lies at or below the
   // shadow's. The room for the preemptable remainder follows the selector's
@@ -386,9 +490,11 @@ module pgt_egress_guard_formal (
       (u_select.egr_room_s3 <= own_room + CYCLE);
 
   // Check a new offer
-  wire decided = !offer_new || ((own_end + DECISION_MARGIN <= REPORT_LIMIT) &&
-      (own_end + OFFER_MARGIN <= (express ? close_time : earlier(close_time, hold_time))) &&
+  wire decided_gate = !offer_new ||
+      (own_end + OFFER_MARGIN <= (express ? close_time : earlier(close_time, hold_time)));
+  wire decided_room = !offer_new || ((own_end + DECISION_MARGIN <= REPORT_LIMIT) &&
       (!express || (own_room == UNSET) || (own_end + OFFER_MARGIN <= own_room)));
+  wire decided = decided_gate && decided_room;
 
   wire hold_sampled = !warm ||
       ((u_select.egr_hold_until_s3 <= hold_time + CYCLE) && (u_select.egr_hold_until_s3 <= REPORT_LIMIT));
@@ -413,6 +519,18 @@ module pgt_egress_guard_formal (
     wire [2:0] age = u_select.g_class[c].egr_head_age;
     wire stable = !u_select.g_class[c].key_changed;
 
+    // An express end under preemption ages with its floor, any other end
+    // may stand on a preemptable projection that stood still
+    wire express_tail = !path_map[c] && preempt;
+    wire [W-1:0] class_amount = class_relaxed ? earlier(class_wire, NP) : class_wire;
+    wire [W-1:0] class_tail = earlier(own_preempt_left, NP) + class_amount;
+    wire [W-1:0] end_floor = express_tail ?
+        later(LMAX + 2 * CYCLE, own_express_left) + class_tail : class_end;
+    wire [W-1:0] end_margin = express_tail ? DECISION_MARGIN + 3 * CYCLE : DECISION_MARGIN;
+    wire [W-1:0] fit_floor = express_tail ?
+        later(LMAX + CYCLE, own_express_left) + class_tail : class_end;
+    wire [W-1:0] fit_margin = express_tail ? OFFER_MARGIN : FIT_MARGIN;
+
     wire length_kept = !stable || (u_select.g_class[c].egr_length_s1 == class_edited);
     wire bytes_kept = !warm || !stable || (age < 3'd1) ||
         (u_select.g_class[c].egr_bytes_s2 == class_bytes);
@@ -426,19 +544,32 @@ module pgt_egress_guard_formal (
         ((u_select.g_class[c].egr_until_s3 <= class_close + CYCLE) &&
          (u_select.g_class[c].egr_until_s3 <= REPORT_LIMIT));
     wire end_kept = !warm || !stable || (age < 3'd4) || (settle < 3'd6) ||
-        (u_select.g_class[c].egr_end_s5 >= class_end + DECISION_MARGIN);
+        (u_select.g_class[c].egr_end_s5 >= end_floor + end_margin);
+    wire end_exact = !stable || (age < 3'd4) || (aged < 3'd4) ||
+        (u_select.g_class[c].egr_end_s5 ==
+         free_of(!path_map[c], express_back3, preempt_back3) + class_amount + DECISION_MARGIN);
     wire fit_kept = !warm || !stable || (age < 3'd5) || (settle < 3'd7) ||
         !u_select.g_class[c].egr_fit_s6 ||
-        ((class_end + DECISION_MARGIN <= REPORT_LIMIT) && (class_end + FIT_MARGIN <= class_close) &&
-         (!path_map[c] || (class_end + FIT_MARGIN <= hold_time)) &&
-         (path_map[c] || (own_room == UNSET) || (class_end + FIT_MARGIN <= own_room)));
+        ((class_end + DECISION_MARGIN <= REPORT_LIMIT) && (fit_floor + fit_margin <= class_close) &&
+         (!path_map[c] || (fit_floor + fit_margin <= hold_time)) &&
+         (path_map[c] || (own_room == UNSET) || (fit_floor + fit_margin <= own_room)));
 
     assign class_ready[c] = (age == 3'd7) && stable && nonempty[c];
     assign class_length_kept[c] = (class_length == 11'd60) || (class_length == 11'd90) ||
         (class_length == 11'd200) || (class_length == 11'd1500);
     assign class_kept[c] = length_kept && bytes_kept && wire_kept && cost_kept && close_sampled &&
-        end_kept && fit_kept;
+        end_kept && end_exact && fit_kept;
   end
+
+  // The offered end is the end of stage 5 one cycle before, taken from the
+  // projections four cycles before the offer
+  wire offer_express = (u_select.egr_offer_path == PGT_PATH_EXPRESS[0]);
+  wire [W-1:0] offer_amount = offer_express ? wire_time : preempt_need;
+  wire offer_end_kept = !u_select.egr_offer_valid || (aged < 3'd5) ||
+      ((u_select.egr_offer_end ==
+        free_of(offer_express, express_back4, preempt_back4) + offer_amount + DECISION_MARGIN) &&
+       (u_select.egr_offer_above == above_of(offer_express, express_back4, preempt_back4)) &&
+       (u_select.egr_offer_still == still_of(offer_express, preempt_back4)));
 
   // An offer stands on a head that has not changed since its decision
   wire offer_kept = !start_valid ||
@@ -462,7 +593,11 @@ module pgt_egress_guard_formal (
   // Reset is the first cycle, when every queue is still empty
   wire start_kept = rst_n || (nonempty == {CLASSES{1'b0}});
 
-  wire pipeline_kept = (&class_length_kept) && side_kept && config_kept && stage3_kept && stage4_kept && hold_sampled && (&class_kept) && offer_kept &&
+  wire back_kept = back1_kept && back2_kept && back3_kept && back4_kept && sample3_kept &&
+      sample4_kept && sample5_kept && offer_end_kept && ((aged == 3'd7) || (settle <= aged)) &&
+      (!warm || (u_select.egr_upd_grow_less_s3 == u_select.egr_upd_grow_s3 - CYCLE));
+
+  wire pipeline_kept = (&class_length_kept) && side_kept && config_kept && stage3_kept && stage4_kept && hold_sampled && (&class_kept) && offer_kept && back_kept &&
       cold_kept && limit_stage_kept && room_kept;
 
 `ifdef FORMAL
@@ -475,10 +610,24 @@ module pgt_egress_guard_formal (
   localparam integer GROUP_ONE_UPDATE = 6;
   localparam integer GROUP_DECIDED = 7;
   localparam integer GROUP_PIPELINE = 8;
+  localparam integer GROUP_BACK = 9;
+  localparam integer GROUP_CLASS_0 = 10;
+  localparam integer GROUP_CLASS_1 = 11;
+  localparam integer GROUP_CLASS_2 = 12;
+  localparam integer GROUP_DECIDED_ROOM = 13;
+  localparam integer GROUPS = 14;
 
-  wire [8:0] group_kept = {
-    !rst_n || pipeline_kept,
-    !rst_n || decided,
+  wire pipeline_rest_kept = (&class_length_kept) && side_kept && config_kept && stage3_kept &&
+      stage4_kept && hold_sampled && offer_kept && cold_kept && limit_stage_kept && room_kept;
+
+  wire [GROUPS-1:0] group_kept = {
+    !rst_n || decided_room,
+    !rst_n || class_kept[2],
+    !rst_n || class_kept[1],
+    !rst_n || class_kept[0],
+    !rst_n || back_kept,
+    !rst_n || pipeline_rest_kept,
+    !rst_n || decided_gate,
     !rst_n || one_update,
     !rst_n || bounded,
     !rst_n || whole_tied,
@@ -498,8 +647,22 @@ module pgt_egress_guard_formal (
     held <= &group_kept;
   end
 
+  // Take the groups proved before a group as given in its own cycle. Each of
+  // them is checked from the cycle before alone, and the order has no loop,
+  // so the induction stays sound. With the back history and the settled
+  // pipeline, the check of an offer against the gate times of its cycle needs
+  // that cycle only, as does the guard with the decision, ties and bounds.
+  localparam [GROUPS-1:0] DECIDED_BEFORE = (1 << GROUP_BACK) | (1 << GROUP_PIPELINE);
+  localparam [GROUPS-1:0] GUARD_BEFORE = DECIDED_BEFORE | (1 << GROUP_DECIDED) |
+      (1 << GROUP_DECIDED_ROOM) | (1 << GROUP_EXPRESS_TIED) | (1 << GROUP_PREEMPT_TIED) |
+      (1 << GROUP_WHOLE_TIED) | (1 << GROUP_BOUNDED) | (1 << GROUP_ONE_UPDATE);
+  localparam [GROUPS-1:0] BEFORE = (`GUARD_GROUP == GROUP_GUARD) ? GUARD_BEFORE :
+      ((`GUARD_GROUP == GROUP_DECIDED) || (`GUARD_GROUP == GROUP_DECIDED_ROOM)) ?
+      DECIDED_BEFORE : {GROUPS{1'b0}};
+
   always @(*) begin
     assume (held);
+    assume (&(group_kept | ~BEFORE));
     assert (group_kept[`GUARD_GROUP]);
   end
 `else

@@ -99,20 +99,39 @@ module pgt_egress_select (
   localparam integer LMAX_UNITS = LMAX_CORE_CYCLES * CYCLE_UNITS +
       LMAX_PORT_CYCLES * PORT_CYCLE_UNITS;
 
-  // Edge tolerance of two port cycles, and the age of a gate time between its
-  // sample and the offer. The age is exact while the whole nanoseconds step
-  // by 5 in 3 cycles. Any other step is caught by the check in the offer
-  // cycle, which takes the age back off the projected end.
+  // Edge tolerance of two port cycles
   localparam integer EDGE_UNITS = 2 * PORT_CYCLE_UNITS;
-  localparam integer DECISION_CYCLES = 3;
-  localparam integer STALE_UNITS = DECISION_CYCLES * CYCLE_UNITS;
-  localparam integer MARGIN_UNITS = EDGE_UNITS + STALE_UNITS;
+
+  // Ages of the samples at the offer cycle. The fit compares projections five
+  // cycles old with gate times three cycles old, so the L_max floor is raised
+  // by five cycles and the two cycles between the samples come off the
+  // margin. A gate time three cycles old is exact while the whole nanoseconds
+  // step by 5 in 3 cycles. The offer cycle checks projections four cycles old
+  // against its own gate times, adding back the cycle of age that a
+  // projection above the floor lacks and every cycle in which the preemptable
+  // projection stood still.
+  localparam integer FIT_AGE_CYCLES = 5;
+  localparam integer CLOSE_AGE_CYCLES = 3;
+  localparam integer OFFER_AGE_CYCLES = 4;
+  localparam integer FLOOR_UNITS = LMAX_UNITS + FIT_AGE_CYCLES * CYCLE_UNITS;
+  localparam integer OFFER_FLOOR_UNITS = LMAX_UNITS + OFFER_AGE_CYCLES * CYCLE_UNITS;
+  localparam integer STALE_UNITS = CLOSE_AGE_CYCLES * CYCLE_UNITS;
+  localparam integer MARGIN_UNITS = EDGE_UNITS - (FIT_AGE_CYCLES - CLOSE_AGE_CYCLES) * CYCLE_UNITS;
+  localparam integer STILL_CYCLES = OFFER_AGE_CYCLES;
 
   // Age of a whole-frame limit when it lands, from the close and hold times
   // of the offer cycle to the cycle after the update
   localparam integer LIMIT_AGE_CYCLES = 4;
   localparam integer LIMIT_AGE_UNITS = LIMIT_AGE_CYCLES * CYCLE_UNITS;
   localparam integer LIMIT_LAND_UNITS = LIMIT_AGE_UNITS - CYCLE_UNITS;
+
+  // Opening lead in whole nanoseconds, L_max rounded up
+  localparam integer OPEN_LEAD_NS = (LMAX_UNITS + 14) / 15;
+  localparam integer SECOND_NS = 1000000000;
+  localparam integer LEAD_NEXT_NS = OPEN_LEAD_NS - SECOND_NS;
+  localparam integer GAP_WIDTH = PGT_RELEASE_NS_WIDTH + 1;
+  localparam signed [GAP_WIDTH-1:0] LEAD_SAME = $signed(OPEN_LEAD_NS[GAP_WIDTH-1:0]);
+  localparam signed [GAP_WIDTH-1:0] LEAD_NEXT = $signed(LEAD_NEXT_NS[GAP_WIDTH-1:0]);
 
   // Cycles before a new head or a start reaches the decision
   localparam integer AGE_WIDTH = 3;
@@ -123,6 +142,8 @@ module pgt_egress_select (
   localparam [0:0] PATH_PREEMPT = PGT_PATH_PREEMPT[0:0];
   localparam [TIME_WIDTH-1:0] TIME_FAR = {TIME_WIDTH{1'b1}};
   localparam [TIME_WIDTH-1:0] LMAX = LMAX_UNITS[TIME_WIDTH-1:0];
+  localparam [TIME_WIDTH-1:0] FLOOR = FLOOR_UNITS[TIME_WIDTH-1:0];
+  localparam [TIME_WIDTH-1:0] OFFER_FLOOR = OFFER_FLOOR_UNITS[TIME_WIDTH-1:0];
   localparam [TIME_WIDTH-1:0] TAIL = TAIL_UNITS[TIME_WIDTH-1:0];
   localparam [TIME_WIDTH-1:0] CYCLE = CYCLE_UNITS[TIME_WIDTH-1:0];
   localparam [TIME_WIDTH-1:0] LIMIT_AGE = LIMIT_AGE_UNITS[TIME_WIDTH-1:0];
@@ -159,6 +180,18 @@ module pgt_egress_select (
   reg     [       TIME_WIDTH-1:0] egr_free_express_s4;
   reg     [       TIME_WIDTH-1:0] egr_free_preempt_s4;
   reg     [       TIME_WIDTH-1:0] egr_room_s3;
+  reg                             egr_express_above_s3;
+  reg                             egr_preempt_above_s3;
+  reg                             egr_preempt_behind_s3;
+  reg                             egr_above_express_s4;
+  reg                             egr_above_preempt_s4;
+  reg                             egr_still_express_s4;
+  reg                             egr_still_preempt_s4;
+  reg                             egr_above_express_s5;
+  reg                             egr_above_preempt_s5;
+  reg                             egr_still_express_s5;
+  reg                             egr_still_preempt_s5;
+  reg     [     STILL_CYCLES-1:0] egr_preempt_still;
 
   // Projected wire-free times
   reg     [       TIME_WIDTH-1:0] egr_express_left;
@@ -187,6 +220,7 @@ module pgt_egress_select (
   reg                             egr_upd_path_s3;
   reg                             egr_upd_side_s3;
   reg     [       TIME_WIDTH-1:0] egr_upd_grow_s3;
+  reg     [       TIME_WIDTH-1:0] egr_upd_grow_less_s3;
   reg     [       WIRE_WIDTH-1:0] egr_upd_delay_s3;
   reg     [       WIRE_WIDTH-1:0] egr_upd_whole_s3;
   reg                             egr_upd_limited_s3;
@@ -207,7 +241,14 @@ module pgt_egress_select (
   reg                             egr_offer_timed;
   reg     [OFFER_SPLIT_WIDTH-1:0] egr_offer_release;
   reg     [       TIME_WIDTH-1:0] egr_offer_end;
+  reg                             egr_offer_above;
+  reg                             egr_offer_still;
   reg                             egr_abort_q;
+  reg     [        GAP_WIDTH-1:0] egr_open_gap_s1;
+  reg                             egr_open_other_s1;
+  reg                             egr_open_later_s1;
+  reg     [PGT_RELEASE_WIDTH-1:0] egr_open_time_s1;
+  reg                             egr_open_due_s2;
 
   reg     [                  7:0] egr_eligible;
   reg                             egr_express_found;
@@ -225,6 +266,11 @@ module pgt_egress_select (
   wire                            egr_can_offer;
   wire    [       TIME_WIDTH-1:0] egr_hold_wide;
   wire    [       TIME_WIDTH-1:0] egr_lmax_express_now;
+  wire    [       TIME_WIDTH-1:0] egr_floor_express_now;
+  wire                            egr_preempt_max_s3;
+  wire                            egr_preempt_stands;
+  wire    [         TIME_WIDTH:0] egr_offer_lag;
+  wire    [         TIME_WIDTH:0] egr_offer_late;
   wire    [       TIME_WIDTH-1:0] egr_tail_block_now;
   wire    [       TIME_WIDTH-1:0] egr_all_free_now;
   wire    [       TIME_WIDTH-1:0] egr_all_free_s3;
@@ -396,7 +442,7 @@ module pgt_egress_select (
   // Leave room for the preemptable remainder before a whole-frame limit. An
   // express start pauses that remainder, so an express frame must end early
   // enough for the remainder to finish before the limit as well.
-  assign egr_room_now  = {1'b0, egr_whole_left} - {1'b0, egr_preempt_left};
+  assign egr_room_now = {1'b0, egr_whole_left} - {1'b0, egr_preempt_left};
   assign egr_room_open = ~preempt_active | (egr_whole_left == TIME_FAR) |
       (egr_preempt_left == {TIME_WIDTH{1'b0}});
 
@@ -412,20 +458,28 @@ module pgt_egress_select (
     end
   end
 
-  // Floor the express end at L_max and bound the preemptable tail
+  // Floor the express end at L_max, for the decision also at its age, and
+  // bound the preemptable tail
   assign egr_lmax_express_now = (egr_express_left > LMAX) ? egr_express_left : LMAX;
+  assign egr_floor_express_now = (egr_express_left > FLOOR) ? egr_express_left : FLOOR;
   assign egr_tail_block_now = (egr_preempt_left > TAIL) ? TAIL : egr_preempt_left;
   assign egr_all_free_now = (egr_preempt_left > egr_lmax_express_now) ? egr_preempt_left :
       egr_lmax_express_now;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      egr_lmax_express_s3   <= LMAX;
+      egr_lmax_express_s3   <= FLOOR;
+      egr_express_above_s3  <= 1'b0;
+      egr_preempt_above_s3  <= 1'b0;
+      egr_preempt_behind_s3 <= 1'b0;
       egr_tail_block_s3     <= {TIME_WIDTH{1'b0}};
       egr_preempt_s3        <= {TIME_WIDTH{1'b0}};
       egr_preempt_active_s3 <= 1'b0;
     end else begin
-      egr_lmax_express_s3   <= egr_lmax_express_now;
+      egr_lmax_express_s3   <= egr_floor_express_now;
+      egr_express_above_s3  <= (egr_express_left > OFFER_FLOOR);
+      egr_preempt_above_s3  <= (egr_preempt_left > OFFER_FLOOR);
+      egr_preempt_behind_s3 <= (egr_preempt_left > LMAX);
       egr_tail_block_s3     <= egr_tail_block_now;
       egr_preempt_s3        <= egr_preempt_left;
       egr_preempt_active_s3 <= preempt_active;
@@ -435,13 +489,13 @@ module pgt_egress_select (
   // Project the wire-free time for each path. An express frame waits for the
   // preemptable tail when preemption is active, and for every preemptable
   // frame released before it when it is not.
-  assign egr_all_free_s3 = (egr_preempt_s3 > egr_lmax_express_s3) ? egr_preempt_s3 :
-      egr_lmax_express_s3;
+  assign egr_preempt_max_s3 = (egr_preempt_s3 > egr_lmax_express_s3);
+  assign egr_all_free_s3 = egr_preempt_max_s3 ? egr_preempt_s3 : egr_lmax_express_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      egr_free_express_s4 <= LMAX;
-      egr_free_preempt_s4 <= LMAX;
+      egr_free_express_s4 <= FLOOR;
+      egr_free_preempt_s4 <= FLOOR;
     end else begin
       egr_free_preempt_s4 <= egr_all_free_s3;
       if (egr_preempt_active_s3) begin
@@ -449,6 +503,36 @@ module pgt_egress_select (
       end else begin
         egr_free_express_s4 <= egr_all_free_s3;
       end
+    end
+  end
+
+  // Note whether a projection behind each wire-free time lies above the
+  // floor of the offer cycle, and whether the preemptable one lies above L_max
+  // and may have stood still since
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_above_express_s4 <= 1'b0;
+      egr_above_preempt_s4 <= 1'b0;
+      egr_still_express_s4 <= 1'b0;
+      egr_still_preempt_s4 <= 1'b0;
+      egr_above_express_s5 <= 1'b0;
+      egr_above_preempt_s5 <= 1'b0;
+      egr_still_express_s5 <= 1'b0;
+      egr_still_preempt_s5 <= 1'b0;
+    end else begin
+      egr_above_preempt_s4 <= egr_preempt_above_s3 | egr_express_above_s3;
+      egr_still_preempt_s4 <= egr_preempt_behind_s3;
+      if (egr_preempt_active_s3) begin
+        egr_above_express_s4 <= egr_express_above_s3;
+        egr_still_express_s4 <= 1'b0;
+      end else begin
+        egr_above_express_s4 <= egr_preempt_above_s3 | egr_express_above_s3;
+        egr_still_express_s4 <= egr_preempt_behind_s3;
+      end
+      egr_above_express_s5 <= egr_above_express_s4;
+      egr_above_preempt_s5 <= egr_above_preempt_s4;
+      egr_still_express_s5 <= egr_still_express_s4;
+      egr_still_preempt_s5 <= egr_still_preempt_s4;
     end
   end
 
@@ -516,9 +600,10 @@ module pgt_egress_select (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_upd_valid_s3 <= 1'b0;
-      egr_upd_path_s3  <= 1'b0;
-      egr_upd_side_s3  <= 1'b0;
-      egr_upd_grow_s3  <= {TIME_WIDTH{1'b0}};
+      egr_upd_path_s3 <= 1'b0;
+      egr_upd_side_s3 <= 1'b0;
+      egr_upd_grow_s3 <= {TIME_WIDTH{1'b0}};
+      egr_upd_grow_less_s3 <= {TIME_WIDTH{1'b0}};
       egr_upd_delay_s3 <= {WIRE_WIDTH{1'b0}};
       egr_upd_whole_s3 <= {WIRE_WIDTH{1'b0}};
       egr_upd_limited_s3 <= 1'b0;
@@ -526,9 +611,10 @@ module pgt_egress_select (
       egr_upd_limit_compare_s3 <= {TIME_WIDTH{1'b0}};
     end else begin
       egr_upd_valid_s3 <= egr_upd_valid_s2;
-      egr_upd_path_s3  <= egr_upd_path_s2;
-      egr_upd_side_s3  <= egr_upd_side_s2;
-      egr_upd_grow_s3  <= egr_upd_gap_s2 + egr_upd_tail_s2;
+      egr_upd_path_s3 <= egr_upd_path_s2;
+      egr_upd_side_s3 <= egr_upd_side_s2;
+      egr_upd_grow_s3 <= egr_upd_gap_s2 + egr_upd_tail_s2;
+      egr_upd_grow_less_s3 <= egr_upd_gap_s2 + egr_upd_tail_s2 - CYCLE;
       egr_upd_delay_s3 <= egr_upd_delay_s2;
       egr_upd_whole_s3 <= egr_upd_delay_s2 + WIRE_CYCLE;
       egr_upd_limited_s3 <= egr_upd_whole_s2;
@@ -564,24 +650,37 @@ module pgt_egress_select (
   // because the frame is paused then. That starts in the cycle the express
   // start is taken, before its update is in flight. Without preemption an
   // express frame may take the wire first, so its wire time is added instead.
-  // The add lands three cycles after the start, so the wire time less one
-  // cycle stands for that cycle's count-down, and the whole wire time is added
-  // while hold stops the count.
+  // Every add lands three cycles after the start, so one cycle less stands
+  // for that cycle's count-down, and the whole growth is added while the
+  // projection stands.
+  assign egr_preempt_stands = gsc_hold | (preempt_active & (egr_express_busy | egr_accept_express));
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_preempt_left <= {TIME_WIDTH{1'b0}};
-    end else if (egr_upd_preempt_s3) begin
+    end else if (egr_upd_preempt_s3 && egr_preempt_stands) begin
       egr_preempt_left <= egr_preempt_left + egr_upd_grow_s3;
+    end else if (egr_upd_preempt_s3) begin
+      egr_preempt_left <= egr_preempt_left + egr_upd_grow_less_s3;
     end else if (egr_upd_side_s3 && gsc_hold) begin
       egr_preempt_left <= egr_preempt_left + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_whole_s3};
     end else if (egr_upd_side_s3) begin
       egr_preempt_left <= egr_preempt_left + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_delay_s3};
-    end else if (gsc_hold || (preempt_active && (egr_express_busy || egr_accept_express))) begin
+    end else if (egr_preempt_stands) begin
       egr_preempt_left <= egr_preempt_left;
     end else if (egr_preempt_left > CYCLE) begin
       egr_preempt_left <= egr_preempt_left - CYCLE;
     end else begin
       egr_preempt_left <= {TIME_WIDTH{1'b0}};
+    end
+  end
+
+  // Record the cycles in which the preemptable projection stood still
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_preempt_still <= {STILL_CYCLES{1'b0}};
+    end else begin
+      egr_preempt_still <= {egr_preempt_still[STILL_CYCLES-2:0], egr_preempt_stands};
     end
   end
 
@@ -657,7 +756,7 @@ module pgt_egress_select (
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
       egr_eligible[class_index] = q_nonempty[class_index] & gsc_open[class_index] &
           egr_fit_s6_all[class_index] & egr_head_ready[class_index] &
-          ~ctx_busy[cfg_path_map[class_index]];
+          (~gsc_open_early[class_index] | egr_open_due_s2) & ~ctx_busy[cfg_path_map[class_index]];
       if (egr_eligible[class_index] && !cfg_path_map[class_index]) begin
         egr_express_found = 1'b1;
         egr_express_class = class_index[2:0];
@@ -699,14 +798,62 @@ module pgt_egress_select (
     gsc_open_time[PGT_RELEASE_NS_WIDTH-1:0]
   };
 
+  // Hold a frame for a shown opening until ptp_time reaches the opening less
+  // L_max. Two register stages put the offer three cycles after the first such
+  // cycle. A changed opening time restarts the check, because the compare
+  // still holds the previous opening.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_open_gap_s1   <= {GAP_WIDTH{1'b0}};
+      egr_open_other_s1 <= 1'b0;
+      egr_open_later_s1 <= 1'b0;
+      egr_open_time_s1  <= {PGT_RELEASE_WIDTH{1'b0}};
+      egr_open_due_s2   <= 1'b0;
+    end else begin
+      egr_open_gap_s1 <= {1'b0, gsc_open_time[PGT_RELEASE_NS_WIDTH-1:0]} -
+          {1'b0, ptp_time[PGT_RELEASE_NS_WIDTH-1:0]};
+      egr_open_other_s1 <= egr_open_other;
+      egr_open_later_s1 <= egr_open_later;
+      egr_open_time_s1 <= gsc_open_time;
+      if (gsc_open_time != egr_open_time_s1) begin
+        egr_open_due_s2 <= 1'b0;
+      end else if (!egr_open_other_s1) begin
+        egr_open_due_s2 <= ($signed(egr_open_gap_s1) <= LEAD_SAME);
+      end else begin
+        egr_open_due_s2 <= !egr_open_later_s1 || ($signed(egr_open_gap_s1) <= LEAD_NEXT);
+      end
+    end
+  end
+
+  // Age the offered end to the offer cycle: one cycle above the floor, and
+  // one for every cycle in which a preemptable projection behind it stood
+  // still
+  function automatic [TIME_WIDTH:0] lag_units;
+    input above;
+    input still;
+    input [STILL_CYCLES-1:0] history;
+    integer cycles;
+    integer bit_index;
+    begin
+      cycles = above ? 1 : 0;
+      for (bit_index = 0; bit_index < STILL_CYCLES; bit_index = bit_index + 1) begin
+        cycles = cycles + ((still && history[bit_index]) ? 1 : 0);
+      end
+      lag_units = cycles[3:0] * CYCLE_UNITS[TIME_WIDTH:0];
+    end
+  endfunction
+
+  assign egr_offer_lag = lag_units(egr_offer_above, egr_offer_still, egr_preempt_still);
+  assign egr_offer_late = {1'b0, egr_offer_end} + egr_offer_lag;
+
   // Check the offered end against the close and hold times of the offer cycle
   assign egr_offer_close_ns = gsc_until_close[egr_offer_class*UNTIL_WIDTH+:UNTIL_WIDTH];
   assign egr_offer_close = {{(TIME_WIDTH - UNTIL_WIDTH - 3) {1'b0}}, egr_offer_close_ns, 4'd0} -
       {{(TIME_WIDTH + 1 - UNTIL_WIDTH) {1'b0}}, egr_offer_close_ns} + STALE;
   assign egr_offer_hold = {{(TIME_WIDTH - UNTIL_WIDTH - 3) {1'b0}}, gsc_until_hold, 4'd0} -
       {{(TIME_WIDTH + 1 - UNTIL_WIDTH) {1'b0}}, gsc_until_hold} + STALE;
-  assign egr_offer_fits = ({1'b0, egr_offer_end} <= egr_offer_close) &
-      ((egr_offer_path == PATH_EXPRESS) | ({1'b0, egr_offer_end} <= egr_offer_hold));
+  assign egr_offer_fits = (egr_offer_late <= egr_offer_close) &
+      ((egr_offer_path == PATH_EXPRESS) | (egr_offer_late <= egr_offer_hold));
 
   // Offer one start for one cycle, express first. The buffer takes every
   // offer of an enabled port that is not aborting in the cycle it is made, as
@@ -727,6 +874,8 @@ module pgt_egress_select (
       egr_offer_timed   <= 1'b0;
       egr_offer_release <= {OFFER_SPLIT_WIDTH{1'b0}};
       egr_offer_end     <= {TIME_WIDTH{1'b0}};
+      egr_offer_above   <= 1'b0;
+      egr_offer_still   <= 1'b0;
     end else if (egr_abort_q || !cfg_port_enable) begin
       egr_offer_valid <= 1'b0;
     end else if (egr_offer_valid) begin
@@ -740,6 +889,8 @@ module pgt_egress_select (
       egr_offer_timed   <= gsc_open_early[egr_express_class];
       egr_offer_release <= egr_open_release;
       egr_offer_end     <= egr_end_s5_all[egr_express_class*TIME_WIDTH+:TIME_WIDTH];
+      egr_offer_above   <= egr_above_express_s5;
+      egr_offer_still   <= egr_still_express_s5;
     end else if (egr_can_offer && egr_preempt_found) begin
       egr_offer_valid   <= 1'b1;
       egr_offer_class   <= egr_preempt_class;
@@ -749,6 +900,8 @@ module pgt_egress_select (
       egr_offer_timed   <= gsc_open_early[egr_preempt_class];
       egr_offer_release <= egr_open_release;
       egr_offer_end     <= egr_end_s5_all[egr_preempt_class*TIME_WIDTH+:TIME_WIDTH];
+      egr_offer_above   <= egr_above_preempt_s5;
+      egr_offer_still   <= egr_still_preempt_s5;
     end
   end
 

@@ -79,7 +79,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 | `make test-units` | the leaf cell and unit benches alone, built side by side |
 | `make test-one` | one bench (`BENCH=top`, `gate`, `tx` and so on), or one of its tests with `TEST=<name>` |
 | `make test-seconds` | rewrites `dv/scripts/test_seconds.txt` from the times in `build/results.txt` of the last `make test`, so that the next run starts the longest tests first |
-| `make formal` | 29 SymbiYosys tasks over 11 harnesses, `JOBS` at a time, and the same properties as concurrent SVA in two Verilator simulations. Every proof is unbounded: `abc pdr` for the FIFO, arbiter, commit order and reference counts, and k-induction for the FRER recovery step and pipeline, cell allocator, free walker, read grant bound, start handshake and egress guard band. The guard band proof is split into nine tasks, each proving one group of its assertions, and every harness but the arbiter's has a cover task |
+| `make formal` | 34 SymbiYosys tasks over 11 harnesses, `JOBS` at a time, and the same properties as concurrent SVA in two Verilator simulations. Every proof is unbounded: `abc pdr` for the FIFO, arbiter, commit order and reference counts, and k-induction for the FRER recovery step and pipeline, cell allocator, free walker, read grant bound, start handshake and egress guard band. The guard band proof is split into fourteen tasks, each proving one group of its assertions, and every harness but the arbiter's has a cover task |
 | `make coverage` | line, branch and cover-point totals of the RTL from the data `make test` leaves |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, for every unit |
 | `make model` | the Murphi models of 802.1CB recovery and the FRER pipeline (outside CI) |
@@ -139,30 +139,23 @@ listed test that passes. `make mutants` does the same for a surviving mutant nam
 
 Failing checks:
 
-- Test `top/guard_side_hold`: P2, a preemptable frame that fits at its decision (0.93 ns to
-  spare at 10G and 0.33 ns at 1G on seed 1), is never offered in its window, although every
-  offer is now checked against `Uc` and `Uh` of its own decision cycle and the decision margin
-  no longer keeps 1 ns. The likely cause, not confirmed in a trace, is that the preemptable
-  projection P2 counts from is sampled 2 core cycles before the close and hold times it is
-  compared with, so a projection that is counting down is taken as up to 3.3 ns longer than at
-  the decision. Where P2 misses its window (by 0.07 ns at 10G and 0.67 ns at 1G) it is not
-  started, as expected. P1, E1 and E2 are offered 2 core cycles before their decision cycle,
-  the fault of `guard_offer_cycle`.
-- Test `top/guard_accept_idle`: P2 fits at its decision (0.13 ns to spare at 10G and 0.67 ns at
-  1G on seed 1) and is never offered in its window, likely for the same age of the preemptable
-  projection. The guard model keeps `Kp`, and E is offered at its opening at 10G, with room
-  under `Kp` over the rest of P1. P1 and E are offered 2 core cycles before their decision
-  cycle, as in `guard_side_hold`.
-- Test `top/guard_offer_cycle`: an express frame that waits at the head of its queue for a
-  class 7 opening is offered 1 or 2 core cycles before the decision cycle of the Guard bands
-  section, on a 10G and a 1G port alike. At the offer `t + L_max` lies 2.67 to 3.87 ns after
-  the opening, where the specification gives 4 to 8 ns. A trace shows that the scheduler
-  raises its opening flag at about O − 408 ns (10G) and O − 413 ns (1G) and that the selector
-  offers on that flag. A selector that compares `ptp_time` with the opening time itself, and
-  ages every guard term to the offer cycle, passed this test and every other top-level test
-  but `guard_side_hold`, `guard_accept_idle` and `swap_hold_entry`, but two of the egress guard
-  band proofs (`prove_guard` and `prove_pipeline`) did not end within 50 minutes on it, so it
-  is not part of this design.
+- Test `top/guard_side_hold`: P1, E1 and E2 are offered in their decision cycles, but P2, a
+  preemptable frame that fits at its decision (0.93 ns to spare at 10G and 0.33 ns at 1G on
+  seed 1), is still never offered in its window. It starts 3,030 (10G) and 3,270 (1G) core
+  cycles after its decision cycle, in the next window. A trace of the selector at P2's decision
+  cycle shows two differences from the guard model, neither of them an age in the selector.
+  The scheduler's `Uc` lies 2 ns below the time from `ptp_time` to the close in every cycle
+  traced, where the Guard bands section allows 1 ns, and the same 2 ns shows for class 7 in
+  `guard_offer_cycle`. The selector's `Pp` at that cycle is 932.87 ns at 10G and 1,941.67 ns
+  at 1G, 5.00 ns above the model's 927.87 ns and 1,936.67 ns. The cause of that 5 ns was not
+  found. It is not the update of a preemptable start, which now counts its landing cycle, and
+  the hold span over which `Pp` stands still was not compared with the model's. Where P2 misses
+  its window (by 0.07 ns at 10G and 0.67 ns at 1G) it is not started, as expected.
+- Test `top/guard_accept_idle`: P1 and E are offered in their decision cycles, but P2, which
+  fits at its decision (0.13 ns to spare at 10G and 0.67 ns at 1G on seed 1), is never offered
+  in its window. It starts 8,998 (10G) and 3,000 (1G) core cycles after its decision cycle. The
+  causes are likely those of `guard_side_hold`, and this test was not traced. The guard model
+  keeps `Kp`, and E is offered at its opening at 10G, with room under `Kp` over the rest of P1.
 - Test `top/swap_hold_entry`: the gate close checker fires once (seed 1), where `Uc` of class 0
   on port 6 reads 0 for 12 ns at a cycle start of the running list, 130 ns before the base time
   of an armed list, while the model has it saturated at 16,777,215 ns. Every frame, hold edge
@@ -269,7 +262,8 @@ Checks not run or not in CI:
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
   the cell allocator (64 cells), the free walker (frames of up to 4 cells from 4), the read
   grant bound behind `L_max` (all 16 contexts), the egress guard band (one 10G port, three
-  classes, four frame lengths) and the start handshake between one selector and the read engine
+  classes, four frame lengths, with the opening time and `ptp_time` tied to zero, so the opening
+  compare is not proved) and the start handshake between one selector and the read engine
   without a bound.
 - Mutant M18 is proved equivalent by k-induction on a lockstep miter of the time follower, which
   assumes the nanoseconds field of `ptp_time` below 10^9, as specified. It is run by
@@ -280,9 +274,10 @@ Checks not run or not in CI:
 
 Weaknesses:
 
-- The egress selector offers a frame one core cycle after the scheduler's opening, where the
-  Gate scheduler section of the interface gives three. Found by reading, and seen by the offer
-  monitor in `top/guard_offer_cycle`.
+- The gate scheduler shows an opening one or two core cycles before `ptp_time` reaches the
+  opening less `L_max`, and its `Uc` lies 2 ns below the time to the close. The egress selector
+  waits for the opening against `ptp_time` itself, so only `Uc` still reaches the guard band.
+  Seen in a trace of `top/guard_offer_cycle` and `top/guard_side_hold`.
 - A change of the nearest due opening that arrives with no entry edge does not wake the gate
   scheduler slice, and the slice's 12 ns wake lead is sized for a 600 MHz core clock. The slice
   also wakes early once per second. Found by reading.

@@ -79,7 +79,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 | `make test-units` | the leaf cell and unit benches alone, built side by side |
 | `make test-one` | one bench (`BENCH=top`, `gate`, `tx` and so on), or one of its tests with `TEST=<name>` |
 | `make test-seconds` | rewrites `dv/scripts/test_seconds.txt` from the times in `build/results.txt` of the last `make test`, so that the next run starts the longest tests first |
-| `make formal` | 29 SymbiYosys tasks over 11 harnesses, `JOBS` at a time, and the same properties as concurrent SVA in two Verilator simulations. Every proof is unbounded: `abc pdr` for the FIFO, arbiter, commit order and reference counts, and k-induction for the FRER recovery step and pipeline, cell allocator, free walker, read grant bound, start handshake and egress guard band. The guard band proof is split into nine tasks, each proving one group of its assertions, and every harness but the arbiter's has a cover task |
+| `make formal` | 34 SymbiYosys tasks over 11 harnesses, `JOBS` at a time, and the same properties as concurrent SVA in two Verilator simulations. Every proof is unbounded: `abc pdr` for the FIFO, arbiter, commit order and reference counts, and k-induction for the FRER recovery step and pipeline, cell allocator, free walker, read grant bound, start handshake and egress guard band. The guard band proof is split into fourteen tasks, each proving one group of its assertions, and every harness but the arbiter's has a cover task |
 | `make coverage` | line, branch and cover-point totals of the RTL from the data `make test` leaves |
 | `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, for every unit |
 | `make model` | the Murphi models of 802.1CB recovery and the FRER pipeline (outside CI) |
@@ -139,79 +139,33 @@ listed test that passes. `make mutants` does the same for a surviving mutant nam
 
 Failing checks:
 
-- Test `top/guard_side_hold`: P2, a preemptable frame that fits at its decision (0.93 ns to
-  spare at 10G and 0.33 ns at 1G on seed 1), is never offered in its window. `Uc` is now
-  exact or 1 ns short, as the gate close checker asserts, and so is `Uh`, so the cause lies in
-  the selector's preemptable projection `Pp`. A trace on port 0 shows `Pp` at 931.20 ns in P2's
-  decision cycle, where the guard model has 927.87 ns, and finds two causes. A start changes
-  a projection 3 cycles after it is taken, from the projection at the start less the
-  count-down of those cycles. A projection of 0 does not count down, so a preemptable start
-  from no projection, such as P1, lands 4 core cycles (6.7 ns) long, and one from a running
-  projection lands 1 cycle long. P1 is offered 2 cycles early, which takes 2 of those cycles
-  back. Then a class is judged at its fit against `Pp` of 5 cycles before the decision and
-  `Uc` of 3 cycles before it, and in the offer cycle against `Pp` of 4 cycles before, while
-  the margin allows for the age of `Uc` alone. A `Pp` that counts down is therefore taken as
-  8.3 ns longer at the fit and 6.7 ns longer in the offer cycle. Where P2 misses its window
-  (by 0.07 ns at 10G and 0.67 ns at 1G) it is not started, as expected. P1, E1 and E2 are
-  offered 2 core cycles before their decision cycle, the fault of `guard_offer_cycle`.
-- Test `top/guard_accept_idle`: P2 fits at its decision (0.13 ns to spare at 10G and 0.33 ns at
-  1G on seed 1) and is never offered in its window, for the causes given for
-  `guard_side_hold`. On port 0 `Pp` reads 552.80 ns at P2's decision, where the guard model has
-  544.47 ns. Beside P1's landing, E starts from no express projection, so the express
-  projection lands 3 cycles long as well and `Pp` stands still 3 cycles longer behind it. The
-  guard model keeps `Kp`, and E is offered at its opening at 10G, with room under `Kp` over
-  the rest of P1. P1 and E are offered 2 core cycles before their decision cycle, as in
-  `guard_side_hold`.
-- Test `top/guard_offer_cycle`: an express frame that waits at the head of its queue for a
-  class 7 opening is offered 1 or 2 core cycles before the decision cycle of the Guard bands
-  section, on a 10G and a 1G port alike. At the offer `t + L_max` lies 2.67 to 3.87 ns after
-  the opening, where the specification gives 4 to 8 ns. A trace shows that the scheduler
-  raises its opening flag at about O − 408 ns (10G) and O − 413 ns (1G) and that the selector
-  offers on that flag. A selector that compares `ptp_time` with the opening time itself, and
-  ages every guard term to the offer cycle, passed this test and every other top-level test
-  but `guard_side_hold`, `guard_accept_idle` and `swap_hold_entry`, but two of the egress guard
-  band proofs (`prove_guard` and `prove_pipeline`) did not end within 50 minutes on it, so it
-  is not part of this design.
-- The gate close checker reports every run of cycles in which `Uc` or `Uh` is more than 1 ns
-  below the exact distance at `ptp_time`, the floor of the Guard bands section. It had allowed 3
-  ns (`SHORT_SLACK`), with the 1 ns floor switched off. On seed 1 it fires in every gate test it
-  was run on but `gate_quick`. The first value of each of 2,304 runs of `Uc` and 109 runs of
-  `Uh` is exactly 2 ns short, and in 74 more runs `Uh` reads 0 just after hold falls, while the
-  next rise is 4.9 to 36.5 µs away. In `guard_fit_margin` that 0 lasts about 8 ns (port 0, from
-  1000000088133 ns) before `Uh` is 2 ns short again. The 2 ns alone explains P2 in
-  `guard_side_hold` and `guard_accept_idle`. In `guard_side_hold` (port 0, class 1) `Uc` reads
-  1,013 ns at 1000000063391 ns where the exact distance is 1,015 ns, and it stays more than 1 ns
-  short through P2's decision, where the exact distance is 1,013 ns and P2 needs 1,011.07 ns.
-  The check was run on `guard_side_hold`, `guard_accept_idle`, `guard_fit_margin` and the tests
-  listed after this entry, and on no other test, so other top-level tests with a gate list may
-  fail in it too.
+- Test `top/guard_side_hold`: P1, E1 and E2 are offered in their decision cycles, but P2, a
+  preemptable frame that fits at its decision (0.93 ns to spare at 10G and 0.33 ns at 1G on
+  seed 1), is never offered in its window. It starts 3,030 (10G) and 3,270 (1G) core cycles
+  after its decision cycle, in the next window. `Uc` and `Uh` are exact or 1 ns short there, as
+  the gate close checker asserts, so the cause lies in the selector's preemptable projection
+  `Pp`. A trace of the selector before it offered at the decision cycle found `Pp` 3.3 ns above
+  the guard model's at P2's decision on port 0, for two causes. A projection that is 0 does not
+  count down over the 3 cycles in which a start lands, and a class is judged against `Pp` of
+  older cycles than the `Uc` and `Uh` it is compared with. The selector of this design was not
+  traced again.
+- Test `top/guard_accept_idle`: P1 and E are offered in their decision cycles, but P2, which
+  fits at its decision (0.13 ns to spare at 10G and 0.33 ns at 1G on seed 1), is never offered
+  in its window. It starts 8,998 (10G) and 3,000 (1G) core cycles after its decision cycle. The
+  trace named for `guard_side_hold` found `Pp` 8.3 ns above the guard model's on port 0 here,
+  because E also starts from no express projection, so `Pp` stands still 3 cycles longer
+  behind it. The guard model keeps `Kp`, and E is offered at its opening at 10G, with room
+  under `Kp` over the rest of P1.
 - Test `top/guard_fit_margin`: in part B, P2 is not offered before its hold rise on any of ports
-  0 to 3, although the guard model gives it 1.33 ns to spare with `Uh` 1 ns short on ports 0 and
-  2, and 3.33 ns with `Uh` exact on ports 1 and 3. With `Uh` 2 ns short, ports 1 and 3 still
-  have 1.33 ns to spare, so the selector counts P2 from a wire-free time more than 1.33 ns later
-  than the model's, which is the projection that E held still. On port 1, P2's decision cycle is
-  51530 (1000000085883 ns), `Uh` reads 649 ns there (2 ns short throughout, by the gate close
-  checker), P2 needs 647.67 ns, and it is offered 1,361 cycles later, after hold falls. Port 3
-  is decided at 1000000088455 ns with `Uh` 2,112 ns for a need of 2,110.67 ns and is offered
-  2,479 cycles late. In part A, where the frame is alone, every frame is offered 2 cycles before
-  its decision cycle, as in `guard_offer_cycle`, and starts before its hold rise. P1 and E of
-  part B are offered 1 or 2 cycles early.
-- Test `top/guard_paused`: fails only in the 1 ns floor of the gate close checker (42 runs,
-  the first at 1000000021261 ns, port 3 class 0 `Uc` 39,565 ns for 39,567 ns).
-- Test `top/guard_close`: fails only in the 1 ns floor (25 runs, the first at 1000000045493 ns,
-  port 6 class 0 `Uc` 26,338 ns for 26,340 ns).
-- Test `top/guard_hold`: fails only in the 1 ns floor (15 runs, the first at 1000000031920 ns,
-  port 7 `Uh` 1,906 ns for 1,908 ns).
-- Test `top/guard_silence`: fails only in the 1 ns floor (41 runs, the first at
-  1000000024495 ns, port 5 class 0 `Uc` 34,336 ns for 34,338 ns).
-- Test `top/gate_all_open`: fails only in the 1 ns floor (456 runs, the first at
-  1000000058456 ns, port 2 class 7 `Uc` 10,405 ns for 10,407 ns).
-- Test `top/express_latency_1`: fails only in the 1 ns floor (374 runs, the first at
-  1000000010098 ns, port 0 class 1 `Uc` 19,039 ns for 19,041 ns).
-- Test `top/swap_close`: fails only in the 1 ns floor (16 runs, the first at 1000000087678 ns,
-  port 5 class 0 `Uc` 1,143 ns for 1,145 ns).
-- Test `top/gate_random`: fails only in the 1 ns floor (1,352 runs, the first at
-  1000000011966 ns, port 0 class 0 `Uc` 46,367 ns for 46,369 ns).
+  0 to 3, although the guard model gives it 1.33 ns (ports 0 and 2) or 3.33 ns (ports 1 and 3)
+  to spare after P1 and an express frame E that holds `Pp` still. On port 1 P2's decision
+  cycle is 51530 (1000000085883 ns), and P2 is offered 1,361 cycles later, after hold falls.
+  This points at the same excess of `Pp` as `guard_side_hold`.
+- `Uh` reads 0 for about 8 ns after hold falls at the start of a set-and-release entry, while
+  the next rise is microseconds away, where the Guard bands section allows it to be 1 ns short.
+  The gate close checker fires on it in `top/guard_paused`, `guard_close`, `guard_hold`,
+  `guard_silence`, `gate_random` and `guard_fit_margin` (seed 1), for example on port 5 at
+  1000000048836 ns in `guard_close`, 0 ns where the model has 29,996 ns.
 - Test `top/swap_hold_entry`: the gate close checker fires once (seed 1), where `Uc` of class 0
   on port 6 reads 0 for 12 ns at a cycle start of the running list, 130 ns before the base time
   of an armed list, while the model has it saturated at 16,777,215 ns. Every frame, hold edge
@@ -318,7 +272,8 @@ Checks not run or not in CI:
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
   the cell allocator (64 cells), the free walker (frames of up to 4 cells from 4), the read
   grant bound behind `L_max` (all 16 contexts), the egress guard band (one 10G port, three
-  classes, four frame lengths) and the start handshake between one selector and the read engine
+  classes, four frame lengths, with the opening time and `ptp_time` tied to zero, so the opening
+  compare is not proved) and the start handshake between one selector and the read engine
   without a bound.
 - Mutant M18 is proved equivalent by k-induction on a lockstep miter of the time follower, which
   assumes the nanoseconds field of `ptp_time` below 10^9, as specified. It is run by
@@ -329,9 +284,10 @@ Checks not run or not in CI:
 
 Weaknesses:
 
-- The egress selector offers a frame one core cycle after the scheduler's opening, where the
-  Gate scheduler section of the interface gives three. Found by reading, and seen by the offer
-  monitor in `top/guard_offer_cycle`.
+- The gate scheduler shows an opening one or two core cycles before `ptp_time` reaches the
+  opening less `L_max`, and its `Uc` lies 2 ns below the time to the close. The egress selector
+  waits for the opening against `ptp_time` itself, so only `Uc` still reaches the guard band.
+  Seen in a trace of `top/guard_offer_cycle` and `top/guard_side_hold`.
 - A change of the nearest due opening that arrives with no entry edge does not wake the gate
   scheduler slice, and the slice's 12 ns wake lead is sized for a 600 MHz core clock. The slice
   also wakes early once per second. Found by reading.

@@ -72,9 +72,28 @@ module pgt_gate_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) $onehot0(gcl_write))
   else $error("entry writes for more than one port in one cycle: %b", gcl_write);
 
+  // Saturated time from an engine offset to an event
+  function automatic logic [UNTIL_WIDTH-1:0] time_left(logic [GSC_TIME_WIDTH-1:0] event_time,
+                                                       logic [GSC_TIME_WIDTH-1:0] now_offset);
+    logic [GSC_TIME_WIDTH-1:0] left = event_time - now_offset;
+    if (event_time == GSC_NEVER) return '1;
+    if (left[GSC_TIME_WIDTH-1]) return '0;
+    if (left >= GSC_TIME_WIDTH'(1) << UNTIL_WIDTH) return '1;
+    return left[UNTIL_WIDTH-1:0];
+  endfunction
+
   for (genvar p = 0; p < PGT_PORTS; p++) begin : g_port
     wire [7:0] open = gsc_open[p*8+:8];
     wire [7:0] early = gsc_open_early[p*8+:8];
+
+    // Classes that the next entry closes and that reopen at its end, shown early
+    wire end_seen = $signed(g_engine[p].u_engine.elapsed) >=
+        $signed(g_engine[p].u_engine.cur_length - GSC_OUTPUT_LAG_NS);
+    wire [7:0] reopening = {8{end_seen && g_engine[p].u_engine.far_window}} &
+        g_engine[p].u_engine.cur_gates & ~g_engine[p].u_engine.cur_next_gates &
+        g_engine[p].u_engine.pend_next_gates;
+    wire shown_live = cfg_gate_enable[p] && g_engine[p].u_engine.running &&
+        !g_engine[p].u_engine.realigning && !g_engine[p].u_engine.stall && until_live;
 
     // A disabled port has every gate open and requests nothing
     a_disabled_open :
@@ -111,6 +130,19 @@ module pgt_gate_chk #(
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
           !open[c] |-> gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH] == '0)
       else $error("port %0d class %0d closed with %0d ns left", p, c,
+                  gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH]);
+    end
+
+    // A class closed for less than the lead stays open in the view, so from the entry end its
+    // time left must run to the close of the reopened window
+    for (genvar c = 0; c < PGT_CLASSES; c++) begin : g_reopen
+      a_reopen_close :
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+          shown_live && reopening[c] |=>
+          gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH] ==
+          time_left($past(g_engine[p].u_engine.far_close[c*GSC_TIME_WIDTH+:GSC_TIME_WIDTH]),
+                    $past(g_engine[p].u_engine.elapsed)))
+      else $error("port %0d class %0d reopens within the lead but shows %0d ns left", p, c,
                   gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH]);
     end
 

@@ -534,6 +534,16 @@ module pgt_gate_engine (
   wire [               7:0] far_gates = (far_window && (near_gates == 8'd0 || near_due)) ?
       (pend_next_gates & ~cur_gates & ~cur_next_gates) : 8'd0;
   wire [               7:0] early_gates = (near_due ? 8'd0 : near_gates) | far_gates;
+
+  // A class that the next entry closes and that reopens at its end within the lead stays
+  // shown across the entry change. From the entry end, count it to the close of the reopened
+  // window, or it would show no time left until the change lands. The switch waits for the
+  // output lag and not the pipeline lead, because a close time shown early is safe and one
+  // shown late is not.
+  wire                      end_seen = $signed(elapsed) >= $signed(cur_length - GSC_OUTPUT_LAG_NS);
+  wire [               7:0] reopen_gates = (far_window && end_seen) ?
+      (pend_next_gates & cur_gates & ~cur_next_gates) : 8'd0;
+  wire [               7:0] far_close_gates = far_gates | reopen_gates;
   wire [               7:0] shown_gates = cur_gates | near_gates | far_gates;
   wire                      next_view = pend_ready && ($signed(elapsed) >= $signed(cur_switch_at));
   wire                      cur_hold = cur_silent || hold_carried ||
@@ -582,7 +592,7 @@ module pgt_gate_engine (
       for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
         if (until_live && (stall ? (swap_wait && cur_next_gates[class_index]) :
                            shown_gates[class_index])) begin
-          until_close[class_index*UW+:UW] <= far_gates[class_index] ?
+          until_close[class_index*UW+:UW] <= far_close_gates[class_index] ?
               until_of(far_close[class_index*TW+:TW], elapsed) :
               until_of(cur[GSC_SET_CLOSE_LSB+class_index*TW+:TW], elapsed);
         end else begin

@@ -71,6 +71,8 @@ localparam integer GSC_SET_WIDTH = GSC_SET_CARRY + 1;
 
 // Leads in ns. The engine output lags ptp_time by 7 core cycles (11.7 ns).
 localparam [GSC_TIME_WIDTH-1:0] GSC_PIPE_NS = 34'd12;
+// Age of the time sample behind a registered engine output, six core cycles at 600 MHz
+localparam [GSC_TIME_WIDTH-1:0] GSC_OUTPUT_LAG_NS = 34'd10;
 localparam [GSC_TIME_WIDTH-1:0] GSC_LMAX_XG_NS = 34'd406;
 localparam [GSC_TIME_WIDTH-1:0] GSC_LMAX_GE_NS = 34'd411;
 localparam [GSC_TIME_WIDTH-1:0] GSC_SYNC_XG_NS = 34'd13;

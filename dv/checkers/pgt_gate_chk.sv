@@ -87,13 +87,28 @@ module pgt_gate_chk #(
     wire [7:0] early = gsc_open_early[p*8+:8];
 
     // Classes that the next entry closes and that reopen at its end, shown early
-    wire end_seen = $signed(g_engine[p].u_engine.elapsed) >=
-        $signed(g_engine[p].u_engine.cur_length - GSC_OUTPUT_LAG_NS);
+    wire signed [GSC_TIME_WIDTH-1:0] end_at =
+        g_engine[p].u_engine.cur_length - GSC_OUTPUT_LAG_NS;
+    wire end_seen = $signed(g_engine[p].u_engine.elapsed) >= end_at;
     wire [7:0] reopening = {8{end_seen && g_engine[p].u_engine.far_window}} &
         g_engine[p].u_engine.cur_gates & ~g_engine[p].u_engine.cur_next_gates &
         g_engine[p].u_engine.pend_next_gates;
     wire shown_live = cfg_gate_enable[p] && g_engine[p].u_engine.running &&
         !g_engine[p].u_engine.realigning && !g_engine[p].u_engine.stall && until_live;
+
+    // Register the reopening classes and their time left, as the output register does. The
+    // check is a one-cycle property, because a multi-cycle property that reads a wire of this
+    // loop shares its state between the loop instances in the simulator (Verilator 5.052).
+    logic [7:0] reopen_shown;
+    logic [8*UNTIL_WIDTH-1:0] reopen_left;
+    always @(posedge clk) begin
+      reopen_shown <= rst_n ? {8{shown_live}} & reopening : 8'd0;
+      for (int c = 0; c < PGT_CLASSES; c++) begin
+        reopen_left[c*UNTIL_WIDTH+:UNTIL_WIDTH] <= time_left(
+            g_engine[p].u_engine.far_close[c*GSC_TIME_WIDTH+:GSC_TIME_WIDTH],
+            g_engine[p].u_engine.elapsed);
+      end
+    end
 
     // A disabled port has every gate open and requests nothing
     a_disabled_open :
@@ -138,12 +153,12 @@ module pgt_gate_chk #(
     for (genvar c = 0; c < PGT_CLASSES; c++) begin : g_reopen
       a_reopen_close :
       assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-          shown_live && reopening[c] |=>
+          reopen_shown[c] |->
           gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH] ==
-          time_left($past(g_engine[p].u_engine.far_close[c*GSC_TIME_WIDTH+:GSC_TIME_WIDTH]),
-                    $past(g_engine[p].u_engine.elapsed)))
-      else $error("port %0d class %0d reopens within the lead but shows %0d ns left", p, c,
-                  gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH]);
+          reopen_left[c*UNTIL_WIDTH+:UNTIL_WIDTH])
+      else $error("port %0d class %0d reopens within the lead but shows %0d ns left, %0d expected",
+                  p, c, gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH],
+                  reopen_left[c*UNTIL_WIDTH+:UNTIL_WIDTH]);
     end
 
     // Low-power idle is requested only inside a silent run, where hold is high

@@ -905,22 +905,23 @@ scheduler's close times may be stale:
   the elapsed-time pipeline must refill.
 
 While any queue holds frames, the value is never forced to 0. It falls as time
-passes, and it can drop when a swap is armed or the port realigns.
-
-A class that the next entry closes can reopen at that entry's end within the
-opening lead, for example when a swap cuts the next entry short. The class is
-then shown open across the entry change, and from the end of the current entry
-its value counts to the close of the reopened window instead of showing 0
-until the change lands. The switch waits until the entry end, less the 10 ns
-by which a registered output lags its time sample, is reached. It does not use
-the 12 ns lead of openings, because a value that rises early would promise
-time that the window does not yet have. The values
+passes, and it can drop when a swap is armed or the port realigns. The values
 are cleared at the same idle count that starts the refill, because the output
 register shows in the first busy cycle what was taken in the last idle one. A
 clear after fewer idle cycles would show 0 for a cycle when a queue fills after
 a short gap. This relies on the power control keeping the scheduler slice
 clocked for at least 11 cycles after ``q_port_busy`` falls. ``gsc_until_hold``
 is 0 while hold is high.
+
+A class that the next entry closes can reopen at that entry's end within the
+opening lead, for example when a swap cuts the next entry short. The class is
+then shown open across the entry change, and from the end of the current entry
+its value counts to the close of the reopened window, which the next set
+carries, instead of showing 0 until the change lands. The engine switches once
+the elapsed time reaches the entry end less 10 ns, the age of the time sample
+behind a registered output. It does not use the 12 ns lead of openings,
+because a value that rose before the entry end would exceed the time to the
+close of the window in force.
 
 Hold and LPI are taken from the current set, or from the next set once the
 view switch point is passed. A hold carried over a swap falls at the new

@@ -163,17 +163,6 @@ Failing checks:
   but `guard_side_hold`, `guard_accept_idle` and `swap_hold_entry`, but two of the egress guard
   band proofs (`prove_guard` and `prove_pipeline`) did not end within 50 minutes on it, so it
   is not part of this design.
-- Test `top/swap_hold_entry`: the gate close checker fires once (seed 1), where `Uc` of class 0
-  on port 6 reads 0 for 12 ns at a cycle start of the running list, 130 ns before the base time
-  of an armed list, while the model has it saturated at 16,777,215 ns. Every frame, hold edge
-  and counter of the test is as the model expects. A trace shows the cause. The entry that ends
-  there has class 0 open, the next entry closes it, and the swap cuts that entry 130 ns later
-  into a new entry 0 that keeps class 0 open for good. The reopening lies within the opening
-  lead, so the gate engine keeps class 0 shown, but it takes the close from the ending entry,
-  so `Uc` counts down to 0 until the entry change lands. A mend that takes the close of the
-  reopened window from the entry end less 10 ns passed this test and the swap tests, but its
-  new assertion fired in `gate/swap_minimum`, which was not analysed, so it is not part of this
-  design.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a

@@ -106,7 +106,7 @@ module pgt_gate_chk #(
       for (int c = 0; c < PGT_CLASSES; c++) begin
         reopen_left[c*UNTIL_WIDTH+:UNTIL_WIDTH] <= time_left(
             g_engine[p].u_engine.far_close[c*GSC_TIME_WIDTH+:GSC_TIME_WIDTH],
-            g_engine[p].u_engine.elapsed);
+            g_engine[p].u_engine.elapsed + GSC_TIME_WIDTH'(g_engine[p].u_engine.until_lead));
       end
     end
 

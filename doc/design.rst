@@ -958,6 +958,16 @@ a short gap. This relies on the power control keeping the scheduler slice
 clocked for at least 11 cycles after ``q_port_busy`` falls. ``gsc_until_hold``
 is 0 while hold is high.
 
+A class that the next entry closes can reopen at that entry's end within the
+opening lead, for example when a swap cuts the next entry short. The class is
+then shown open across the entry change, and from the end of the current entry
+its value counts to the close of the reopened window, which the next set
+carries, instead of showing 0 until the change lands. The engine switches once
+the elapsed time reaches the entry end less 10 ns, the age of the time sample
+behind a registered output. It does not use the 12 ns lead of openings,
+because a value that rose before the entry end would exceed the time to the
+close of the window in force.
+
 Hold and LPI are taken from the current set, or from the next set once the
 view switch point is passed. A hold carried over a swap falls at the new
 list's first set-and-release entry or at the end of its first silent run. This

@@ -72,9 +72,43 @@ module pgt_gate_chk #(
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) $onehot0(gcl_write))
   else $error("entry writes for more than one port in one cycle: %b", gcl_write);
 
+  // Saturated time from an engine offset to an event
+  function automatic logic [UNTIL_WIDTH-1:0] time_left(logic [GSC_TIME_WIDTH-1:0] event_time,
+                                                       logic [GSC_TIME_WIDTH-1:0] now_offset);
+    logic [GSC_TIME_WIDTH-1:0] left = event_time - now_offset;
+    if (event_time == GSC_NEVER) return '1;
+    if (left[GSC_TIME_WIDTH-1]) return '0;
+    if (left >= GSC_TIME_WIDTH'(1) << UNTIL_WIDTH) return '1;
+    return left[UNTIL_WIDTH-1:0];
+  endfunction
+
   for (genvar p = 0; p < PGT_PORTS; p++) begin : g_port
     wire [7:0] open = gsc_open[p*8+:8];
     wire [7:0] early = gsc_open_early[p*8+:8];
+
+    // Classes that the next entry closes and that reopen at its end, shown early
+    wire signed [GSC_TIME_WIDTH-1:0] end_at =
+        g_engine[p].u_engine.cur_length - GSC_OUTPUT_LAG_NS;
+    wire end_seen = $signed(g_engine[p].u_engine.elapsed) >= end_at;
+    wire [7:0] reopening = {8{end_seen && g_engine[p].u_engine.far_window}} &
+        g_engine[p].u_engine.cur_gates & ~g_engine[p].u_engine.cur_next_gates &
+        g_engine[p].u_engine.pend_next_gates;
+    wire shown_live = cfg_gate_enable[p] && g_engine[p].u_engine.running &&
+        !g_engine[p].u_engine.realigning && !g_engine[p].u_engine.stall && until_live;
+
+    // Register the reopening classes and their time left, as the output register does. The
+    // check is a one-cycle property, because a multi-cycle property that reads a wire of this
+    // loop shares its state between the loop instances in the simulator (Verilator 5.052).
+    logic [7:0] reopen_shown;
+    logic [8*UNTIL_WIDTH-1:0] reopen_left;
+    always @(posedge clk) begin
+      reopen_shown <= rst_n ? {8{shown_live}} & reopening : 8'd0;
+      for (int c = 0; c < PGT_CLASSES; c++) begin
+        reopen_left[c*UNTIL_WIDTH+:UNTIL_WIDTH] <= time_left(
+            g_engine[p].u_engine.far_close[c*GSC_TIME_WIDTH+:GSC_TIME_WIDTH],
+            g_engine[p].u_engine.elapsed + GSC_TIME_WIDTH'(g_engine[p].u_engine.until_lead));
+      end
+    end
 
     // A disabled port has every gate open and requests nothing
     a_disabled_open :
@@ -112,6 +146,19 @@ module pgt_gate_chk #(
           !open[c] |-> gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH] == '0)
       else $error("port %0d class %0d closed with %0d ns left", p, c,
                   gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH]);
+    end
+
+    // A class closed for less than the lead stays open in the view, so from the entry end its
+    // time left must run to the close of the reopened window
+    for (genvar c = 0; c < PGT_CLASSES; c++) begin : g_reopen
+      a_reopen_close :
+      assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+          reopen_shown[c] |->
+          gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH] ==
+          reopen_left[c*UNTIL_WIDTH+:UNTIL_WIDTH])
+      else $error("port %0d class %0d reopens within the lead but shows %0d ns left, %0d expected",
+                  p, c, gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH],
+                  reopen_left[c*UNTIL_WIDTH+:UNTIL_WIDTH]);
     end
 
     // Low-power idle is requested only inside a silent run, where hold is high

@@ -117,6 +117,7 @@ module pgt_gate_engine (
   reg  [ GSC_SET_WIDTH-1:0] pend;
   reg  [            TW-1:0] pend_hold_at;
   reg  [            TW-1:0] pend_lpi_at;
+  reg  [            TW-1:0] pend_rise_at;
   reg  [            TW-1:0] far_open_at;
   reg  [        8*TW-1:0] far_close;
   reg                       hold_carried;
@@ -218,6 +219,7 @@ module pgt_gate_engine (
   wire [            TW-1:0] fill_hold_at =
       shift_time(fill_after, fill_set[GSC_SET_HOLD_AT_LSB+:TW]);
   wire [            TW-1:0] fill_lpi_at = shift_time(fill_after, fill_set[GSC_SET_LPI_AT_LSB+:TW]);
+  wire [            TW-1:0] fill_rise_at = shift_time(fill_after, fill_set[GSC_SET_RISE_LSB+:TW]);
   wire [            TW-1:0] fill_open_at = fill_after + fill_set[GSC_SET_OPEN_AT_LSB+:TW];
   reg  [          8*TW-1:0] fill_close;
   integer                   fill_class;
@@ -272,6 +274,7 @@ module pgt_gate_engine (
       pend <= {GSC_SET_WIDTH{1'b0}};
       pend_hold_at <= {TW{1'b0}};
       pend_lpi_at <= {TW{1'b0}};
+      pend_rise_at <= {TW{1'b0}};
       far_open_at <= {TW{1'b0}};
       far_close <= {8 * TW{1'b0}};
       hold_carried <= 1'b0;
@@ -428,6 +431,7 @@ module pgt_gate_engine (
         pend <= set_data;
         pend_hold_at <= fill_hold_at;
         pend_lpi_at <= fill_lpi_at;
+        pend_rise_at <= fill_rise_at;
         far_open_at <= fill_open_at;
         far_close <= fill_close;
 
@@ -467,6 +471,7 @@ module pgt_gate_engine (
           pend <= held;
           pend_hold_at <= fill_hold_at;
           pend_lpi_at <= fill_lpi_at;
+          pend_rise_at <= fill_rise_at;
           far_open_at <= fill_open_at;
           far_close <= fill_close;
         end else if (held_to_pend) begin
@@ -553,6 +558,13 @@ module pgt_gate_engine (
       ($signed(elapsed) >= $signed(cur_hold_at));
   wire                      next_hold = pend_silent || pend_carried ||
       ($signed(elapsed) >= $signed(pend_hold_at));
+  // Hold falls at the view switch when a set-and-release entry is next, ahead of the entry
+  // change, so from the switch count to the next set's rise. The current set would give 0
+  // with hold low until the change lands.
+  wire [              UW-1:0] cur_until_hold = (cur_silent || hold_carried) ? {UW{1'b0}} :
+      until_of(cur_rise, elapsed, until_lead);
+  wire [              UW-1:0] next_until_hold = (pend_silent || pend_carried) ? {UW{1'b0}} :
+      until_of(pend_rise_at, elapsed, until_lead);
   wire                      cur_lpi = cur[GSC_SET_ELIGIBLE] && ($signed(elapsed) < $signed(cur_lpi_at));
   wire                      next_lpi = pend[GSC_SET_ELIGIBLE] &&
       ($signed(elapsed) < $signed(pend_lpi_at));
@@ -606,8 +618,7 @@ module pgt_gate_engine (
       // time would need the new list's runs, and the whole-frame rule is always safe.
       close_lpi <= hold_carried ? (cur[GSC_SET_CLOSE_QUIET_LSB+:8] | {8{cur[GSC_SET_RISE_QUIET] | armed}}) :
           (cur[GSC_SET_CLOSE_QUIET_UNHELD_LSB+:8] | {8{cur[GSC_SET_RISE_QUIET_UNHELD] | armed}});
-      until_hold <= (cur_silent || hold_carried) ? {UW{1'b0}} :
-          until_of(cur_rise, elapsed, until_lead);
+      until_hold <= next_view ? next_until_hold : cur_until_hold;
       hold <= next_view ? next_hold : cur_hold;
       lpi <= (!stall || swap_wait) && (next_view ? next_lpi : cur_lpi);
     end

@@ -16,6 +16,7 @@ module pgt_gate_chk #(
     input logic [  63:0] gsc_open,
     input logic [  63:0] gsc_open_early,
     input logic [64*UNTIL_WIDTH-1:0] gsc_until_close,
+    input logic [ 8*UNTIL_WIDTH-1:0] gsc_until_hold,
     input logic [   7:0] gsc_hold,
     input logic [   7:0] gsc_lpi,
     input logic [   7:0] q_port_busy,
@@ -110,6 +111,23 @@ module pgt_gate_chk #(
       end
     end
 
+    // Register the time to the next set's hold rise while the next view is shown with that
+    // set neither silent nor holding. Hold can fall there ahead of the entry change.
+    wire next_view = g_engine[p].u_engine.pend_ready &&
+        $signed(g_engine[p].u_engine.elapsed) >= $signed(g_engine[p].u_engine.cur_switch_at);
+    wire next_released = !g_engine[p].u_engine.pend_silent && !g_engine[p].u_engine.pend_carried;
+    wire [GSC_TIME_WIDTH-1:0] next_rise = g_engine[p].u_engine.pend[GSC_SET_RISE_LSB+:GSC_TIME_WIDTH];
+    wire [GSC_TIME_WIDTH-1:0] next_rise_at = (next_rise == GSC_NEVER) ? GSC_NEVER :
+        g_engine[p].u_engine.cur_length + next_rise;
+    logic next_hold_shown;
+    logic [UNTIL_WIDTH-1:0] next_hold_left;
+    always @(posedge clk) begin
+      next_hold_shown <= rst_n && cfg_gate_enable[p] && g_engine[p].u_engine.running &&
+          !g_engine[p].u_engine.realigning && next_view && next_released;
+      next_hold_left <= time_left(next_rise_at, g_engine[p].u_engine.elapsed +
+                                  GSC_TIME_WIDTH'(g_engine[p].u_engine.until_lead));
+    end
+
     // A disabled port has every gate open and requests nothing
     a_disabled_open :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
@@ -160,6 +178,14 @@ module pgt_gate_chk #(
                   p, c, gsc_until_close[(p*8+c)*UNTIL_WIDTH+:UNTIL_WIDTH],
                   reopen_left[c*UNTIL_WIDTH+:UNTIL_WIDTH]);
     end
+
+    // From the view switch, the time until hold rises counts to the next set's rise
+    a_next_until_hold :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        next_hold_shown |->
+        gsc_until_hold[p*UNTIL_WIDTH+:UNTIL_WIDTH] == next_hold_left)
+    else $error("port %0d shows the next set's hold with %0d ns until it rises, %0d expected",
+                p, gsc_until_hold[p*UNTIL_WIDTH+:UNTIL_WIDTH], next_hold_left);
 
     // Low-power idle is requested only inside a silent run, where hold is high
     a_lpi_in_hold :

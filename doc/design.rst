@@ -955,8 +955,14 @@ are cleared at the same idle count that starts the refill, because the output
 register shows in the first busy cycle what was taken in the last idle one. A
 clear after fewer idle cycles would show 0 for a cycle when a queue fills after
 a short gap. This relies on the power control keeping the scheduler slice
-clocked for at least 11 cycles after ``q_port_busy`` falls. ``gsc_until_hold``
-is 0 while hold is high.
+clocked for at least 11 cycles after ``q_port_busy`` falls.
+
+``gsc_until_hold`` is the time to the next hold rise, less the measured lead,
+and 0 in a silent entry or while a hold is carried. It is taken from the same
+set as ``gsc_hold``. When a set-and-release entry comes next, hold falls at the
+view switch point, ahead of the entry change, and from there the value counts
+to the rise that the next set carries. Taken from the current set, it would
+read 0 with hold low until the change lands.
 
 A class that the next entry closes can reopen at that entry's end within the
 opening lead, for example when a swap cuts the next entry short. The class is

@@ -159,13 +159,9 @@ Failing checks:
 - Test `top/guard_fit_margin`: in part B, P2 is not offered before its hold rise on any of ports
   0 to 3, although the guard model gives it 1.33 ns (ports 0 and 2) or 3.33 ns (ports 1 and 3)
   to spare after P1 and an express frame E that holds `Pp` still. On port 1 P2's decision
-  cycle is 51530 (1000000085883 ns), and P2 is offered 1,361 cycles later, after hold falls.
-  This points at the same excess of `Pp` as `guard_side_hold`.
-- `Uh` reads 0 for about 8 ns after hold falls at the start of a set-and-release entry, while
-  the next rise is microseconds away, where the Guard bands section allows it to be 1 ns short.
-  The gate close checker fires on it in `top/guard_paused`, `guard_close`, `guard_hold`,
-  `guard_silence`, `gate_random` and `guard_fit_margin` (seed 1), for example on port 5 at
-  1000000048836 ns in `guard_close`, 0 ns where the model has 29,996 ns.
+  cycle is 51530 (1000000085883 ns), and P2 is offered 1,345 cycles later, after hold falls.
+  The gate close checker finds `Uc` and `Uh` exact or 1 ns short throughout this test, so this
+  points at the same excess of `Pp` as `guard_side_hold`.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a
@@ -290,10 +286,6 @@ Weaknesses:
   `IRQ_STATUS[11]` either way. The 100 ns comes from the commit order rule of the Buffer and
   drops section, because the interface gives no commit latency. The model does not let frames
   of two ingress ports whose last beats are closer than 100 ns reach one queue in either order.
-- `Uh` reads 0 for a time after every set-and-release entry start, where the model has the
-  distance to the next hold rise, which holds back preemptable starts there. The gate close
-  checker's property for it runs only with `+GATE_HOLD_SHORT` (it fires in `gate_random`,
-  `mix_random_1`, `mix_random_2` and `guard_hold`), and its length was not measured.
 - The gate scheduler gives the time until close (`Uc`) and until the hold rise (`Uh`) 2 ns below
   the distance at `ptp_time` in every cycle, where the Guard bands section allows 1 ns, so a
   frame that fits by less than that is held back. The gate close checker's two properties for

@@ -269,10 +269,6 @@ Checks not run or not in CI:
 
 Weaknesses:
 
-- The gate scheduler shows an opening one or two core cycles before `ptp_time` reaches the
-  opening less `L_max`, and its `Uc` lies 2 ns below the time to the close. The egress selector
-  waits for the opening against `ptp_time` itself, so only `Uc` still reaches the guard band.
-  Seen in a trace of `top/guard_offer_cycle` and `top/guard_side_hold`.
 - A change of the nearest due opening that arrives with no entry edge does not wake the gate
   scheduler slice, and the slice's 12 ns wake lead is sized for a 600 MHz core clock. The slice
   also wakes early once per second. Found by reading.
@@ -286,10 +282,6 @@ Weaknesses:
   `IRQ_STATUS[11]` either way. The 100 ns comes from the commit order rule of the Buffer and
   drops section, because the interface gives no commit latency. The model does not let frames
   of two ingress ports whose last beats are closer than 100 ns reach one queue in either order.
-- The gate scheduler gives the time until close (`Uc`) and until the hold rise (`Uh`) 2 ns below
-  the distance at `ptp_time` in every cycle, where the Guard bands section allows 1 ns, so a
-  frame that fits by less than that is held back. The gate close checker's two properties for
-  that floor are switched off.
 - The free walker's ports are 10 bits wide while its queue entries are sized from
   `PGT_CELL_WIDTH`, so a build with fewer cells drops the cell count of each entry. Its proof
   therefore runs at the product cell width. Its harness builds frames one cell per cycle, so the

@@ -336,11 +336,16 @@ while hold is high, so a paused frame keeps its unsent remainder, and while an
 express frame is projected with preemption active. That stop begins in the
 cycle in which the buffer takes the express start, before its update is in
 flight. A start changes the projections three cycles after it is taken, at the
-end of the update pipeline. Every add to a projection in that cycle therefore
-adds its growth less the one cycle of count-down that the rule takes in that
-cycle, or the whole growth when the projection stands still then. This holds
-for an express start, a preemptable start and the side add of an express start
-without preemption alike.
+end of the update pipeline. The pipeline forms the new projection from values
+of the offer cycle, that is the wire-free time of the start, or ``Pp`` for the
+side add of an express start without preemption, plus the wire time. It then
+takes off the count-down of the four cycles from the start to the cycle after
+the landing. ``Ex`` counts down in all four. ``Pp`` counts down only in those
+in which it did not stand still, as recorded in the same history that ages the
+offered end. The new value replaces the projection rather than being added to
+it. A start from no projection therefore lands at the value that the rule
+gives, and an express start from no ``Ex`` holds ``Pp`` still for exactly the
+cycles the rule gives.
 
 A preemptable start under the whole-frame rule carries the earlier of its
 close and hold times through the update pipeline. The selector keeps the

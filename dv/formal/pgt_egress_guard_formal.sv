@@ -252,8 +252,9 @@ module pgt_egress_guard_formal (
   // needs these, and they are checked with the guard. While a start is in
   // flight, the selector's projection is taken as it will stand when the
   // update lands three cycles after the start. An express projection counts
-  // down to that cycle on both sides. A preemptable one counts down or stands
-  // on both sides alike, so the growth still to come is added to it.
+  // down to that cycle on both sides. A preemptable one is taken as the new
+  // projection less the count-down of the cycles since the start, which the
+  // selector records as standing still or not.
   localparam [W-1:0] EXPRESS_FAR = 20'h08000;
   localparam [W-1:0] PREEMPT_FAR = 20'h0d000;
 
@@ -264,31 +265,42 @@ module pgt_egress_guard_formal (
   wire express_s1 = flight_s1 && (u_select.egr_upd_path_s1 == PGT_PATH_EXPRESS[0]);
   wire express_s2 = flight_s2 && (u_select.egr_upd_path_s2 == PGT_PATH_EXPRESS[0]);
   wire express_s3 = flight_s3 && (u_select.egr_upd_path_s3 == PGT_PATH_EXPRESS[0]);
-  wire [W-1:0] grow_s1 = u_select.egr_upd_free_s1 - u_select.egr_upd_left_s1 +
-      u_select.egr_upd_block_s1 + {2'd0, u_select.egr_upd_wire_s1};
-  wire [W-1:0] grow_s2 = u_select.egr_upd_gap_s2 + u_select.egr_upd_tail_s2;
-  wire [W-1:0] grow_s3 = u_select.egr_upd_grow_s3;
+  localparam [W-1:0] LAND = 4 * CYCLE;
+
+  wire [3:0] still = u_select.egr_preempt_still;
+  wire side_s1 = u_select.egr_upd_side_s1;
+  wire side_s2 = u_select.egr_upd_side_s2;
+  wire side_s3 = u_select.egr_upd_side_s3;
+  wire preempt_s1 = (flight_s1 && !express_s1) || side_s1;
+  wire preempt_s2 = (flight_s2 && !express_s2) || side_s2;
+  wire preempt_s3 = (flight_s3 && !express_s3) || side_s3;
+  wire [W-1:0] tail_s1 = u_select.egr_upd_block_s1 + {2'd0, u_select.egr_upd_wire_s1};
+  wire [W-1:0] express_end_s1 = u_select.egr_upd_free_s1 + tail_s1;
+  wire [W-1:0] express_end_s2 = u_select.egr_upd_free_s2 + u_select.egr_upd_tail_s2;
+  wire [W-1:0] preempt_end_s1 = (express_s1 ? u_select.egr_upd_left_s1 : u_select.egr_upd_free_s1) +
+      tail_s1;
+  wire [W-1:0] preempt_end_s2 = u_select.egr_upd_base_s2 + u_select.egr_upd_tail_s2;
+  wire [W-1:0] counted_s1 = still[0] ? {W{1'b0}} : CYCLE;
+  wire [W-1:0] counted_s2 = (still[0] ? {W{1'b0}} : CYCLE) + (still[1] ? {W{1'b0}} : CYCLE);
   wire [W-1:0] own_express_left = u_select.egr_express_left;
   wire [W-1:0] own_preempt_left = u_select.egr_preempt_left;
 
-  wire [W-1:0] express_landing = express_s1 ? step(step(own_express_left)) + grow_s1 :
-      express_s2 ? step(own_express_left) + grow_s2 :
-      express_s3 ? own_express_left + grow_s3 : own_express_left;
+  wire [W-1:0] express_landing = express_s1 ? express_end_s1 - LAND :
+      express_s2 ? express_end_s2 - LAND :
+      express_s3 ? u_select.egr_upd_express_end_s3 : own_express_left;
   wire [W-1:0] express_shadow_landing = express_s1 ? step(step(step(express_left))) :
       express_s2 ? step(step(express_left)) : express_s3 ? step(express_left) : express_left;
-  wire [W-1:0] preempt_coming = (flight_s1 && !express_s1) ? grow_s1 :
-      (flight_s2 && !express_s2) ? grow_s2 : (flight_s3 && !express_s3) ? grow_s3 :
-      u_select.egr_upd_side_s1 ? {2'd0, u_select.egr_upd_wire_s1} + CYCLE :
-      u_select.egr_upd_side_s2 ? {2'd0, u_select.egr_upd_delay_s2} + CYCLE :
-      u_select.egr_upd_side_s3 ? {2'd0, u_select.egr_upd_whole_s3} : {W{1'b0}};
+  wire [W-1:0] own_preempt_view = preempt_s1 ? preempt_end_s1 - counted_s1 :
+      preempt_s2 ? preempt_end_s2 - counted_s2 :
+      preempt_s3 ? u_select.egr_upd_land_s3 : own_preempt_left;
 
-  // Wire time less one cycle of an express start, from 60 to 1,506 bytes
+  // Wire time of a start, from 60 to 1,506 bytes
   function automatic wire_in_range(input [17:0] delay);
-    wire_in_range = (delay >= 18'd983) && (delay <= 18'd18335);
+    wire_in_range = (delay >= 18'd1008) && (delay <= 18'd18360);
   endfunction
 
   wire express_tied = express_landing >= express_shadow_landing;
-  wire preempt_tied = own_preempt_left + preempt_coming >= preempt_left;
+  wire preempt_tied = own_preempt_view >= preempt_left;
 
   // Keep one start in flight at a time, and offer only once settled
   wire one_update = (u_select.egr_upd_valid_s1 ? (u_select.egr_settle == 3'd0) &&
@@ -316,23 +328,29 @@ module pgt_egress_guard_formal (
       later(later(LMAX, own_express), own_preempt);
   wire [W-1:0] own_end = own_from + (express ? wire_time : preempt_need);
 
+  // The new projections of a start in flight stay below the far bounds and
+  // above the count-down still to come
   wire bounded = (express_left < EXPRESS_FAR) && (u_select.egr_express_left < EXPRESS_FAR) &&
       (preempt_left < PREEMPT_FAR) && (u_select.egr_preempt_left < PREEMPT_FAR) &&
-      (!flight_s1 || (grow_s1 < PREEMPT_FAR)) && (!flight_s2 || (grow_s2 < PREEMPT_FAR)) &&
-      (!flight_s3 || (grow_s3 < PREEMPT_FAR)) &&
-      (express_landing < EXPRESS_FAR) && (preempt_coming < PREEMPT_FAR) &&
-      (own_preempt_left + preempt_coming < PREEMPT_FAR) &&
-      (!express_s1 || wire_in_range(u_select.egr_upd_wire_s1)) &&
-      (!express_s2 || wire_in_range(u_select.egr_upd_delay_s2)) &&
-      (!express_s3 || wire_in_range(u_select.egr_upd_delay_s3)) &&
-      (!flight_s1 || express_s1 || ((u_select.egr_upd_free_s1 >= u_select.egr_upd_left_s1) &&
-                                    (u_select.egr_upd_free_s1 < PREEMPT_FAR) &&
-                                    (u_select.egr_upd_block_s1 == {W{1'b0}}) &&
-                                    (u_select.egr_upd_wire_s1 >= 18'd983))) &&
-      (!flight_s2 || express_s2 || ((u_select.egr_upd_gap_s2 < PREEMPT_FAR) &&
-                                    (u_select.egr_upd_tail_s2 >= 20'd983) &&
-                                    (u_select.egr_upd_tail_s2 < PREEMPT_FAR))) &&
-      (!flight_s3 || express_s3 || (grow_s3 >= 20'd983));
+      (express_landing < EXPRESS_FAR) && (own_preempt_view < PREEMPT_FAR) &&
+      (!flight_s1 || (wire_in_range(u_select.egr_upd_wire_s1) &&
+                      (u_select.egr_upd_free_s1 >= LMAX) &&
+                      (u_select.egr_upd_free_s1 < PREEMPT_FAR) &&
+                      (u_select.egr_upd_left_s1 < PREEMPT_FAR) &&
+                      (u_select.egr_upd_block_s1 <= NP) &&
+                      (express_s1 || (u_select.egr_upd_block_s1 == {W{1'b0}})) &&
+                      (express_end_s1 < PREEMPT_FAR) &&
+                      (!preempt_s1 || (preempt_end_s1 < PREEMPT_FAR)))) &&
+      (!flight_s2 || ((u_select.egr_upd_free_s2 >= LMAX) &&
+                      (u_select.egr_upd_free_s2 < PREEMPT_FAR) &&
+                      (u_select.egr_upd_base_s2 < PREEMPT_FAR) &&
+                      (u_select.egr_upd_tail_s2 >= 20'd1008) &&
+                      (u_select.egr_upd_tail_s2 < PREEMPT_FAR) &&
+                      (express_end_s2 < PREEMPT_FAR) &&
+                      (!preempt_s2 || (preempt_end_s2 < PREEMPT_FAR)))) &&
+      (!flight_s3 || (u_select.egr_upd_express_end_s3 < PREEMPT_FAR)) &&
+      (!preempt_s3 || ((u_select.egr_upd_end_s3 >= 20'd1008 - 2 * CYCLE) &&
+                       (u_select.egr_upd_end_s3 < PREEMPT_FAR)));
 
   // Carry the decision through the selector's pipeline, one claim per stage,
   // so that each follows from the one before in a single cycle. Stage 3 to 5
@@ -385,8 +403,6 @@ module pgt_egress_guard_formal (
     if (!rst_n) aged <= 3'd0;
     else if (aged != 3'd7) aged <= aged + 3'd1;
   end
-
-  wire [3:0] still = u_select.egr_preempt_still;
 
   function automatic [W-1:0] step_unless(input stood, input [W-1:0] left);
     step_unless = stood ? left : step(left);
@@ -580,7 +596,8 @@ module pgt_egress_guard_formal (
       (u_select.g_class[0].egr_head_age == 3'd0) && (u_select.g_class[1].egr_head_age == 3'd0) &&
       (u_select.g_class[2].egr_head_age == 3'd0));
 
-  wire side_kept = !warm || (u_select.egr_upd_whole_s3 == u_select.egr_upd_delay_s3 + CYCLE[17:0]);
+  wire side_kept = !warm ||
+      (u_select.egr_upd_end_less_s3 == u_select.egr_upd_end_s3 - CYCLE);
 
   // The configuration stays as taken in reset, and an offer follows a settled decision
   wire offer_whole_kept = !u_select.egr_offer_valid ||
@@ -594,8 +611,7 @@ module pgt_egress_guard_formal (
   wire start_kept = rst_n || (nonempty == {CLASSES{1'b0}});
 
   wire back_kept = back1_kept && back2_kept && back3_kept && back4_kept && sample3_kept &&
-      sample4_kept && sample5_kept && offer_end_kept && ((aged == 3'd7) || (settle <= aged)) &&
-      (!warm || (u_select.egr_upd_grow_less_s3 == u_select.egr_upd_grow_s3 - CYCLE));
+      sample4_kept && sample5_kept && offer_end_kept && ((aged == 3'd7) || (settle <= aged));
 
   wire pipeline_kept = (&class_length_kept) && side_kept && config_kept && stage3_kept && stage4_kept && hold_sampled && (&class_kept) && offer_kept && back_kept &&
       cold_kept && limit_stage_kept && room_kept;

@@ -125,6 +125,11 @@ module pgt_egress_select (
   localparam integer LIMIT_AGE_UNITS = LIMIT_AGE_CYCLES * CYCLE_UNITS;
   localparam integer LIMIT_LAND_UNITS = LIMIT_AGE_UNITS - CYCLE_UNITS;
 
+  // Count-down of a new projection from its start to the cycle after it
+  // lands
+  localparam integer LAND_CYCLES = 4;
+  localparam integer LAND_UNITS = LAND_CYCLES * CYCLE_UNITS;
+
   // Opening lead in whole nanoseconds, L_max rounded up
   localparam integer OPEN_LEAD_NS = (LMAX_UNITS + 14) / 15;
   localparam integer SECOND_NS = 1000000000;
@@ -148,10 +153,12 @@ module pgt_egress_select (
   localparam [TIME_WIDTH-1:0] CYCLE = CYCLE_UNITS[TIME_WIDTH-1:0];
   localparam [TIME_WIDTH-1:0] LIMIT_AGE = LIMIT_AGE_UNITS[TIME_WIDTH-1:0];
   localparam [TIME_WIDTH-1:0] LIMIT_LAND = LIMIT_LAND_UNITS[TIME_WIDTH-1:0];
+  localparam [TIME_WIDTH-1:0] LAND = LAND_UNITS[TIME_WIDTH-1:0];
+  localparam [TIME_WIDTH-1:0] TWO_CYCLES = CYCLE + CYCLE;
+  localparam [TIME_WIDTH-1:0] THREE_CYCLES = TWO_CYCLES + CYCLE;
   localparam [WIRE_WIDTH-1:0] WIRE_TAIL = TAIL_UNITS[WIRE_WIDTH-1:0];
   localparam [WIRE_WIDTH-1:0] WIRE_MARGIN = MARGIN_UNITS[WIRE_WIDTH-1:0];
   localparam [TIME_WIDTH:0] STALE = STALE_UNITS[TIME_WIDTH:0];
-  localparam [WIRE_WIDTH-1:0] WIRE_CYCLE = CYCLE_UNITS[WIRE_WIDTH-1:0];
   localparam [PGT_LENGTH_WIDTH-1:0] FRAME_MIN = PGT_FRAME_MIN[PGT_LENGTH_WIDTH-1:0];
   localparam [PGT_LENGTH_WIDTH-1:0] RTAG_BYTES = PGT_RTAG_BYTES[PGT_LENGTH_WIDTH-1:0];
   localparam [PGT_LENGTH_WIDTH-1:0] OVERHEAD_BYTES = PGT_WIRE_OVERHEAD_BYTES[PGT_LENGTH_WIDTH-1:0];
@@ -211,18 +218,17 @@ module pgt_egress_select (
   reg                             egr_upd_valid_s2;
   reg                             egr_upd_path_s2;
   reg                             egr_upd_side_s2;
-  reg     [       TIME_WIDTH-1:0] egr_upd_gap_s2;
+  reg     [       TIME_WIDTH-1:0] egr_upd_free_s2;
+  reg     [       TIME_WIDTH-1:0] egr_upd_base_s2;
   reg     [       TIME_WIDTH-1:0] egr_upd_tail_s2;
-  reg     [       WIRE_WIDTH-1:0] egr_upd_delay_s2;
   reg                             egr_upd_whole_s2;
   reg     [       TIME_WIDTH-1:0] egr_upd_limit_s2;
   reg                             egr_upd_valid_s3;
   reg                             egr_upd_path_s3;
   reg                             egr_upd_side_s3;
-  reg     [       TIME_WIDTH-1:0] egr_upd_grow_s3;
-  reg     [       TIME_WIDTH-1:0] egr_upd_grow_less_s3;
-  reg     [       WIRE_WIDTH-1:0] egr_upd_delay_s3;
-  reg     [       WIRE_WIDTH-1:0] egr_upd_whole_s3;
+  reg     [       TIME_WIDTH-1:0] egr_upd_express_end_s3;
+  reg     [       TIME_WIDTH-1:0] egr_upd_end_s3;
+  reg     [       TIME_WIDTH-1:0] egr_upd_end_less_s3;
   reg                             egr_upd_limited_s3;
   reg     [       TIME_WIDTH-1:0] egr_upd_limit_s3;
   reg     [       TIME_WIDTH-1:0] egr_upd_limit_compare_s3;
@@ -279,6 +285,10 @@ module pgt_egress_select (
   wire                            egr_upd_tail_now;
   wire                            egr_upd_express_s3;
   wire                            egr_upd_preempt_s3;
+  wire                            egr_upd_lands_s3;
+  wire    [       TIME_WIDTH-1:0] egr_upd_counted_s2;
+  wire    [       TIME_WIDTH-1:0] egr_upd_counted_less_s2;
+  wire    [       TIME_WIDTH-1:0] egr_upd_land_s3;
   wire                            egr_express_busy;
   wire                            egr_accept_express;
   wire    [         TIME_WIDTH:0] egr_room_now;
@@ -536,8 +546,9 @@ module pgt_egress_select (
     end
   end
 
-  // Start update, first the new wire-free time and the wire time less one
-  // cycle of count-down
+  // Start update, first the wire-free time of the start, the preemptable
+  // projection that an express start without preemption extends, and the
+  // wire time
   assign egr_upd_wire_now = egr_wire_s3_all[egr_offer_class*WIRE_WIDTH+:WIRE_WIDTH];
   assign egr_upd_tail_now = (egr_offer_path == PATH_EXPRESS) & preempt_active;
 
@@ -561,18 +572,14 @@ module pgt_egress_select (
       egr_upd_side_s1  <= egr_accept & (egr_offer_path == PATH_EXPRESS) & ~preempt_active &
           (egr_preempt_left != 0);
       egr_upd_free_s1 <= egr_upd_tail_now ? egr_lmax_express_now : egr_all_free_now;
-      egr_upd_left_s1 <= (egr_offer_path == PATH_EXPRESS) ? egr_express_left : egr_preempt_left;
+      egr_upd_left_s1 <= egr_preempt_left;
       egr_upd_block_s1 <= egr_upd_tail_now ? egr_tail_block_now : {TIME_WIDTH{1'b0}};
-      if (egr_offer_path == PATH_EXPRESS) begin
-        egr_upd_wire_s1 <= egr_upd_wire_now - WIRE_CYCLE;
-      end else begin
-        egr_upd_wire_s1 <= egr_upd_wire_now;
-      end
+      egr_upd_wire_s1 <= egr_upd_wire_now;
     end
   end
 
-  // Start update, growth over the present projection in two adds, and the
-  // limit in units
+  // Start update, the base of each new projection and the time added to it,
+  // and the limit in units
   assign egr_upd_limit_wide = {{(TIME_WIDTH - UNTIL_WIDTH) {1'b0}}, egr_upd_limit_s1};
 
   always @(posedge clk or negedge rst_n) begin
@@ -580,32 +587,43 @@ module pgt_egress_select (
       egr_upd_valid_s2 <= 1'b0;
       egr_upd_path_s2  <= 1'b0;
       egr_upd_side_s2  <= 1'b0;
-      egr_upd_gap_s2   <= {TIME_WIDTH{1'b0}};
+      egr_upd_free_s2  <= {TIME_WIDTH{1'b0}};
+      egr_upd_base_s2  <= {TIME_WIDTH{1'b0}};
       egr_upd_tail_s2  <= {TIME_WIDTH{1'b0}};
-      egr_upd_delay_s2 <= {WIRE_WIDTH{1'b0}};
       egr_upd_whole_s2 <= 1'b0;
       egr_upd_limit_s2 <= {TIME_WIDTH{1'b0}};
     end else begin
       egr_upd_valid_s2 <= egr_upd_valid_s1;
       egr_upd_path_s2  <= egr_upd_path_s1;
       egr_upd_side_s2  <= egr_upd_side_s1;
-      egr_upd_gap_s2   <= egr_upd_free_s1 - egr_upd_left_s1;
+      egr_upd_free_s2  <= egr_upd_free_s1;
+      egr_upd_base_s2  <= (egr_upd_path_s1 == PATH_EXPRESS) ? egr_upd_left_s1 : egr_upd_free_s1;
       egr_upd_tail_s2  <= egr_upd_block_s1 + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_wire_s1};
-      egr_upd_delay_s2 <= egr_upd_wire_s1;
       egr_upd_whole_s2 <= egr_upd_whole_s1;
       egr_upd_limit_s2 <= (egr_upd_limit_wide << 4) - egr_upd_limit_wide;
     end
   end
+
+  // Start update, the new projections. The express one counts down in
+  // every cycle up to its landing. The preemptable one counts down in the
+  // cycles in which it did not stand still, two of them known here, and the
+  // rest are taken off when it lands. A projection is replaced rather than
+  // grown, so a start from no projection counts down like any other.
+  assign egr_upd_counted_s2 = egr_preempt_still[1] ?
+      (egr_preempt_still[0] ? {TIME_WIDTH{1'b0}} : CYCLE) :
+      (egr_preempt_still[0] ? CYCLE : TWO_CYCLES);
+  assign egr_upd_counted_less_s2 = egr_preempt_still[1] ?
+      (egr_preempt_still[0] ? CYCLE : TWO_CYCLES) :
+      (egr_preempt_still[0] ? TWO_CYCLES : THREE_CYCLES);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_upd_valid_s3 <= 1'b0;
       egr_upd_path_s3 <= 1'b0;
       egr_upd_side_s3 <= 1'b0;
-      egr_upd_grow_s3 <= {TIME_WIDTH{1'b0}};
-      egr_upd_grow_less_s3 <= {TIME_WIDTH{1'b0}};
-      egr_upd_delay_s3 <= {WIRE_WIDTH{1'b0}};
-      egr_upd_whole_s3 <= {WIRE_WIDTH{1'b0}};
+      egr_upd_express_end_s3 <= {TIME_WIDTH{1'b0}};
+      egr_upd_end_s3 <= {TIME_WIDTH{1'b0}};
+      egr_upd_end_less_s3 <= {TIME_WIDTH{1'b0}};
       egr_upd_limited_s3 <= 1'b0;
       egr_upd_limit_s3 <= {TIME_WIDTH{1'b0}};
       egr_upd_limit_compare_s3 <= {TIME_WIDTH{1'b0}};
@@ -613,10 +631,9 @@ module pgt_egress_select (
       egr_upd_valid_s3 <= egr_upd_valid_s2;
       egr_upd_path_s3 <= egr_upd_path_s2;
       egr_upd_side_s3 <= egr_upd_side_s2;
-      egr_upd_grow_s3 <= egr_upd_gap_s2 + egr_upd_tail_s2;
-      egr_upd_grow_less_s3 <= egr_upd_gap_s2 + egr_upd_tail_s2 - CYCLE;
-      egr_upd_delay_s3 <= egr_upd_delay_s2;
-      egr_upd_whole_s3 <= egr_upd_delay_s2 + WIRE_CYCLE;
+      egr_upd_express_end_s3 <= egr_upd_free_s2 + egr_upd_tail_s2 - LAND;
+      egr_upd_end_s3 <= egr_upd_base_s2 + egr_upd_tail_s2 - egr_upd_counted_s2;
+      egr_upd_end_less_s3 <= egr_upd_base_s2 + egr_upd_tail_s2 - egr_upd_counted_less_s2;
       egr_upd_limited_s3 <= egr_upd_whole_s2;
       egr_upd_limit_s3 <= (egr_upd_limit_s2 > LIMIT_AGE) ? egr_upd_limit_s2 - LIMIT_AGE :
           {TIME_WIDTH{1'b0}};
@@ -627,13 +644,15 @@ module pgt_egress_select (
 
   assign egr_upd_express_s3 = egr_upd_valid_s3 & (egr_upd_path_s3 == PATH_EXPRESS);
   assign egr_upd_preempt_s3 = egr_upd_valid_s3 & (egr_upd_path_s3 == PATH_PREEMPT);
+  assign egr_upd_lands_s3 = egr_upd_preempt_s3 | egr_upd_side_s3;
+  assign egr_upd_land_s3 = egr_preempt_still[0] ? egr_upd_end_s3 : egr_upd_end_less_s3;
 
   // Count the express projection down
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_express_left <= {TIME_WIDTH{1'b0}};
     end else if (egr_upd_express_s3) begin
-      egr_express_left <= egr_express_left + egr_upd_grow_s3;
+      egr_express_left <= egr_upd_express_end_s3;
     end else if (egr_express_left > CYCLE) begin
       egr_express_left <= egr_express_left - CYCLE;
     end else begin
@@ -650,22 +669,15 @@ module pgt_egress_select (
   // because the frame is paused then. That starts in the cycle the express
   // start is taken, before its update is in flight. Without preemption an
   // express frame may take the wire first, so its wire time is added instead.
-  // Every add lands three cycles after the start, so one cycle less stands
-  // for that cycle's count-down, and the whole growth is added while the
-  // projection stands.
   assign egr_preempt_stands = gsc_hold | (preempt_active & (egr_express_busy | egr_accept_express));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_preempt_left <= {TIME_WIDTH{1'b0}};
-    end else if (egr_upd_preempt_s3 && egr_preempt_stands) begin
-      egr_preempt_left <= egr_preempt_left + egr_upd_grow_s3;
-    end else if (egr_upd_preempt_s3) begin
-      egr_preempt_left <= egr_preempt_left + egr_upd_grow_less_s3;
-    end else if (egr_upd_side_s3 && gsc_hold) begin
-      egr_preempt_left <= egr_preempt_left + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_whole_s3};
-    end else if (egr_upd_side_s3) begin
-      egr_preempt_left <= egr_preempt_left + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_delay_s3};
+    end else if (egr_upd_lands_s3 && egr_preempt_stands) begin
+      egr_preempt_left <= egr_upd_land_s3;
+    end else if (egr_upd_lands_s3) begin
+      egr_preempt_left <= egr_upd_land_s3 - CYCLE;
     end else if (egr_preempt_stands) begin
       egr_preempt_left <= egr_preempt_left;
     end else if (egr_preempt_left > CYCLE) begin

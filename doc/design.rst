@@ -344,8 +344,11 @@ the landing. ``Ex`` counts down in all four. ``Pp`` counts down only in those
 in which it did not stand still, as recorded in the same history that ages the
 offered end. The new value replaces the projection rather than being added to
 it. A start from no projection therefore lands at the value that the rule
-gives, and an express start from no ``Ex`` holds ``Pp`` still for exactly the
-cycles the rule gives.
+gives, and an express start from no ``Ex`` holds ``Pp`` still no longer than
+the rule gives. Note that every projection counts down by a core cycle
+of 5/3 ns rather than by the whole nanoseconds by which ``ptp_time`` moves, so
+it can lie a fraction of a nanosecond to either side of the PTP time of the
+specification, and a stand-still of ``Pp`` ends on a cycle boundary.
 
 A preemptable start under the whole-frame rule carries the earlier of its
 close and hold times through the update pipeline. The selector keeps the

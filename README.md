@@ -139,33 +139,20 @@ listed test that passes. `make mutants` does the same for a surviving mutant nam
 
 Failing checks:
 
-- Test `top/guard_side_hold`: P1, E1 and E2 are offered in their decision cycles, but P2, a
-  preemptable frame that fits at its decision (0.93 ns to spare at 10G and 0.33 ns at 1G on
-  seed 1), is never offered in its window. It starts 3,030 (10G) and 3,270 (1G) core cycles
-  after its decision cycle, in the next window. `Uc` and `Uh` are exact or 1 ns short there, as
-  the gate close checker asserts, so the cause lies in the selector's preemptable projection
-  `Pp`. A trace of the selector before it offered at the decision cycle found `Pp` 3.3 ns above
-  the guard model's at P2's decision on port 0, for two causes. A projection that is 0 does not
-  count down over the 3 cycles in which a start lands, and a class is judged against `Pp` of
-  older cycles than the `Uc` and `Uh` it is compared with. The selector of this design was not
-  traced again.
-- Test `top/guard_accept_idle`: P1 and E are offered in their decision cycles, but P2, which
-  fits at its decision (0.13 ns to spare at 10G and 0.33 ns at 1G on seed 1), is never offered
-  in its window. It starts 8,998 (10G) and 3,000 (1G) core cycles after its decision cycle. The
-  trace named for `guard_side_hold` found `Pp` 8.3 ns above the guard model's on port 0 here,
-  because E also starts from no express projection, so `Pp` stands still 3 cycles longer
-  behind it. The guard model keeps `Kp`, and E is offered at its opening at 10G, with room
-  under `Kp` over the rest of P1.
-- Test `top/guard_fit_margin`: in part B, P2 is not offered before its hold rise on any of ports
-  0 to 3, although the guard model gives it 1.33 ns (ports 0 and 2) or 3.33 ns (ports 1 and 3)
-  to spare after P1 and an express frame E that holds `Pp` still. On port 1 P2's decision
-  cycle is 51530 (1000000085883 ns), and P2 is offered 1,361 cycles later, after hold falls.
-  This points at the same excess of `Pp` as `guard_side_hold`.
+- Test `top/guard_fit_margin`: in part B on port 0, P2 is not offered before its hold rise,
+  although the guard model gives it 1.33 ns to spare with `Uh` exact. Ports 1 to 3 offer it in
+  its decision cycle. The selector counts its projections down, and the stand-still of `Pp`
+  behind E, in core cycles of 5/3 ns, while the guard model steps them by the PTP time that the
+  core sees pass, in whole nanoseconds. At P2's decision (1000000085881 ns) the selector's `Pp`
+  is 564.47 ns where the model has 563.47 ns, and `Uh` reads 647 ns, 1 ns short. P2 then misses
+  by 0.67 ns and is offered 1,359 cycles later, after hold falls.
 - `Uh` reads 0 for about 8 ns after hold falls at the start of a set-and-release entry, while
   the next rise is microseconds away, where the Guard bands section allows it to be 1 ns short.
   The gate close checker fires on it in `top/guard_paused`, `guard_close`, `guard_hold`,
-  `guard_silence`, `gate_random` and `guard_fit_margin` (seed 1), for example on port 5 at
-  1000000048836 ns in `guard_close`, 0 ns where the model has 29,996 ns.
+  `guard_silence`, `gate_random`, `mix_random_1`, `guard_side_hold`, `guard_accept_idle`,
+  `hold_before_silence` and `guard_fit_margin` (seed 1), for example on port 5 at
+  1000000048836 ns in `guard_close`, 0 ns where the model has 29,996 ns. Every other check of
+  these tests passes, except for `guard_fit_margin` as described above.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a

@@ -150,9 +150,9 @@ Failing checks:
   the next rise is microseconds away, where the Guard bands section allows it to be 1 ns short.
   The gate close checker fires on it in `top/guard_paused`, `guard_close`, `guard_hold`,
   `guard_silence`, `gate_random`, `mix_random_1`, `guard_side_hold`, `guard_accept_idle`,
-  `hold_before_silence` and `guard_fit_margin` (seed 1), for example on port 5 at
-  1000000048836 ns in `guard_close`, 0 ns where the model has 29,996 ns. Every other check of
-  these tests passes, except for `guard_fit_margin` as described above.
+  `hold_before_silence`, `preempt_lpi_run` and `guard_fit_margin` (seed 1), for example on port
+  5 at 1000000048836 ns in `guard_close`, 0 ns where the model has 29,996 ns. Every other check
+  of these tests passes, except for `guard_fit_margin` as described above.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a

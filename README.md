@@ -317,3 +317,6 @@ Weaknesses:
   and gives no bound for the count of a frame in progress.
 - The simulations have no metastability model, so a faulty clock-domain crossing shows up
   only by review and by the synchronizer constraints in `syn/constraint.sdc`.
+- In Verilator 5.052 a property that applies `|=>` or `$past` to a wire or variable declared
+  inside a generate loop shares that state between the loop's instances, so the bound
+  checkers index port vectors directly there or register the value for a one-cycle property.

@@ -1167,6 +1167,9 @@ Test                 Stimulus
 ``swap_long``        A swap on port 3 inside an old entry where classes 0 to 3 never
                      close, into a list that keeps them open for 10 ms in entry 0,
                      longer than a close time can count
+``step_held_swap``   A 5 µs forward step after a swap that carries a programmed hold
+                     into a one-entry list with no release and no silent run, so hold
+                     must stay high after the realignment
 ===================  =================================================================
 
 In ``swap_cut``, ``swap_minimum`` and ``swap_on_edge`` a gate must also read

@@ -1417,6 +1417,40 @@ module pgt_gate_tb;
       void'(check_swaps(p, 2));
   endtask
 
+  // A step after a swap that carried a programmed hold into a list with no release and no
+  // silent run. The hold never falls in the schedule, so it must stay high after realignment.
+  task automatic test_step_held_swap();
+    pgt_gate_list old_list = new_list(now_ns() + 10_000, 2, 1000, 1000);
+    pgt_gate_list list;
+    longint base;
+    min_sleep = 2000;
+    set_entry(old_list, 0, 8'h80, 1, 3000);
+    set_entry(old_list, 1, 8'h7F, 0, 3000);
+    close_cycle(old_list);
+    start_list(0, old_list);
+    run_ns(12_000);
+
+    // Swap into one entry that keeps six classes open
+    base = old_list.base + ((now_ns() + 12_000 - old_list.base) / old_list.cycle + 1) *
+        old_list.cycle + 4000;
+    list = new_list(base, 1, 1000, 1000);
+    set_entry(list, 0, 8'h6C, 0, 2960);
+    close_cycle(list);
+    write_list(0, list);
+    commit(0);
+    run_ns(base + 10_000 - now_ns());
+    note($sformatf("after the swap: hold %0b, model %0b", gsc_hold[0], ports[0].hold(now_ns())));
+    if (!ports[0].hold(now_ns())) fail("model of port 0 carries no hold across the swap");
+
+    // Step forward inside the new list
+    step_to(now_ns() + 5000);
+    check_realigned(8'h01);
+    run_ns(200);
+    note($sformatf("after the step: hold %0b, model %0b", gsc_hold[0], ports[0].hold(now_ns())));
+    run_ns(10_000);
+    void'(check_swaps(0, 2));
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -1496,6 +1530,7 @@ module pgt_gate_tb;
       "arm_endless": test_arm_endless();
       "leading_run": test_leading_run();
       "swap_held_quiet": test_swap_held_quiet();
+      "step_held_swap": test_step_held_swap();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -162,6 +162,13 @@ Failing checks:
   cycle is 51530 (1000000085883 ns), and P2 is offered 1,345 cycles later, after hold falls.
   The gate close checker finds `Uc` and `Uh` exact or 1 ns short throughout this test, so this
   points at the same excess of `Pp` as `guard_side_hold`.
+- Test `gate/step_held_swap`: a programmed hold that a swap carries into a list with no
+  set-and-release entry and no silent run never falls in the schedule. After a forward step of
+  5,000 ns, `hold` of port 0 falls as the port's realignment ends, 107 core cycles after the
+  step, and stays low, where the gate model keeps it high. After realignment hold must take the
+  schedule's value at the new time, and a programmed hold falls only at a set-and-release
+  entry or silent-run end. `gate/random` fails on seed 4 for the same reason, on port 0 after
+  the step of 38,101 ns in its second round.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a

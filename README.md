@@ -273,6 +273,11 @@ Checks not run or not in CI:
   k-induction on a lockstep miter of the transmit bridge, and M51 by k-induction on a lockstep
   miter of the frame editor, which assumes that the read engine sends no word of a path between
   the last word of a frame and the next header. They are run by `dv/mutants/eqy/prove.sh`.
+- The seed of `make test` (`SEED`) changes the stimulus of a top-level test only where the test
+  draws random values. Of the 22 gate and guard tests run on seeds 2 and 3, only `gate_random`
+  and `express_latency_2` do. The other 20, `mix_random_1` and `mix_random_2` among them (each
+  with a fixed seed of its own), printed the same log on both seeds, so the random initial state
+  of the flops changed none of their results.
 
 Weaknesses:
 

@@ -776,6 +776,7 @@ endtask
 // Random lists on every port with random traffic
 task automatic test_gate_random();
   longint base;
+  int dump_port;
   learn_gate_stations();
   min_sleep_write($urandom_range(1000, 4000));
   base = ptp_now() + 30_000;
@@ -816,6 +817,7 @@ task automatic test_gate_random();
   end
   wait_ns(60_000);
   drain(1_000_000);
+  if ($value$plusargs("GATE_DUMP=%d", dump_port)) gate_dump(dump_port);
   check_gate_edges(8'hFF, base);
 endtask
 

@@ -281,6 +281,14 @@ Checks not run or not in CI:
 
 Weaknesses:
 
+- `top/gate_random` fails on seed 9 (it passes on seeds 1 to 8). On port 3, a preemptable
+  class 5 frame of 460 bytes reaches its client about 240 ns after class 5 closes at
+  1000000088238 ns. An express frame of 849 bytes, which was queued behind another express
+  frame when the preemptable one was offered, ends on the wire just before it, so the MAC
+  appears to have sent the later express start first. The express rule of the Guard bands
+  section does not check a preemptable frame already admitted, except through `Kp` under the
+  whole-frame rule, so this may be a gap of the specification. It was not reduced to a
+  directed test. `+GATE_DUMP=3` prints the port's list at the end of the test.
 - A change of the nearest due opening that arrives with no entry edge does not wake the gate
   scheduler slice, and the slice's 12 ns wake lead is sized for a 600 MHz core clock. The slice
   also wakes early once per second. Found by reading.

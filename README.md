@@ -146,6 +146,13 @@ Failing checks:
   core sees pass, in whole nanoseconds. At P2's decision (1000000085881 ns) the selector's `Pp`
   is 564.47 ns where the model has 563.47 ns, and `Uh` reads 647 ns, 1 ns short. P2 then misses
   by 0.67 ns and is offered 1,359 cycles later, after hold falls.
+- Test `gate/step_held_swap`: a programmed hold that a swap carries into a list with no
+  set-and-release entry and no silent run never falls in the schedule. After a forward step of
+  5,000 ns, `hold` of port 0 falls as the port's realignment ends, 107 core cycles after the
+  step, and stays low, where the gate model keeps it high. After realignment hold must take the
+  schedule's value at the new time, and a programmed hold falls only at a set-and-release
+  entry or silent-run end. `gate/random` fails on seed 4 for the same reason, on port 0 after
+  the step of 38,101 ns in its second round.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a
@@ -250,9 +257,22 @@ Checks not run or not in CI:
   k-induction on a lockstep miter of the transmit bridge, and M51 by k-induction on a lockstep
   miter of the frame editor, which assumes that the read engine sends no word of a path between
   the last word of a frame and the next header. They are run by `dv/mutants/eqy/prove.sh`.
+- The seed of `make test` (`SEED`) changes the stimulus of a top-level test only where the test
+  draws random values. Of the 22 gate and guard tests run on seeds 2 and 3, only `gate_random`
+  and `express_latency_2` do. The other 20, `mix_random_1` and `mix_random_2` among them (each
+  with a fixed seed of its own), printed the same log on both seeds, so the random initial state
+  of the flops changed none of their results.
 
 Weaknesses:
 
+- `top/gate_random` fails on seed 9 (it passes on seeds 1 to 8). On port 3, a preemptable
+  class 5 frame of 460 bytes reaches its client about 240 ns after class 5 closes at
+  1000000088238 ns. An express frame of 849 bytes, which was queued behind another express
+  frame when the preemptable one was offered, ends on the wire just before it, so the MAC
+  appears to have sent the later express start first. The express rule of the Guard bands
+  section does not check a preemptable frame already admitted, except through `Kp` under the
+  whole-frame rule, so this may be a gap of the specification. It was not reduced to a
+  directed test. `+GATE_DUMP=3` prints the port's list at the end of the test.
 - A change of the nearest due opening that arrives with no entry edge does not wake the gate
   scheduler slice, and the slice's 12 ns wake lead is sized for a 600 MHz core clock. The slice
   also wakes early once per second. Found by reading.

@@ -840,6 +840,10 @@ Close (per class)    Time from the entry end to the class's close, 24 bits
 Close flags          Close starts a hold that lasts into an eligible run
 Unheld flags         Close flags and hold rise flag of a leading entry when no
                      hold is carried into it
+Carry kept           No entry from entry 0 up to this one holds, releases or
+                     ends a silent run
+Carry kept always    No entry of the list, with the wrap from the last entry
+                     reached to entry 0, holds, releases or ends a silent run
 ===================  ==========================================================
 
 Programmed hold is high from ``HOLD_ADVANCE`` before each set-and-hold entry
@@ -991,6 +995,14 @@ come from the unheld copy while no hold is carried.
 While a swap is armed, every close of the port is flagged for the whole-frame
 rule, because a hold chain that crosses the base time would need the new
 list's silent runs.
+
+The engine also records whether a hold was carried into the list at its swap,
+and the start of the list's first cycle. A realignment within the same list
+restarts the carried hold when it is still high at the new time. In the first
+cycle after the swap that is the case when the loaded entry's carry kept flag
+is set, and in a later cycle when its carry kept always flag is set. A
+backward step into the first cycle therefore raises a carried hold again
+before the entry that ended it, as the schedule does.
 
 Commit, swap and realignment
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -128,6 +128,17 @@ module pgt_gate_chk #(
                                   GSC_TIME_WIDTH'(g_engine[p].u_engine.until_lead));
     end
 
+    // Register a realignment within a list that nothing in it releases, while a hold carried
+    // in by its swap is high
+    logic carry_kept_load;
+    always @(posedge clk) begin
+      carry_kept_load <= rst_n && g_engine[p].u_engine.realign_load &&
+          !g_engine[p].u_engine.stop && g_engine[p].u_engine.hold_carried &&
+          g_engine[p].u_engine.swap_carry && !g_engine[p].u_engine.load_pseudo &&
+          g_engine[p].u_engine.load_bank == g_engine[p].u_engine.cur_bank &&
+          g_engine[p].u_engine.load_carry_keeps;
+    end
+
     // A disabled port has every gate open and requests nothing
     a_disabled_open :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
@@ -186,6 +197,12 @@ module pgt_gate_chk #(
         gsc_until_hold[p*UNTIL_WIDTH+:UNTIL_WIDTH] == next_hold_left)
     else $error("port %0d shows the next set's hold with %0d ns until it rises, %0d expected",
                 p, gsc_until_hold[p*UNTIL_WIDTH+:UNTIL_WIDTH], next_hold_left);
+
+    // The carried hold survives that realignment
+    a_realign_keeps_carry :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        carry_kept_load |-> g_engine[p].u_engine.hold_carried && g_engine[p].u_engine.swap_carry)
+    else $error("port %0d drops the hold carried across its swap at a realignment", p);
 
     // Low-power idle is requested only inside a silent run, where hold is high
     a_lpi_in_hold :

@@ -34,6 +34,8 @@ module pgt_gate_align (
     read_address,
     read_offset,
     read_hold,
+    read_carry_kept,
+    read_carry_keeps,
     freeze,
     load,
     load_pseudo,
@@ -41,6 +43,8 @@ module pgt_gate_align (
     load_index,
     load_start,
     load_hold,
+    load_carry_kept,
+    load_carry_keeps,
     load_cycle_start,
     swap_pulse
 );
@@ -90,6 +94,8 @@ module pgt_gate_align (
   output wire [GSC_RAM_ADDR_WIDTH-1:0] read_address;
   input wire [PGT_NS_WIDTH-1:0] read_offset;
   input wire read_hold;
+  input wire read_carry_kept;
+  input wire read_carry_keeps;
 
   // Engine restart
   output reg [PGT_PORTS-1:0] freeze;
@@ -99,6 +105,8 @@ module pgt_gate_align (
   output reg [IW-1:0] load_index;
   output reg [PGT_TIME_WIDTH-1:0] load_start;
   output reg load_hold;
+  output reg load_carry_kept;
+  output reg load_carry_keeps;
   output reg [PGT_TIME_WIDTH-1:0] load_cycle_start;
   output reg [PGT_PORTS-1:0] swap_pulse;
 
@@ -139,6 +147,8 @@ module pgt_gate_align (
   reg                         align_final;
   reg  [                31:0] align_offset;
   reg                         align_hold;
+  reg                         align_carry_kept;
+  reg                         align_carry_keeps;
   reg  [                 2:0] align_results;
   reg                         align_add_valid;
   reg  [                79:0] align_add_time;
@@ -220,6 +230,8 @@ module pgt_gate_align (
       align_final <= 1'b0;
       align_offset <= 32'd0;
       align_hold <= 1'b0;
+      align_carry_kept <= 1'b0;
+      align_carry_keeps <= 1'b0;
       align_results <= 3'd0;
       align_add_valid <= 1'b0;
       align_add_time <= 80'd0;
@@ -235,6 +247,8 @@ module pgt_gate_align (
       load_index <= {IW{1'b0}};
       load_start <= 80'd0;
       load_hold <= 1'b0;
+      load_carry_kept <= 1'b0;
+      load_carry_keeps <= 1'b0;
       load_cycle_start <= 80'd0;
     end else begin
       load <= {PGT_PORTS{1'b0}};
@@ -303,6 +317,8 @@ module pgt_gate_align (
               load_index <= {IW{1'b0}};
               load_start <= align_now;
               load_hold <= 1'b0;
+              load_carry_kept <= 1'b0;
+              load_carry_keeps <= 1'b0;
               load_cycle_start <= align_now;
               align_state <= ALIGN_LOAD;
             end
@@ -341,6 +357,8 @@ module pgt_gate_align (
             if (align_final) begin
               align_offset <= read_offset;
               align_hold <= read_hold;
+              align_carry_kept <= read_carry_kept;
+              align_carry_keeps <= read_carry_keeps;
               align_state <= ALIGN_START;
             end else begin
               if (read_offset <= align_position) begin
@@ -382,6 +400,8 @@ module pgt_gate_align (
             load_bank <= align_bank;
             load_index <= align_low;
             load_hold <= align_hold;
+            load_carry_kept <= align_carry_kept;
+            load_carry_keeps <= align_carry_keeps;
           end
 
           ALIGN_LOAD: begin

@@ -18,6 +18,8 @@ module pgt_gate_engine (
     load_index,
     load_start,
     load_hold,
+    load_carry_kept,
+    load_carry_keeps,
     load_cycle_start,
     realign_shown,
     arm_busy,
@@ -69,6 +71,8 @@ module pgt_gate_engine (
   input wire [PGT_GCL_INDEX_WIDTH-1:0] load_index;
   input wire [PGT_TIME_WIDTH-1:0] load_start;
   input wire load_hold;
+  input wire load_carry_kept;
+  input wire load_carry_keeps;
   input wire [PGT_TIME_WIDTH-1:0] load_cycle_start;
   output wire realign_shown;
   output reg arm_busy;
@@ -123,6 +127,11 @@ module pgt_gate_engine (
   reg                       hold_carried;
   reg                       swap_carry;
   reg                       first_cycle;
+
+  // Hold carried into the list at its last swap, and the start of its first cycle
+  reg                       swap_held;
+  reg  [              79:0] swap_base;
+  reg                       load_first_cycle;
 
   // Entry 0 of the armed list, fetched once the entry that the swap cuts is next
   reg                       held_valid;
@@ -185,6 +194,12 @@ module pgt_gate_engine (
   wire                      carry_in = hold_carried || (cur[GSC_SET_SWAP] && cur[GSC_SET_CARRY]);
   wire                      pend_carried = (pend_op == PGT_GCL_OP_SET_HOLD) ||
       ((pend_op != PGT_GCL_OP_SET_RELEASE) && carry_in && !carry_ends);
+
+  // After a realignment in the same list, a hold carried in by the swap is still high when no
+  // entry since the swap has ended it. Within the first cycle that is entry 0 up to the loaded
+  // entry, and in a later cycle the whole list.
+  wire                      load_carried = swap_held && !load_pseudo && (load_bank == cur_bank) &&
+      (load_first_cycle ? load_carry_kept : load_carry_keeps);
 
   // Saturated time until an event, for the egress deadlines
   function automatic [UW-1:0] until_of;
@@ -279,6 +294,9 @@ module pgt_gate_engine (
       far_close <= {8 * TW{1'b0}};
       hold_carried <= 1'b0;
       swap_carry <= 1'b0;
+      swap_held <= 1'b0;
+      swap_base <= 80'd0;
+      load_first_cycle <= 1'b0;
       want <= 1'b0;
       want_cur <= 1'b0;
       waiting_cur <= 1'b0;
@@ -303,6 +321,7 @@ module pgt_gate_engine (
     end else begin
       swap_done <= 1'b0;
       pend_ready <= pend_valid;
+      load_first_cycle <= (load_cycle_start == swap_base);
       if (arm_busy && cur_valid && settled && pend_ready && !waiting_cur && !want_cur) begin
         arm_busy <= 1'b0;
       end
@@ -337,6 +356,9 @@ module pgt_gate_engine (
         end
         realigning <= realign_freeze && enable;
         arm_busy <= 1'b0;
+        if (!enable) begin
+          swap_held <= 1'b0;
+        end
       end else if (realign_load) begin
         // Start again from the entry the realignment found
         realigning <= 1'b1;
@@ -347,8 +369,9 @@ module pgt_gate_engine (
         request_start <= load_start;
         request_swap <= armed && !load_pseudo && (load_bank != new_bank);
         request_pseudo <= load_pseudo;
-        hold_carried <= load_hold;
-        swap_carry <= 1'b0;
+        hold_carried <= load_hold || load_carried;
+        swap_carry <= load_carried;
+        swap_held <= swap_held && !load_pseudo && (load_bank == cur_bank);
         first_cycle <= 1'b0;
         request_first <= 1'b0;
         held_valid <= 1'b0;
@@ -367,6 +390,7 @@ module pgt_gate_engine (
         request_pseudo <= 1'b1;
         hold_carried <= 1'b0;
         swap_carry <= 1'b0;
+        swap_held <= 1'b0;
         first_cycle <= 1'b0;
         request_first <= 1'b0;
         held_valid <= 1'b0;
@@ -461,6 +485,8 @@ module pgt_gate_engine (
         swap_done <= cur[GSC_SET_SWAP];
         if (cur[GSC_SET_SWAP]) begin
           first_cycle <= 1'b1;
+          swap_held <= pend_carried && (pend_op != PGT_GCL_OP_SET_HOLD);
+          swap_base <= pend[GSC_SET_START_LSB+:80];
         end else if (pend[GSC_SET_INDEX_LSB+:IW] == {IW{1'b0}}) begin
           first_cycle <= 1'b0;
         end

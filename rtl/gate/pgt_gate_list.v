@@ -137,6 +137,8 @@ module pgt_gate_list (
   reg                           hold_state;
   reg                           lead_silent_state;
   reg                           lead_noop_state;
+  reg                           lead_carry_state;
+  reg                           first_silent;
   reg  [                   7:0] always_open;
   reg                           valid_f4;
   reg                           last_f4;
@@ -149,6 +151,7 @@ module pgt_gate_list (
   reg  [      GSC_WORD_WIDTH-1:0] word_f4;
   reg  [                TW-1:0] run_wrap;
   reg                           hold_wrap;
+  reg                           carry_wrap;
   reg                           all_silent;
   reg  [                IW-1:0] last_index;
 
@@ -413,6 +416,11 @@ module pgt_gate_list (
     end
   end
 
+  // A hold carried in by a swap survives the entries from entry 0 up to this one when none
+  // of them holds, releases or ends a silent run
+  wire carry_kept_f3 = lead_carry_state && (op_f3 != PGT_GCL_OP_SET_HOLD) &&
+      (op_f3 != PGT_GCL_OP_SET_RELEASE) && !(prev_silent && |gates_f3);
+
   // Forward stage 3: silent run so far, carried hold, leading runs
   always @(posedge clk) begin
     if (pass_start && pass_state == PASS_IDLE) begin
@@ -422,6 +430,7 @@ module pgt_gate_list (
       hold_state <= 1'b0;
       lead_silent_state <= 1'b1;
       lead_noop_state <= 1'b1;
+      lead_carry_state <= 1'b1;
       always_open <= 8'hFF;
     end else if (valid_f3) begin
       prev_silent <= ~|gates_f3;
@@ -435,7 +444,11 @@ module pgt_gate_list (
       lead_silent_state <= lead_silent_state & ~|gates_f3;
       lead_noop_state <= lead_noop_state & (op_f3 != PGT_GCL_OP_SET_HOLD) &
           (op_f3 != PGT_GCL_OP_SET_RELEASE);
+      lead_carry_state <= carry_kept_f3;
       always_open <= always_open & gates_f3;
+      if (index_f3 == {IW{1'b0}}) begin
+        first_silent <= ~|gates_f3;
+      end
     end
 
     last_f4 <= last_f3;
@@ -454,11 +467,13 @@ module pgt_gate_list (
     word_f4[GSC_WORD_LEADING_SILENT] <= lead_silent_state & ~|gates_f3;
     word_f4[GSC_WORD_LEADING_NO_HOLD] <= lead_noop_state & (op_f3 != PGT_GCL_OP_SET_HOLD) &
         (op_f3 != PGT_GCL_OP_SET_RELEASE);
+    word_f4[GSC_WORD_CARRY_KEPT] <= carry_kept_f3;
 
     // Keep the state at the list end for the wrap
     if (valid_f4 && last_f4) begin
       run_wrap <= silent_f4 ? sat_add(run_f4, {2'd0, eff_f4}) : {TW{1'b0}};
       hold_wrap <= hold_f4;
+      carry_wrap <= word_f4[GSC_WORD_CARRY_KEPT] && !(silent_f4 && !first_silent);
       all_silent <= lead_silent_f4;
       last_index <= index_f4;
     end
@@ -517,6 +532,7 @@ module pgt_gate_list (
     word_b3 <= word_b2;
     word_b3[GSC_WORD_RUN_BEFORE_LSB+:TW] <= run_before_b2;
     word_b3[GSC_WORD_HOLD_CARRIED] <= carried_b2;
+    word_b3[GSC_WORD_CARRY_KEEPS] <= carry_wrap;
     word_b3[GSC_WORD_LPI_END_LSB+:TW] <= (silent_end_b2 == GSC_NEVER) ? GSC_NEVER :
         silent_end_b2 - wake_lead_q;
     index_b3 <= index_b2;

@@ -221,6 +221,8 @@ module pgt_gate_sched (
   wire [              IW-1:0] load_index;
   wire [                79:0] load_start;
   wire                        load_hold;
+  wire                        load_carry_kept;
+  wire                        load_carry_keeps;
   wire [                79:0] load_cycle_start;
 
   always @(posedge clk or negedge rst_n) begin
@@ -634,6 +636,8 @@ module pgt_gate_sched (
       .read_address    (align_address),
       .read_offset     (list_data[GSC_WORD_OFFSET_LSB+:32]),
       .read_hold       (list_data[GSC_WORD_HOLD_CARRIED]),
+      .read_carry_kept (list_data[GSC_WORD_CARRY_KEPT]),
+      .read_carry_keeps(list_data[GSC_WORD_CARRY_KEEPS]),
       .freeze          (align_freeze),
       .load            (align_load),
       .load_pseudo     (load_pseudo),
@@ -641,6 +645,8 @@ module pgt_gate_sched (
       .load_index      (load_index),
       .load_start      (load_start),
       .load_hold       (load_hold),
+      .load_carry_kept (load_carry_kept),
+      .load_carry_keeps(load_carry_keeps),
       .load_cycle_start(load_cycle_start),
       .swap_pulse      (align_swap_pulse)
   );
@@ -716,6 +722,8 @@ module pgt_gate_sched (
           .load_index      (load_index),
           .load_start      (load_start),
           .load_hold       (load_hold),
+          .load_carry_kept (load_carry_kept),
+          .load_carry_keeps(load_carry_keeps),
           .load_cycle_start(load_cycle_start),
           .realign_shown   (engine_realign_shown[gp]),
           .arm_busy        (engine_arm_busy[gp]),

@@ -41,7 +41,9 @@ localparam integer GSC_WORD_NEXT_GATES_LSB = GSC_WORD_QUIET + 1;
 localparam integer GSC_WORD_CLOSE_QUIET_UNHELD_LSB = GSC_WORD_NEXT_GATES_LSB + PGT_CLASSES;
 localparam integer GSC_WORD_RISE_QUIET_UNHELD = GSC_WORD_CLOSE_QUIET_UNHELD_LSB + PGT_CLASSES;
 localparam integer GSC_WORD_QUIET_UNHELD = GSC_WORD_RISE_QUIET_UNHELD + 1;
-localparam integer GSC_WORD_WIDTH = GSC_WORD_QUIET_UNHELD + 1;
+localparam integer GSC_WORD_CARRY_KEPT = GSC_WORD_QUIET_UNHELD + 1;
+localparam integer GSC_WORD_CARRY_KEEPS = GSC_WORD_CARRY_KEPT + 1;
+localparam integer GSC_WORD_WIDTH = GSC_WORD_CARRY_KEEPS + 1;
 
 // Event set of one entry, as the entry reader hands it to a port engine
 localparam integer GSC_SET_START_LSB = 0;

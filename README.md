@@ -146,13 +146,11 @@ Failing checks:
   core sees pass, in whole nanoseconds. At P2's decision (1000000085881 ns) the selector's `Pp`
   is 564.47 ns where the model has 563.47 ns, and `Uh` reads 647 ns, 1 ns short. P2 then misses
   by 0.67 ns and is offered 1,359 cycles later, after hold falls.
-- Test `gate/step_held_swap`: a programmed hold that a swap carries into a list with no
-  set-and-release entry and no silent run never falls in the schedule. After a forward step of
-  5,000 ns, `hold` of port 0 falls as the port's realignment ends, 107 core cycles after the
-  step, and stays low, where the gate model keeps it high. After realignment hold must take the
-  schedule's value at the new time, and a programmed hold falls only at a set-and-release
-  entry or silent-run end. `gate/random` fails on seed 4 for the same reason, on port 0 after
-  the step of 38,101 ns in its second round.
+- Found by reading, with no test yet: a swap that happens at a realignment restarts the new
+  list with the hold of the loaded entry only, so a programmed hold of the old list is not
+  carried across it as `Commit and swap` asks. A realignment into a leading entry (before the
+  first set-and-hold or set-and-release entry) in the first cycle after a swap loads the hold
+  that the list's last cycle would wrap into it, where the schedule has none.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a

@@ -1646,13 +1646,12 @@ a ``gate/annotate`` run for about 160 s.
 Status
 ------
 
-The figures below come from ``make test`` on the integrated design, seed 1,
-which ran every unit bench and every top-level test: 113 passed and none
-failed. ``.ci/run`` from a clean clone then ran 117 tests with the four added
-for the mutants (``ets_wrap``, ``cmd_reset``, ``apb_wake`` and
-``gate/swap_long``), and all passed. Its one failure was a stale test name in
-the run order, fixed after that run, and ``make formal``, ``make coverage`` and
-``make mutants`` then passed on the fixed tree.
+The figures below come from one run of the top-level suite of this design on
+seed 1, with ``make test-bench BENCH=top JOBS=2`` on a bench built with
+``COVERAGE=``. Of its 128 tests, 127 passed and ``guard_fit_margin`` failed.
+The unit and leaf cell benches, ``make formal``, ``make coverage`` and ``make
+mutants`` were not run in this run, so no unit bench result, line or branch
+coverage or cover point count is given here.
 
 .. list-table::
    :header-rows: 1
@@ -1664,39 +1663,45 @@ the run order, fixed after that run, and ``make formal``, ``make coverage`` and
    * - Base tests
      - pass
      - Traffic, order, counters, ``FREE_CELLS`` and ``FREE_DESC`` match the
-       model. ``rtag`` passes with the FRER unit in the commit path, and
-       ``regs`` opens every non-stream mask before the port resets, because
-       the zone strap keeps non-stream frames off port 1.
+       model. After a transmit reset the first beat reached the client 64 ns
+       after the release (``reset_tx``), and 71 ns at 10G (``reset_xg``).
    * - ``rate``
      - pass
      - 38.710 Mpps forwarded in the measurement window, every offered frame
        forwarded
-   * - FRER top-level and unit tests
+   * - FRER top-level tests
      - pass
-     - ``commands_in_traffic`` passes since its model keeps apart orders
-       whose read answers differ
-   * - Gate unit tests
-     - pass
-     - ``random`` passes on seeds 1 to 3 with the model showing one opening
-       at a time, and taking the wake lead of the new list for a silent run
-       that continues across the base time
+     - Frames and counters match the model
    * - Gate top-level tests
      - pass
-     - Worst edges at the clients over the 22 tests that measure them
-       9.7 ns for openings, 5.6 ns for hold and 13.3 ns for LPI, each within
-       its port's limit. No wire interval crossed a closed gate. LPI covered
-       at least 92.9% of every silent run in ``lpi_coverage``. The express
-       frames of ``guard_silence``, ``step_edge`` and ``swap_all_ports`` are
-       sized to fit a window of their class.
+     - Worst edges at the clients over the 57 passing tests that measure
+       them are 8.7 ns for openings (41 tests, ``commit_carried_run``),
+       5.6 ns for hold and 13.3 ns for LPI (``gate_random``), each within
+       its port's limit of 2 Tp. No wire interval crossed a closed gate, and
+       the gate close checker failed in no test. The openings printed by
+       ``gate_random`` (1,461.6 ns), ``mix_random_1`` (340.3 ns),
+       ``commit_lead_past`` (633.6 ns), ``step_second_silent``
+       (1,633.3 ns), ``swap_near_entry_xg`` (28.1 ns) and ``step_in_commit``
+       (118.2 ns) are not counted, for the reasons given in the README.
+   * - LPI coverage
+     - pass
+     - At least 92.9% of each of 5 silent runs in ``lpi_coverage``, 94.3% of
+       each of 5 in ``preempt_lpi_run``, 92.3% of each of 3 on port 6 and
+       99.9% of the all-silent port 4 in ``dr23_all_silent``, 92.9% of each
+       of 4 in ``wrap_silent_lpi`` and 95.8% in ``long_cycle_lpi``.
+       ``long_open``, which sets no coverage target, gives 85.3% over its
+       short entries.
    * - ``express_latency_1`` to ``express_latency_4``
      - pass
      - Worst latency 1.7, 4.3, 3.7 and 3.1 ns after the opening, so 4.3 ns
-       over the 1,000 openings, against 40 Tc + 3 Tp (85.9 ns). Every
-       opening was measured with the preemptable path busy.
-   * - ``express_latency_mixed`` and ``step_at_offer``
+       over the 1,000 openings, against 40 Tc + 3 Tp (85.9 ns)
+   * - ``express_latency_mixed``
      - pass
-     - No guard-band assertion fires since close times are no longer forced
-       to 0 while a queue holds frames
+     - Worst 2.4 ns after the opening over 250 openings
+   * - ``idle_express``
+     - pass
+     - Worst 58.2 ns at 10G and 63.3 ns at 1G after the frame is queued,
+       over 4 frames each
    * - ``idle``
      - pass
      - Over 1.2 ms the gate scheduler enable is high in 4.358% of core
@@ -1712,81 +1717,46 @@ the run order, fixed after that run, and ``make formal``, ``make coverage`` and
      - No frame was truncated at 600 MHz. At 100 MHz each 10G port had all
        12 full frames truncated and all 12 short frames received, and the
        frame after the overflow was received whole.
-   * - Other power tests, ``reset_mid_frame``
+   * - Other power tests
      - pass
-     - The queued frame was offered 64 ns after the transmit reset ended
-   * - ``guard_side_hold``
-     - fail
-     - P2 fits at its decision with ``Uc`` 1 ns short (slack 0.93 ns at 10G,
-       0.33 ns at 1G) but is never offered in its window. Where P2 misses its
-       window by 0.07 and 0.67 ns it is not started. P1, E1 and E2 are
-       offered 2 cycles before their decision cycle.
-   * - ``guard_accept_idle``
-     - fail
-     - P2 fits with 0.13 ns of slack at 10G and 0.33 ns at 1G and is never
-       offered in its window. E is offered at its opening at 10G, with room
-       under ``Kp``. P1 and E are offered 2 cycles before their decision
-       cycle.
+     - With every port disabled, and with every port enabled and idle, the
+       buffer enable was high in 18 and the register file in 51 of 180,000
+       cycles (``disabled_ports_sleep``)
+   * - ``guard_side_hold``, ``guard_accept_idle``
+     - pass
+     - Where P2 fits (slack 0.93 and 0.33 ns in ``guard_side_hold``, 0.13
+       and 0.33 ns in ``guard_accept_idle``) every start is offered in its
+       decision cycle.
+   * - ``guard_offer_cycle``
+     - pass
+     - Every start is offered in its decision cycle, with ``t + L_max``
+       4.67 to 5.87 ns after the opening
    * - ``guard_fit_margin``
      - fail
-     - In part B, P2 is never offered before its hold rise on any port,
-       although it keeps 1.33 ns to spare on ports 1 and 3 with ``Uh`` 2 ns
-       short. In part A every frame is offered 2 cycles before its decision
-       cycle and starts before its hold rise. The gate close checker finds
-       ``Uc`` and ``Uh`` 2 ns short.
-   * - ``guard_offer_cycle``
-     - fail
-     - Every start is offered 1 or 2 cycles before its decision cycle (2 in
-       the first opening, 1 in the other three, on both ports), where
-       ``t + L_max`` lies 2.67 to 3.87 ns after the opening. The openings
-       reach the clients within ``G`` (worst 7.4 ns).
+     - In part B on port 0, P2 is offered 1,343 cycles after its decision
+       cycle, after its hold rise, although the model gives it 1.33 ns to
+       spare. Ports 1 to 3 and every frame of part A are offered in the
+       decision cycle.
    * - ``release_step_second``
-     - fail
-     - In a run with steps from 1 to 6 cycles after the decision cycle, a
-       step of +2 s less 3 µs 2 cycles after the offer held both frames
-       about 3.4 µs, until the opening in the stepped timescale. A step of
-       exactly +2 s there held the 10G frame until its opening (403.5 ns,
-       inside the bound), and the transmit bridge checker's
-       ``a_release_not_early`` fired on the 1G frame presented at once. The
-       sweep from 1 cycle before the decision cycle has passed
-       ``verilator --lint-only`` and has not been run.
-   * - ``rx_reset_behind_short``, ``access_after_port_reset``
      - pass
-     - The frame running out of a receive reset is counted once in
-       TRUNCATED, one ending inside it not at all
+     - With steps of +1 s, +2 s and +2 s less 3 µs from 1 to 4 cycles
+       after the offer, the first beat left 49.8 to 73.0 ns after the
+       decision cycle, within 405.9 ns at 10G and 410.7 ns at 1G. Steps in or
+       before the offer cycle are not judged.
+   * - ``rx_reset_pulse_count``
+     - pass
+     - A frame cut by a receive reset pulse was counted in TRUNCATED 334 to
+       474 ns after the pulse at 10G and 1,566 to 1,766 ns after it at 1G.
    * - Stream table tests
      - pass
-     - Seed 1 with the hashed stream table. ``stream_capacity`` refused
-       exactly one key per group and lost none of 174, ``stream_move_offsets``
-       forwarded all 242 frames around its moves, ``stream_move_traffic``
-       made 233 moves under 1,013 frames, and the first command after each
-       reset of ``stream_reset_cmd`` completed 73 cycles after the release.
-       ``stream_rate`` forwarded 38.710 Mpps with 376 table writes during
-       its traffic.
-
-``make coverage`` after the ``.ci/run`` tests gives 97.0% of the RTL's lines
-and 97.9% of its branches, as Verilator counts them (one point per block and per branch
-arm). One cover point of the bound checkers was never hit: an offer withdrawn
-by egress selection (``c_withdrawn``). That cover point has since been
-removed, because ``pgt_start_ready.sby`` proves that the buffer takes every
-offer of an enabled port that is not aborting in the cycle it is made, so no
-offer waits and none can be withdrawn.
-
-The cover point ``c_write_after_search`` of the stream table checker looks
-for a write three cycles after a search's second read. A search reads the RAM
-one and two cycles after its issue, and a write reads one cycle and writes
-three cycles after its own. Nothing issues in the cycle after a search, so the
-earliest write issues two cycles after it and writes three cycles after its
-second read. The lookup bench hits it in ``stream``, ``stream_move`` and
-``throughput``, and the top level in ``stream_move_traffic``.
-
-The pulse synchronizer test (``pgt_sync_tb``) asserts the destination reset
-between the source edge that raises a pulse and the edge that samples it, and
-hits ``c_dropped_in_reset``. At the top level that cover point cannot be
-reached, because the transmit bridges raise their pulses only while busy is
-low, and a core reset lowers the pulse in the same instant as it raises busy.
-The same test also asserts the destination reset just before a destination
-edge and releases it right after that edge. At the pair from the core clock to
-a 1G port the whole pulse falls between two source edges, which
-``a_not_released_late`` of the reset synchronizer checker must ride out without
-an asynchronous disable.
+     - ``stream_capacity`` refused one key in each of its three groups and
+       found all 174 placed keys, ``stream_move_offsets`` sent 242 frames
+       around 242 moves, ``stream_move_traffic`` made 233 moves during
+       traffic, and the first command after each reset of
+       ``stream_reset_cmd`` was done within 73 cycles of the release.
+       ``stream_rate`` forwarded 38.710 Mpps with 376 table writes in its
+       window.
+   * - Other schedule and port tests
+     - pass
+     - In ``step_second_silent`` LPI covers all of the run from the
+       realignment to its wake on ports 0 and 3.

@@ -145,7 +145,7 @@ Failing checks:
   behind E, in core cycles of 5/3 ns, while the guard model steps them by the PTP time that the
   core sees pass, in whole nanoseconds. At P2's decision (1000000085881 ns) the selector's `Pp`
   is 564.47 ns where the model has 563.47 ns, and `Uh` reads 647 ns, 1 ns short. P2 then misses
-  by 0.67 ns and is offered 1,359 cycles later, after hold falls.
+  by 0.67 ns and is offered 1,343 cycles after its decision cycle, after hold falls.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a

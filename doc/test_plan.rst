@@ -1650,8 +1650,8 @@ Status
 ------
 
 The figures below come from one run of the top-level suite on seed 1, on this
-design before the realignment kept a carried hold, with ``make test-bench BENCH=top JOBS=2`` on a bench built with
-``COVERAGE=``. Of its 128 tests, 127 passed and ``guard_fit_margin`` failed.
+design before the realignment kept a carried hold, with ``make test-bench
+BENCH=top JOBS=2`` on a bench built with ``COVERAGE=``. Of its 128 tests, 127 passed and ``guard_fit_margin`` failed.
 The unit and leaf cell benches, ``make formal``, ``make coverage`` and ``make
 mutants`` were not run in this run, so no unit bench result, line or branch
 coverage or cover point count is given here.

@@ -664,6 +664,211 @@ task automatic test_guard_offer_cycle();
   check_gate_edges(8'h05, base);
 endtask
 
+// First beat of every frame on each transmit client, in PTP ns, while push_watch is set
+bit push_watch = 0;
+real push_first[8][2][$];
+
+for (genvar port = 0; port < 8; port++) begin : g_push_watch
+  wire [1:0] valid;
+  wire [1:0] ready;
+  wire [1:0] last;
+  bit [1:0] in_frame = 0;
+  if (port < PGT_XG_PORTS) begin : g_xg_port
+    assign valid = {xg_tx_p_valid[port], xg_tx_e_valid[port]};
+    assign ready = {xg_tx_p_ready[port], xg_tx_e_ready[port]};
+    assign last  = {xg_tx_p_last[port], xg_tx_e_last[port]};
+  end else begin : g_ge_port
+    assign valid = {ge_tx_p_valid[port-PGT_XG_PORTS], ge_tx_e_valid[port-PGT_XG_PORTS]};
+    assign ready = {ge_tx_p_ready[port-PGT_XG_PORTS], ge_tx_e_ready[port-PGT_XG_PORTS]};
+    assign last  = {ge_tx_p_last[port-PGT_XG_PORTS], ge_tx_e_last[port-PGT_XG_PORTS]};
+  end
+  always @(posedge tx_clk[port]) begin
+    for (int path = 0; path < 2; path++)
+      if (push_watch && valid[path] && ready[path]) begin
+        if (!in_frame[path])
+          push_first[port][path].push_back(pgt_gate_model_pkg::ptp_at($realtime));
+        in_frame[path] = !last[path];
+      end
+  end
+end
+
+// First beat at or after a PTP time, 0 if none
+function automatic real push_beat(int port, int path, real from);
+  foreach (push_first[port][path][i])
+    if (push_first[port][path][i] >= from) return push_first[port][path][i];
+  return 0.0;
+endfunction
+
+// One part of guard_express_push on a 10G and a 1G port. E1 (class 7) starts at an opening
+// shared with class 6, where E2 (class 6) waits for the express path. P (class 1, preemptable)
+// opens while E1 is on the wire and is admitted a few ns ahead of its close, under the
+// whole-frame rule with preemption off and under the relaxed rule with it on. E2 starts once
+// E1's last word has been read, after P's start and before P reaches the wire, and its wire time
+// is longer than P's slack. By the client invariants of the Guard bands section P must still be
+// presented, and its guarded part end, before class 1 closes.
+task automatic edges_express_push(bit preemption, output longint base);
+  int ports[2] = '{0, 2};
+  longint pre = 20_000;
+  longint p_at = 520;
+  longint late = 3000;
+  longint spare = 3;
+  string part = preemption ? "B" : "A";
+  longint cycle[2];
+  longint close[2];
+  longint first[2];
+  longint unsigned decisions[2][2];
+  longint ptp_table[2][$];
+  int lengths[2][3];
+  foreach (ports[i]) port_paths(ports[i], 8'h03, preemption);
+  base = ptp_now() + 30_000;
+  @(negedge clk);
+
+  // Place each close of class 1 from the guard model stepped up to P's decision
+  foreach (ports[i]) begin
+    int port = ports[i];
+    bit xg = port < PGT_XG_PORTS;
+    longint s = base + pre;
+    pgt_model_pkg::pgt_guard guard = new(port);
+    longint need;
+    bit [7:0] gates[$];
+    int ops[$];
+    longint intervals[$];
+    lengths[i] = '{xg ? (preemption ? 1518 : 1000) : 200, xg ? 400 : 64, xg ? 1000 : 200};
+    decisions[i][0] = edges_decision(port, s);
+    decisions[i][1] = edges_decision(port, s + p_at);
+    ptp_table[i].delete();
+    for (int k = 0; k <= 3000; k++) ptp_table[i].push_back(edges_ptp_in(decisions[i][0] + k));
+    for (longint unsigned at = decisions[i][0]; at < decisions[i][1]; at++) begin
+      longint now = ptp_table[i][at - decisions[i][0]];
+      if (at == decisions[i][0]) guard.start(1, lengths[i][0], preemption);
+      guard.advance(0, preemption, 15 * (ptp_table[i][at - decisions[i][0] + 1] - now));
+    end
+    first[i] = ptp_table[i][decisions[i][1] - decisions[i][0]];
+    need = guard.need(0, lengths[i][1], preemption, !preemption);
+    close[i] = first[i] + (need + 14) / 15 + spare;
+    $display("[%0t] %s: part %s port %0d, P of %0d bytes needs %0.2f ns at its decision (%0d ns) behind E1 of %0d bytes, class 1 closes at %0d ns, slack %0.2f ns",
+             $time, test_name, part, port, lengths[i][1], real'(need) / 15.0, first[i],
+             lengths[i][0], close[i], real'(15 * (close[i] - first[i]) - need) / 15.0);
+
+    // Filler class 2 in every entry, classes 6 and 7 from S, class 1 from S + p_at to its close
+    gates = '{8'h04, 8'hC4, 8'hC6, 8'hC4, 8'h04};
+    ops = '{0, 0, 0, 0, 0};
+    intervals = '{pre, p_at, close[i] - s - p_at, late, 4000};
+    cycle[i] = 0;
+    foreach (intervals[k]) begin
+      if (intervals[k] < 512) begin
+        $display("FAIL %s: stimulus of part %s port %0d: entry %0d lasts %0d ns", test_name,
+                 part, port, k, intervals[k]);
+        $finish;
+      end
+      cycle[i] += intervals[k];
+    end
+    gate_list(port, base, cycle[i], gates, ops, intervals);
+  end
+
+  // Queue E1, P and E2 in the closed entry and run one cycle of the lists
+  wait_until(base + 1000);
+  foreach (ports[i]) begin
+    rx_send(ports[i] ^ 1, gate_frame(ports[i], ports[i] ^ 1, lengths[i][0], 7));
+    rx_send(ports[i] ^ 1, gate_frame(ports[i], ports[i] ^ 1, lengths[i][1], 1));
+    rx_send(ports[i] ^ 1, gate_frame(ports[i], ports[i] ^ 1, lengths[i][2], 6));
+  end
+  wait_until(base + pre - 2000);
+  push_watch = 1;
+  wait_until(base + pre + p_at + late + 6000);
+  push_watch = 0;
+
+  // Replay the guard model over the decision cycles seen, then judge P at its client
+  foreach (ports[i]) begin
+    int port = ports[i];
+    real byte_ns = port < PGT_XG_PORTS ? 0.8 : 8.0;
+    real tolerance_ns = tolerance(port);
+    longint unsigned from = decisions[i][0];
+    longint unsigned e1_seen = edges_offer(port, 7, 0, from - 200);
+    longint unsigned p_seen = edges_offer(port, 1, 1, from - 200);
+    longint unsigned e2_seen = edges_offer(port, 6, 0, from - 200);
+    longint e2_close = close[i] + late;
+    pgt_model_pkg::pgt_guard guard = new(port);
+    real e1_wire;
+    real e2_wire;
+    real p_wire;
+    real p_guarded;
+    $display("[%0t] %s: part %s port %0d: E1 offered %0d cycles, P %0d cycles from their decision cycles, E2 %0d cycles after P",
+             $time, test_name, part, port, longint'(e1_seen) - longint'(decisions[i][0]),
+             longint'(p_seen) - longint'(decisions[i][1]), longint'(e2_seen) - longint'(p_seen));
+    if (e1_seen != decisions[i][0] || p_seen != decisions[i][1]) begin
+      fail($sformatf("part %s port %0d: E1 or P not offered in the decision cycle of the model",
+                     part, port));
+      continue;
+    end
+    if (e2_seen <= p_seen || e2_seen - from >= 3000) begin
+      fail($sformatf("part %s port %0d: E2 not offered after P within the replayed cycles", part,
+                     port));
+      continue;
+    end
+    for (longint unsigned at = from; at <= e2_seen; at++) begin
+      longint now = ptp_table[i][at - from];
+      if (at == from) guard.start(1, lengths[i][0], preemption);
+      if (at == p_seen) begin
+        if (!guard.passes(0, lengths[i][1], preemption, !preemption, close[i] - now))
+          fail($sformatf("part %s port %0d: model does not pass P at its decision", part, port));
+        guard.start(0, lengths[i][1], preemption, !preemption, close[i] - now);
+      end
+      if (at == e2_seen) begin
+        bit passes = guard.passes(1, lengths[i][2], preemption, 0, e2_close - now);
+        longint projected;
+
+        // With preemption Pp stands still until E2's projected end
+        guard.start(1, lengths[i][2], preemption);
+        projected = now + ((preemption ? guard.express_left : 0) + guard.preempt_left) / 15;
+        $display("[%0t] %s: part %s port %0d: model %s E2 of %0d bytes at %0d ns, after which Pp lies %0d ns after class 1 closes",
+                 $time, test_name, part, port, passes ? "passes" : "fails", lengths[i][2], now,
+                 projected - close[i]);
+        if (!passes)
+          fail($sformatf("part %s port %0d: model does not pass E2 at its decision", part, port));
+      end
+      if (at < e2_seen) guard.advance(0, preemption, 15 * (ptp_table[i][at - from + 1] - now));
+    end
+
+    // Wire order, and P's guarded part against the close of class 1
+    e1_wire = push_beat(port, 0, real'(base + pre) - 500.0);
+    e2_wire = e1_wire == 0.0 ? 0.0 : push_beat(port, 0, e1_wire + 1.0);
+    p_wire = push_beat(port, 1, real'(base + pre) - 500.0);
+    p_guarded = pgt_gate_model_pkg::wire_ns(lengths[i][1], byte_ns);
+    if (preemption && p_guarded > 123.0 * byte_ns) p_guarded = 123.0 * byte_ns;
+    $display("[%0t] %s: part %s port %0d: first beats E1 %0.1f ns, E2 %0.1f ns, P %0.1f ns after S; class 1 closes %0d ns after S, P's guarded %0.1f ns end %0.1f ns after it",
+             $time, test_name, part, port, e1_wire - real'(base + pre),
+             e2_wire - real'(base + pre), p_wire - real'(base + pre), close[i] - base - pre,
+             p_guarded, p_wire + p_guarded - real'(close[i]));
+    if (e1_wire == 0.0 || e2_wire == 0.0 || p_wire == 0.0) begin
+      fail($sformatf("part %s port %0d: a frame of the case never reached its client", part,
+                     port));
+      continue;
+    end
+    if (e2_wire > p_wire)
+      fail($sformatf("part %s port %0d: P reached the wire ahead of E2, so the case was not reached",
+                     part, port));
+    if (p_wire > real'(close[i]) + tolerance_ns)
+      fail($sformatf("part %s port %0d: P presented %0.1f ns after class 1 closes", part, port,
+                     p_wire - real'(close[i])));
+    else if (p_wire + p_guarded > real'(close[i]) + tolerance_ns)
+      fail($sformatf("part %s port %0d: P's guarded part ends %0.1f ns after class 1 closes",
+                     part, port, p_wire + p_guarded - real'(close[i])));
+  end
+endtask
+
+// Preemptable frames pushed past their close by a later express start, part A with preemption
+// off and part B with it on
+task automatic test_guard_express_push();
+  longint base;
+  longint unused_base;
+  edges_learn();
+  edges_express_push(0, base);
+  edges_express_push(1, unused_base);
+  drain(100_000);
+  check_gate_edges(8'h05, base);
+endtask
+
 // Bound of each case of release_step_second, and the stage it has reached
 longint edges_case_bound = 0;
 string edges_case_stage = "";
@@ -955,6 +1160,15 @@ initial begin
   if (test_name == "guard_offer_cycle") begin
     test_found = 1;
     test_guard_offer_cycle();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_express_push") begin
+    test_found = 1;
+    test_guard_express_push();
     test_finished = 1;
   end
 end

@@ -648,6 +648,21 @@ function automatic void gate_dump(int port);
   $display("dump model lpi %0d to %0d", model.lpis[i].start, model.lpis[i].stop);
   foreach (model.holds[i])
   $display("dump model hold %0d to %0d", model.holds[i].start, model.holds[i].stop);
+
+  // Print the path map, the preemption status and every start taken at the port
+  begin
+    bit [7:0] preemptable = 0;
+    bit active = port < PGT_XG_PORTS ? xg_tx_preempt_active[port] :
+        ge_tx_preempt_active[port-PGT_XG_PORTS];
+    for (int c = 0; c < 8; c++) preemptable[c] = pgt_model_pkg::calls::path_of(port, c) == 1;
+    $display("dump preemptable classes %02h, preemption active %0d", preemptable, active);
+  end
+  foreach (pgt_tb_pkg::offers_taken[i])
+    if (edges_offer_port(pgt_tb_pkg::offers_taken[i].where) == port)
+      $display("dump start taken at %0.1f class %0d path %0d cycle %0d",
+               pgt_gate_model_pkg::ptp_at(pgt_tb_pkg::offers_taken[i].at),
+               pgt_tb_pkg::offers_taken[i].klass, pgt_tb_pkg::offers_taken[i].path,
+               pgt_tb_pkg::offers_taken[i].cycle);
 endfunction
 
 final begin

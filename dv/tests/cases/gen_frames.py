@@ -352,6 +352,10 @@ def edges():
     for port in (1, 4):
         pool.add(port, port ^ 1, 0, [100])
         pool.add(port ^ 1, port, 0, [100])
+
+    # A preemptable frame at 10G pushed past its close by a longer express frame
+    pool.add(1, 0, 1, [400])
+    pool.add(1, 0, 7, [1518])
     listing.write()
 
 

@@ -146,6 +146,29 @@ Failing checks:
   core sees pass, in whole nanoseconds. At P2's decision (1000000085881 ns) the selector's `Pp`
   is 564.47 ns where the model has 563.47 ns, and `Uh` reads 647 ns, 1 ns short. P2 then misses
   by 0.67 ns and is offered 1,359 cycles later, after hold falls.
+- Test `top/guard_express_push`: an express start pushes an admitted preemptable frame past
+  its close. On ports 0 (10G) and 2 (1G), E1 (class 7) starts at an opening that class 6
+  shares, and E2 (class 6) waits behind it for the express path. P (class 1, preemptable)
+  opens while E1 is on the wire and passes with 3 to 4 ns to spare before class 1 closes, by
+  the whole-frame rule with preemption off (part A) and by the relaxed rule with it on (part B).
+  E2 is offered once E1's last word has been read, after P and before P reaches the wire, and
+  the express rule passes it, because it checks only class 6 (and `Kp`, which is set only under
+  the whole-frame rule, only with preemption on). The MAC gives E2 the wire at the end of E1,
+  so P is presented after class 1 closes, where the client invariants of the Guard bands
+  section expect its guarded part to end before the close:
+
+  | Part | Port | P presented after the close | P's guarded part ends after the close |
+  |---|---|---|---|
+  | A | 0 | 455.6 ns | 794.8 ns |
+  | A | 2 | 1,057.6 ns | 1,761.6 ns |
+  | B | 0 | 694.7 ns | 793.1 ns |
+  | B | 2 | 1,062.9 ns | 1,766.9 ns |
+
+  Once E2 has started, the guard model's `Pp` lies past the close too, so the design follows
+  the rules as written and the gap is in the specification. `top/gate_random` on seed 9 is
+  this case with preemption on. On port 3, P is a class 5 frame of 460 bytes admitted by the
+  relaxed rule, E2 an 849-byte class 6 frame offered 1,091 ns after it, and P's first beat
+  reaches its client about 245 ns after class 5 closes at 1000000088238 ns.
 - Test `gate/step_held_swap`: a programmed hold that a swap carries into a list with no
   set-and-release entry and no silent run never falls in the schedule. After a forward step of
   5,000 ns, `hold` of port 0 falls as the port's realignment ends, 107 core cycles after the
@@ -265,14 +288,9 @@ Checks not run or not in CI:
 
 Weaknesses:
 
-- `top/gate_random` fails on seed 9 (it passes on seeds 1 to 8). On port 3, a preemptable
-  class 5 frame of 460 bytes reaches its client about 240 ns after class 5 closes at
-  1000000088238 ns. An express frame of 849 bytes, which was queued behind another express
-  frame when the preemptable one was offered, ends on the wire just before it, so the MAC
-  appears to have sent the later express start first. The express rule of the Guard bands
-  section does not check a preemptable frame already admitted, except through `Kp` under the
-  whole-frame rule, so this may be a gap of the specification. It was not reduced to a
-  directed test. `+GATE_DUMP=3` prints the port's list at the end of the test.
+- `top/gate_random` fails on seed 9 (it passes on seeds 1 to 8) with the case of
+  `top/guard_express_push`, which is listed with the failing checks. `+GATE_DUMP=3` prints the
+  list, the path map, the preemption status and the starts of port 3.
 - A change of the nearest due opening that arrives with no entry edge does not wake the gate
   scheduler slice, and the slice's 12 ns wake lead is sized for a 600 MHz core clock. The slice
   also wakes early once per second. Found by reading.

@@ -1556,8 +1556,8 @@ of its row (seed 1). Rows that left the table are listed as dropped.
      - killed, M20 by ``top/gate_quick``
    * - ``egress``
      - M22
-     - killed by ``top/gate_quick``, where a class 7 frame is not sent in its
-       open window
+     - killed by ``top/gate_random``, where the egress checker's guard band
+       assertion fires on a preemptable projection that lands short
    * - ``egress``
      - M52, M53
      - killed by ``top/gate_quick``
@@ -1636,7 +1636,10 @@ in 7 minutes 20 seconds. M56 and M58 were last run in one shared gate build
 seconds. M57 and M43 were run in one shared top-level build
 (``dv/mutants/run.sh --jobs 2 --update M57 M43``), which took 6 minutes 36
 seconds, and both were killed. ``make mutants`` fails while M58 survives,
-unless the known issues of the README list it.
+unless the known issues of the README list it. M22 was drawn again on the
+projection update of the egress selection after that update was rewritten,
+and ``top/gate_random`` kills it on the shared top-level build (the row's
+switch set on that build, ``top/gate_quick`` and ``guard_close`` pass).
 
 Before these rows were settled, ``make mutants`` failed with 7 survivors. With ``JOBS=2`` on a
 shared machine (load average about 18), ``make mutants`` over every unit took

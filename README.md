@@ -96,7 +96,7 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 ## Measured results
 
 Figures from the tests on seed 1 in the `.ci/run` of this design, from the synthesis of this
-design before its last two gate scheduler and egress changes, and from layouts of earlier designs.
+design before the realignment kept a carried hold, and from layouts of earlier designs.
 Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
@@ -111,9 +111,9 @@ Each row names the make target that measured it.
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, at least 94.3% of each of 5 runs in which an express frame preempts a preemptable frame started whole before the run, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage, top/preempt_lpi_run and top/dr23_all_silent |
 | Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 4.358%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
 | Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed in turn with bases 12 µs after each commit, 150 µs | gate scheduler 3.830%, every other slice below 0.02% | under 5% | `make test`, top/idle_phases |
-| Core clock after synthesis, slow corner, on the design before the changes of `Uh` after hold falls and of the selector's projection landing | worst setup slack −1,527.7 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
+| Core clock after synthesis, slow corner, on this design before the realignment kept a carried hold | worst setup slack −1,618.8 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
 | Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,122.4 ps on the port clocks and +1,258.1 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
-| Cells after synthesis, on the design before the changes of `Uh` after hold falls and of the selector's projection landing | 1,031,014 cells, 164,537 flops, 185 RAM macros | under 120,000 flops | `make synth` |
+| Cells after synthesis, on this design before the realignment kept a carried hold | 1,043,912 cells, 164,645 flops, 185 RAM macros | under 120,000 flops | `make synth` |
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
 | Layout of a 1G egress selection | 13,603 cells in 1,867.1 µm², every net routed, no DRC violation, setup +269.3 ps (WC) and +559.1 ps (BC), hold +33.6 ps (WC) and +24.8 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
 | Layout of a 1G receive bridge, on the design before the receive reset change | 13,221 cells in 2,025.2 µm² of 4,788.8 µm², every net routed, no DRC violation, setup +572.2 ps (WC) and +941.5 ps (BC), hold +18.9 ps (WC and BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=rx_bridge_ge` |
@@ -198,7 +198,7 @@ Missed or unmeasured targets:
   mutants are the longest step (2,206 s), and the unit benches (2,117 s) and the top-level tests
   run beside them, about 20 processes on the eight cores, and the whole run takes 278 minutes
   of processor time. No step was cut to meet the figure.
-- The gate scheduler misses its budgets after three attempts. It holds 46,873 flops (15,000
+- The gate scheduler misses its budgets after three attempts. It holds 47,145 flops (15,000
   budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth`. The third attempt goes
   in steps. Its first step (whole-word field names, named port widths) is in this design. Its
   second and third steps (each entry with its annotations in one word of single-port RAM, and
@@ -210,33 +210,33 @@ Missed or unmeasured targets:
   started, and the earlier reworks' figure of 30,810 flops and 8 macros came from a Yosys count
   outside any make target.
 - 600 MHz is not met after synthesis. `make synth`, with every data input driven by a BUFx2
-  cell and every output loaded with 3.9 fF, gives a worst setup slack on `clk` of −1,527.7 ps at
-  the slow corner and +230.1 ps at the fast one, on the design before the changes of `Uh` after hold falls and of the selector's projection landing. The worst path is one unbuffered stage of
-  1,806 ps from the gate scheduler's realignment state to the address pins of the 64 list
-  macros. The next are −503.3 ps from the egress selection's `start_class` to the buffer's free
-  descriptor count, −182.1 ps and −139.1 ps from `start_class` to power control, −91.6 ps from
-  `ptp_time` to the selector's offer release, −86.0 ps from `psel` to the gate scheduler's lead
-  adder and −32.6 ps from the gate scheduler's measured lead to the engines' `until_close`.
-  Every port clock and crossing has positive setup slack at both corners (+3,122.4 ps or more on
-  the port clocks), and hold (−1.2 ps at the fast corner on the 1G transmit clocks) is left to
-  place and route. The single-port list of the third gate attempt cuts the fan-out to 16
-  macros, and `make synth SYNTH_UNIT=pgt_gate_sched` of it gives −249.6 ps at the slow corner
-  from the unit's `raw_write` input over 36 levels to the list RAM slices. This is the third
-  attempt at the clock.
-- The flop budget of 120,000 is missed. `make synth` gives 1,031,014 cells, 164,537 flops and
-  185 RAM macros, on the design before the changes of `Uh` after hold falls and of the selector's projection landing:
+  cell and every output loaded with 3.9 fF, gives a worst setup slack on `clk` of −1,618.8 ps at
+  the slow corner and +182.9 ps at the fast one, on this design before the realignment kept a carried hold. The worst path is one unbuffered
+  stage of 1,806 ps from the gate scheduler's realignment state to the address pins of the 64
+  list macros. The next are −413.9 ps from the egress selection's `egr_preempt_still` to the
+  buffer's free descriptor count, −133.7 ps and −90.7 ps from a gate engine's `until_hold` to
+  power control, −88.6 ps from `psel` to the gate scheduler's lead adder, −12.6 ps from
+  `ptp_time` to the selector's offer release and −4.1 ps from the realignment state to the list
+  reader's issue index. Every port clock and crossing has positive setup slack at both corners
+  (+3,122.4 ps or more on the port clocks), and hold (−1.2 ps at the fast corner on the 1G
+  transmit clocks) is left to place and route. The single-port list of the third gate attempt
+  cuts the fan-out to 16 macros, and `make synth SYNTH_UNIT=pgt_gate_sched` of it gives
+  −249.6 ps at the slow corner from the unit's `raw_write` input over 36 levels to the list RAM
+  slices. This is the third attempt at the clock.
+- The flop budget of 120,000 is missed. `make synth` gives 1,043,912 cells, 164,645 flops and
+  185 RAM macros, on this design before the realignment kept a carried hold:
 
   | Unit | Instances | Cells | Flops | Macros |
   |---|---|---|---|---|
-  | `pgt_gate_sched` | 1 | 342,268 | 46,873 | 64 |
-  | `pgt_tx_bridge` | 8 | 225,681 | 41,868 | 0 |
-  | `pgt_rx_bridge` | 8 | 152,848 | 30,339 | 0 |
-  | `pgt_egress_select` | 8 | 125,823 | 16,520 | 0 |
-  | `pgt_buffer` | 1 | 103,639 | 14,873 | 96 |
-  | `pgt_regfile` | 1 | 33,844 | 6,024 | 2 |
-  | `pgt_frer` | 1 | 19,624 | 4,103 | 14 |
-  | `pgt_lookup_stream` | 1 | 13,142 | 1,915 | 3 |
-  | `pgt_lookup_table` | 1 | 6,825 | 741 | 0 |
+  | `pgt_gate_sched` | 1 | 359,609 | 47,145 | 64 |
+  | `pgt_tx_bridge` | 8 | 225,991 | 41,868 | 0 |
+  | `pgt_rx_bridge` | 8 | 152,734 | 30,339 | 0 |
+  | `pgt_egress_select` | 8 | 121,738 | 16,356 | 0 |
+  | `pgt_buffer` | 1 | 102,707 | 14,873 | 96 |
+  | `pgt_regfile` | 1 | 33,914 | 6,024 | 2 |
+  | `pgt_frer` | 1 | 19,661 | 4,103 | 14 |
+  | `pgt_lookup_stream` | 1 | 13,101 | 1,915 | 3 |
+  | `pgt_lookup_table` | 1 | 7,137 | 741 | 0 |
   | `pgt_switch` (own cells) | 1 | 5,184 | 891 | 0 |
   | `pgt_ram_sp` | 3 | 2,136 | 390 | 6 |
 - Power control, the 1G egress selection and the 1G receive and transmit bridges are laid out

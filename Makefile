@@ -277,6 +277,9 @@ FORMAL_SIM_SOURCES := rtl/lib/pgt_async_fifo.v rtl/lib/pgt_sync_bit.v rtl/lib/pg
   rtl/buffer/pgt_buf_alloc.v rtl/buffer/pgt_buf_read.v rtl/egress/pgt_egress_select.v \
   $(filter-out $(FORMAL_FULL_HARNESSES),$(wildcard dv/formal/pgt_*_formal.sv)) dv/formal/pgt_formal_tb.sv
 FORMAL_FULL_SOURCES := rtl/buffer/pgt_buf_free.v $(FORMAL_FULL_HARNESSES) dv/formal/pgt_formal_full_tb.sv
+# The old work folders and status databases are removed first, and sby runs without -f. With
+# -f a starting task deletes the status database that the tasks of its proof share, under any
+# task of that proof that is still running.
 formal:
 	@mkdir -p build/formal/small build/formal/sim build/formal/sim_full
 	@rm -f build/formal/sim/status build/formal/sim_full/status
@@ -286,7 +289,7 @@ formal:
 	  grep -q "$$(echo $$size | cut -d/ -f2 | sed 's/:/ = /');" build/formal/small/pgt_defs.vh || \
 	    { echo "formal: $$size not applied to pgt_defs.vh"; exit 1; }; \
 	done
-	@rm -rf $(foreach proof,$(FORMAL_PROOFS),build/formal/$(proof)_*)
+	@rm -rf $(foreach proof,$(FORMAL_PROOFS),build/formal/$(proof)_* build/formal/$(proof))
 	@for proof in $(FORMAL_PROOFS); do \
 	  awk -v proof=$$proof '/^\[/ { listed = ($$0 == "[tasks]"); next } listed && NF { print proof, $$1; found = 1 } \
 	    END { if (!found) print proof, "none" }' \
@@ -304,7 +307,7 @@ formal:
 	     +verilator+coverage+file+build/formal/sim_full/coverage.dat >build/formal/sim_full/run.log 2>&1; \
 	   echo $$? >build/formal/sim_full/status ) & \
 	xargs -P $(JOBS) -L 1 sh -c ' \
-	  sby -f --prefix build/formal/$$0 dv/formal/pgt_$$0.sby $$1 >build/formal/$$0_$$1.log 2>&1; \
+	  sby --prefix build/formal/$$0 dv/formal/pgt_$$0.sby $$1 >build/formal/$$0_$$1.log 2>&1; \
 	  status=build/formal/$$0_$$1/status; \
 	  took=$$(grep -o "Elapsed clock time.*([0-9]*)" build/formal/$$0_$$1/logfile.txt 2>/dev/null | grep -o "[0-9]*)$$" | tr -d ")"); \
 	  if grep -q "^PASS" $$status 2>/dev/null; then echo "formal: $$0_$$1 passed in $${took:-?} s"; \

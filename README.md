@@ -119,9 +119,9 @@ Each row names the make target that measured it.
 | Layout of a 1G receive bridge, on the design before the receive reset change | 13,221 cells in 2,025.2 µm² of 4,788.8 µm², every net routed, no DRC violation, setup +572.2 ps (WC) and +941.5 ps (BC), hold +18.9 ps (WC and BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=rx_bridge_ge` |
 | Layout of a 1G transmit bridge, on the design before the record order change | 24,353 cells in 3,474.9 µm² of 7,962.9 µm², every net routed, no DRC violation, setup +337.4 ps (WC) and +745.5 ps (BC), hold +27.3 ps (WC) and +20.1 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=tx_bridge_ge` |
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control and the 1G egress selection | every control output known | `make netlist-check` |
-| Line and branch coverage of the RTL | 98.1% of lines, 98.4% of branches, 42 of 42 cover points | 90%, every cover point | `make coverage` |
-| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 29 proof and cover tasks and the 2 simulations passed, 0 failed, in 979 s | | `make formal` |
-| CI run from a clean clone, eight cores | 36 minutes 46 seconds. The top-level build took 259 s and the top-level tests 1,553 s after it, with the unit benches (2,117 s), formal (979 s) and the mutants (2,206 s) beside them | under 30 minutes | `.ci/run` |
+| Line and branch coverage of the RTL | 98.1% of lines, 98.5% of branches, 42 of 42 cover points | 90%, every cover point | `make coverage` |
+| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 34 proof and cover tasks and the 2 simulations passed, 0 failed, in 718 s | | `make formal` |
+| CI run from a clean clone, eight cores | 35 minutes 6 seconds. The top-level build took 216 s and the top-level tests 1,525 s after it, with the unit benches (2,012 s), formal (718 s) and the mutants (2,106 s) beside them | under 30 minutes | `.ci/run` |
 
 `gate_random` and `mix_random_1` print worst openings of 1,461.6 ns and 340.3 ns, from
 openings at which a frame of another class was still on the wire. `commit_lead_past` and
@@ -194,9 +194,9 @@ Failing checks:
 
 Missed or unmeasured targets:
 
-- `.ci/run` takes 36 minutes 46 seconds on eight cores, against its target of 30 minutes. The
-  mutants are the longest step (2,206 s), and the unit benches (2,117 s) and the top-level tests
-  run beside them, about 20 processes on the eight cores, and the whole run takes 278 minutes
+- `.ci/run` takes 35 minutes 6 seconds on eight cores, against its target of 30 minutes. The
+  mutants are the longest step (2,106 s), and the unit benches (2,012 s) and the top-level tests
+  run beside them, about 20 processes on the eight cores, and the whole run takes 270 minutes
   of processor time. No step was cut to meet the figure.
 - The gate scheduler misses its budgets after three attempts. It holds 47,145 flops (15,000
   budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth`. The third attempt goes

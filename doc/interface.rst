@@ -690,17 +690,18 @@ and writes to its data registers in that time are ignored.
      - Effect
    * - Read (1)
      - The entry at the given set and way is loaded into the data registers.
+       ``*_CMD[30]`` then reads 0.
    * - Write (2)
      - The data registers are written to the given set and way. Software
        must compute the set itself. In the address table it must not write a
        key that is present in another way of the same set, and in the stream
        table it must write a key only to one of its candidate sets.
+       ``*_CMD[30]`` keeps its value.
    * - Find (3)
      - The set is computed from the MAC and VID in the first two data
        registers. On a hit, ``*_CMD[30]`` reads 1, the set and way fields
        give the way found, and the data registers hold the entry. On a miss,
        bit 30 reads 0, the way field reads 0 and the data registers read 0.
-       After a read bit 30 reads 0, and a write leaves it as it was.
        The set field then gives the key's set in the address table and
        ``SA`` in the stream table. A stream table find also loads
        ``STBL_FIND`` with both candidate sets and their invalid ways, on a

@@ -108,16 +108,22 @@ after the previous one through a multi-bit handshake, adds a fixed crossing
 compensation and advances by the nominal port period in between. A step posts
 one extra snapshot at once, and so does the end of a reset of either side. The
 timer restarts at every accepted post, so a post that a stopped port clock held
-back moves the later ones with it. The follower checker flags two snapshots
-less than 128 core cycles apart with neither cause in the 256 cycles before the
-second.
+back moves the later ones with it.
 
-A snapshot that is still unacknowledged 128 core cycles after its post is
-marked stale. The mark resets the follower's valid flag through a reset
-synchronizer on the port clock, which takes effect while that clock is stopped,
-so stamps read 0. The stale snapshot loads under the reset. Its acknowledge
-starts a new post at once, whose accept clears the mark. The reset is released
-two port edges later, which is before the new snapshot can load.
+Every snapshot is marked stale while ``port_clk_en`` is low, because the port
+clocks may stop at any point of a handshake. The mark resets the follower's
+valid flag through a reset synchronizer on the port clock, which takes effect
+while that clock is stopped, so stamps read 0. A snapshot that waited through
+the stop loads under the reset. Once ``port_clk_en`` is high, the first
+acknowledge starts a new post unless one is already due, and the accept of that
+post clears the mark. The reset is released two port edges later, which is
+before the new snapshot can load.
+
+The follower checker flags two snapshots less than 128 core cycles apart with
+no step, reset or low ``port_clk_en`` in the 256 cycles before the second. It
+compares the follower's time with ``ptp_time`` at every port edge except the 9
+edges after a step, and it checks that the follower holds a time 12 port edges
+after ``port_clk_en`` rises.
 
 Lookup
 ------

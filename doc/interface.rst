@@ -422,10 +422,11 @@ Port time followers
 Each port domain keeps its own copy of the time. The core sends a snapshot of
 ``ptp_time`` to every follower through a handshake 256 core cycles after the
 previous one, at once after ``ptp_step``, and once after a reset of either side
-of the follower. It also sends one when a snapshot that waited 128 core cycles
-or more for its acknowledge is acknowledged. It sends no other, so two
-snapshots less than 128 core cycles apart always have a step or a reset in the
-256 core cycles before the second. The follower loads the snapshot plus a fixed
+of the follower. When ``port_clk_en`` of the port rises, the first snapshot
+taken after the rise is sent as soon as the handshake is free. The core sends
+no other, so two snapshots less than 128 core cycles apart always have a step,
+a reset or a low ``port_clk_en`` in the 256 core cycles before the second. The
+follower loads the snapshot plus a fixed
 compensation for the crossing, and then adds the nominal port period every port
 cycle (6.4 ns at 10G, carrying the fraction internally, and 8 ns at 1G).
 
@@ -443,23 +444,21 @@ Port  Crossing  Reference  Drift and rounding  Bound
 1G    4.0 ns    1.7 ns     0.9 ns              7 ns
 ====  ========  =========  ==================  =====
 
-At every port clock edge, the follower's time differs from ``ptp_time`` at that
-instant by no more than 7 ns. This holds from the first snapshot after the
-port's reset, which loads within 37 core cycles plus 4 port cycles of the later
-release of the core reset and the port's reset of that domain. Until then,
-stamps taken in that domain read 0. The port enable does not change this.
-After a time
-step, the follower meets the bound again within 6 port cycles plus 4 core
-cycles of the strobe.
+At every port clock edge at which the follower holds a time, that time differs
+from ``ptp_time`` at that instant by no more than 7 ns. After a time step, the
+follower meets the bound again within 6 port cycles plus 4 core cycles of the
+strobe. Stamps taken in a domain whose follower holds no time read 0.
 
-The follower does not advance while its port clock is stopped, and a snapshot
-posted before or during the stop is loaded only after the clock restarts. Once
-a snapshot has waited 128 core cycles for its acknowledge, stamps in that
-domain read 0 until the snapshot sent at its acknowledge has loaded, so the
-waiting snapshot is never used. That snapshot loads within 12 port cycles of
-the restart, before the port can receive a frame. A stop too short to hold a
-snapshot that long can leave the follower behind by up to the length of the
-stop, until the next snapshot loads at most 256 core cycles after the restart.
+The follower holds no time after a reset of either side until a new snapshot
+has loaded, and none while ``port_clk_en`` of the port is low, because the
+port clocks may then be stopped and the follower does not advance without
+them. After the rise of ``port_clk_en`` it holds no time until the first
+snapshot taken after the rise has loaded, so a snapshot that waited through a
+stop is never used. The new snapshot loads within 37 core cycles plus 4 port
+cycles of the later release of the core reset and the port's reset of that
+domain, and within 12 port cycles of the rise of ``port_clk_en``, whichever
+ends later. With the clocks running from the rise, that is before the port can
+receive a frame.
 
 Timestamps
 ~~~~~~~~~~

@@ -1248,12 +1248,13 @@ Transmit bridge testbench
 -------------------------
 
 ``dv/tb/tx/pgt_tx_bridge_tb.sv`` drives one 1G ``pgt_tx_bridge`` alone, with
-the bound FIFO and transmit bridge checkers. It sends frames on both paths as
-the read engine does, one word per core cycle at random within each path's
-credits, and both clients take beats with a random ready. Each test runs 16
-rounds of 8 to 16 frames of 64 to 160 bytes, with new ready rates (20% to 100%)
-in every round. Every frame must reach its client whole, in order on its
-path and without the error flag. You run it with ``make test-one BENCH=tx``.
+the bound FIFO, time follower and transmit bridge checkers. It sends frames on
+both paths as the read engine does, one word per core cycle at random within
+each path's credits, and both clients take beats with a random ready. The
+first two tests run 16 rounds of 8 to 16 frames of 64 to 160 bytes, with new
+ready rates (20% to 100%) in every round. Every frame must reach its client
+whole, in order on its path and without the error flag. You run it with
+``make test-one BENCH=tx``.
 
 .. list-table::
    :header-rows: 1
@@ -1270,6 +1271,12 @@ path and without the error flag. You run it with ``make test-one BENCH=tx``.
      - Every record is read. Each path's count pulses must match its frames,
        and every pulse must arrive while ``tx_pending`` keeps the egress slice
        clocked (within 12 core cycles of ``tx_pending`` high).
+   * - ``clock_stop``
+     - In 16 rounds the port is disabled, ``port_clk_en`` falls and the port
+       clock stops for 20 to 220 core cycles. The clock restarts as
+       ``port_clk_en`` rises after the enabling write, and 18 port cycles after
+       that write one frame is sent on each path. Each egress stamp must lie
+       within 7 ns of ``ptp_time`` at the frame's first beat.
 
 Formal proofs
 -------------

@@ -1,28 +1,52 @@
 // Time follower checker
 
 module pgt_time_follower_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic post_rst_n,
-    input logic ptp_step,
-    input logic post_due,
-    input logic post_ready
+    input logic        clk,
+    input logic        rst_n,
+    input logic        post_rst_n,
+    input logic [79:0] ptp_time,
+    input logic        ptp_step,
+    input logic        port_clk_en,
+    input logic        post_due,
+    input logic        post_ready,
+    input logic        port_clk,
+    input logic        port_rst_n,
+    input logic [79:0] port_time,
+    input logic        port_time_valid
 );
 
-  // The timer posts 256 core cycles after the previous post, and a snapshot
-  // that waited 128 cycles for its acknowledge is replaced at the acknowledge.
-  // A step or a reset of either side may add one post at any time, so only
-  // posts closer together than half the interval with no such cause in the
-  // interval before are faults.
+  // The timer posts 256 core cycles after the previous post, and the first
+  // acknowledge after port_clk_en rises brings a new post. A step or a reset
+  // of either side may add one post at any time, so only posts closer
+  // together than half the interval with no such cause in the interval
+  // before are faults.
   localparam int POST_INTERVAL = 256;
   localparam int POST_SPACING_MIN = POST_INTERVAL / 2;
 
+  // Error bound of a loaded follower, and the port edges after a step in
+  // which it may still exceed it (6 port cycles and 4 core cycles, with one
+  // edge for the phase)
+  localparam longint BOUND_NS = 7;
+  localparam longint SECOND_NS = 1_000_000_000;
+  localparam int STEP_SETTLE_EDGES = 9;
+
+  // Port edges after port_clk_en rises by which a fresh snapshot has loaded,
+  // once the core side has been out of reset long enough to post at once
+  localparam int RELOAD_EDGES = 12;
+  localparam int RESET_SETTLE_CYCLES = 64;
+
   // Flops start random, so no property holds before the first reset
   logic rst_n_seen;
+  logic port_rst_n_seen;
   pgt_chk_arm u_arm (
       .clk       (clk),
       .rst_n     (rst_n),
       .reset_seen(rst_n_seen)
+  );
+  pgt_chk_arm u_arm_port (
+      .clk       (port_clk),
+      .rst_n     (port_rst_n),
+      .reset_seen(port_rst_n_seen)
   );
 
   logic post_accept;
@@ -41,7 +65,7 @@ module pgt_time_follower_chk (
       if (post_accept) since_post <= 0;
       else if (since_post < POST_INTERVAL) since_post <= since_post + 1;
 
-      if (ptp_step || !post_rst_n) since_cause <= 0;
+      if (ptp_step || !post_rst_n || !port_clk_en) since_cause <= 0;
       else if (since_cause < POST_INTERVAL) since_cause <= since_cause + 1;
     end
   end
@@ -51,9 +75,100 @@ module pgt_time_follower_chk (
       post_accept && since_post < POST_SPACING_MIN |-> since_cause < POST_INTERVAL)
   else
     $error(
-        "time follower: snapshot posted %0d core cycles after the previous one with no step or reset",
+        "time follower: snapshot posted %0d core cycles after the previous one with no step, reset or clock enable",
         since_post + 1
     );
+
+  // Count the port edges since the last step. The new time shows while
+  // ptp_step is high, and the port side sees the count an edge later.
+  int step_count;
+  int step_count_seen = 0;
+  int step_age = 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) step_count <= 0;
+    else if (ptp_step) step_count <= step_count + 1;
+  end
+
+  always_ff @(posedge port_clk) begin
+    if (step_count != step_count_seen) begin
+      step_count_seen <= step_count;
+      step_age <= 0;
+    end else if (step_age < STEP_SETTLE_EDGES) begin
+      step_age <= step_age + 1;
+    end
+  end
+
+  // Measure the follower against ptp_time, the seconds saturated far beyond
+  // the bound
+  longint seconds;
+  longint time_error;
+
+  always_comb begin
+    seconds = longint'(port_time[79:32]) - longint'(ptp_time[79:32]);
+    if (seconds > 4) seconds = 4;
+    if (seconds < -4) seconds = -4;
+    time_error = seconds * SECOND_NS + longint'(port_time[31:0]) - longint'(ptp_time[31:0]);
+  end
+
+  a_follower_bound :
+  assert property (@(posedge port_clk)
+      disable iff (!port_rst_n || !port_rst_n_seen || !rst_n_seen || !post_rst_n || ptp_step ||
+                   step_count != step_count_seen || step_age < STEP_SETTLE_EDGES)
+      port_time_valid |-> time_error <= BOUND_NS && time_error >= -BOUND_NS)
+  else
+    $error(
+        "time follower: port time %0d.%09d differs from ptp_time %0d.%09d by %0d ns",
+        port_time[79:32],
+        port_time[31:0],
+        ptp_time[79:32],
+        ptp_time[31:0],
+        time_error
+    );
+
+  // Count the port edges since port_clk_en rose. The port clock may be
+  // stopped while it is low, so the rise is counted on the core side.
+  logic enable_past;
+  int   reset_age;
+  int   rise_count;
+  bit   rise_checked;
+  int   rise_count_seen = 0;
+  int   rise_age = 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_past  <= 1'b0;
+      reset_age    <= 0;
+      rise_count   <= 0;
+      rise_checked <= 1'b0;
+    end else begin
+      enable_past <= port_clk_en;
+      if (!post_rst_n) reset_age <= 0;
+      else if (reset_age < RESET_SETTLE_CYCLES) reset_age <= reset_age + 1;
+      if (port_clk_en && !enable_past) begin
+        rise_count   <= rise_count + 1;
+        rise_checked <= reset_age == RESET_SETTLE_CYCLES;
+      end
+      if (!post_rst_n) rise_checked <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge port_clk) begin
+    if (rise_count != rise_count_seen) begin
+      rise_count_seen <= rise_count;
+      rise_age <= 0;
+    end else if (rise_age < RELOAD_EDGES) begin
+      rise_age <= rise_age + 1;
+    end
+  end
+
+  a_reload_after_enable :
+  assert property (@(posedge port_clk)
+      disable iff (!port_rst_n || !port_rst_n_seen || !rst_n_seen || !post_rst_n || !port_clk_en ||
+                   !rise_checked || rise_count != rise_count_seen)
+      rise_age == RELOAD_EDGES - 1 |-> port_time_valid)
+  else
+    $error("time follower: no snapshot loaded %0d port edges after port_clk_en rose", RELOAD_EDGES);
 
 endmodule
 

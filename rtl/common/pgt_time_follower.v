@@ -5,6 +5,7 @@ module pgt_time_follower (
     rst_n,
     ptp_time,
     ptp_step,
+    port_clk_en,
     port_clk,
     port_rst_n,
     port_time,
@@ -29,9 +30,6 @@ module pgt_time_follower (
   // late and read early.
   localparam [POST_INTERVAL_WIDTH-1:0] POST_START = 8'd223;
 
-  // A snapshot still waiting for its acknowledge at this timer value was held
-  // by a stopped or stalled port clock and is too old to load
-  localparam [POST_INTERVAL_WIDTH-1:0] STALE_LAST = 8'd127;
   localparam [PGT_NS_WIDTH-1:0] NS_PER_SECOND = 32'd1_000_000_000;
   localparam integer FRAC_WIDTH = 8;
 
@@ -56,6 +54,7 @@ module pgt_time_follower (
   input wire rst_n;
   input wire [PGT_TIME_WIDTH-1:0] ptp_time;
   input wire ptp_step;
+  input wire port_clk_en;
   input wire port_clk;
   input wire port_rst_n;
   output wire [PGT_TIME_WIDTH-1:0] port_time;
@@ -117,10 +116,13 @@ module pgt_time_follower (
         post_due <= 1'b0;
       end
 
-      if (post_accept) begin
-        snapshot_stale <= 1'b0;
-      end else if (!post_ready && (post_timer == STALE_LAST)) begin
+      // The port clocks may stop while port_clk_en is low, so every snapshot
+      // posted before the rise is stale. The first one accepted after it
+      // clears the mark.
+      if (!port_clk_en) begin
         snapshot_stale <= 1'b1;
+      end else if (post_accept) begin
+        snapshot_stale <= 1'b0;
       end
     end
   end
@@ -131,13 +133,13 @@ module pgt_time_follower (
   // while a held post waits must not raise a second post in its accept cycle.
   assign timer_due = (post_timer == POST_LAST) & ~post_due;
 
-  // Replace a stale snapshot as soon as it is acknowledged
-  assign stale_repost = snapshot_stale & post_ready & ~post_due;
+  // Replace a stale snapshot once the clocks may run and it is acknowledged
+  assign stale_repost = snapshot_stale & port_clk_en & post_ready & ~post_due;
 
   // Mark the follower invalid while a stale snapshot is on its way
   //
   // The mark reaches the port side as an asynchronous reset, because the port
-  // clock may be stopped. The stale snapshot loads under it, and the mark
+  // clock may be stopped. A stale snapshot loads under it, and the mark
   // clears when the next post is accepted, which releases the reset at least
   // two port edges before that snapshot can load.
   pgt_reset_sync u_follow_reset (

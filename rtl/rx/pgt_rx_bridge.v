@@ -14,6 +14,7 @@ module pgt_rx_bridge (
     rx_error,
     ptp_time,
     ptp_step,
+    port_clk_en,
     cfg_port_enable,
     cfg_pvid,
     cfg_pcp,
@@ -94,6 +95,7 @@ module pgt_rx_bridge (
   input wire rx_error;
   input wire [PGT_TIME_WIDTH-1:0] ptp_time;
   input wire ptp_step;
+  input wire port_clk_en;
   input wire cfg_port_enable;
   input wire [PGT_VID_WIDTH-1:0] cfg_pvid;
   input wire [PGT_PCP_WIDTH-1:0] cfg_pcp;
@@ -255,6 +257,7 @@ module pgt_rx_bridge (
       .rst_n          (rst_n),
       .ptp_time       (ptp_time),
       .ptp_step       (ptp_step),
+      .port_clk_en    (port_clk_en),
       .port_clk       (rx_clk),
       .port_rst_n     (rx_rst_n),
       .port_time      (port_time),

@@ -25,6 +25,7 @@ module pgt_tx_bridge (
     preempt_active,
     ptp_time,
     ptp_step,
+    port_clk_en,
     tx_e_valid,
     tx_e_data,
     tx_e_keep,
@@ -107,6 +108,7 @@ module pgt_tx_bridge (
   output wire preempt_active;
   input wire [PGT_TIME_WIDTH-1:0] ptp_time;
   input wire ptp_step;
+  input wire port_clk_en;
   output wire tx_e_valid;
   output wire [DATA_WIDTH-1:0] tx_e_data;
   output wire [KEEP_WIDTH-1:0] tx_e_keep;
@@ -417,6 +419,7 @@ module pgt_tx_bridge (
       .rst_n          (rst_n),
       .ptp_time       (ptp_time),
       .ptp_step       (ptp_step),
+      .port_clk_en    (port_clk_en),
       .port_clk       (tx_clk),
       .port_rst_n     (tx_rst_n),
       .port_time      (txb_port_time),

@@ -9,6 +9,7 @@ module pgt_time_follower_lockstep #(
     input        rst_n,
     input [79:0] ptp_time,
     input        ptp_step,
+    input        port_clk_en,
     input        port_clk,
     input        port_rst_n
 );
@@ -29,6 +30,7 @@ module pgt_time_follower_lockstep #(
       .rst_n          (rst_n),
       .ptp_time       (ptp_time),
       .ptp_step       (ptp_step),
+      .port_clk_en    (port_clk_en),
       .port_clk       (port_clk),
       .port_rst_n     (port_rst_n),
       .port_time      (gold_time),
@@ -40,6 +42,7 @@ module pgt_time_follower_lockstep #(
       .rst_n          (rst_n),
       .ptp_time       (ptp_time),
       .ptp_step       (ptp_step),
+      .port_clk_en    (port_clk_en),
       .port_clk       (port_clk),
       .port_rst_n     (port_rst_n),
       .port_time      (gate_time),

@@ -64,6 +64,7 @@ module pgt_time_follower #(
     input  wire        rst_n,
     input  wire [79:0] ptp_time,
     input  wire        ptp_step,
+    input  wire        port_clk_en,
     input  wire        port_clk,
     input  wire        port_rst_n,
     output wire [79:0] port_time,

@@ -29,6 +29,10 @@ module pgt_tx_bridge_tb;
   localparam int EGRESS_HOLD = 12;
   localparam int RECORD_QUIET_CYCLES = 200;
 
+  // Follower bound in nanoseconds
+  localparam real BOUND_NS = 7.0;
+  localparam longint SECOND_NS = 1_000_000_000;
+
   typedef struct {
     int id;
     int path;
@@ -48,6 +52,9 @@ module pgt_tx_bridge_tb;
   wire [PGT_PATHS-1:0] txw_credit;
   wire txb_abort;
   logic [PGT_TIME_WIDTH-1:0] ptp_time;
+  logic port_enable;
+  logic port_clk_en;
+  bit tx_clk_stop;
   wire preempt_active;
   wire tx_e_valid;
   wire [DATA_WIDTH-1:0] tx_e_data;
@@ -92,6 +99,7 @@ module pgt_tx_bridge_tb;
   int pending_age;
   int counted[PGT_PATHS];
   int ended[PGT_PATHS];
+  longint first_beat_ptp[int];
 
   pgt_tx_bridge #(
       .PORT      (PGT_XG_PORTS),
@@ -114,13 +122,14 @@ module pgt_tx_bridge_tb;
       .ctx_busy         (2'b00),
       .ctx_timed        (2'b00),
       .txb_abort        (txb_abort),
-      .cfg_port_enable  (1'b1),
+      .cfg_port_enable  (port_enable),
       .cfg_backbone     (1'b0),
       .gsc_hold         (1'b0),
       .gsc_lpi          (1'b0),
       .preempt_active   (preempt_active),
       .ptp_time         (ptp_time),
       .ptp_step         (1'b0),
+      .port_clk_en      (port_clk_en),
       .tx_e_valid       (tx_e_valid),
       .tx_e_data        (tx_e_data),
       .tx_e_keep        (tx_e_keep),
@@ -157,10 +166,11 @@ module pgt_tx_bridge_tb;
     forever #(CORE_HALF_PERIOD) clk = ~clk;
   end
 
+  // A stopped port clock halts low
   initial begin
     tx_clk = 1'b0;
     #0.37;
-    forever #(PORT_HALF_PERIOD) tx_clk = ~tx_clk;
+    forever #(PORT_HALF_PERIOD) tx_clk = ~tx_clk & ~tx_clk_stop;
   end
 
   always @(posedge clk) begin
@@ -168,6 +178,11 @@ module pgt_tx_bridge_tb;
     ptp_time <= {48'd1, 32'(longint'($realtime))};
     if (cycles > WATCHDOG_CYCLES) fail("watchdog expired");
   end
+
+  function automatic longint ptp_ns();
+    return longint'(ptp_time[PGT_NS_WIDTH+:PGT_SEC_WIDTH]) * SECOND_NS +
+        longint'(ptp_time[PGT_NS_WIDTH-1:0]);
+  endfunction
 
   // Send words as the read engine does, within each path's credits
   function automatic logic [PGT_WORD_WIDTH-1:0] header_word(frame_t frame);
@@ -232,7 +247,10 @@ module pgt_tx_bridge_tb;
       for (int p = 0; p < PGT_PATHS; p++) begin
         if (valid[p] && ready[p]) begin
           if (at_client[p].size() == 0) fail($sformatf("path %0d started a frame never read", p));
-          if (!client_open[p]) stamped.push_back(at_client[p][0].id);
+          if (!client_open[p]) begin
+            stamped.push_back(at_client[p][0].id);
+            first_beat_ptp[at_client[p][0].id] = ptp_ns();
+          end
           client_beats[p]++;
           client_open[p] = !last[p];
           if (last[p]) begin
@@ -372,6 +390,67 @@ module pgt_tx_bridge_tb;
              counted[PGT_PATH_EXPRESS], counted[PGT_PATH_PREEMPT]);
   endtask
 
+  // Stop the port clock while port_clk_en is low and check the stamps after
+  // the restart
+  task automatic clock_stop_round(int round);
+    int stop_cycles = $urandom_range(220, 20);
+    int frames = frames_ended;
+    int checked = 0;
+    records.delete();
+
+    // Disable the port and stop its clock
+    @(posedge clk);
+    port_enable <= 1'b0;
+    repeat (40) @(posedge clk);
+    port_clk_en <= 1'b0;
+    @(posedge clk);
+    tx_clk_stop = 1'b1;
+    repeat (stop_cycles) @(posedge clk);
+
+    // Enable it again, the clock running from the rise of port_clk_en
+    port_enable <= 1'b1;
+    @(posedge clk);
+    port_clk_en <= 1'b1;
+    tx_clk_stop = 1'b0;
+    repeat (18) @(posedge tx_clk);
+
+    // Send one frame on each path
+    for (int path = 0; path < PGT_PATHS; path++) begin
+      frame_t frame;
+      frame.id = next_id++;
+      frame.path = path;
+      frame.length = $urandom_range(LENGTH_MAX, LENGTH_MIN);
+      frame.class_number = $urandom_range(7);
+      by_id[frame.id] = frame;
+      to_send[path].push_back(frame);
+    end
+    while (frames_ended < frames + PGT_PATHS) @(posedge tx_clk);
+    repeat (RECORD_QUIET_CYCLES) @(posedge clk);
+
+    // Compare each egress stamp with ptp_time at the first beat
+    foreach (records[i]) begin
+      int id = int'(records[i][PGT_ETS_INGRESS_NS_LSB+:PGT_NS_WIDTH]);
+      longint stamp = longint'(records[i][PGT_ETS_TS_LSB+PGT_NS_WIDTH+:PGT_SEC_WIDTH]) *
+          SECOND_NS + longint'(records[i][PGT_ETS_TS_LSB+:PGT_NS_WIDTH]);
+      longint error_ns = stamp - first_beat_ptp[id];
+      if (real'(error_ns) > BOUND_NS || real'(error_ns) < -BOUND_NS)
+        fail($sformatf("frame %0d stamped %0d ns from ptp_time after a stop of %0d cycles", id,
+                       error_ns, stop_cycles));
+      checked++;
+    end
+    if (checked != PGT_PATHS)
+      fail($sformatf("%0d records after a stop, expected %0d", checked, PGT_PATHS));
+    $display("[%0t] round %0d: clock stopped for %0d core cycles, %0d stamps within %.0f ns",
+             $realtime, round, stop_cycles, checked, BOUND_NS);
+  endtask
+
+  task automatic test_clock_stop();
+    ready_percent = '{100, 100};
+    send_percent = 100;
+    ets_ready <= 1'b1;
+    for (int round = 0; round < ROUNDS; round++) clock_stop_round(round);
+  endtask
+
   // Reset both domains, then run the test
   initial begin
     $timeformat(-9, 3, " ns", 0);
@@ -383,6 +462,9 @@ module pgt_tx_bridge_tb;
     txw_first = 1'b0;
     txw_last = 1'b0;
     txw_data = '0;
+    port_enable = 1'b1;
+    port_clk_en = 1'b1;
+    tx_clk_stop = 1'b0;
     ets_ready = 1'b0;
     tx_e_ready = 1'b0;
     tx_p_ready = 1'b0;
@@ -399,6 +481,7 @@ module pgt_tx_bridge_tb;
     case (test_name)
       "record_order": test_record_order();
       "frame_count": test_frame_count();
+      "clock_stop": test_clock_stop();
       default: fail("unknown test");
     endcase
     $display("PASS %s", test_name);

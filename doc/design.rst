@@ -108,7 +108,10 @@ after the previous one through a multi-bit handshake, adds a fixed crossing
 compensation and advances by the nominal port period in between. A step posts
 one extra snapshot at once, and so does the end of a reset of either side. The
 timer restarts at every accepted post, so a post that a stopped port clock held
-back moves the later ones with it.
+back moves the later ones with it. The handshake carries a step flag beside the
+time, set on the first snapshot accepted in or after the cycle of
+``ptp_step``. The port side raises ``port_time_step`` in the cycle before it
+loads a flagged snapshot, which is the last cycle that shows the old time.
 
 Every snapshot is marked stale while ``port_clk_en`` is low, because the port
 clocks may stop at any point of a handshake. The mark resets the follower's
@@ -501,11 +504,16 @@ the beat is sampled at the end of the cycle in which it is shown, so the frame i
 presented once the gap is at most 3.5 port cycles (22 ns at 10G, 28 ns at
 1G). Its first beat then falls on the port edge nearest the opening. The
 decision is used only after the descriptor has been at the head for three
-cycles. A frame is presented at once when its release has passed, when the
-follower has not loaded its first snapshot, or when the release lies more than
-4,096 ns ahead. A legal release is at most ``L_max`` ahead, so a larger gap
-can only come from a time step, and the path must not wait for it. A frame
-without a release time is presented as soon as its preload is in.
+cycles and the follower has shown a continuous time for as long. The age count
+restarts while the follower holds no time and in the cycle of
+``port_time_step``, so a decision taken on the time before a step is dropped
+and taken again on the new time three cycles later. A frame is presented at
+once when its release has passed, when the follower holds no time, or when the
+release lies more than 4,096 ns ahead. A legal release is at most ``L_max``
+ahead, so a larger gap can only come from a time step, and the path must not
+wait for it. Because the decision is three cycles old, such a frame can start
+when its release lies up to three port cycles less than 4,096 ns ahead. A
+frame without a release time is presented as soon as its preload is in.
 
 Note that egress selection places the seconds with the core time of the offer
 cycle. An offer made after ``ptp_step`` but before the scheduler has closed the

@@ -1314,8 +1314,12 @@ values the schedule has at the new time.
 Edges that a step jumps over are not replayed, and edges that time passes
 again after a backward step happen again. A frame already held for an opening
 is presented when the port's follower reaches the opening time, or at once if
-that time has passed or lies more than 4,096 ns ahead. The guard band is
-checked only for frames started after realignment ends.
+that time has passed or lies more than 4,096 ns ahead. A held frame goes by
+the time that its follower shows, also in the cycles around a step. It is
+judged on the time before the step until the follower loads the stepped time,
+and on the new time from then on. A frame that is due at once by the new time
+is presented within 4 port cycles of that load. The guard band is checked only
+for frames started after realignment ends.
 
 An armed swap is checked again after a step, with ``tw`` replaced by the PTP
 time just after the step and ``Lc`` as at the commit (including the wake lead

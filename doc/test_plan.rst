@@ -1271,6 +1271,15 @@ whole, in order on its path and without the error flag. You run it with
      - Every record is read. Each path's count pulses must match its frames,
        and every pulse must arrive while ``tx_pending`` keeps the egress slice
        clocked (within 12 core cycles of ``tx_pending`` high).
+   * - ``step_release``
+     - One timed frame at a time waits for a release 1,500 ns ahead, and
+       ``ptp_time`` steps back by 1,500, 800, 2,600 or 4,000 ns from 420 ns
+       before the release to 40 ns after it, in 20 ns steps, on both paths in
+       turn (96 frames). A first beat taken before the step can have reached
+       the follower must lie within G plus 7 ns of the release by the old
+       time. A later one must lie within G plus 7 ns of the release by the new
+       time, or follow the step by at most 6 port cycles plus 4 core cycles
+       plus 4 port cycles when the release lies beyond 4,096 ns after it.
    * - ``clock_stop``
      - In 16 rounds the port is disabled, ``port_clk_en`` falls and the port
        clock stops for 20 to 220 core cycles. The clock restarts as

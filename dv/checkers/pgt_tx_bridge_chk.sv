@@ -88,8 +88,12 @@ module pgt_tx_bridge_chk #(
   localparam int TXD_RELEASE_WIDTH = 78;
   localparam longint EDGE_NS = DATA_WIDTH == PGT_XG_DATA_WIDTH ? 12 : 16;
   localparam longint AHEAD_NS = 4096;
+
+  // A release found too far ahead goes at once, but the decision is three
+  // port cycles old when the frame is presented, and the gap has shrunk by
+  // that much since. Allow four cycles.
+  localparam longint AHEAD_SHRINK_NS = DATA_WIDTH == PGT_XG_DATA_WIDTH ? 26 : 32;
   localparam longint SECOND_NS = 1_000_000_000;
-  localparam longint JUMP_NS = 16;
 
   // Credits held by the buffer, as seen at the bridge boundary
   int credits[2];
@@ -252,24 +256,6 @@ module pgt_tx_bridge_chk #(
         client_valid[path] && client_ready[path] && client_last[path] && client_error[path]);
   end
 
-  // Track jumps of the follower, which come from time steps
-  longint port_ns;
-  longint port_ns_past;
-  int     jump_age;
-
-  assign port_ns = longint'(txb_port_time[47:32]) * SECOND_NS + longint'(txb_port_time[31:0]);
-
-  always_ff @(posedge tx_clk or negedge tx_rst_n) begin
-    if (!tx_rst_n) begin
-      port_ns_past <= 0;
-      jump_age <= 8;
-    end else begin
-      port_ns_past <= port_ns;
-      if (port_ns - port_ns_past > 2 * JUMP_NS || port_ns - port_ns_past < 0) jump_age <= 8;
-      else if (jump_age > 0) jump_age <= jump_age - 1;
-    end
-  end
-
   // Gap from the follower time to a release time of 48 bits of seconds above
   // 30 bits of nanoseconds, saturated far beyond any tolerance
   function automatic longint release_gap(logic [77:0] release_time);
@@ -280,7 +266,8 @@ module pgt_tx_bridge_chk #(
     return seconds * SECOND_NS + longint'(release_time[29:0]) - longint'(txb_port_time[29:0]);
   endfunction
 
-  // Check the first beat of a timed frame against its release
+  // Check the first beat of a timed frame against its release, by the time
+  // the follower shows in that cycle, also right after a time step
   for (genvar path = 0; path < 2; path++) begin : g_release
     logic          timed;
     logic   [77:0] release_time;
@@ -292,9 +279,9 @@ module pgt_tx_bridge_chk #(
 
     a_release_not_early :
     assert property (@(posedge tx_clk)
-        disable iff (!txb_port_rst_n || !tx_rst_n_seen || jump_age != 0)
+        disable iff (!txb_port_rst_n || !tx_rst_n_seen)
         txb_desc_rd_ready[path] && timed && txb_port_time_valid |->
-        gap <= EDGE_NS || gap > AHEAD_NS)
+        gap <= EDGE_NS || gap > AHEAD_NS - AHEAD_SHRINK_NS)
     else
       $error(
           "port %0d path %0d: timed frame presented %0d ns before its release %0h",

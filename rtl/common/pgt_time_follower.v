@@ -9,7 +9,8 @@ module pgt_time_follower (
     port_clk,
     port_rst_n,
     port_time,
-    port_time_valid
+    port_time_valid,
+    port_time_step
 );
 
   parameter integer PERIOD_NS = 8;
@@ -59,6 +60,7 @@ module pgt_time_follower (
   input wire port_rst_n;
   output wire [PGT_TIME_WIDTH-1:0] port_time;
   output wire port_time_valid;
+  output wire port_time_step;
 
   wire                           post_rst_n;
   reg  [POST_INTERVAL_WIDTH-1:0] post_timer;
@@ -66,11 +68,14 @@ module pgt_time_follower (
   wire                           post_ready;
   wire                           post_accept;
   reg                            snapshot_stale;
+  reg                            step_pending;
+  wire                           post_step;
   wire                           timer_due;
   wire                           stale_repost;
   wire                           follow_rst_n;
 
   wire                           snap_valid;
+  wire                           snap_step;
   wire [     PGT_TIME_WIDTH-1:0] snap_time;
 
   reg  [      PGT_SEC_WIDTH-1:0] follow_sec;
@@ -103,6 +108,7 @@ module pgt_time_follower (
       post_timer     <= POST_START;
       post_due       <= 1'b0;
       snapshot_stale <= 1'b0;
+      step_pending   <= 1'b0;
     end else begin
       if (post_accept) begin
         post_timer <= {POST_INTERVAL_WIDTH{1'b0}};
@@ -124,6 +130,12 @@ module pgt_time_follower (
       end else if (post_accept) begin
         snapshot_stale <= 1'b0;
       end
+
+      if (post_accept) begin
+        step_pending <= 1'b0;
+      end else if (ptp_step) begin
+        step_pending <= 1'b1;
+      end
     end
   end
 
@@ -135,6 +147,9 @@ module pgt_time_follower (
 
   // Replace a stale snapshot once the clocks may run and it is acknowledged
   assign stale_repost = snapshot_stale & port_clk_en & post_ready & ~post_due;
+
+  // Flag the first snapshot taken at or after a step
+  assign post_step = ptp_step | step_pending;
 
   // Mark the follower invalid while a stale snapshot is on its way
   //
@@ -149,17 +164,17 @@ module pgt_time_follower (
   );
 
   pgt_sync_data #(
-      .WIDTH(PGT_TIME_WIDTH)
+      .WIDTH(PGT_TIME_WIDTH + 1)
   ) u_snapshot_sync (
       .src_clk  (clk),
       .src_rst_n(rst_n),
       .src_valid(post_due),
       .src_ready(post_ready),
-      .src_data (ptp_time),
+      .src_data ({post_step, ptp_time}),
       .dst_clk  (port_clk),
       .dst_rst_n(port_rst_n),
       .dst_valid(snap_valid),
-      .dst_data (snap_time)
+      .dst_data ({snap_step, snap_time})
   );
 
   // Spread the fractional period over the cycles
@@ -214,5 +229,8 @@ module pgt_time_follower (
 
   assign port_time       = follow_valid ? {follow_sec, follow_ns} : {PGT_TIME_WIDTH{1'b0}};
   assign port_time_valid = follow_valid;
+
+  // Warn the release logic one cycle ahead of a stepped time
+  assign port_time_step  = snap_valid & snap_step;
 
 endmodule

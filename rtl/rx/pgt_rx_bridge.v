@@ -139,9 +139,11 @@ module pgt_rx_bridge (
   wire [      PGT_TIME_WIDTH-1:0] port_time;
 
   // A frame is stamped whether or not the follower has loaded its first
-  // snapshot, and the core side reads the FIFO by its valid flag alone.
+  // snapshot, and the core side reads the FIFO by its valid flag alone. The
+  // receive side holds no frame for a release, so it ignores time steps.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                            port_time_valid;
+  wire                            port_time_step;
   wire [       FIFO_DEPTH_LOG2:0] low_rd_used;
   wire [       FIFO_DEPTH_LOG2:0] high_rd_used;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -261,7 +263,8 @@ module pgt_rx_bridge (
       .port_clk       (rx_clk),
       .port_rst_n     (rx_rst_n),
       .port_time      (port_time),
-      .port_time_valid(port_time_valid)
+      .port_time_valid(port_time_valid),
+      .port_time_step (port_time_step)
   );
 
   // Pack the client into words

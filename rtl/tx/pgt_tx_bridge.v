@@ -188,6 +188,7 @@ module pgt_tx_bridge (
   // Egress timestamp records
   wire [        PGT_TIME_WIDTH-1:0] txb_port_time;
   wire                              txb_port_time_valid;
+  wire                              txb_port_time_step;
   wire [                       1:0] txb_records_valid;
   wire [       2*PGT_ETS_WIDTH-1:0] txb_records;
   wire                              txb_record_path;
@@ -359,6 +360,7 @@ module pgt_tx_bridge (
             txb_port_time[PGT_NS_WIDTH+:PGT_SEC_WIDTH], txb_port_time[PGT_RELEASE_NS_WIDTH-1:0]
           }),
           .port_time_valid(txb_port_time_valid),
+          .port_time_step(txb_port_time_step),
           .client_valid(txb_client_valid[path]),
           .client_data(txb_client_data[path*DATA_WIDTH+:DATA_WIDTH]),
           .client_keep(txb_client_keep[path*KEEP_WIDTH+:KEEP_WIDTH]),
@@ -423,7 +425,8 @@ module pgt_tx_bridge (
       .port_clk       (tx_clk),
       .port_rst_n     (tx_rst_n),
       .port_time      (txb_port_time),
-      .port_time_valid(txb_port_time_valid)
+      .port_time_valid(txb_port_time_valid),
+      .port_time_step (txb_port_time_step)
   );
 
   // Order the two waiting records

@@ -14,6 +14,7 @@ module pgt_tx_port (
     read_count_gray,
     port_time,
     port_time_valid,
+    port_time_step,
     client_valid,
     client_data,
     client_keep,
@@ -47,6 +48,7 @@ module pgt_tx_port (
   output wire [PGT_TXF_CREDIT_WIDTH-1:0] read_count_gray;
   input wire [PGT_RELEASE_FULL_WIDTH-1:0] port_time;
   input wire port_time_valid;
+  input wire port_time_step;
   output wire client_valid;
   output wire [DATA_WIDTH-1:0] client_data;
   output wire [DATA_WIDTH/8-1:0] client_keep;
@@ -208,11 +210,15 @@ module pgt_tx_port (
     end
   end
 
-  // Count the cycles since the head descriptor changed
+  // Count the cycles since the head descriptor or the time base changed
+  //
+  // The count restarts in the cycle before the follower loads a stepped time
+  // and while it holds no time, so that a decision taken on the old time is
+  // dropped and taken again on the new one.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       txp_gap_age <= 2'd0;
-    end else if (!desc_rd_valid || desc_rd_ready) begin
+    end else if (!desc_rd_valid || desc_rd_ready || port_time_step || !port_time_valid) begin
       txp_gap_age <= 2'd0;
     end else if (txp_gap_age != GAP_SETTLED) begin
       txp_gap_age <= txp_gap_age + 2'd1;

@@ -18,8 +18,10 @@ module pgt_time_follower_lockstep #(
 
   wire [79:0] gold_time;
   wire        gold_valid;
+  wire        gold_step;
   wire [79:0] gate_time;
   wire        gate_valid;
+  wire        gate_step;
 
   pgt_time_follower #(
       .PERIOD_NS      (PERIOD_NS),
@@ -34,7 +36,8 @@ module pgt_time_follower_lockstep #(
       .port_clk       (port_clk),
       .port_rst_n     (port_rst_n),
       .port_time      (gold_time),
-      .port_time_valid(gold_valid)
+      .port_time_valid(gold_valid),
+      .port_time_step (gold_step)
   );
 
   pgt_time_follower_gate gate (
@@ -46,12 +49,13 @@ module pgt_time_follower_lockstep #(
       .port_clk       (port_clk),
       .port_rst_n     (port_rst_n),
       .port_time      (gate_time),
-      .port_time_valid(gate_valid)
+      .port_time_valid(gate_valid),
+      .port_time_step (gate_step)
   );
 
   // Compare the control state of both copies
   wire same_post = (gold.post_timer == gate.post_timer) && (gold.post_due == gate.post_due) &&
-      (gold.snapshot_stale == gate.snapshot_stale) &&
+      (gold.snapshot_stale == gate.snapshot_stale) && (gold.step_pending == gate.step_pending) &&
       (gold.u_post_reset.release_chain == gate.u_post_reset.release_chain) &&
       (gold.u_post_reset.release_q == gate.u_post_reset.release_q);
   wire same_source = (gold.u_snapshot_sync.src_toggle_q == gate.u_snapshot_sync.src_toggle_q) &&
@@ -99,6 +103,7 @@ module pgt_time_follower_lockstep #(
     assert (legal_hold);
     assert (gold_valid == gate_valid);
     assert (gold_time == gate_time);
+    assert (gold_step == gate_step);
   end
 
   // Show that a snapshot is loaded and then wraps the second

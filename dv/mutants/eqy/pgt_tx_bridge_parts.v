@@ -22,6 +22,7 @@ module pgt_tx_port #(
     output wire [                4:0] read_count_gray,
     input  wire [               77:0] port_time,
     input  wire                       port_time_valid,
+    input  wire                       port_time_step,
     output wire                       client_valid,
     output wire [     DATA_WIDTH-1:0] client_data,
     output wire [   DATA_WIDTH/8-1:0] client_keep,
@@ -68,7 +69,8 @@ module pgt_time_follower #(
     input  wire        port_clk,
     input  wire        port_rst_n,
     output wire [79:0] port_time,
-    output wire        port_time_valid
+    output wire        port_time_valid,
+    output wire        port_time_step
 );
 endmodule
 

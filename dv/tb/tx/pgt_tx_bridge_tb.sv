@@ -29,15 +29,24 @@ module pgt_tx_bridge_tb;
   localparam int EGRESS_HOLD = 12;
   localparam int RECORD_QUIET_CYCLES = 200;
 
-  // Follower bound in nanoseconds
+  // Follower bound and edge tolerance G, in nanoseconds
   localparam real BOUND_NS = 7.0;
+  localparam real EDGE_NS = 16.0;
+  localparam longint AHEAD_NS = 4096;
   localparam longint SECOND_NS = 1_000_000_000;
+
+  // A step reaches the follower within 6 port cycles and 4 core cycles, and
+  // a frame that is due at once then goes within 4 port cycles more
+  localparam real STEP_LOAD_NS = 6 * 2 * PORT_HALF_PERIOD + 4 * 2 * CORE_HALF_PERIOD;
+  localparam real DUE_AT_ONCE_NS = STEP_LOAD_NS + 4 * 2 * PORT_HALF_PERIOD;
 
   typedef struct {
     int id;
     int path;
     int length;
     int class_number;
+    bit timed;
+    longint release_ns;
   } frame_t;
 
   logic clk;
@@ -49,9 +58,12 @@ module pgt_tx_bridge_tb;
   logic txw_first;
   logic txw_last;
   logic [PGT_WORD_WIDTH-1:0] txw_data;
+  logic txw_timed;
+  logic [PGT_RELEASE_FULL_WIDTH-1:0] txw_release;
   wire [PGT_PATHS-1:0] txw_credit;
   wire txb_abort;
   logic [PGT_TIME_WIDTH-1:0] ptp_time;
+  logic ptp_step;
   logic port_enable;
   logic port_clk_en;
   bit tx_clk_stop;
@@ -99,6 +111,9 @@ module pgt_tx_bridge_tb;
   int pending_age;
   int counted[PGT_PATHS];
   int ended[PGT_PATHS];
+  longint time_offset;
+  longint step_request;
+  real first_beat_at[int];
   longint first_beat_ptp[int];
 
   pgt_tx_bridge #(
@@ -116,8 +131,8 @@ module pgt_tx_bridge_tb;
       .txw_first        (txw_first),
       .txw_last         (txw_last),
       .txw_data         (txw_data),
-      .txw_timed        (1'b0),
-      .txw_release      ({PGT_RELEASE_FULL_WIDTH{1'b0}}),
+      .txw_timed        (txw_timed),
+      .txw_release      (txw_release),
       .txw_credit       (txw_credit),
       .ctx_busy         (2'b00),
       .ctx_timed        (2'b00),
@@ -128,7 +143,7 @@ module pgt_tx_bridge_tb;
       .gsc_lpi          (1'b0),
       .preempt_active   (preempt_active),
       .ptp_time         (ptp_time),
-      .ptp_step         (1'b0),
+      .ptp_step         (ptp_step),
       .port_clk_en      (port_clk_en),
       .tx_e_valid       (tx_e_valid),
       .tx_e_data        (tx_e_data),
@@ -173,9 +188,19 @@ module pgt_tx_bridge_tb;
     forever #(PORT_HALF_PERIOD) tx_clk = ~tx_clk & ~tx_clk_stop;
   end
 
+  // Apply a requested step in the cycle in which ptp_step is high
+  function automatic longint now_ns();
+    return SECOND_NS + longint'($realtime) + time_offset;
+  endfunction
+
   always @(posedge clk) begin
+    longint total;
     cycles <= cycles + 1;
-    ptp_time <= {48'd1, 32'(longint'($realtime))};
+    ptp_step <= step_request != 0;
+    time_offset = time_offset + step_request;
+    step_request = 0;
+    total = now_ns();
+    ptp_time <= {PGT_SEC_WIDTH'(total / SECOND_NS), PGT_NS_WIDTH'(total % SECOND_NS)};
     if (cycles > WATCHDOG_CYCLES) fail("watchdog expired");
   end
 
@@ -219,6 +244,11 @@ module pgt_tx_bridge_tb;
         txw_last  <= word_index[path] == frame_words(to_send[path][0]) - 1;
         txw_data  <= word_index[path] == 0 ? header_word(to_send[path][0]) :
             {$urandom, $urandom, $urandom, $urandom};
+        txw_timed <= to_send[path][0].timed;
+        txw_release <= {
+          PGT_SEC_WIDTH'(to_send[path][0].release_ns / SECOND_NS),
+          PGT_RELEASE_NS_WIDTH'(to_send[path][0].release_ns % SECOND_NS)
+        };
         if (word_index[path] == 0) at_client[path].push_back(to_send[path][0]);
         credits[path]--;
         word_index[path]++;
@@ -249,6 +279,7 @@ module pgt_tx_bridge_tb;
           if (at_client[p].size() == 0) fail($sformatf("path %0d started a frame never read", p));
           if (!client_open[p]) begin
             stamped.push_back(at_client[p][0].id);
+            first_beat_at[at_client[p][0].id] = $realtime;
             first_beat_ptp[at_client[p][0].id] = ptp_ns();
           end
           client_beats[p]++;
@@ -390,6 +421,79 @@ module pgt_tx_bridge_tb;
              counted[PGT_PATH_EXPRESS], counted[PGT_PATH_PREEMPT]);
   endtask
 
+  // Hold one timed frame for its release and step the time back near it
+  task automatic step_round(int path, longint step, longint lead);
+    frame_t frame;
+    int id = next_id++;
+    longint release_ns = now_ns() + 1500;
+    real release_old = real'(release_ns - SECOND_NS - time_offset);
+    real release_new = release_old - real'(step);
+    real step_at;
+    real beat;
+    longint gap_after;
+    bit held;
+    bit at_once;
+    frame.id = id;
+    frame.path = path;
+    frame.length = LENGTH_MIN;
+    frame.class_number = 0;
+    frame.timed = 1'b1;
+    frame.release_ns = release_ns;
+    by_id[id] = frame;
+    to_send[path].push_back(frame);
+
+    // Step the time lead nanoseconds before the release by the old time
+    #(release_old - real'(lead) - $realtime);
+    @(negedge clk);
+    step_request = step;
+    @(posedge clk);
+    step_at = $realtime;
+    gap_after = longint'(release_new - step_at);
+    while (!first_beat_at.exists(id)) @(posedge tx_clk);
+    while (at_client[path].size() != 0) @(posedge tx_clk);
+    beat = first_beat_at[id];
+
+    // Judge the first beat by the time the follower showed when it was
+    // taken. A release that lies just over the limit after the step may have
+    // come under it when the follower loads the new time.
+    held = beat >= release_new - EDGE_NS - BOUND_NS && beat <= release_new + EDGE_NS + BOUND_NS;
+    at_once = beat <= step_at + DUE_AT_ONCE_NS;
+    if (beat <= step_at + STEP_LOAD_NS) begin
+      if (beat < release_old - EDGE_NS - BOUND_NS || beat > release_old + EDGE_NS + BOUND_NS)
+        fail($sformatf("frame %0d went %.1f ns from its release before the step reached it", id,
+                       beat - release_old));
+    end else if (gap_after > 0 && gap_after <= AHEAD_NS) begin
+      if (!held)
+        fail($sformatf("frame %0d went %.1f ns from its release after a step of %0d ns", id,
+                       beat - release_new, step));
+    end else if (gap_after > AHEAD_NS && gap_after <= AHEAD_NS + longint'(STEP_LOAD_NS)) begin
+      if (!held && !at_once)
+        fail($sformatf("frame %0d, %0d ns ahead after the step, went %.1f ns after it", id,
+                       gap_after, beat - step_at));
+    end else if (!at_once) begin
+      fail($sformatf("frame %0d, %0d ns ahead after the step, went %.1f ns after it", id,
+                     gap_after, beat - step_at));
+    end
+  endtask
+
+  task automatic test_step_release();
+    longint steps[4] = '{-1500, -800, -2600, -4000};
+    int rounds = 0;
+    ready_percent = '{100, 100};
+    send_percent = 100;
+    ets_ready <= 1'b1;
+
+    // Let the follower load its first snapshot
+    repeat (SETTLE_PORT_CYCLES) @(posedge tx_clk);
+    foreach (steps[k]) begin
+      for (longint lead = 420; lead >= -40; lead -= 20) begin
+        step_round(rounds % PGT_PATHS, steps[k], lead);
+        rounds++;
+      end
+      $display("[%0t] %0d frames held across a step of %0d ns", $realtime, rounds, steps[k]);
+    end
+  endtask
+
   // Stop the port clock while port_clk_en is low and check the stamps after
   // the restart
   task automatic clock_stop_round(int round);
@@ -462,6 +566,11 @@ module pgt_tx_bridge_tb;
     txw_first = 1'b0;
     txw_last = 1'b0;
     txw_data = '0;
+    txw_timed = 1'b0;
+    txw_release = '0;
+    time_offset = 0;
+    step_request = 0;
+    ptp_step = 1'b0;
     port_enable = 1'b1;
     port_clk_en = 1'b1;
     tx_clk_stop = 1'b0;
@@ -481,6 +590,7 @@ module pgt_tx_bridge_tb;
     case (test_name)
       "record_order": test_record_order();
       "frame_count": test_frame_count();
+      "step_release": test_step_release();
       "clock_stop": test_clock_stop();
       default: fail("unknown test");
     endcase

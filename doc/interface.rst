@@ -423,12 +423,12 @@ Each port domain keeps its own copy of the time. The core sends a snapshot of
 ``ptp_time`` to every follower through a handshake 256 core cycles after the
 previous one, at once after ``ptp_step``, and once after a reset of either side
 of the follower. When ``port_clk_en`` of the port rises, the first snapshot
-taken after the rise is sent as soon as the handshake is free. The core sends
-no other, so two snapshots less than 128 core cycles apart always have a step,
-a reset or a low ``port_clk_en`` in the 256 core cycles before the second. The
-follower loads the snapshot plus a fixed
-compensation for the crossing, and then adds the nominal port period every port
-cycle (6.4 ns at 10G, carrying the fraction internally, and 8 ns at 1G).
+taken after the rise is sent as soon as the handshake is free. The core sends no
+other, so two snapshots less than 128 core cycles apart always have a step, a
+reset or a low ``port_clk_en`` in the 256 core cycles before the second. The
+follower loads the snapshot plus a fixed compensation for the crossing, and then
+adds the nominal port period every port cycle (6.4 ns at 10G, carrying the
+fraction internally, and 8 ns at 1G).
 
 The error of a follower has four parts. The handshake is sampled by the port
 clock, so its latency varies by one port cycle, and the compensation is set to

@@ -80,7 +80,7 @@ TOP_TESTS_GATE := gate_all_open guard_paused swap_close swap_wake silent_hold ho
   dr24_silent_hold idle_express wrap_silent_lpi step_back_lpi
 TOP_TESTS_FRER := frer_end_to_end frer_wrap_reset frer_replica_drop frer_timeout frer_latent \
   bad_status_then_good_twin frer_tick_bound
-TOP_TESTS_POWER := idle idle_phases bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \
+TOP_TESTS_POWER := idle idle_phases idle_sweep bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \
   edge_gate mixed ets ets_wrap ets_step gate_regs gate_quick apb_wake cmd_reset \
   apb_work_after_access first_event_after_reset disabled_ports_sleep ets_after_reset \
   ets_without_access ets_late_record paused_frame_resume

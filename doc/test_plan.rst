@@ -332,6 +332,17 @@ Tests
        over 150 µs with no APB traffic and every other register at its reset
        value.
      - Every ``slice_clk_en`` bit high in fewer than 5% of core cycles
+   * - ``idle_sweep``
+     - Every port runs two entries of 10 µs, entry 0 with at least one gate
+       open, with set operations, hold advance and wake lead 0, and every
+       other register at its reset value. New lists are committed for each
+       phase, with the ports' bases one spacing apart modulo 10 µs in a
+       shuffled order: 1,253 ns, which spreads the edges apart, and 40 ns.
+       The enables are counted over 100 µs per phase with no APB traffic.
+       ``+SWEEP_LONG`` sweeps 17 spacings from 0 to 1,253 ns.
+     - Every ``slice_clk_en`` bit high in fewer than 5% of core cycles at
+       every phase. Each phase's figures are printed, and the worst figure
+       with its phase at the end.
    * - ``bank_sleep``
      - Every bank woken by a low mark above the buffer, then the reset marks
        written back with a hold-off of 200 cycles. Nine bursts of ten

@@ -419,6 +419,97 @@ task automatic test_idle_phases();
   if (power_slice_cycles < window_ns * 3 / 5 - 2) fail("measurement window shorter than asked");
 endtask
 
+// Name of a slice enable bit
+function automatic string power_slice_name(int slice);
+  if (slice < 8) return $sformatf("ingress %0d", slice);
+  if (slice < 16) return $sformatf("egress %0d", slice - 8);
+  if (slice == PGT_SLICE_LOOKUP) return "lookup";
+  if (slice == PGT_SLICE_FRER) return "FRER";
+  if (slice == PGT_SLICE_BUFFER) return "buffer";
+  if (slice == PGT_SLICE_GATE) return "gate scheduler";
+  return "register file";
+endfunction
+
+// Idle enable duty with the ports' list edges swept against each other. Every port runs two
+// 10 us entries, so its edges repeat every 10 us and a phase is set by the bases modulo 10 us.
+// In each phase the ports' edges lie a fixed spacing apart in a shuffled port order.
+task automatic test_idle_sweep();
+  longint window_ns = 100_000;
+  int spacings[$] = '{1253, 40};
+  real worst_percent = -1.0;
+  int worst_slice = 0;
+  string worst_phase = "";
+
+  // Sweep more spacings on request
+  if ($test$plusargs("SWEEP_LONG"))
+    spacings = '{1250, 1253, 1111, 1000, 833, 625, 500, 400, 300, 200, 120, 90, 65, 40, 20, 7, 0};
+  void'($value$plusargs("WINDOW_NS=%d", window_ns));
+
+  foreach (spacings[phase]) begin
+    int order[8];
+    longint offsets[8];
+    longint base_ns;
+    longint last_base_ns = 0;
+    real phase_worst = -1.0;
+    int phase_slice = 0;
+    string placement = "";
+
+    // Place the ports' edges one spacing apart in a shuffled order
+    foreach (order[i]) order[i] = i;
+    order.shuffle();
+    foreach (order[i]) offsets[order[i]] = i * spacings[phase];
+    for (int port = 0; port < 8; port++)
+      placement = port == 0 ? $sformatf("%0d", offsets[port]) :
+          {placement, $sformatf(" %0d", offsets[port])};
+
+    // Commit the lists of every port for one base time
+    base_ns = u_tsu.now_ns() + 12_000;
+    for (int port = 0; port < 8; port++) begin
+      logic [7:0] gates[$];
+      gates.push_back(8'($urandom_range(1, 255)));
+      gates.push_back(8'($urandom));
+      power_gate_list(port, gates, '{0, 0}, '{10_000, 10_000}, base_ns + offsets[port]);
+      if (base_ns + offsets[port] > last_base_ns) last_base_ns = base_ns + offsets[port];
+    end
+    $display("[%0t] %s: phase %0d, spacing %0d ns, port offsets %s ns", $time, test_name, phase,
+             spacings[phase], placement);
+    power_gate_swapped(8'hFF, last_base_ns);
+    wait_ns(2000);
+
+    // Count enables with no APB traffic
+    foreach (power_slice_high[i]) power_slice_high[i] = 0;
+    power_slice_cycles = 0;
+    power_slice_count = 1;
+    wait_ns(window_ns);
+    power_slice_count = 0;
+    if (power_slice_cycles < window_ns * 3 / 5 - 2) fail("measurement window shorter than asked");
+
+    // Report the phase and keep the worst figure
+    for (int i = 0; i < PGT_SLICES; i++) begin
+      real percent = 100.0 * power_slice_high[i] / power_slice_cycles;
+      if (percent > phase_worst) begin
+        phase_worst = percent;
+        phase_slice = i;
+      end
+      if (power_slice_high[i] * 100 >= power_slice_cycles * 5)
+        fail($sformatf("phase %0d (spacing %0d ns): slice %0d (%s) enabled in %.3f%% of cycles, limit below 5%%",
+                       phase, spacings[phase], i, power_slice_name(i), percent));
+    end
+    $display("[%0t] %s: phase %0d, spacing %0d ns: gate scheduler %.3f%%, highest slice %0d (%s) %.3f%% of %0d cycles",
+             $time, test_name, phase, spacings[phase],
+             100.0 * power_slice_high[PGT_SLICE_GATE] / power_slice_cycles, phase_slice,
+             power_slice_name(phase_slice), phase_worst, power_slice_cycles);
+    if (phase_worst > worst_percent) begin
+      worst_percent = phase_worst;
+      worst_slice = phase_slice;
+      worst_phase = $sformatf("phase %0d, spacing %0d ns, port offsets %s ns", phase,
+                              spacings[phase], placement);
+    end
+  end
+  $display("[%0t] %s: worst figure slice %0d (%s) %.3f%% at %s", $time, test_name, worst_slice,
+           power_slice_name(worst_slice), worst_percent, worst_phase);
+endtask
+
 // Fill and drain the buffer in bursts against the bank rules
 task automatic test_bank_sleep();
   longint marks_cycle;
@@ -1189,6 +1280,15 @@ initial begin
   if (test_name == "idle_phases") begin
     test_found = 1;
     test_idle_phases();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "idle_sweep") begin
+    test_found = 1;
+    test_idle_sweep();
     test_finished = 1;
   end
 end

@@ -191,6 +191,10 @@ Failing checks:
   only while the swap is armed, and `pgt_gate_engine` flags every close while a swap is armed.
   No eqy proof was made, because the argument spans the reader, the engine and the commit state
   of `pgt_gate_sched`.
+- Test `top/idle_sweep`: the gate scheduler slice (`slice_clk_en[19]`) is enabled in 5.242% of
+  core cycles with the ports' list edges 1,253 ns apart and in 5.217% with them 40 ns apart
+  (seed 1), where the limit is below 5%. With `+SWEEP_LONG`, 10 of 17 spacings reach 5%, the
+  worst 5.383% at 1,111 ns. Spacings of 20 ns or less stay at 3.467% or below.
 
 Missed or unmeasured targets:
 

@@ -600,6 +600,17 @@ Tests
      - Clocks still while stopped, ``port_clk_en`` low throughout, no
        checker assertion (``a_snapshot_spacing`` among them), both frames
        received
+   * - ``clock_stop_short``
+     - Static address table entries link ports 0 and 1 and ports 3 and 2.
+       Eight rounds on ports 0 and 3 in turn: the port is disabled, both its
+       clocks stop once ``port_clk_en`` falls, for about 25 to 220 core
+       cycles (four rounds under 128), and start again as ``port_clk_en``
+       rises at the enabling write. 18 port cycles after the write a 64-byte
+       frame arrives at the port for its neighbour and one at the neighbour
+       for the port, and both egress timestamp records are read.
+     - Each egress stamp and ingress nanoseconds field within 7 ns of
+       ``ptp_time`` at the frame's first beat. A stamp of 0 fails, because
+       every beat comes more than 12 port cycles after the restart.
    * - ``rx_reset_between_edges``
      - Six frames on each of ports 3 (200 bytes) and 0 (400 bytes), each with
        a receive reset of 0.6 ns centred on a port edge 2 to 27 beats in,

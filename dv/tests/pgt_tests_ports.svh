@@ -413,6 +413,128 @@ initial begin
   end
 end
 
+// Static address table entry for a station behind one port
+task automatic ports_static_station(bit [47:0] mac, int port, int way);
+  logic [31:0] value;
+  int set = pgt_model_pkg::calls::set_index(12'd1, mac);
+  reg_write(PGT_REG_ATBL_DATA0, mac[31:0]);
+  reg_write(PGT_REG_ATBL_DATA1, {4'd0, 12'd1, mac[47:32]});
+  reg_write(PGT_REG_ATBL_DATA2, {21'd0, 1'b0, 1'b1, 1'b1, 8'(1 << port)});
+  reg_write(PGT_REG_ATBL_CMD, {6'd0, PGT_TBL_OP_WRITE, 6'd0, 2'(way), 7'd0, 9'(set)});
+  do reg_read(PGT_REG_ATBL_CMD, value); while (value[31]);
+endtask
+
+// Stamps of the one record waiting at a port against the time at the frame's first beats
+task automatic ports_record_check(int port, longint egress_time, longint ingress_time,
+                                  string what);
+  logic [31:0] data[4];
+  logic [31:0] value;
+  longint egress;
+  longint ingress;
+  longint lag;
+  reg_read(ets_address(port, PGT_REG_ETS_STATUS), value);
+  if (!value[0]) begin
+    fail($sformatf("%s: no record at port %0d", what, port));
+    return;
+  end
+  for (int i = 0; i < 4; i++) reg_read(ets_address(port, PGT_REG_ETS_DATA0 + 16'(4 * i)), data[i]);
+  egress = longint'({data[2][15:0], data[1]}) * 64'd1_000_000_000 + longint'(data[0]);
+  ingress = longint'(data[3]);
+  $display("[%0t] %s: %s: port %0d record, egress stamp %0d ns from the time, ingress stamp %0d ns from the time",
+           $time, test_name, what, port, egress - egress_time,
+           ingress - ingress_time % 1_000_000_000);
+  if (egress - egress_time > 7 || egress_time - egress > 7)
+    fail($sformatf("%s: port %0d egress stamp %0d ns, time at the first beat %0d ns", what, port,
+                   egress, egress_time));
+
+  // Compare the ingress nanoseconds across a second boundary
+  lag = ingress_time % 1_000_000_000 - ingress;
+  if (lag > 500_000_000) lag -= 1_000_000_000;
+  if (lag < -500_000_000) lag += 1_000_000_000;
+  if (lag > 7 || lag < -7)
+    fail($sformatf("%s: ingress stamp %0d ns in the record at port %0d, time at the first beat %0d ns, %0d ns behind",
+                   what, ingress, port, ingress_time % 1_000_000_000, lag));
+  reg_read(ets_address(port, PGT_REG_ETS_STATUS), value);
+  if (value[0]) fail($sformatf("%s: a second record waits at port %0d", what, port));
+endtask
+
+// Stop both clocks of a disabled port for a number of core cycles, restart them as the port is
+// enabled again, and send a frame each way 18 port cycles after the enabling write
+task automatic ports_short_stop(int port, int peer, int stop_cycles, int round);
+  logic [31:0] enable = 32'hFF & ~(32'd1 << port);
+  longint stopped;
+  longint restarted = 0;
+  string what;
+
+  // Disable the port and stop its clocks once port_clk_en is low
+  reg_write(PGT_REG_PORT_ENABLE, enable);
+  for (int i = 0; i < 2000 && ports_clock_enabled(port); i++) @(posedge clk);
+  if (ports_clock_enabled(port)) fail($sformatf("port_clk_en[%0d] high after the disable", port));
+  clock_stop[port] = 1;
+  stopped = cycles;
+
+  // Enable it so that port_clk_en rises at the end of the stop, and restart the clocks then
+  core_cycles(stop_cycles > 8 ? stop_cycles - 4 : 4);
+  fork
+    reg_write(PGT_REG_PORT_ENABLE, 32'hFF);
+    begin
+      do @(posedge clk); while (!ports_clock_enabled(port));
+      clock_stop[port] = 0;
+      restarted = cycles;
+    end
+  join
+  what = $sformatf("round %0d, port %0d stopped for %0d core cycles", round, port,
+                   restarted - stopped);
+
+  // Send one 64-byte frame each way, the first beats 18 port cycles after the write
+  power_rx_first[port].delete();
+  power_rx_first[peer].delete();
+  for (int path = 0; path < 2; path++) begin
+    power_tx_first[port][path].delete();
+    power_tx_first[peer][path].delete();
+  end
+  repeat (17) rx_edge(port);
+  #(1.0);
+  rx_send(port, power_frame(power_station(peer), power_station(port), 64, -1, 8'(round)));
+  rx_send(peer, power_frame(power_station(port), power_station(peer), 64, -1, 8'(16 + round)));
+  drain(100_000, 2000);
+  if (power_rx_first[port].size() != 1 || power_rx_first[peer].size() != 1 ||
+      power_tx_first[port][0].size() != 1 || power_tx_first[peer][0].size() != 1) begin
+    fail($sformatf("%s: first beats seen at ports %0d and %0d, %0d and %0d received, %0d and %0d sent",
+                   what, port, peer, power_rx_first[port].size(), power_rx_first[peer].size(),
+                   power_tx_first[port][0].size(), power_tx_first[peer][0].size()));
+    power_ets_clear();
+    return;
+  end
+
+  // Check both records
+  ports_record_check(peer, power_tx_first[peer][0][0], power_rx_first[port][0], what);
+  ports_record_check(port, power_tx_first[port][0][0], power_rx_first[peer][0], what);
+endtask
+
+// Short and long stops of both clocks of a 10G and a 1G port, each followed by stamped frames
+task automatic test_clock_stop_short();
+  int ports[2] = '{0, 3};
+  int peers[2] = '{1, 2};
+  int stops[8] = '{24, 60, 96, 120, 140, 170, 200, 216};
+  foreach (ports[i]) begin
+    ports_static_station(power_station(ports[i]), ports[i], 2 * i);
+    ports_static_station(power_station(peers[i]), peers[i], 2 * i + 1);
+  end
+  foreach (stops[round])
+    ports_short_stop(ports[round % 2], peers[round % 2], stops[round] + $urandom_range(0, 4),
+                     round);
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "clock_stop_short") begin
+    test_found = 1;
+    test_clock_stop_short();
+    test_finished = 1;
+  end
+end
+
 // Receive reset pulse around one port edge, with no core edge inside it
 task automatic ports_pulse_between_edges(int port, int beats, int length, int turn);
   pgt_frame frame;

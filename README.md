@@ -195,6 +195,15 @@ Failing checks:
   core cycles with the ports' list edges 1,253 ns apart and in 5.217% with them 40 ns apart
   (seed 1), where the limit is below 5%. With `+SWEEP_LONG`, 10 of 17 spacings reach 5%, the
   worst 5.383% at 1,111 ns. Spacings of 20 ns or less stay at 3.467% or below.
+- Test `top/clock_stop_short`: after both clocks of a disabled port stop for a short time and
+  start again at the enabling write, stamps taken in that port's domains lag `ptp_time`. The
+  ingress stamp of the frame that arrives 18 port cycles after the write lags by 41, 98, 58, 205
+  and 116 ns after stops of 27, 62, 97, 123 and 205 core cycles, and the port's egress stamp of
+  the frame sent back to it by 50 ns (97 cycles) and 116 ns (205 cycles). Stops of 145, 174 and
+  221 cycles leave every stamp within 7 ns. The Port time followers section still lets a stop
+  too short to hold a snapshot for 128 core cycles leave the follower behind by up to the
+  stop's length, where the test holds every stamp to the 7 ns bound. The lag after the stop of
+  205 cycles is outside that allowance too.
 
 Missed or unmeasured targets:
 

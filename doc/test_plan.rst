@@ -954,6 +954,16 @@ specification requires.
        the header reaches the transmit bridge.
      - Each such frame presented within ``L_max`` of its decision cycle, or
        8 Tp and 4 Tc after the strobe if that is later
+   * - ``step_at_release``
+     - Ports 1 (10G) and 3 (1G) close class 7 for 4 µs and open every class
+       for 2 µs. In each cycle a 64-byte class 7 frame is queued in the
+       closed entry, and the time steps back by 1,500, 800 or 2,600 ns at
+       420 ns before the opening to 40 ns after it, in 20 ns steps, one step
+       per cycle (72 cycles).
+     - No checker assertion. Each frame presented once, within ``G`` of the
+       opening as ``ptp_time`` reaches it again after the step (at most
+       3,020 ns ahead), or before the step. Within 6 Tp and 4 Tc of the
+       strobe a frame may go by the time before the step.
    * - ``dr19_sleep_queue``
      - 1G port 3 opens class 7 for 15 µs in a 40 µs cycle on an otherwise
        idle switch. A 1,518-byte frame is queued 10 µs into the window. A

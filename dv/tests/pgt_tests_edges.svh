@@ -1199,3 +1199,131 @@ initial begin
     test_finished = 1;
   end
 end
+
+// First express offer of each frame per port, in simulation time and as ptp_time then, and the
+// core edge that takes each ptp_step. The stepped time is already on ptp_time for one core cycle
+// before that edge.
+real release_offer_at[8][$];
+longint release_offer_ptp[8][$];
+real release_strobe = 0.0;
+
+always @(posedge clk) if (ptp_step === 1'b1) release_strobe = $realtime;
+
+for (genvar port = 0; port < 8; port++) begin : g_release_mon
+  wire valid;
+  bit offered = 0;
+  if (port < PGT_XG_PORTS) begin : g_xg_port
+    assign valid = xg_tx_e_valid[port];
+  end else begin : g_ge_port
+    assign valid = ge_tx_e_valid[port-PGT_XG_PORTS];
+  end
+  always @(posedge tx_clk[port]) begin
+    if (valid === 1'b1 && !offered) begin
+      release_offer_at[port].push_back($realtime);
+      release_offer_ptp[port].push_back(power_ptp_ns());
+    end
+    offered <= valid === 1'b1;
+  end
+end
+
+// Backward steps near the opening for which a class 7 frame is held, on a 10G and a 1G port.
+// Class 7 is closed for 4 us and open for 2 us, and each step falls in its own cycle. The step
+// lands in the closed entry of the same cycle, so the opening lies at most 3,020 ns ahead, and
+// the frame must be presented within G of the time at which the port's follower reaches it.
+// Until 6 port cycles and 4 core cycles after the strobe the follower may still hold the time
+// from before the step, so a frame presented by then may go by that time instead.
+task automatic test_step_at_release();
+  int ports[2] = '{1, 3};
+  int sources[2] = '{0, 2};
+  longint closed = 4000;
+  longint cycle = 6000;
+  longint sizes[3] = '{-1500, -800, -2600};
+  real realign_ns = 100 * 8 * 5.0 / 3.0 + 500.0;
+  longint base;
+  int round = 0;
+  int judged = 0;
+  int by_old_time = 0;
+  power_learn();
+  base = ptp_now() + 20_000;
+  foreach (ports[i])
+    gate_list(ports[i], base, cycle, '{8'h7F, 8'hFF}, '{0, 0}, '{closed, cycle - closed}, 0, 0);
+  wait_until(base + 100);
+
+  for (longint lead = -420; lead <= 40; lead += 20) begin
+    foreach (sizes[s]) begin
+      longint start = next_start(base, cycle, 600);
+      longint opening = start + closed;
+      int first[2];
+      int errors_before = pgt_error_count();
+      string line = "";
+
+      // Queue one class 7 frame per port while its gate is closed
+      wait_until(start + 500);
+      foreach (ports[i]) begin
+        first[i] = release_offer_at[ports[i]].size();
+        rx_send(sources[i], power_frame(power_station(ports[i]), power_station(sources[i]), 64,
+                                        7, 8'(round)));
+      end
+
+      // Step back near the opening, then let the time pass the opening again
+      wait_until(opening + lead);
+      gate_stepped(realign_ns);
+      u_tsu.step_by(sizes[s]);
+      wait_until(opening + 1000);
+
+      // Each frame presented once, within G of the opening by the new time or the old one
+      foreach (ports[i]) begin
+        int port = ports[i];
+        real period = port < PGT_XG_PORTS ? XG_PERIOD : GE_PERIOD;
+        real catch_up = 6 * period + 4 * CORE_PERIOD;
+        int count = release_offer_at[port].size() - first[i];
+        longint error;
+        longint old_error;
+        bit old_allowed;
+        if (count != 1) begin
+          fail($sformatf("port %0d: %0d presentations of the held frame, step by %0d ns %0d ns from the opening",
+                         port, count, sizes[s], lead));
+          line = {line, $sformatf(", port %0d presented %0d times", port, count)};
+          continue;
+        end
+        judged++;
+        error = release_offer_ptp[port][first[i]] - opening;
+        old_error = error - sizes[s];
+        old_allowed = release_offer_at[port][first[i]] > release_strobe - CORE_PERIOD &&
+            release_offer_at[port][first[i]] <= release_strobe + catch_up;
+        if (real'(error) <= 2 * period && real'(error) >= -2 * period - CORE_PERIOD) begin
+          line = {line, $sformatf(", port %0d %0d ns from the opening", port, error)};
+        end else if (old_allowed && real'(old_error) <= 2 * period &&
+                     real'(old_error) >= -2 * period - CORE_PERIOD) begin
+          by_old_time++;
+          line = {line, $sformatf(", port %0d %0d ns from the opening by the time before the step %0.1f ns after the strobe",
+                                  port, old_error, release_offer_at[port][first[i]] - release_strobe)};
+        end else begin
+          line = {line, $sformatf(", port %0d %0d ns from the opening", port, error)};
+          fail($sformatf("port %0d: held frame presented %0d ns from its opening (%0d ns by the time before the step, %0.1f ns after the strobe), step by %0d ns %0d ns from the opening",
+                         port, error, old_error, release_offer_at[port][first[i]] - release_strobe,
+                         sizes[s], lead));
+        end
+      end
+      $display("[%0t] %s: step by %0d ns %0d ns from the opening%s, %0d assertion failures",
+               $time, test_name, sizes[s], lead, line, pgt_error_count() - errors_before);
+      if (pgt_error_count() != errors_before)
+        fail($sformatf("%0d assertion failures with a step by %0d ns %0d ns from the opening",
+                       pgt_error_count() - errors_before, sizes[s], lead));
+      round++;
+    end
+  end
+  drain(100_000);
+  $display("[%0t] %s: %0d presentations judged in %0d cycles, %0d by the time before the step",
+           $time, test_name, judged, round, by_old_time);
+  foreach (ports[i]) gate_write(ports[i], PGT_REG_GATE_CTRL, 0);
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "step_at_release") begin
+    test_found = 1;
+    test_step_at_release();
+    test_finished = 1;
+  end
+end

@@ -204,6 +204,14 @@ Failing checks:
   too short to hold a snapshot for 128 core cycles leave the follower behind by up to the
   stop's length, where the test holds every stamp to the 7 ns bound. The lag after the stop of
   205 cycles is outside that allowance too.
+- Test `top/step_at_release`: on 1G port 3, `a_release_not_early` of the transmit bridge
+  checker fires at backward steps of 1,500 and 800 ns made 40 ns before an opening ("timed
+  frame presented 1501 ns before its release", and 801 ns). Each frame was presented 39.7 and
+  34.1 ns after the strobe by the time before the step, where the follower may still hold that
+  time. At a step of 800 ns made 60 ns before the opening, port 3 presents its frame by the
+  time before the step 55.1 ns after the strobe, later than the 54.7 ns (6 Tp and 4 Tc) within
+  which the follower must have taken the step, so the frame goes out 804 ns before the
+  opening by `ptp_time`.
 
 Missed or unmeasured targets:
 

@@ -80,12 +80,12 @@ TOP_TESTS_GATE := gate_all_open guard_paused swap_close swap_wake silent_hold ho
   dr24_silent_hold idle_express wrap_silent_lpi step_back_lpi
 TOP_TESTS_FRER := frer_end_to_end frer_wrap_reset frer_replica_drop frer_timeout frer_latent \
   bad_status_then_good_twin frer_tick_bound
-TOP_TESTS_POWER := idle idle_phases bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \
+TOP_TESTS_POWER := idle idle_phases idle_sweep bank_sleep bank_wake_burst rx_overflow edge_traffic edge_table edge_counters \
   edge_gate mixed ets ets_wrap ets_step gate_regs gate_quick apb_wake cmd_reset \
   apb_work_after_access first_event_after_reset disabled_ports_sleep ets_after_reset \
   ets_without_access ets_late_record paused_frame_resume
 TOP_TESTS_EDGES := guard_side_hold guard_accept_idle guard_fit_margin guard_offer_cycle guard_express_push \
-  release_step_second rx_reset_behind_short \
+  release_step_second step_at_release rx_reset_behind_short \
   access_after_port_reset
 TOP_TESTS_STREAM := stream_fill stream_move_traffic stream_capacity stream_reset_cmd \
   stream_move_offsets stream_rate
@@ -93,7 +93,7 @@ TOP_TESTS_SCHEDULE := step_second_silent step_second_open step_second_swap commi
   hold_entry_first commit_carried_run step_early_commit long_cycle_entry commit_read_write \
   stop_in_realign preempt_lpi_run swap_cycle_start arm_endless_run
 TOP_TESTS_PORTS := apb_first_cycle rx_reset_after_first_beat ets_full_order disable_paused_frame \
-  clock_stop_restart rx_reset_between_edges disable_at_start rx_reset_pulse_count
+  clock_stop_restart clock_stop_short rx_reset_between_edges disable_at_start rx_reset_pulse_count
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER) \
   $(TOP_TESTS_EDGES) $(TOP_TESTS_STREAM) $(TOP_TESTS_SCHEDULE) $(TOP_TESTS_PORTS)
 

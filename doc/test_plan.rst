@@ -332,6 +332,17 @@ Tests
        over 150 µs with no APB traffic and every other register at its reset
        value.
      - Every ``slice_clk_en`` bit high in fewer than 5% of core cycles
+   * - ``idle_sweep``
+     - Every port runs two entries of 10 µs, entry 0 with at least one gate
+       open, with set operations, hold advance and wake lead 0, and every
+       other register at its reset value. New lists are committed for each
+       phase, with the ports' bases one spacing apart modulo 10 µs in a
+       shuffled order: 1,253 ns, which spreads the edges apart, and 40 ns.
+       The enables are counted over 100 µs per phase with no APB traffic.
+       ``+SWEEP_LONG`` sweeps 17 spacings from 0 to 1,253 ns.
+     - Every ``slice_clk_en`` bit high in fewer than 5% of core cycles at
+       every phase. Each phase's figures are printed, and the worst figure
+       with its phase at the end.
    * - ``bank_sleep``
      - Every bank woken by a low mark above the buffer, then the reset marks
        written back with a hold-off of 200 cycles. Nine bursts of ten
@@ -589,6 +600,17 @@ Tests
      - Clocks still while stopped, ``port_clk_en`` low throughout, no
        checker assertion (``a_snapshot_spacing`` among them), both frames
        received
+   * - ``clock_stop_short``
+     - Static address table entries link ports 0 and 1 and ports 3 and 2.
+       Eight rounds on ports 0 and 3 in turn: the port is disabled, both its
+       clocks stop once ``port_clk_en`` falls, for about 25 to 220 core
+       cycles (four rounds under 128), and start again as ``port_clk_en``
+       rises at the enabling write. 18 port cycles after the write a 64-byte
+       frame arrives at the port for its neighbour and one at the neighbour
+       for the port, and both egress timestamp records are read.
+     - Each egress stamp and ingress nanoseconds field within 7 ns of
+       ``ptp_time`` at the frame's first beat. A stamp of 0 fails, because
+       every beat comes more than 12 port cycles after the restart.
    * - ``rx_reset_between_edges``
      - Six frames on each of ports 3 (200 bytes) and 0 (400 bytes), each with
        a receive reset of 0.6 ns centred on a port edge 2 to 27 beats in,
@@ -932,6 +954,16 @@ specification requires.
        the header reaches the transmit bridge.
      - Each such frame presented within ``L_max`` of its decision cycle, or
        8 Tp and 4 Tc after the strobe if that is later
+   * - ``step_at_release``
+     - Ports 1 (10G) and 3 (1G) close class 7 for 4 µs and open every class
+       for 2 µs. In each cycle a 64-byte class 7 frame is queued in the
+       closed entry, and the time steps back by 1,500, 800 or 2,600 ns at
+       420 ns before the opening to 40 ns after it, in 20 ns steps, one step
+       per cycle (72 cycles).
+     - No checker assertion. Each frame presented once, within ``G`` of the
+       opening as ``ptp_time`` reaches it again after the step (at most
+       3,020 ns ahead), or before the step. Within 6 Tp and 4 Tc of the
+       strobe a frame may go by the time before the step.
    * - ``dr19_sleep_queue``
      - 1G port 3 opens class 7 for 15 µs in a 40 µs cycle on an otherwise
        idle switch. A 1,518-byte frame is queued 10 µs into the window. A

@@ -959,7 +959,8 @@ specification requires.
        for 2 µs. In each cycle a 64-byte class 7 frame is queued in the
        closed entry, and the time steps back by 1,500, 800 or 2,600 ns at
        420 ns before the opening to 40 ns after it, in 20 ns steps, one step
-       per cycle (72 cycles).
+       per cycle (72 cycles). ``+LEAD_FROM``, ``+LEAD_TO`` and
+       ``+LEAD_STEP`` (ns) set another sweep.
      - No checker assertion. Each frame presented once, within ``G`` of the
        opening as ``ptp_time`` reaches it again after the step (at most
        3,020 ns ahead), or before the step. Within 6 Tp and 4 Tc of the

@@ -1243,13 +1243,23 @@ task automatic test_step_at_release();
   int round = 0;
   int judged = 0;
   int by_old_time = 0;
+  longint first_lead = -420;
+  longint last_lead = 40;
+  longint lead_step = 20;
+
+  // Take a finer or narrower sweep of the step times on request
+  void'($value$plusargs("LEAD_FROM=%d", first_lead));
+  void'($value$plusargs("LEAD_TO=%d", last_lead));
+  void'($value$plusargs("LEAD_STEP=%d", lead_step));
+  if (lead_step < 1) lead_step = 1;
+
   power_learn();
   base = ptp_now() + 20_000;
   foreach (ports[i])
     gate_list(ports[i], base, cycle, '{8'h7F, 8'hFF}, '{0, 0}, '{closed, cycle - closed}, 0, 0);
   wait_until(base + 100);
 
-  for (longint lead = -420; lead <= 40; lead += 20) begin
+  for (longint lead = first_lead; lead <= last_lead; lead += lead_step) begin
     foreach (sizes[s]) begin
       longint start = next_start(base, cycle, 600);
       longint opening = start + closed;

@@ -211,7 +211,10 @@ Failing checks:
   time. At a step of 800 ns made 60 ns before the opening, port 3 presents its frame by the
   time before the step 55.1 ns after the strobe, later than the 54.7 ns (6 Tp and 4 Tc) within
   which the follower must have taken the step, so the frame goes out 804 ns before the
-  opening by `ptp_time`.
+  opening by `ptp_time`. A sweep in 2 ns steps from 80 ns before the opening to the opening
+  (`+LEAD_FROM=-80 +LEAD_TO=0 +LEAD_STEP=2`) fires the assertion 21 times, 12 on port 1 and 9
+  on port 3, for steps made 46 to 26 ns before the opening, and port 1 (10G) also presents by
+  the old time 45.2 to 46.3 ns after the strobe, past its 45.1 ns.
 
 Missed or unmeasured targets:
 

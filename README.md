@@ -194,7 +194,9 @@ Failing checks:
 - Test `top/idle_sweep`: the gate scheduler slice (`slice_clk_en[19]`) is enabled in 5.242% of
   core cycles with the ports' list edges 1,253 ns apart and in 5.217% with them 40 ns apart
   (seed 1), where the limit is below 5%. With `+SWEEP_LONG`, 10 of 17 spacings reach 5%, the
-  worst 5.383% at 1,111 ns. Spacings of 20 ns or less stay at 3.467% or below.
+  worst 5.383% at 1,111 ns. Spacings of 20 ns or less stay at 3.467% or below. The figure at
+  one spacing moves with the seed, which draws the gates and the port order: seed 2 gives
+  4.992% and 4.842%, so a pass of the two CI phases alone does not show the limit met.
 - Test `top/clock_stop_short`: after both clocks of a disabled port stop for a short time and
   start again at the enabling write, stamps taken in that port's domains lag `ptp_time`. The
   ingress stamp of the frame that arrives 18 port cycles after the write lags by 41, 98, 58, 205

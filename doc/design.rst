@@ -124,9 +124,10 @@ before the new snapshot can load.
 
 The follower checker flags two snapshots less than 128 core cycles apart with
 no step, reset or low ``port_clk_en`` in the 256 cycles before the second. It
-compares the follower's time with ``ptp_time`` at every port edge except the 9
-edges after a step, and it checks that the follower holds a time 12 port edges
-after ``port_clk_en`` rises.
+compares the follower's time with ``ptp_time`` at every port edge except
+those within 6 port cycles plus 4 core cycles of the core edge that showed a
+step, and it checks that the follower holds a time 12 port edges after
+``port_clk_en`` rises.
 
 Lookup
 ------

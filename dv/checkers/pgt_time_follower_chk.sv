@@ -1,6 +1,10 @@
 // Time follower checker
 
-module pgt_time_follower_chk (
+module pgt_time_follower_chk #(
+    parameter integer PERIOD_NS = 8,
+    parameter integer PERIOD_FRAC_NUM = 0,
+    parameter integer PERIOD_FRAC_DEN = 1
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        post_rst_n,
@@ -23,12 +27,12 @@ module pgt_time_follower_chk (
   localparam int POST_INTERVAL = 256;
   localparam int POST_SPACING_MIN = POST_INTERVAL / 2;
 
-  // Error bound of a loaded follower, and the port edges after a step in
-  // which it may still exceed it (6 port cycles and 4 core cycles, with one
-  // edge for the phase)
+  // Error bound of a loaded follower, and the time after a step in which it
+  // may still exceed it (6 port cycles and 4 core cycles)
   localparam longint BOUND_NS = 7;
   localparam longint SECOND_NS = 1_000_000_000;
-  localparam int STEP_SETTLE_EDGES = 9;
+  localparam real PORT_PERIOD_NS = PERIOD_NS + real'(PERIOD_FRAC_NUM) / PERIOD_FRAC_DEN;
+  localparam real STEP_SETTLE_NS = 6 * PORT_PERIOD_NS + 4 * 5.0 / 3.0;
 
   // Port edges after port_clk_en rises by which a fresh snapshot has loaded,
   // once the core side has been out of reset long enough to post at once
@@ -79,24 +83,14 @@ module pgt_time_follower_chk (
         since_post + 1
     );
 
-  // Count the port edges since the last step. The new time shows while
-  // ptp_step is high, and the port side sees the count an edge later.
-  int step_count;
-  int step_count_seen = 0;
-  int step_age = 0;
+  // Note the core edge at which the last step appeared. It is known one
+  // core edge later, and ptp_step covers that cycle.
+  realtime core_edge_at = 0.0;
+  realtime step_at = -1.0e9;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) step_count <= 0;
-    else if (ptp_step) step_count <= step_count + 1;
-  end
-
-  always_ff @(posedge port_clk) begin
-    if (step_count != step_count_seen) begin
-      step_count_seen <= step_count;
-      step_age <= 0;
-    end else if (step_age < STEP_SETTLE_EDGES) begin
-      step_age <= step_age + 1;
-    end
+  always @(posedge clk) begin
+    if (ptp_step) step_at = core_edge_at;
+    core_edge_at = $realtime;
   end
 
   // Measure the follower against ptp_time, the seconds saturated far beyond
@@ -114,7 +108,7 @@ module pgt_time_follower_chk (
   a_follower_bound :
   assert property (@(posedge port_clk)
       disable iff (!port_rst_n || !port_rst_n_seen || !rst_n_seen || !post_rst_n || ptp_step ||
-                   step_count != step_count_seen || step_age < STEP_SETTLE_EDGES)
+                   $realtime - step_at <= STEP_SETTLE_NS)
       port_time_valid |-> time_error <= BOUND_NS && time_error >= -BOUND_NS)
   else
     $error(
@@ -172,4 +166,8 @@ module pgt_time_follower_chk (
 
 endmodule
 
-bind pgt_time_follower pgt_time_follower_chk u_time_follower_chk (.*);
+bind pgt_time_follower pgt_time_follower_chk #(
+    .PERIOD_NS      (PERIOD_NS),
+    .PERIOD_FRAC_NUM(PERIOD_FRAC_NUM),
+    .PERIOD_FRAC_DEN(PERIOD_FRAC_DEN)
+) u_time_follower_chk (.*);

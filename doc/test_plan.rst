@@ -1319,6 +1319,11 @@ whole, in order on its path and without the error flag. You run it with
        ``port_clk_en`` rises after the enabling write, and 18 port cycles after
        that write one frame is sent on each path. Each egress stamp must lie
        within 7 ns of ``ptp_time`` at the frame's first beat.
+   * - ``step_after_post``
+     - ``ptp_time`` steps by 1,000 ns forward and back in turn, 0 to 23 core
+       cycles after a timer post is accepted, while that post may still be on
+       its way to the port side. The port edge that loads the stepped time must
+       come within 6 port cycles plus 4 core cycles of the strobe.
 
 Formal proofs
 -------------

@@ -494,6 +494,36 @@ module pgt_tx_bridge_tb;
     end
   endtask
 
+  // Step the time at each core cycle after a timer post, which may still be
+  // on its way to the port side
+  task automatic test_step_after_post();
+    longint steps[2] = '{1000, -1000};
+    int late = 0;
+    repeat (SETTLE_PORT_CYCLES) @(posedge tx_clk);
+    for (int delay = 0; delay < 24; delay++) begin
+      real step_at;
+      real load_at;
+
+      // Wait for a post and step delay cycles after its accept
+      @(posedge clk iff dut.u_time_follower.post_accept && !dut.u_time_follower.post_step);
+      repeat (delay) @(posedge clk);
+      @(negedge clk);
+      step_request = steps[delay % 2];
+      @(posedge clk);
+      step_at = $realtime;
+
+      // Note the port edge that loads the stepped time
+      @(posedge tx_clk iff dut.u_time_follower.port_time_step);
+      load_at = $realtime;
+      if (load_at - step_at > STEP_LOAD_NS) late++;
+      $display("[%0t] step %0d core cycles after a post loaded %.1f ns after the strobe%s",
+               $realtime, delay, load_at - step_at, load_at - step_at > STEP_LOAD_NS ? ", late" : "");
+    end
+    if (late != 0)
+      fail($sformatf("%0d of 24 steps loaded later than %.1f ns after the strobe", late,
+                     STEP_LOAD_NS));
+  endtask
+
   // Stop the port clock while port_clk_en is low and check the stamps after
   // the restart
   task automatic clock_stop_round(int round);
@@ -592,6 +622,7 @@ module pgt_tx_bridge_tb;
       "frame_count": test_frame_count();
       "step_release": test_step_release();
       "clock_stop": test_clock_stop();
+      "step_after_post": test_step_after_post();
       default: fail("unknown test");
     endcase
     $display("PASS %s", test_name);

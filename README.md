@@ -197,26 +197,6 @@ Failing checks:
   worst 5.383% at 1,111 ns. Spacings of 20 ns or less stay at 3.467% or below. The figure at
   one spacing moves with the seed, which draws the gates and the port order: seed 2 gives
   4.992% and 4.842%, so a pass of the two CI phases alone does not show the limit met.
-- Test `top/clock_stop_short`: after both clocks of a disabled port stop for a short time and
-  start again at the enabling write, stamps taken in that port's domains lag `ptp_time`. The
-  ingress stamp of the frame that arrives 18 port cycles after the write lags by 41, 98, 58, 205
-  and 116 ns after stops of 27, 62, 97, 123 and 205 core cycles, and the port's egress stamp of
-  the frame sent back to it by 50 ns (97 cycles) and 116 ns (205 cycles). Stops of 145, 174 and
-  221 cycles leave every stamp within 7 ns. The Port time followers section still lets a stop
-  too short to hold a snapshot for 128 core cycles leave the follower behind by up to the
-  stop's length, where the test holds every stamp to the 7 ns bound. The lag after the stop of
-  205 cycles is outside that allowance too.
-- Test `top/step_at_release`: on 1G port 3, `a_release_not_early` of the transmit bridge
-  checker fires at backward steps of 1,500 and 800 ns made 40 ns before an opening ("timed
-  frame presented 1501 ns before its release", and 801 ns). Each frame was presented 39.7 and
-  34.1 ns after the strobe by the time before the step, where the follower may still hold that
-  time. At a step of 800 ns made 60 ns before the opening, port 3 presents its frame by the
-  time before the step 55.1 ns after the strobe, later than the 54.7 ns (6 Tp and 4 Tc) within
-  which the follower must have taken the step, so the frame goes out 804 ns before the
-  opening by `ptp_time`. A sweep in 2 ns steps from 80 ns before the opening to the opening
-  (`+LEAD_FROM=-80 +LEAD_TO=0 +LEAD_STEP=2`) fires the assertion 21 times, 12 on port 1 and 9
-  on port 3, for steps made 46 to 26 ns before the opening, and port 1 (10G) also presents by
-  the old time 45.2 to 46.3 ns after the strobe, past its 45.1 ns.
 
 Missed or unmeasured targets:
 

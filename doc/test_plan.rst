@@ -1313,11 +1313,6 @@ whole, in order on its path and without the error flag. You run it with
        time. A later one must lie within G plus 7 ns of the release by the new
        time, or follow the step by at most 6 port cycles plus 4 core cycles
        plus 4 port cycles when the release lies beyond 4,096 ns after it.
-   * - ``step_after_post``
-     - ``ptp_time`` steps by 1,000 or -1,000 ns at 0 to 23 core cycles after
-       the accept of a timer snapshot, while that snapshot may still be on its
-       way to the port side. The follower must load the stepped time within
-       6 port cycles plus 4 core cycles of the strobe every time.
    * - ``clock_stop``
      - In 16 rounds the port is disabled, ``port_clk_en`` falls and the port
        clock stops for 20 to 220 core cycles. The clock restarts as

@@ -108,16 +108,26 @@ after the previous one through a multi-bit handshake, adds a fixed crossing
 compensation and advances by the nominal port period in between. A step posts
 one extra snapshot at once, and so does the end of a reset of either side. The
 timer restarts at every accepted post, so a post that a stopped port clock held
-back moves the later ones with it. The follower checker flags two snapshots
-less than 128 core cycles apart with neither cause in the 256 cycles before the
-second.
+back moves the later ones with it. The handshake carries a step flag beside the
+time, set on the first snapshot accepted in or after the cycle of
+``ptp_step``. The port side raises ``port_time_step`` in the cycle before it
+loads a flagged snapshot, which is the last cycle that shows the old time.
 
-A snapshot that is still unacknowledged 128 core cycles after its post is
-marked stale. The mark resets the follower's valid flag through a reset
-synchronizer on the port clock, which takes effect while that clock is stopped,
-so stamps read 0. The stale snapshot loads under the reset. Its acknowledge
-starts a new post at once, whose accept clears the mark. The reset is released
-two port edges later, which is before the new snapshot can load.
+Every snapshot is marked stale while ``port_clk_en`` is low, because the port
+clocks may stop at any point of a handshake. The mark resets the follower's
+valid flag through a reset synchronizer on the port clock, which takes effect
+while that clock is stopped, so stamps read 0. A snapshot that waited through
+the stop loads under the reset. Once ``port_clk_en`` is high, the first
+acknowledge starts a new post unless one is already due, and the accept of that
+post clears the mark. The reset is released two port edges later, which is
+before the new snapshot can load.
+
+The follower checker flags two snapshots less than 128 core cycles apart with
+no step, reset or low ``port_clk_en`` in the 256 cycles before the second. It
+compares the follower's time with ``ptp_time`` at every port edge except
+those within 6 port cycles plus 4 core cycles of the core edge that showed a
+step, and it checks that the follower holds a time 12 port edges after
+``port_clk_en`` rises.
 
 Lookup
 ------
@@ -495,11 +505,16 @@ the beat is sampled at the end of the cycle in which it is shown, so the frame i
 presented once the gap is at most 3.5 port cycles (22 ns at 10G, 28 ns at
 1G). Its first beat then falls on the port edge nearest the opening. The
 decision is used only after the descriptor has been at the head for three
-cycles. A frame is presented at once when its release has passed, when the
-follower has not loaded its first snapshot, or when the release lies more than
-4,096 ns ahead. A legal release is at most ``L_max`` ahead, so a larger gap
-can only come from a time step, and the path must not wait for it. A frame
-without a release time is presented as soon as its preload is in.
+cycles and the follower has shown a continuous time for as long. The age count
+restarts while the follower holds no time and in the cycle of
+``port_time_step``, so a decision taken on the time before a step is dropped
+and taken again on the new time three cycles later. A frame is presented at
+once when its release has passed, when the follower holds no time, or when the
+release lies more than 4,096 ns ahead. A legal release is at most ``L_max``
+ahead, so a larger gap can only come from a time step, and the path must not
+wait for it. Because the decision is three cycles old, such a frame can start
+when its release lies up to three port cycles less than 4,096 ns ahead. A
+frame without a release time is presented as soon as its preload is in.
 
 Note that egress selection places the seconds with the core time of the offer
 cycle. An offer made after ``ptp_step`` but before the scheduler has closed the

@@ -422,12 +422,13 @@ Port time followers
 Each port domain keeps its own copy of the time. The core sends a snapshot of
 ``ptp_time`` to every follower through a handshake 256 core cycles after the
 previous one, at once after ``ptp_step``, and once after a reset of either side
-of the follower. It also sends one when a snapshot that waited 128 core cycles
-or more for its acknowledge is acknowledged. It sends no other, so two
-snapshots less than 128 core cycles apart always have a step or a reset in the
-256 core cycles before the second. The follower loads the snapshot plus a fixed
-compensation for the crossing, and then adds the nominal port period every port
-cycle (6.4 ns at 10G, carrying the fraction internally, and 8 ns at 1G).
+of the follower. When ``port_clk_en`` of the port rises, the first snapshot
+taken after the rise is sent as soon as the handshake is free. The core sends no
+other, so two snapshots less than 128 core cycles apart always have a step, a
+reset or a low ``port_clk_en`` in the 256 core cycles before the second. The
+follower loads the snapshot plus a fixed compensation for the crossing, and then
+adds the nominal port period every port cycle (6.4 ns at 10G, carrying the
+fraction internally, and 8 ns at 1G).
 
 The error of a follower has four parts. The handshake is sampled by the port
 clock, so its latency varies by one port cycle, and the compensation is set to
@@ -443,23 +444,21 @@ Port  Crossing  Reference  Drift and rounding  Bound
 1G    4.0 ns    1.7 ns     0.9 ns              7 ns
 ====  ========  =========  ==================  =====
 
-At every port clock edge, the follower's time differs from ``ptp_time`` at that
-instant by no more than 7 ns. This holds from the first snapshot after the
-port's reset, which loads within 37 core cycles plus 4 port cycles of the later
-release of the core reset and the port's reset of that domain. Until then,
-stamps taken in that domain read 0. The port enable does not change this.
-After a time
-step, the follower meets the bound again within 6 port cycles plus 4 core
-cycles of the strobe.
+At every port clock edge at which the follower holds a time, that time differs
+from ``ptp_time`` at that instant by no more than 7 ns. After a time step, the
+follower meets the bound again within 6 port cycles plus 4 core cycles of the
+strobe. Stamps taken in a domain whose follower holds no time read 0.
 
-The follower does not advance while its port clock is stopped, and a snapshot
-posted before or during the stop is loaded only after the clock restarts. Once
-a snapshot has waited 128 core cycles for its acknowledge, stamps in that
-domain read 0 until the snapshot sent at its acknowledge has loaded, so the
-waiting snapshot is never used. That snapshot loads within 12 port cycles of
-the restart, before the port can receive a frame. A stop too short to hold a
-snapshot that long can leave the follower behind by up to the length of the
-stop, until the next snapshot loads at most 256 core cycles after the restart.
+The follower holds no time after a reset of either side until a new snapshot
+has loaded, and none while ``port_clk_en`` of the port is low, because the
+port clocks may then be stopped and the follower does not advance without
+them. After the rise of ``port_clk_en`` it holds no time until the first
+snapshot taken after the rise has loaded, so a snapshot that waited through a
+stop is never used. The new snapshot loads within 37 core cycles plus 4 port
+cycles of the later release of the core reset and the port's reset of that
+domain, and within 12 port cycles of the rise of ``port_clk_en``, whichever
+ends later. With the clocks running from the rise, that is before the port can
+receive a frame.
 
 Timestamps
 ~~~~~~~~~~
@@ -1315,8 +1314,12 @@ values the schedule has at the new time.
 Edges that a step jumps over are not replayed, and edges that time passes
 again after a backward step happen again. A frame already held for an opening
 is presented when the port's follower reaches the opening time, or at once if
-that time has passed or lies more than 4,096 ns ahead. The guard band is
-checked only for frames started after realignment ends.
+that time has passed or lies more than 4,096 ns ahead. A held frame goes by
+the time that its follower shows, also in the cycles around a step. It is
+judged on the time before the step until the follower loads the stepped time,
+and on the new time from then on. A frame that is due at once by the new time
+is presented within 4 port cycles of that load. The guard band is checked only
+for frames started after realignment ends.
 
 An armed swap is checked again after a step, with ``tw`` replaced by the PTP
 time just after the step and ``Lc`` as at the commit (including the wake lead

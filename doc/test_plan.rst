@@ -332,6 +332,17 @@ Tests
        over 150 µs with no APB traffic and every other register at its reset
        value.
      - Every ``slice_clk_en`` bit high in fewer than 5% of core cycles
+   * - ``idle_sweep``
+     - Every port runs two entries of 10 µs, entry 0 with at least one gate
+       open, with set operations, hold advance and wake lead 0, and every
+       other register at its reset value. New lists are committed for each
+       phase, with the ports' bases one spacing apart modulo 10 µs in a
+       shuffled order: 1,253 ns, which spreads the edges apart, and 40 ns.
+       The enables are counted over 100 µs per phase with no APB traffic.
+       ``+SWEEP_LONG`` sweeps 17 spacings from 0 to 1,253 ns.
+     - Every ``slice_clk_en`` bit high in fewer than 5% of core cycles at
+       every phase. Each phase's figures are printed, and the worst figure
+       with its phase at the end.
    * - ``bank_sleep``
      - Every bank woken by a low mark above the buffer, then the reset marks
        written back with a hold-off of 200 cycles. Nine bursts of ten
@@ -589,6 +600,17 @@ Tests
      - Clocks still while stopped, ``port_clk_en`` low throughout, no
        checker assertion (``a_snapshot_spacing`` among them), both frames
        received
+   * - ``clock_stop_short``
+     - Static address table entries link ports 0 and 1 and ports 3 and 2.
+       Eight rounds on ports 0 and 3 in turn: the port is disabled, both its
+       clocks stop once ``port_clk_en`` falls, for about 25 to 220 core
+       cycles (four rounds under 128), and start again as ``port_clk_en``
+       rises at the enabling write. 18 port cycles after the write a 64-byte
+       frame arrives at the port for its neighbour and one at the neighbour
+       for the port, and both egress timestamp records are read.
+     - Each egress stamp and ingress nanoseconds field within 7 ns of
+       ``ptp_time`` at the frame's first beat. A stamp of 0 fails, because
+       every beat comes more than 12 port cycles after the restart.
    * - ``rx_reset_between_edges``
      - Six frames on each of ports 3 (200 bytes) and 0 (400 bytes), each with
        a receive reset of 0.6 ns centred on a port edge 2 to 27 beats in,
@@ -932,6 +954,17 @@ specification requires.
        the header reaches the transmit bridge.
      - Each such frame presented within ``L_max`` of its decision cycle, or
        8 Tp and 4 Tc after the strobe if that is later
+   * - ``step_at_release``
+     - Ports 1 (10G) and 3 (1G) close class 7 for 4 µs and open every class
+       for 2 µs. In each cycle a 64-byte class 7 frame is queued in the
+       closed entry, and the time steps back by 1,500, 800 or 2,600 ns at
+       420 ns before the opening to 40 ns after it, in 20 ns steps, one step
+       per cycle (72 cycles). ``+LEAD_FROM``, ``+LEAD_TO`` and
+       ``+LEAD_STEP`` (ns) set another sweep.
+     - No checker assertion. Each frame presented once, within ``G`` of the
+       opening as ``ptp_time`` reaches it again after the step (at most
+       3,020 ns ahead), or before the step. Within 6 Tp and 4 Tc of the
+       strobe a frame may go by the time before the step.
    * - ``dr19_sleep_queue``
      - 1G port 3 opens class 7 for 15 µs in a 40 µs cycle on an otherwise
        idle switch. A 1,518-byte frame is queued 10 µs into the window. A
@@ -1248,12 +1281,13 @@ Transmit bridge testbench
 -------------------------
 
 ``dv/tb/tx/pgt_tx_bridge_tb.sv`` drives one 1G ``pgt_tx_bridge`` alone, with
-the bound FIFO and transmit bridge checkers. It sends frames on both paths as
-the read engine does, one word per core cycle at random within each path's
-credits, and both clients take beats with a random ready. Each test runs 16
-rounds of 8 to 16 frames of 64 to 160 bytes, with new ready rates (20% to 100%)
-in every round. Every frame must reach its client whole, in order on its
-path and without the error flag. You run it with ``make test-one BENCH=tx``.
+the bound FIFO, time follower and transmit bridge checkers. It sends frames on
+both paths as the read engine does, one word per core cycle at random within
+each path's credits, and both clients take beats with a random ready. The
+first two tests run 16 rounds of 8 to 16 frames of 64 to 160 bytes, with new
+ready rates (20% to 100%) in every round. Every frame must reach its client
+whole, in order on its path and without the error flag. You run it with
+``make test-one BENCH=tx``.
 
 .. list-table::
    :header-rows: 1
@@ -1270,6 +1304,26 @@ path and without the error flag. You run it with ``make test-one BENCH=tx``.
      - Every record is read. Each path's count pulses must match its frames,
        and every pulse must arrive while ``tx_pending`` keeps the egress slice
        clocked (within 12 core cycles of ``tx_pending`` high).
+   * - ``step_release``
+     - One timed frame at a time waits for a release 1,500 ns ahead, and
+       ``ptp_time`` steps back by 1,500, 800, 2,600 or 4,000 ns from 420 ns
+       before the release to 40 ns after it, in 20 ns steps, on both paths in
+       turn (96 frames). A first beat taken before the step can have reached
+       the follower must lie within G plus 7 ns of the release by the old
+       time. A later one must lie within G plus 7 ns of the release by the new
+       time, or follow the step by at most 6 port cycles plus 4 core cycles
+       plus 4 port cycles when the release lies beyond 4,096 ns after it.
+   * - ``clock_stop``
+     - In 16 rounds the port is disabled, ``port_clk_en`` falls and the port
+       clock stops for 20 to 220 core cycles. The clock restarts as
+       ``port_clk_en`` rises after the enabling write, and 18 port cycles after
+       that write one frame is sent on each path. Each egress stamp must lie
+       within 7 ns of ``ptp_time`` at the frame's first beat.
+   * - ``step_after_post``
+     - ``ptp_time`` steps by 1,000 ns forward and back in turn, 0 to 23 core
+       cycles after a timer post is accepted, while that post may still be on
+       its way to the port side. The port edge that loads the stepped time must
+       come within 6 port cycles plus 4 core cycles of the strobe.
 
 Formal proofs
 -------------

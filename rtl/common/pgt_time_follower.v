@@ -5,10 +5,12 @@ module pgt_time_follower (
     rst_n,
     ptp_time,
     ptp_step,
+    port_clk_en,
     port_clk,
     port_rst_n,
     port_time,
-    port_time_valid
+    port_time_valid,
+    port_time_step
 );
 
   parameter integer PERIOD_NS = 8;
@@ -29,9 +31,6 @@ module pgt_time_follower (
   // late and read early.
   localparam [POST_INTERVAL_WIDTH-1:0] POST_START = 8'd223;
 
-  // A snapshot still waiting for its acknowledge at this timer value was held
-  // by a stopped or stalled port clock and is too old to load
-  localparam [POST_INTERVAL_WIDTH-1:0] STALE_LAST = 8'd127;
   localparam [PGT_NS_WIDTH-1:0] NS_PER_SECOND = 32'd1_000_000_000;
   localparam integer FRAC_WIDTH = 8;
 
@@ -56,10 +55,12 @@ module pgt_time_follower (
   input wire rst_n;
   input wire [PGT_TIME_WIDTH-1:0] ptp_time;
   input wire ptp_step;
+  input wire port_clk_en;
   input wire port_clk;
   input wire port_rst_n;
   output wire [PGT_TIME_WIDTH-1:0] port_time;
   output wire port_time_valid;
+  output wire port_time_step;
 
   wire                           post_rst_n;
   reg  [POST_INTERVAL_WIDTH-1:0] post_timer;
@@ -67,11 +68,14 @@ module pgt_time_follower (
   wire                           post_ready;
   wire                           post_accept;
   reg                            snapshot_stale;
+  reg                            step_pending;
+  wire                           post_step;
   wire                           timer_due;
   wire                           stale_repost;
   wire                           follow_rst_n;
 
   wire                           snap_valid;
+  wire                           snap_step;
   wire [     PGT_TIME_WIDTH-1:0] snap_time;
 
   reg  [      PGT_SEC_WIDTH-1:0] follow_sec;
@@ -104,6 +108,7 @@ module pgt_time_follower (
       post_timer     <= POST_START;
       post_due       <= 1'b0;
       snapshot_stale <= 1'b0;
+      step_pending   <= 1'b0;
     end else begin
       if (post_accept) begin
         post_timer <= {POST_INTERVAL_WIDTH{1'b0}};
@@ -117,10 +122,19 @@ module pgt_time_follower (
         post_due <= 1'b0;
       end
 
-      if (post_accept) begin
-        snapshot_stale <= 1'b0;
-      end else if (!post_ready && (post_timer == STALE_LAST)) begin
+      // The port clocks may stop while port_clk_en is low, so every snapshot
+      // posted before the rise is stale. The first one accepted after it
+      // clears the mark.
+      if (!port_clk_en) begin
         snapshot_stale <= 1'b1;
+      end else if (post_accept) begin
+        snapshot_stale <= 1'b0;
+      end
+
+      if (post_accept) begin
+        step_pending <= 1'b0;
+      end else if (ptp_step) begin
+        step_pending <= 1'b1;
       end
     end
   end
@@ -131,13 +145,16 @@ module pgt_time_follower (
   // while a held post waits must not raise a second post in its accept cycle.
   assign timer_due = (post_timer == POST_LAST) & ~post_due;
 
-  // Replace a stale snapshot as soon as it is acknowledged
-  assign stale_repost = snapshot_stale & post_ready & ~post_due;
+  // Replace a stale snapshot once the clocks may run and it is acknowledged
+  assign stale_repost = snapshot_stale & port_clk_en & post_ready & ~post_due;
+
+  // Flag the first snapshot taken at or after a step
+  assign post_step = ptp_step | step_pending;
 
   // Mark the follower invalid while a stale snapshot is on its way
   //
   // The mark reaches the port side as an asynchronous reset, because the port
-  // clock may be stopped. The stale snapshot loads under it, and the mark
+  // clock may be stopped. A stale snapshot loads under it, and the mark
   // clears when the next post is accepted, which releases the reset at least
   // two port edges before that snapshot can load.
   pgt_reset_sync u_follow_reset (
@@ -147,17 +164,17 @@ module pgt_time_follower (
   );
 
   pgt_sync_data #(
-      .WIDTH(PGT_TIME_WIDTH)
+      .WIDTH(PGT_TIME_WIDTH + 1)
   ) u_snapshot_sync (
       .src_clk  (clk),
       .src_rst_n(rst_n),
       .src_valid(post_due),
       .src_ready(post_ready),
-      .src_data (ptp_time),
+      .src_data ({post_step, ptp_time}),
       .dst_clk  (port_clk),
       .dst_rst_n(port_rst_n),
       .dst_valid(snap_valid),
-      .dst_data (snap_time)
+      .dst_data ({snap_step, snap_time})
   );
 
   // Spread the fractional period over the cycles
@@ -212,5 +229,8 @@ module pgt_time_follower (
 
   assign port_time       = follow_valid ? {follow_sec, follow_ns} : {PGT_TIME_WIDTH{1'b0}};
   assign port_time_valid = follow_valid;
+
+  // Warn the release logic one cycle ahead of a stepped time
+  assign port_time_step  = snap_valid & snap_step;
 
 endmodule

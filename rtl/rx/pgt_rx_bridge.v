@@ -14,6 +14,7 @@ module pgt_rx_bridge (
     rx_error,
     ptp_time,
     ptp_step,
+    port_clk_en,
     cfg_port_enable,
     cfg_pvid,
     cfg_pcp,
@@ -94,6 +95,7 @@ module pgt_rx_bridge (
   input wire rx_error;
   input wire [PGT_TIME_WIDTH-1:0] ptp_time;
   input wire ptp_step;
+  input wire port_clk_en;
   input wire cfg_port_enable;
   input wire [PGT_VID_WIDTH-1:0] cfg_pvid;
   input wire [PGT_PCP_WIDTH-1:0] cfg_pcp;
@@ -137,9 +139,11 @@ module pgt_rx_bridge (
   wire [      PGT_TIME_WIDTH-1:0] port_time;
 
   // A frame is stamped whether or not the follower has loaded its first
-  // snapshot, and the core side reads the FIFO by its valid flag alone.
+  // snapshot, and the core side reads the FIFO by its valid flag alone. The
+  // receive side holds no frame for a release, so it ignores time steps.
   /* verilator lint_off UNUSEDSIGNAL */
   wire                            port_time_valid;
+  wire                            port_time_step;
   wire [       FIFO_DEPTH_LOG2:0] low_rd_used;
   wire [       FIFO_DEPTH_LOG2:0] high_rd_used;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -255,10 +259,12 @@ module pgt_rx_bridge (
       .rst_n          (rst_n),
       .ptp_time       (ptp_time),
       .ptp_step       (ptp_step),
+      .port_clk_en    (port_clk_en),
       .port_clk       (rx_clk),
       .port_rst_n     (rx_rst_n),
       .port_time      (port_time),
-      .port_time_valid(port_time_valid)
+      .port_time_valid(port_time_valid),
+      .port_time_step (port_time_step)
   );
 
   // Pack the client into words

@@ -25,6 +25,7 @@ module pgt_tx_bridge (
     preempt_active,
     ptp_time,
     ptp_step,
+    port_clk_en,
     tx_e_valid,
     tx_e_data,
     tx_e_keep,
@@ -107,6 +108,7 @@ module pgt_tx_bridge (
   output wire preempt_active;
   input wire [PGT_TIME_WIDTH-1:0] ptp_time;
   input wire ptp_step;
+  input wire port_clk_en;
   output wire tx_e_valid;
   output wire [DATA_WIDTH-1:0] tx_e_data;
   output wire [KEEP_WIDTH-1:0] tx_e_keep;
@@ -186,6 +188,7 @@ module pgt_tx_bridge (
   // Egress timestamp records
   wire [        PGT_TIME_WIDTH-1:0] txb_port_time;
   wire                              txb_port_time_valid;
+  wire                              txb_port_time_step;
   wire [                       1:0] txb_records_valid;
   wire [       2*PGT_ETS_WIDTH-1:0] txb_records;
   wire                              txb_record_path;
@@ -357,6 +360,7 @@ module pgt_tx_bridge (
             txb_port_time[PGT_NS_WIDTH+:PGT_SEC_WIDTH], txb_port_time[PGT_RELEASE_NS_WIDTH-1:0]
           }),
           .port_time_valid(txb_port_time_valid),
+          .port_time_step(txb_port_time_step),
           .client_valid(txb_client_valid[path]),
           .client_data(txb_client_data[path*DATA_WIDTH+:DATA_WIDTH]),
           .client_keep(txb_client_keep[path*KEEP_WIDTH+:KEEP_WIDTH]),
@@ -417,10 +421,12 @@ module pgt_tx_bridge (
       .rst_n          (rst_n),
       .ptp_time       (ptp_time),
       .ptp_step       (ptp_step),
+      .port_clk_en    (port_clk_en),
       .port_clk       (tx_clk),
       .port_rst_n     (tx_rst_n),
       .port_time      (txb_port_time),
-      .port_time_valid(txb_port_time_valid)
+      .port_time_valid(txb_port_time_valid),
+      .port_time_step (txb_port_time_step)
   );
 
   // Order the two waiting records

@@ -7,11 +7,18 @@ longint power_slice_cycles = 0;
 bit power_slice_count = 0;
 logic [PGT_SLICES-1:0] power_slice_last = '0;
 
+// Entry edges of the running lists, seen as changes of the status index
+int power_gate_edges = 0;
+logic [5:0] power_gate_index[8];
+
 always @(posedge clk) begin
   if (power_slice_count) begin
     power_slice_cycles++;
     for (int i = 0; i < PGT_SLICES; i++) if (slice_clk_en[i] !== 1'b0) power_slice_high[i]++;
+    for (int p = 0; p < 8; p++)
+      if (u_dut.gsc_status[p*11+:6] !== power_gate_index[p]) power_gate_edges++;
   end
+  for (int p = 0; p < 8; p++) power_gate_index[p] = u_dut.gsc_status[p*11+:6];
   for (int i = 0; i < PGT_SLICES; i++)
     if (core_rst_n && power_slice_last[i] === 1'b1 && slice_clk_en[i] === 1'b0)
       power_slice_falls[i]++;
@@ -291,9 +298,18 @@ task automatic power_ets_clear();
   end
 endtask
 
+// Report the gate scheduler's wakes and entry edges in a measurement window
+task automatic power_gate_wakes(int wakes, int edges);
+  if (wakes == 0 || edges == 0) return;
+  $display("[%0t] %s: gate scheduler slice woke %0d times for %0d entry edges, %.1f cycles a wake, %.1f cycles an edge",
+           $time, test_name, wakes, edges, real'(power_slice_high[PGT_SLICE_GATE]) / wakes,
+           real'(power_slice_high[PGT_SLICE_GATE]) / edges);
+endtask
+
 // Idle enable duty with lists, learning, aging and the recovery scan running
 task automatic test_idle();
   logic [31:0] value;
+  int gate_falls;
   longint window_ns = 1_200_000;
   longint start_ns;
   void'($value$plusargs("WINDOW_NS=%d", window_ns));
@@ -316,9 +332,12 @@ task automatic test_idle();
 
   // Count enables with no APB traffic
   $display("[%0t] %s: measuring the slice enables over %0d ns", $time, test_name, window_ns);
+  gate_falls = power_slice_falls[PGT_SLICE_GATE];
+  power_gate_edges = 0;
   power_slice_count = 1;
   wait_ns(window_ns);
   power_slice_count = 0;
+  power_gate_wakes(power_slice_falls[PGT_SLICE_GATE] - gate_falls, power_gate_edges);
   for (int i = 0; i < PGT_SLICES; i++) begin
     real percent;
     string name;
@@ -343,6 +362,7 @@ endtask
 // Idle enable duty with out-of-phase lists and every other register at its reset value
 task automatic test_idle_phases();
   longint window_ns = 150_000;
+  int gate_falls;
   longint last_base_ns = 0;
   int order[8];
   bit fixed[8];
@@ -396,9 +416,12 @@ task automatic test_idle_phases();
 
   // Count enables with no APB traffic
   $display("[%0t] %s: measuring the slice enables over %0d ns", $time, test_name, window_ns);
+  gate_falls = power_slice_falls[PGT_SLICE_GATE];
+  power_gate_edges = 0;
   power_slice_count = 1;
   wait_ns(window_ns);
   power_slice_count = 0;
+  power_gate_wakes(power_slice_falls[PGT_SLICE_GATE] - gate_falls, power_gate_edges);
   for (int i = 0; i < PGT_SLICES; i++) begin
     real percent;
     string name;

@@ -292,6 +292,7 @@ module pgt_switch (
   wire [                  PGT_PORTS-1:0] gsc_swap_done;
   wire                                   gsc_next_valid;
   wire [             PGT_TIME_WIDTH-1:0] gsc_next_event;
+  wire                                   gsc_far_toggle;
   wire                                   gsc_wake;
   reg  [                  PGT_PORTS-1:0] q_port_busy;
 
@@ -343,6 +344,7 @@ module pgt_switch (
   wire [                  PGT_PORTS-1:0] evt_tx_underrun_reg;
   wire                                   age_tick;
   wire                                   gate_ptp_step;
+  wire                                   gate_woken;
   wire                                   lkp_busy;
   wire                                   buf_busy;
   wire [                  PGT_PORTS-1:0] egr_busy;
@@ -728,6 +730,7 @@ module pgt_switch (
       .rst_n                (rst_n),
       .ptp_time             (ptp_time),
       .ptp_step             (gate_ptp_step),
+      .slice_woken          (gate_woken),
       .cfg_gate_enable      (cfg_gate_enable),
       .cfg_gate_base        (cfg_gate_base),
       .cfg_gate_cycle       (cfg_gate_cycle),
@@ -754,7 +757,8 @@ module pgt_switch (
       .gsc_hold             (gsc_hold),
       .gsc_lpi              (gsc_lpi),
       .gsc_next_valid       (gsc_next_valid),
-      .gsc_next_event       (gsc_next_event)
+      .gsc_next_event       (gsc_next_event),
+      .gsc_far_toggle       (gsc_far_toggle)
   );
 
   // Always-on gate event comparator
@@ -765,6 +769,7 @@ module pgt_switch (
       .ptp_step  (ptp_step),
       .next_valid(gsc_next_valid),
       .next_event(gsc_next_event),
+      .far_toggle(gsc_far_toggle),
       .wake      (gsc_wake)
   );
 
@@ -1037,6 +1042,7 @@ module pgt_switch (
       .gsc_swap_armed    (gsc_swap_armed),
       .gsc_realigning    (gsc_realigning),
       .gate_ptp_step     (gate_ptp_step),
+      .gate_woken        (gate_woken),
       .ets_waiting       (ets_valid & ets_ready),
       .evt_tx_underrun   (evt_tx_underrun),
       .reg_tx_underrun   (evt_tx_underrun_reg),

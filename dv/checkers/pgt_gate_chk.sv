@@ -215,13 +215,15 @@ module pgt_gate_chk #(
         !(gsc_commit_pending[p] && gsc_swap_armed[p]))
     else $error("port %0d shows a pending commit and an armed swap", p);
 
-    // The held entry 0 waits only behind the entry that the swap cuts, and its fetch never
+    // The held set waits only behind the next set and starts at its end, and its fetch never
     // overlaps a fetch of the current entry
-    a_held_behind_cut :
+    a_held_behind_next :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
         g_engine[p].u_engine.held_valid |->
-        g_engine[p].u_engine.pend_valid && g_engine[p].u_engine.pend[GSC_SET_SWAP])
-    else $error("port %0d holds entry 0 of the armed list with no cut entry next", p);
+        g_engine[p].u_engine.pend_valid &&
+        g_engine[p].u_engine.held[GSC_SET_START_LSB+:PGT_TIME_WIDTH] ==
+        g_engine[p].u_engine.pend[GSC_SET_END_LSB+:PGT_TIME_WIDTH])
+    else $error("port %0d holds a set that does not follow its next set", p);
 
     a_held_fetch_alone :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)

@@ -4,6 +4,7 @@ module pgt_gate_engine (
     clk,
     rst_n,
     now,
+    ptp_ns_low,
     enable,
     armed,
     arm_event,
@@ -53,6 +54,7 @@ module pgt_gate_engine (
   input wire clk;
   input wire rst_n;
   input wire [PGT_TIME_WIDTH-1:0] now;
+  input wire [GSC_NEAR_WIDTH-1:0] ptp_ns_low;
 
   // List state from the scheduler
   input wire enable;
@@ -109,6 +111,7 @@ module pgt_gate_engine (
   localparam integer UW = PGT_UNTIL_WIDTH;
   localparam integer IW = PGT_GCL_INDEX_WIDTH;
   localparam integer SETTLE_CYCLES = 5;
+  localparam [GSC_NEAR_WIDTH-1:0] FETCH_AHEAD_NS = 16'd16;
 
   reg                       realigning;
   integer                   class_index;
@@ -179,12 +182,31 @@ module pgt_gate_engine (
   wire                      stop = !enable || realign_freeze;
   wire [            TW-1:0] step_length = advance ? cur_length : {TW{1'b0}};
 
-  // A set for the next slot arrives from the reader, or comes from the held entry 0 when
-  // the entry that the swap cuts starts
+  // A set for the next slot arrives from the reader, or comes from the held slot when the
+  // current entry ends. A held fetch that lands at the step counts from the next start.
   wire [ GSC_SET_WIDTH-1:0] fill_set = set_here ? set_data : held;
-  wire [            TW-1:0] fill_after = set_here ? cur_length : pend[GSC_SET_LENGTH_LSB+:TW];
-  wire                      held_to_pend = advance && pend[GSC_SET_SWAP] && !held_valid &&
-      (want_held || waiting_held);
+  wire [            TW-1:0] fill_after = (set_here && !waiting_held) ? cur_length :
+      pend[GSC_SET_LENGTH_LSB+:TW];
+  wire                      held_to_pend = advance && !held_valid && (want_held || waiting_held);
+
+  // Request of the list entry after the next one
+  wire                      pend_last = pend[GSC_SET_INDEX_LSB+:IW] ==
+      bank_last[pend[GSC_SET_BANK]*IW+:IW];
+  wire [            IW-1:0] after_pend_index = pend_last ? {IW{1'b0}} :
+      pend[GSC_SET_INDEX_LSB+:IW] + 1'b1;
+  wire                      after_pend_first = (cur[GSC_SET_SWAP] || (first_cycle &&
+      pend[GSC_SET_INDEX_LSB+:IW] != {IW{1'b0}})) && !pend_last;
+  wire                      after_pend_swap = armed && !cur[GSC_SET_SWAP] &&
+      (pend[GSC_SET_BANK] != new_bank);
+
+  // Fetch the set after the next one as the entry end comes near, so that the fetch runs
+  // while the elapsed time catches up after a wake. The low bits of the end and of ptp_time
+  // suffice, because a set fetched early only waits in the held slot. An armed swap keeps
+  // the fetch at the step, because the fetched set could then end at the base time.
+  wire [GSC_NEAR_WIDTH-1:0] end_distance = cur[GSC_SET_END_LSB+:GSC_NEAR_WIDTH] - ptp_ns_low;
+  wire                      fetch_ahead = (end_distance < FETCH_AHEAD_NS) && running && !ended &&
+      pend_ready && !pend[GSC_SET_SWAP] && !pend[GSC_SET_PSEUDO] && !armed && !held_valid &&
+      !want && !outstanding && !waiting_held && !waiting_cur && !realigning;
 
   wire                      pend_silent = ~|pend_gates;
   wire                      cur_silent = ~|cur_gates;
@@ -414,7 +436,7 @@ module pgt_gate_engine (
         if (outstanding && !set_valid) begin
           discard <= 1'b1;
         end
-      end else if (set_here && waiting_held) begin
+      end else if (set_here && waiting_held && !advance) begin
         waiting_held <= 1'b0;
         held_valid <= 1'b1;
         held <= set_data;
@@ -450,7 +472,7 @@ module pgt_gate_engine (
           request_first <= first_cycle && (set_data[GSC_SET_INDEX_LSB+:IW] !=
                                            bank_last[set_data[GSC_SET_BANK]*IW+:IW]);
         end
-      end else if (set_here) begin
+      end else if (set_here && !waiting_held) begin
         pend_valid <= 1'b1;
         pend <= set_data;
         pend_hold_at <= fill_hold_at;
@@ -490,11 +512,21 @@ module pgt_gate_engine (
         end else if (pend[GSC_SET_INDEX_LSB+:IW] == {IW{1'b0}}) begin
           first_cycle <= 1'b0;
         end
-        if (pend[GSC_SET_SWAP] && held_valid) begin
-          // Entry 0 of the armed list is next at once
+        if (held_valid) begin
+          // The set fetched ahead is next at once
           held_valid <= 1'b0;
           pend_valid <= 1'b1;
           pend <= held;
+          pend_hold_at <= fill_hold_at;
+          pend_lpi_at <= fill_lpi_at;
+          pend_rise_at <= fill_rise_at;
+          far_open_at <= fill_open_at;
+          far_close <= fill_close;
+        end else if (set_here && waiting_held) begin
+          // It arrives with the step
+          waiting_held <= 1'b0;
+          pend_valid <= 1'b1;
+          pend <= set_data;
           pend_hold_at <= fill_hold_at;
           pend_lpi_at <= fill_lpi_at;
           pend_rise_at <= fill_rise_at;
@@ -518,17 +550,23 @@ module pgt_gate_engine (
             request_pseudo <= 1'b1;
             request_first <= 1'b0;
           end else begin
-            request_first <= (cur[GSC_SET_SWAP] || (first_cycle &&
-                              pend[GSC_SET_INDEX_LSB+:IW] != {IW{1'b0}})) &&
-                (pend[GSC_SET_INDEX_LSB+:IW] != bank_last[pend[GSC_SET_BANK]*IW+:IW]);
+            request_first <= after_pend_first;
             request_bank <= pend[GSC_SET_BANK];
-            request_index <= (pend[GSC_SET_INDEX_LSB+:IW] ==
-                              bank_last[pend[GSC_SET_BANK]*IW+:IW]) ? {IW{1'b0}} :
-                pend[GSC_SET_INDEX_LSB+:IW] + 1'b1;
-            request_swap <= armed && !cur[GSC_SET_SWAP] && (pend[GSC_SET_BANK] != new_bank);
+            request_index <= after_pend_index;
+            request_swap <= after_pend_swap;
             request_pseudo <= 1'b0;
           end
         end
+      end else if (fetch_ahead) begin
+        // Fetch the set after the next into the held slot
+        want <= 1'b1;
+        want_held <= 1'b1;
+        request_start <= pend[GSC_SET_END_LSB+:80];
+        request_first <= after_pend_first;
+        request_bank <= pend[GSC_SET_BANK];
+        request_index <= after_pend_index;
+        request_swap <= after_pend_swap;
+        request_pseudo <= 1'b0;
       end
 
       if (want && want_cur && request && grant) begin
@@ -717,10 +755,11 @@ module pgt_gate_engine (
       event_ahead <= GSC_NEVER;
     end else begin
       // Report now until the view and the next set are in place and no fetch is in
-      // flight, so that the slice stays awake through an entry change and its fetches
+      // flight, so that the slice stays awake through an entry change and its fetches.
+      // The next set counts from the cycle it is written, one before pend_ready.
       if (!event_live) begin
         ahead_times <= {8{GSC_NEVER}};
-      end else if (!running || ended || !pend_ready || realigning || want || outstanding) begin
+      end else if (!running || ended || !pend_valid || realigning || want || outstanding) begin
         ahead_times <= {8 * TW{1'b0}};
       end else begin
         ahead_times[0*TW+:TW] <= switch_changes ? ahead_of(cur_switch_at, elapsed) : GSC_NEVER;

@@ -7,6 +7,7 @@ module pgt_gate_sched (
     // Time
     ptp_time,
     ptp_step,
+    slice_woken,
 
     // Per-port list registers
     cfg_gate_enable,
@@ -45,7 +46,8 @@ module pgt_gate_sched (
 
     // Earliest next event of all ports, for the always-on wake comparator
     gsc_next_valid,
-    gsc_next_event
+    gsc_next_event,
+    gsc_far_toggle
 );
 
   `include "pgt_defs.vh"
@@ -57,6 +59,7 @@ module pgt_gate_sched (
   // Time
   input wire [PGT_TIME_WIDTH-1:0] ptp_time;
   input wire ptp_step;
+  input wire slice_woken;
 
   // Per-port list registers
   input wire [PGT_PORTS-1:0] cfg_gate_enable;
@@ -96,6 +99,7 @@ module pgt_gate_sched (
   // Earliest next event of all ports, for the always-on wake comparator
   output wire gsc_next_valid;
   output wire [PGT_TIME_WIDTH-1:0] gsc_next_event;
+  output reg gsc_far_toggle;
 
   localparam integer IW = PGT_GCL_INDEX_WIDTH;
   localparam integer PW = PGT_PORT_WIDTH;
@@ -708,6 +712,7 @@ module pgt_gate_sched (
           .clk             (clk),
           .rst_n           (rst_n),
           .now             (now_q),
+          .ptp_ns_low      (ptp_time[GSC_NEAR_WIDTH-1:0]),
           .enable          (cfg_gate_enable[gp]),
           .armed           (armed[gp]),
           .arm_event       (arm_event[gp]),
@@ -771,12 +776,19 @@ module pgt_gate_sched (
   localparam [33:0] NEVER_AHEAD = 34'h1_FFFF_FFFF;
   localparam [31:0] LAST_NS = 32'd999_999_999;
 
+  // An event posted this far past its sample lies more than 12 ns past the time, because the
+  // sample is at most 11 cycles of 2 ns old, so the wake compare stays low for it. After a
+  // stopped clock or a step the pipeline holds older samples until it has refilled.
+  localparam [33:0] FAR_AHEAD_NS = 34'd48;
+  localparam [3:0] REFILL_CYCLES = 4'd9;
+
   reg  [  SAMPLE_DELAY*80-1:0] sample_times;
   reg  [                 31:0] sample_room;
   reg  [             3*34-1:0] group_ahead;
   reg  [                 33:0] nearest_ahead;
   reg                          next_valid_q;
   reg  [                 79:0] next_event_q;
+  reg  [                  3:0] refill_left;
   wire                         commit_write = |(gcl_commit & cfg_gate_enable);
   wire [                 79:0] nearest_sample = sample_times[(SAMPLE_DELAY-1)*80+:80];
 
@@ -810,6 +822,8 @@ module pgt_gate_sched (
       nearest_ahead <= NEVER_AHEAD;
       next_valid_q <= 1'b0;
       next_event_q <= 80'd0;
+      gsc_far_toggle <= 1'b0;
+      refill_left <= REFILL_CYCLES;
     end else begin
       sample_times <= {sample_times[(SAMPLE_DELAY-1)*80-1:0], now_q};
       sample_room <= LAST_NS - sample_times[(SAMPLE_DELAY-2)*80+:32];
@@ -830,6 +844,15 @@ module pgt_gate_sched (
       // awake for the pass. An event in a later second is posted at the last ns of the
       // sample's second, which costs one early wake a second and needs no carry.
       next_valid_q <= (|gsc_commit_pending) || (nearest_ahead != NEVER_AHEAD);
+      if (slice_woken || ptp_step) begin
+        refill_left <= REFILL_CYCLES;
+      end else if (refill_left != 4'd0) begin
+        refill_left <= refill_left - 4'd1;
+      end
+      if (!slice_woken && !ptp_step && refill_left == 4'd0 && !(|gsc_commit_pending) &&
+          nearest_ahead >= FAR_AHEAD_NS && {2'd0, sample_room} >= FAR_AHEAD_NS) begin
+        gsc_far_toggle <= !gsc_far_toggle;
+      end
       if (|gsc_commit_pending) begin
         next_event_q <= now_q;
       end else if (nearest_ahead > {2'd0, sample_room}) begin

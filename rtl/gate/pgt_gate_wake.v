@@ -7,6 +7,7 @@ module pgt_gate_wake (
     ptp_step,
     next_valid,
     next_event,
+    far_toggle,
     wake
 );
 
@@ -19,7 +20,8 @@ module pgt_gate_wake (
   input wire ptp_step;
   input wire next_valid;
   input wire [PGT_TIME_WIDTH-1:0] next_event;
-  output reg wake;
+  input wire far_toggle;
+  output wire wake;
 
   // Lead of the wake ahead of the earliest event, in ns. The slice clock must run
   // in the cycle in which ptp_time reaches the event, and this comparator and the
@@ -37,6 +39,10 @@ module pgt_gate_wake (
   reg  [ 2:0] greater_s4;
   reg  [ 2:0] equal_s4;
   reg  [ 3:0] step_hold;
+  reg         step_wake;
+  reg         event_wake;
+  reg  [ 1:0] far_seen;
+  wire        far_fresh;
 
   // Time plus the lead, then compare in three parts
   always @(posedge clk or negedge rst_n) begin
@@ -50,7 +56,9 @@ module pgt_gate_wake (
       greater_s4 <= 3'd0;
       equal_s4 <= 3'd0;
       step_hold <= 4'd0;
-      wake <= 1'b0;
+      step_wake <= 1'b0;
+      event_wake <= 1'b0;
+      far_seen <= 2'd0;
     end else begin
       ns_s1 <= {1'b0, ptp_time[31:0]} + WAKE_LEAD_NS;
       sec_s1 <= ptp_time[79:32];
@@ -78,10 +86,16 @@ module pgt_gate_wake (
         step_hold <= step_hold - 4'd1;
       end
 
-      wake <= ptp_step || (step_hold != 4'd0) || (next_valid && (greater_s4[2] ||
-              (equal_s4[2] && greater_s4[1]) ||
-              (equal_s4[2] && equal_s4[1] && (greater_s4[0] || equal_s4[0]))));
+      step_wake <= ptp_step || (step_hold != 4'd0);
+      event_wake <= next_valid && (greater_s4[2] || (equal_s4[2] && greater_s4[1]) ||
+                                   (equal_s4[2] && equal_s4[1] && (greater_s4[0] || equal_s4[0])));
+      far_seen <= {far_seen[0], far_toggle};
     end
   end
+
+  // Drop the compare of the older event for the two cycles it takes to see a new one. The
+  // scheduler toggles far_toggle only with an event that cannot come due in them.
+  assign far_fresh = (far_toggle != far_seen[0]) || (far_seen[0] != far_seen[1]);
+  assign wake = step_wake || (event_wake && !far_fresh);
 
 endmodule

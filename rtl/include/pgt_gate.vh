@@ -87,4 +87,7 @@ localparam [GSC_TIME_WIDTH-1:0] GSC_SYNC_GE_NS = 34'd16;
 localparam integer GSC_LEAD_WIDTH = 8;
 localparam [GSC_LEAD_WIDTH-1:0] GSC_LEAD_AHEAD_NS = 8'd4;
 
+// Low bits of ptp_time that an engine compares with its entry end to fetch ahead
+localparam integer GSC_NEAR_WIDTH = 16;
+
 /* verilator lint_on UNUSEDPARAM */

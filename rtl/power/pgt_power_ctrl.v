@@ -43,6 +43,7 @@ module pgt_power_ctrl (
     gsc_swap_armed,
     gsc_realigning,
     gate_ptp_step,
+    gate_woken,
     ets_waiting,
     evt_tx_underrun,
     reg_tx_underrun,
@@ -109,6 +110,7 @@ module pgt_power_ctrl (
   input wire [PGT_PORTS-1:0] gsc_swap_armed;
   input wire [PGT_PORTS-1:0] gsc_realigning;
   output wire gate_ptp_step;
+  output wire gate_woken;
 
   // Register file work
   input wire [PGT_PORTS-1:0] ets_waiting;
@@ -160,6 +162,7 @@ module pgt_power_ctrl (
   reg                           pwr_age_pending;
   reg                           pwr_scan_pending;
   reg                           pwr_step_pending;
+  reg                           pwr_gate_slept;
   reg  [         PGT_PORTS-1:0] pwr_underrun_pending;
   reg  [         PGT_PORTS-1:0] pwr_lookup_wait;
   wire                          pwr_gate_other;
@@ -252,6 +255,17 @@ module pgt_power_ctrl (
   assign age_tick        = pwr_age_pending & slice_en[PGT_SLICE_LOOKUP];
   assign frer_scan_tick  = pwr_scan_pending & slice_en[PGT_SLICE_FRER];
   assign gate_ptp_step   = pwr_step_pending & slice_en[PGT_SLICE_GATE];
+
+  // Mark the first gate slice clock after a stop
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_gate_slept <= 1'b1;
+    end else begin
+      pwr_gate_slept <= !slice_en[PGT_SLICE_GATE];
+    end
+  end
+
+  assign gate_woken = slice_en[PGT_SLICE_GATE] & pwr_gate_slept;
   assign reg_tx_underrun = pwr_underrun_pending & {PGT_PORTS{slice_en[PGT_SLICE_REGFILE]}};
 
   // Remember the reset levels, so a change wakes the slices that sample them

@@ -47,6 +47,7 @@ module pgt_gate_tb;
       .rst_n                (rst_n),
       .ptp_time             (ptp_time),
       .ptp_step             (ptp_step),
+      .slice_woken          (1'b0),
       .cfg_gate_enable      (cfg_gate_enable),
       .cfg_gate_base        (cfg_gate_base),
       .cfg_gate_cycle       (cfg_gate_cycle),
@@ -73,7 +74,8 @@ module pgt_gate_tb;
       .gsc_hold             (gsc_hold),
       .gsc_lpi              (gsc_lpi),
       .gsc_next_valid       (gsc_next_valid),
-      .gsc_next_event       (gsc_next_event)
+      .gsc_next_event       (gsc_next_event),
+      .gsc_far_toggle       ()
   );
 
   // Time adder alone, for its own test

@@ -475,6 +475,7 @@ task automatic test_idle_sweep();
     longint last_base_ns = 0;
     real phase_worst = -1.0;
     int phase_slice = 0;
+    int gate_falls;
     string placement = "";
 
     // Place the ports' edges one spacing apart in a shuffled order
@@ -502,9 +503,12 @@ task automatic test_idle_sweep();
     // Count enables with no APB traffic
     foreach (power_slice_high[i]) power_slice_high[i] = 0;
     power_slice_cycles = 0;
+    gate_falls = power_slice_falls[PGT_SLICE_GATE];
+    power_gate_edges = 0;
     power_slice_count = 1;
     wait_ns(window_ns);
     power_slice_count = 0;
+    power_gate_wakes(power_slice_falls[PGT_SLICE_GATE] - gate_falls, power_gate_edges);
     if (power_slice_cycles < window_ns * 3 / 5 - 2) fail("measurement window shorter than asked");
 
     // Report the phase and keep the worst figure

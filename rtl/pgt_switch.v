@@ -293,6 +293,7 @@ module pgt_switch (
   wire                                   gsc_next_valid;
   wire [             PGT_TIME_WIDTH-1:0] gsc_next_event;
   wire                                   gsc_far_toggle;
+  wire                                   gsc_fetching;
   wire                                   gsc_wake;
   reg  [                  PGT_PORTS-1:0] q_port_busy;
 
@@ -745,6 +746,7 @@ module pgt_switch (
       .gsc_commit_pending   (gsc_commit_pending),
       .gsc_swap_armed       (gsc_swap_armed),
       .gsc_realigning       (gsc_realigning),
+      .gsc_fetching         (gsc_fetching),
       .gsc_status           (gsc_status),
       .gsc_swap_done        (gsc_swap_done),
       .q_port_busy          (q_port_busy),
@@ -1041,6 +1043,7 @@ module pgt_switch (
       .gsc_commit_pending(gsc_commit_pending),
       .gsc_swap_armed    (gsc_swap_armed),
       .gsc_realigning    (gsc_realigning),
+      .gsc_fetching      (gsc_fetching),
       .gate_ptp_step     (gate_ptp_step),
       .gate_woken        (gate_woken),
       .ets_waiting       (ets_valid & ets_ready),

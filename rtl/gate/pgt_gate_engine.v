@@ -24,6 +24,7 @@ module pgt_gate_engine (
     load_cycle_start,
     realign_shown,
     arm_busy,
+    fetching,
     request,
     request_bank,
     request_index,
@@ -78,6 +79,7 @@ module pgt_gate_engine (
   input wire [PGT_TIME_WIDTH-1:0] load_cycle_start;
   output wire realign_shown;
   output reg arm_busy;
+  output wire fetching;
 
   // Entry reader
   output wire request;
@@ -269,6 +271,7 @@ module pgt_gate_engine (
   end
 
   assign request = want && !outstanding;
+  assign fetching = want || outstanding;
   assign current_index = cur_valid && !cur_pseudo ? cur_index : {IW{1'b0}};
 
   // Elapsed time, less the entries stepped over while the difference was in flight

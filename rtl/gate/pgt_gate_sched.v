@@ -26,6 +26,7 @@ module pgt_gate_sched (
     gsc_commit_pending,
     gsc_swap_armed,
     gsc_realigning,
+    gsc_fetching,
     gsc_status,
     gsc_swap_done,
 
@@ -78,6 +79,7 @@ module pgt_gate_sched (
   output wire [PGT_PORTS-1:0] gsc_commit_pending;
   output wire [PGT_PORTS-1:0] gsc_swap_armed;
   output wire [PGT_PORTS-1:0] gsc_realigning;
+  output wire gsc_fetching;
   output wire [PGT_PORTS*GSC_STATUS_WIDTH-1:0] gsc_status;
   output wire [PGT_PORTS-1:0] gsc_swap_done;
 
@@ -211,6 +213,7 @@ module pgt_gate_sched (
   wire [     GSC_SET_WIDTH-1:0] set_data;
   wire [        PGT_PORTS-1:0] engine_swap_done;
   wire [        PGT_PORTS-1:0] engine_arm_busy;
+  wire [        PGT_PORTS-1:0] engine_fetching;
   wire [        PGT_PORTS-1:0] engine_realign_shown;
   wire [    PGT_PORTS*80-1:0] engine_cycle_start;
   wire [    PGT_PORTS*IW-1:0] engine_index;
@@ -732,6 +735,7 @@ module pgt_gate_sched (
           .load_cycle_start(load_cycle_start),
           .realign_shown   (engine_realign_shown[gp]),
           .arm_busy        (engine_arm_busy[gp]),
+          .fetching        (engine_fetching[gp]),
           .request         (engine_request[gp]),
           .request_bank    (engine_request_bank[gp]),
           .request_index   (engine_request_index[gp*IW+:IW]),
@@ -862,6 +866,10 @@ module pgt_gate_sched (
       end
     end
   end
+
+  // An entry fetch keeps the slice clocked until its set has landed, because a fetch made
+  // ahead of an entry end can start after the last post that the wake compare has seen
+  assign gsc_fetching = |engine_fetching;
 
   // A commit write counts as an event at once
   assign gsc_next_valid = commit_write || next_valid_q;

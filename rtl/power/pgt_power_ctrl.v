@@ -42,6 +42,7 @@ module pgt_power_ctrl (
     gsc_commit_pending,
     gsc_swap_armed,
     gsc_realigning,
+    gsc_fetching,
     gate_ptp_step,
     gate_woken,
     ets_waiting,
@@ -109,6 +110,7 @@ module pgt_power_ctrl (
   input wire [PGT_PORTS-1:0] gsc_commit_pending;
   input wire [PGT_PORTS-1:0] gsc_swap_armed;
   input wire [PGT_PORTS-1:0] gsc_realigning;
+  input wire gsc_fetching;
   output wire gate_ptp_step;
   output wire gate_woken;
 
@@ -296,7 +298,7 @@ module pgt_power_ctrl (
     pwr_work[PGT_SLICE_BUFFER] = buf_busy | (|alc_req) | (|bwr_valid) | frer_out_valid |
         (|egr_start_valid) | (|ctx_busy) | (|(q_port_busy & ~cfg_port_enable)) |
         (|(txb_abort ^ pwr_abort_q)) | psel;
-    pwr_work[PGT_SLICE_GATE] = gsc_wake | pwr_gate_other |
+    pwr_work[PGT_SLICE_GATE] = gsc_wake | gsc_fetching | pwr_gate_other |
         (pwr_gate_settle != {LINGER_WIDTH{1'b0}});
     pwr_work[PGT_SLICE_REGFILE] = psel | (|ets_waiting) | (|pwr_underrun_pending) |
         atbl_cmd_seen | stbl_cmd_seen | frer_cmd_seen | pwr_atbl_pending | pwr_stbl_pending |

@@ -62,6 +62,7 @@ module pgt_gate_tb;
       .gsc_commit_pending   (gsc_commit_pending),
       .gsc_swap_armed       (gsc_swap_armed),
       .gsc_realigning       (gsc_realigning),
+      .gsc_fetching         (),
       .gsc_status           (gsc_status),
       .gsc_swap_done        (gsc_swap_done),
       .q_port_busy          (q_port_busy),

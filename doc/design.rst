@@ -706,8 +706,9 @@ derived, and only the bound power checker tests them.
        enabled (it returns read credits)
      - 16
    * - Gate scheduler
-     - ``gsc_wake``, and for 13 cycles after them a time step, a queue not
-       empty, a commit or realignment pending and an APB access
+     - ``gsc_wake``, an entry fetch in flight, and for 13 cycles after them
+       a time step, a queue not empty, a commit or realignment pending and
+       an APB access
      - 0
    * - Register file
      - APB access, timestamp record waiting, underrun event, command issued
@@ -719,7 +720,9 @@ derived, and only the bound power checker tests them.
 The gate scheduler has no hold after ``gsc_wake``, because an engine whose view
 or next set is not in place, or that has a fetch in flight, reports an event
 due now, which keeps ``gsc_wake`` high until the fetch is done and the next
-event has been posted. Every other
+event has been posted. An engine with a fetch in flight also keeps the slice
+clocked directly (``gsc_fetching``), because a fetch made ahead of an entry end
+can start after the last event that the wake compare has seen. Every other
 work term can change the events of a port, so the slice runs for 13 cycles
 after it. That covers the engine's view (5 cycles), the event reduction (3),
 the reduction over the ports (2), the posting stage (1) and the wake compare
@@ -944,10 +947,19 @@ ends, every gate of the port is closed until it does. The entry that a swap cuts
 is the exception, because it already carries the gates and closes of the new
 entry 0, which then stay in force.
 
+The engine also holds a third set, the one after the next set. Once
+``ptp_time`` is within 16 ns of the current entry end, the engine fetches it.
+After a stop of the slice clock this is the first clocked cycle, so the fetch
+runs while the elapsed time catches up, and at the entry change the third set
+moves into the next set without a fetch. If the fetch lands in the cycle of the
+entry change, it goes straight into the next set. The engine compares only the
+low 16 bits of the end and of ``ptp_time``, because a set fetched too early
+only waits. While a swap is armed the engine makes this fetch at the entry
+change instead, because the set could end at the base time.
+
 A swap can cut an entry a nanosecond after it starts, far less than a fetch
 takes. So once the cut entry is the next set, the engine fetches entry 0 of the
-new list into a third set that it holds until the cut entry starts, and then
-moves it into the next set without a fetch. Two entry changes can then lie
+new list into the third set at once. Two entry changes can then lie
 within the three cycles of the difference, so the elapsed time subtracts the
 lengths of every entry stepped over in that span.
 
@@ -1054,7 +1066,25 @@ cycles of at most 2 ns, so the slice is clocked in the cycle in which
 ``ptp_time`` reaches the event. It also raises ``wake`` on ``ptp_step`` and for
 15 cycles after it.
 
+A new event takes two cycles to pass the compare, and in those cycles ``wake``
+still follows the event before it. The scheduler therefore toggles
+``gsc_far_toggle`` with each event that it posts at least 48 ns past its
+sample, and ``pgt_gate_wake`` ignores its compare in the two cycles after a
+toggle. The sample is at most 11 cycles old, so such an event lies more than
+24 ns ahead and its own compare stays low in them. The slice enable then falls
+in the cycle after the post. In the first 9 cycles after the slice clock
+restarts (``gate_woken`` from power control) or after a time step, the
+pipeline still carries older samples, so no post toggles.
+
 An entry edge of a list with no hold or LPI change keeps the slice clocked for
-about 25 cycles: 1 or 2 before the edge, 5 for the view, about 10 for the fetch
-of the next set and 9 to post the next event and drop the enable. An early
-window that opens a gate costs about 15 cycles, because it needs no fetch.
+about 16 cycles: 1 or 2 before the edge, about 8 for the fetch of the set after
+the next one, which starts in the first clocked cycle and overlaps the 5 cycles
+of the view, and 6 to post the next event. An early window that opens a gate
+costs about 13 cycles, because it needs no fetch.
+
+Edges of different ports share a wake when they lie within about 20 ns of each
+other. A later edge that is less than 48 ns past the sample gets no
+toggle, so the enable falls two cycles after the post, and the slice is clocked
+again as that edge comes due. With the ports' edges about 40 ns apart, the
+slice therefore sleeps only a few cycles between them, and a wake costs about as
+many cycles as the spacing.

@@ -1743,14 +1743,20 @@ coverage or cover point count is given here.
        over 4 frames each
    * - ``idle``
      - pass
-     - Over 1.2 ms the gate scheduler enable is high in 4.358% of core
+     - Over 1.2 ms the gate scheduler enable is high in 3.008% of core
        cycles, the register file in 0.054%, FRER in 0.037% and lookup in
        0.017%. Every other slice stays off.
    * - ``idle_phases``
      - pass
-     - Over 150 µs the gate scheduler enable is high in 3.830% of core
+     - Over 150 µs the gate scheduler enable is high in 2.824% of core
        cycles, lookup and the register file in 0.012%. Every other slice
-       stays off.
+       stays off. Seeds 1 to 6 give 2.607% to 2.982% for the gate
+       scheduler.
+   * - ``idle_sweep``
+     - pass
+     - The gate scheduler enable is high in 3.775% of core cycles with the
+       bases 1,253 ns apart and in 4.600% with them 40 ns apart. The
+       17 spacings of ``+SWEEP_LONG`` give at most 4.458%, at 40 ns.
    * - ``rx_overflow``
      - pass
      - No frame was truncated at 600 MHz. At 100 MHz each 10G port had all

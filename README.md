@@ -109,8 +109,9 @@ Each row names the make target that measured it.
 | Express frame into an idle switch whose gate is open | worst 58.2 ns at 10G and 63.3 ns at 1G after it is queued, over 4 frames each | 40 core cycles plus 3 port cycles (85.9 ns at 10G, 90.7 ns at 1G) | `make test`, top/idle_express |
 | Gate edges at the clients, worst over the passing tests that check them, on this design before the realignment kept a carried hold | openings 8.7 ns over 41 tests, hold 5.6 ns and LPI 13.3 ns over 57 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, at least 94.3% of each of 5 runs in which an express frame preempts a preemptable frame started whole before the run, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage, top/preempt_lpi_run and top/dr23_all_silent |
-| Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 4.358%, register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
-| Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed in turn with bases 12 µs after each commit, 150 µs | gate scheduler 3.830%, every other slice below 0.02% | under 5% | `make test`, top/idle_phases |
+| Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 3.008% (22.6 slice cycles an entry edge, 15.0 a wake), register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test-one BENCH=top TEST=idle`, top/idle |
+| Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed 65 ns apart with bases 12 µs after each commit, 150 µs | gate scheduler 2.824% on seed 1 (27.9 slice cycles an entry edge), and 2.607% to 2.982% on seeds 1 to 6 (26.1 to 29.5 cycles an edge, the highest on seed 6), every other slice at most 0.012% | under 5% | `make test-one BENCH=top TEST=idle_phases SEED=1` to `6`, top/idle_phases |
+| Slice clock enables with all ports idle, two 10 µs entries on every port and the ports' bases one spacing apart modulo 10 µs in a shuffled port order, 100 µs a phase | gate scheduler 3.775% with the bases 1,253 ns apart (28.3 slice cycles an entry edge) and 4.600% with them 40 ns apart (34.5 cycles an edge, port offsets 160 40 240 0 80 280 200 120 ns) on seed 1, and at most 4.317% at 40 ns on seeds 2 to 4. The 17 spacings of the long sweep on seed 1 give at most 4.458% at 40 ns (port offsets 80 0 160 240 200 40 280 120 ns), 4.017% at 65 ns and at most 3.900% elsewhere | under 5% | `make test-one BENCH=top TEST=idle_sweep`, with `+SWEEP_LONG` for the long sweep, top/idle_sweep |
 | Core clock after synthesis, slow corner, on this design before the realignment kept a carried hold | worst setup slack −1,618.8 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
 | Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,122.4 ps on the port clocks and +1,258.1 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
 | Cells after synthesis, on this design before the realignment kept a carried hold | 1,043,912 cells, 164,645 flops, 185 RAM macros | under 120,000 flops | `make synth` |
@@ -191,12 +192,6 @@ Failing checks:
   only while the swap is armed, and `pgt_gate_engine` flags every close while a swap is armed.
   No eqy proof was made, because the argument spans the reader, the engine and the commit state
   of `pgt_gate_sched`.
-- Test `top/idle_sweep`: the gate scheduler slice (`slice_clk_en[19]`) is enabled in 5.242% of
-  core cycles with the ports' list edges 1,253 ns apart and in 5.217% with them 40 ns apart
-  (seed 1), where the limit is below 5%. With `+SWEEP_LONG`, 10 of 17 spacings reach 5%, the
-  worst 5.383% at 1,111 ns. Spacings of 20 ns or less stay at 3.467% or below. The figure at
-  one spacing moves with the seed, which draws the gates and the port order: seed 2 gives
-  4.992% and 4.842%, so a pass of the two CI phases alone does not show the limit met.
 - Test `top/clock_stop_short`: after both clocks of a disabled port stop for a short time and
   start again at the enabling write, stamps taken in that port's domains lag `ptp_time`. The
   ingress stamp of the frame that arrives 18 port cycles after the write lags by 41, 98, 58, 205
@@ -356,9 +351,14 @@ Weaknesses:
   carry an opening of the old time, which a step of a second or more then places in the wrong
   second (by reading, not tested).
 - The holds of the ingress, egress, lookup, FRER and buffer slices (12 to 16 cycles) are not
-  derived from their pipelines. The gate slice's wake lead of 12 ns assumes that `ptp_time`
-  advances by at most 2 ns a cycle, which holds for the 600 MHz core clock, and only the power
-  checker's assertion that no event comes due while the slice sleeps tests it.
+  derived from their pipelines. The gate slice's wake lead of 12 ns, and the 48 ns past its
+  sample from which a new event lets the slice stop without waiting for the wake compare,
+  assume that `ptp_time` advances by at most 2 ns a cycle, which holds for the 600 MHz core
+  clock, and only the power checker's assertion that no event comes due while the slice sleeps
+  tests them.
+- The gate slice's figure is closest to its limit when the ports' entry edges lie about 40 ns
+  apart, so that the slice sleeps only a few cycles between them (4.600% in `top/idle_sweep` on
+  seed 1). Spacings between 20 and 65 ns other than 40 ns were not measured.
 - The receive bridge of each enabled port holds one cell in reserve, which after heavy traffic
   can keep an extra bank awake.
 - The per-port counters keep their low bits in flops and their high bits in RAM, updated by a

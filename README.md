@@ -95,8 +95,8 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 
 ## Measured results
 
-Figures from the tests on seed 1 in the `.ci/run` of this design, from the synthesis of this
-design before the realignment kept a carried hold, and from layouts of earlier designs.
+Figures from the tests on seed 1 in the `.ci/run` of this design, from the synthesis of the
+design before the time follower, gate slice wake and guard limit changes, and from layouts of earlier designs.
 Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
@@ -107,14 +107,14 @@ Each row names the make target that measured it.
 | Minimum-size frames on all eight ports at line rate (500 ppm fast clocks) | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/rate |
 | Express frame at an opening gate, with 1,518-byte preemptable frames saturating a 10G port | worst 4.3 ns after the opening over 1,250 openings at random phases | 40 core cycles plus 3 port cycles (85.9 ns) | `make test`, top/express_latency_1 to _4 and _mixed |
 | Express frame into an idle switch whose gate is open | worst 58.2 ns at 10G and 63.3 ns at 1G after it is queued, over 4 frames each | 40 core cycles plus 3 port cycles (85.9 ns at 10G, 90.7 ns at 1G) | `make test`, top/idle_express |
-| Gate edges at the clients, worst over the passing tests that check them, on this design before the realignment kept a carried hold | openings 8.7 ns over 41 tests, hold 5.6 ns and LPI 13.3 ns over 57 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
+| Gate edges at the clients, worst over the passing tests that check them, on the design before the realignment kept a carried hold | openings 8.7 ns over 41 tests, hold 5.6 ns and LPI 13.3 ns over 57 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, at least 94.3% of each of 5 runs in which an express frame preempts a preemptable frame started whole before the run, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage, top/preempt_lpi_run and top/dr23_all_silent |
 | Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 3.008% (22.6 slice cycles an entry edge, 15.0 a wake), register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test-one BENCH=top TEST=idle`, top/idle |
 | Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed 65 ns apart with bases 12 µs after each commit, 150 µs | gate scheduler 2.824% on seed 1 (27.9 slice cycles an entry edge), and 2.607% to 2.982% on seeds 1 to 6 (26.1 to 29.5 cycles an edge, the highest on seed 6), every other slice at most 0.012% | under 5% | `make test-one BENCH=top TEST=idle_phases SEED=1` to `6`, top/idle_phases |
 | Slice clock enables with all ports idle, two 10 µs entries on every port and the ports' bases one spacing apart modulo 10 µs in a shuffled port order, 100 µs a phase | gate scheduler 3.775% with the bases 1,253 ns apart (28.3 slice cycles an entry edge) and 4.600% with them 40 ns apart (34.5 cycles an edge, port offsets 160 40 240 0 80 280 200 120 ns) on seed 1, and at most 4.317% at 40 ns on seeds 2 to 4. The 17 spacings of the long sweep on seed 1 give at most 4.458% at 40 ns (port offsets 80 0 160 240 200 40 280 120 ns), 4.017% at 65 ns and at most 3.900% elsewhere | under 5% | `make test-one BENCH=top TEST=idle_sweep`, with `+SWEEP_LONG` for the long sweep, top/idle_sweep |
-| Core clock after synthesis, slow corner, on this design before the realignment kept a carried hold | worst setup slack −1,618.8 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
-| Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,122.4 ps on the port clocks and +1,258.1 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
-| Cells after synthesis, on this design before the realignment kept a carried hold | 1,043,912 cells, 164,645 flops, 185 RAM macros | under 120,000 flops | `make synth` |
+| Core clock after synthesis, slow corner, on the design before the time follower, gate slice wake and guard limit changes | worst setup slack −1,458.2 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
+| Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF, on the same design | worst setup slack +3,122.4 ps on the port clocks and +1,258.1 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
+| Cells after synthesis, on the same design | 1,039,677 cells, 165,320 flops, 185 RAM macros | under 120,000 flops | `make synth` |
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
 | Layout of a 1G egress selection | 13,603 cells in 1,867.1 µm², every net routed, no DRC violation, setup +269.3 ps (WC) and +559.1 ps (BC), hold +33.6 ps (WC) and +24.8 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
 | Layout of a 1G receive bridge, on the design before the receive reset change | 13,221 cells in 2,025.2 µm² of 4,788.8 µm², every net routed, no DRC violation, setup +572.2 ps (WC) and +941.5 ps (BC), hold +18.9 ps (WC and BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=rx_bridge_ge` |
@@ -199,7 +199,7 @@ Missed or unmeasured targets:
   mutants are the longest step (2,106 s), and the unit benches (2,012 s) and the top-level tests
   run beside them, about 20 processes on the eight cores, and the whole run takes 270 minutes
   of processor time. No step was cut to meet the figure.
-- The gate scheduler misses its budgets after three attempts. It holds 47,145 flops (15,000
+- The gate scheduler misses its budgets after three attempts. It holds 47,820 flops (15,000
   budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth`. The third attempt goes
   in steps. Its first step (whole-word field names, named port widths) is in this design. Its
   second and third steps (each entry with its annotations in one word of single-port RAM, and
@@ -211,12 +211,13 @@ Missed or unmeasured targets:
   started, and the earlier reworks' figure of 30,810 flops and 8 macros came from a Yosys count
   outside any make target.
 - 600 MHz is not met after synthesis. `make synth`, with every data input driven by a BUFx2
-  cell and every output loaded with 3.9 fF, gives a worst setup slack on `clk` of −1,618.8 ps at
-  the slow corner and +182.9 ps at the fast one, on this design before the realignment kept a carried hold. The worst path is one unbuffered
+  cell and every output loaded with 3.9 fF, gives a worst setup slack on `clk` of −1,458.2 ps at
+  the slow corner and +266.6 ps at the fast one, on the design before the time follower, gate
+  slice wake and guard limit changes. The worst path is one unbuffered
   stage of 1,806 ps from the gate scheduler's realignment state to the address pins of the 64
-  list macros. The next are −413.9 ps from the egress selection's `egr_preempt_still` to the
-  buffer's free descriptor count, −133.7 ps and −90.7 ps from a gate engine's `until_hold` to
-  power control, −88.6 ps from `psel` to the gate scheduler's lead adder, −12.6 ps from
+  list macros. The next are −414.0 ps from the egress selection's `egr_preempt_still` to the
+  buffer's free descriptor count, −133.3 ps and −90.3 ps from a gate engine's `until_hold` to
+  power control, −88.7 ps from `psel` to the gate scheduler's lead adder, −12.6 ps from
   `ptp_time` to the selector's offer release and −4.1 ps from the realignment state to the list
   reader's issue index. Every port clock and crossing has positive setup slack at both corners
   (+3,122.4 ps or more on the port clocks), and hold (−1.2 ps at the fast corner on the 1G
@@ -224,20 +225,21 @@ Missed or unmeasured targets:
   cuts the fan-out to 16 macros, and `make synth SYNTH_UNIT=pgt_gate_sched` of it gives
   −249.6 ps at the slow corner from the unit's `raw_write` input over 36 levels to the list RAM
   slices. This is the third attempt at the clock.
-- The flop budget of 120,000 is missed. `make synth` gives 1,043,912 cells, 164,645 flops and
-  185 RAM macros, on this design before the realignment kept a carried hold:
+- The flop budget of 120,000 is missed. `make synth` gives 1,039,677 cells, 165,320 flops and
+  185 RAM macros, on the design before the time follower, gate slice wake and guard limit
+  changes:
 
   | Unit | Instances | Cells | Flops | Macros |
   |---|---|---|---|---|
-  | `pgt_gate_sched` | 1 | 359,609 | 47,145 | 64 |
-  | `pgt_tx_bridge` | 8 | 225,991 | 41,868 | 0 |
-  | `pgt_rx_bridge` | 8 | 152,734 | 30,339 | 0 |
+  | `pgt_gate_sched` | 1 | 355,954 | 47,820 | 64 |
+  | `pgt_tx_bridge` | 8 | 225,646 | 41,868 | 0 |
+  | `pgt_rx_bridge` | 8 | 152,565 | 30,339 | 0 |
   | `pgt_egress_select` | 8 | 121,738 | 16,356 | 0 |
-  | `pgt_buffer` | 1 | 102,707 | 14,873 | 96 |
-  | `pgt_regfile` | 1 | 33,914 | 6,024 | 2 |
-  | `pgt_frer` | 1 | 19,661 | 4,103 | 14 |
+  | `pgt_buffer` | 1 | 102,826 | 14,873 | 96 |
+  | `pgt_regfile` | 1 | 33,582 | 6,024 | 2 |
+  | `pgt_frer` | 1 | 19,779 | 4,103 | 14 |
   | `pgt_lookup_stream` | 1 | 13,101 | 1,915 | 3 |
-  | `pgt_lookup_table` | 1 | 7,137 | 741 | 0 |
+  | `pgt_lookup_table` | 1 | 7,166 | 741 | 0 |
   | `pgt_switch` (own cells) | 1 | 5,184 | 891 | 0 |
   | `pgt_ram_sp` | 3 | 2,136 | 390 | 6 |
 - Power control, the 1G egress selection and the 1G receive and transmit bridges are laid out

@@ -32,7 +32,7 @@ module pgt_time_follower_chk #(
   localparam longint BOUND_NS = 7;
   localparam longint SECOND_NS = 1_000_000_000;
   localparam real PORT_PERIOD_NS = PERIOD_NS + real'(PERIOD_FRAC_NUM) / PERIOD_FRAC_DEN;
-  localparam real STEP_SETTLE_NS = 6 * PORT_PERIOD_NS + 4 * 5.0 / 3.0;
+  localparam real CORE_PERIOD_NS = 5.0 / 3.0;
 
   // Port edges after port_clk_en rises by which a fresh snapshot has loaded,
   // once the core side has been out of reset long enough to post at once
@@ -88,8 +88,17 @@ module pgt_time_follower_chk #(
   realtime core_edge_at = 0.0;
   realtime step_at = -1.0e9;
 
+  // Widen the bound by twice the core period's excess over 600 MHz. The
+  // bound holds for that clock, and a slower one (rx_overflow runs at
+  // 100 MHz) adds to the reference and crossing terms.
+  realtime core_period = CORE_PERIOD_NS;
+  longint  slow_allowance = 0;
+
   always @(posedge clk) begin
     if (ptp_step) step_at = core_edge_at;
+    if (core_edge_at > 0.0) core_period = $realtime - core_edge_at;
+    slow_allowance = core_period > CORE_PERIOD_NS + 0.01 ?
+        longint'($ceil(2.0 * (core_period - CORE_PERIOD_NS))) : 0;
     core_edge_at = $realtime;
   end
 
@@ -108,8 +117,9 @@ module pgt_time_follower_chk #(
   a_follower_bound :
   assert property (@(posedge port_clk)
       disable iff (!port_rst_n || !port_rst_n_seen || !rst_n_seen || !post_rst_n || ptp_step ||
-                   $realtime - step_at <= STEP_SETTLE_NS)
-      port_time_valid |-> time_error <= BOUND_NS && time_error >= -BOUND_NS)
+                   $realtime - step_at <= 6 * PORT_PERIOD_NS + 4 * core_period)
+      port_time_valid |->
+      time_error <= BOUND_NS + slow_allowance && time_error >= -BOUND_NS - slow_allowance)
   else
     $error(
         "time follower: port time %0d.%09d differs from ptp_time %0d.%09d by %0d ns",

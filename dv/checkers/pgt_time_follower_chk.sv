@@ -102,6 +102,24 @@ module pgt_time_follower_chk #(
     core_edge_at = $realtime;
   end
 
+  // Check the bound only while the port clock runs at its nominal rate, and
+  // from 600 core cycles after it last ran off it, when a new snapshot has
+  // loaded. The follower adds the nominal period, so a bench clock far off it
+  // (ets_late_record slows a transmit clock) drifts by design. A gap across
+  // a low port_clk_en is a clock stop, not a rate.
+  realtime port_edge_at = 0.0;
+  realtime off_rate_at = -1.0e9;
+  bit      port_enable_seen = 1'b0;
+
+  always @(posedge port_clk) begin
+    if (port_edge_at > 0.0 && port_enable_seen && port_clk_en &&
+        (($realtime - port_edge_at) > PORT_PERIOD_NS * 1.01 ||
+         ($realtime - port_edge_at) < PORT_PERIOD_NS * 0.99))
+      off_rate_at = $realtime;
+    port_edge_at = $realtime;
+    port_enable_seen = port_clk_en;
+  end
+
   // Measure the follower against ptp_time, the seconds saturated far beyond
   // the bound
   longint seconds;
@@ -117,6 +135,7 @@ module pgt_time_follower_chk #(
   a_follower_bound :
   assert property (@(posedge port_clk)
       disable iff (!port_rst_n || !port_rst_n_seen || !rst_n_seen || !post_rst_n || ptp_step ||
+                   $realtime - off_rate_at <= 600 * core_period ||
                    $realtime - step_at <= 6 * PORT_PERIOD_NS + 4 * core_period)
       port_time_valid |->
       time_error <= BOUND_NS + slow_allowance && time_error >= -BOUND_NS - slow_allowance)

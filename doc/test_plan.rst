@@ -1756,7 +1756,8 @@ coverage or cover point count is given here.
      - pass
      - The gate scheduler enable is high in 3.775% of core cycles with the
        bases 1,253 ns apart and in 4.600% with them 40 ns apart. The
-       17 spacings of ``+SWEEP_LONG`` give at most 4.458%, at 40 ns.
+       17 spacings of ``+SWEEP_LONG`` give at most 4.458% on seeds 1 to 3,
+       at 40 ns.
    * - ``rx_overflow``
      - pass
      - No frame was truncated at 600 MHz. At 100 MHz each 10G port had all

@@ -111,7 +111,7 @@ Each row names the make target that measured it.
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, at least 94.3% of each of 5 runs in which an express frame preempts a preemptable frame started whole before the run, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage, top/preempt_lpi_run and top/dr23_all_silent |
 | Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 3.008% (22.6 slice cycles an entry edge, 15.0 a wake), register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test-one BENCH=top TEST=idle`, top/idle |
 | Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed 65 ns apart with bases 12 µs after each commit, 150 µs | gate scheduler 2.824% on seed 1 (27.9 slice cycles an entry edge), and 2.607% to 2.982% on seeds 1 to 6 (26.1 to 29.5 cycles an edge, the highest on seed 6), every other slice at most 0.012% | under 5% | `make test-one BENCH=top TEST=idle_phases SEED=1` to `6`, top/idle_phases |
-| Slice clock enables with all ports idle, two 10 µs entries on every port and the ports' bases one spacing apart modulo 10 µs in a shuffled port order, 100 µs a phase | gate scheduler 3.775% with the bases 1,253 ns apart (28.3 slice cycles an entry edge) and 4.600% with them 40 ns apart (34.5 cycles an edge, port offsets 160 40 240 0 80 280 200 120 ns) on seed 1, and at most 4.317% at 40 ns on seeds 2 to 4. The 17 spacings of the long sweep on seed 1 give at most 4.458% at 40 ns (port offsets 80 0 160 240 200 40 280 120 ns), 4.017% at 65 ns and at most 3.900% elsewhere | under 5% | `make test-one BENCH=top TEST=idle_sweep`, with `+SWEEP_LONG` for the long sweep, top/idle_sweep |
+| Slice clock enables with all ports idle, two 10 µs entries on every port and the ports' bases one spacing apart modulo 10 µs in a shuffled port order, 100 µs a phase | gate scheduler 3.775% with the bases 1,253 ns apart (28.3 slice cycles an entry edge) and 4.600% with them 40 ns apart (34.5 cycles an edge, port offsets 160 40 240 0 80 280 200 120 ns) on seed 1, and at most 4.317% at 40 ns on seeds 2 to 4. The 17 spacings of the long sweep give at most 4.458% at 40 ns on seeds 1 and 2 (port offsets 80 0 160 240 200 40 280 120 ns on seed 1) and 4.175% on seed 3, and at most 4.017% at the other spacings (65 ns, seed 1) | under 5% | `make test-one BENCH=top TEST=idle_sweep`, with `+SWEEP_LONG` for the long sweep, top/idle_sweep |
 | Core clock after synthesis, slow corner, on this design before the realignment kept a carried hold | worst setup slack −1,618.8 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
 | Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,122.4 ps on the port clocks and +1,258.1 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
 | Cells after synthesis, on this design before the realignment kept a carried hold | 1,043,912 cells, 164,645 flops, 185 RAM macros | under 120,000 flops | `make synth` |

@@ -33,6 +33,7 @@ module pgt_time_follower_chk #(
   localparam longint SECOND_NS = 1_000_000_000;
   localparam real PORT_PERIOD_NS = PERIOD_NS + real'(PERIOD_FRAC_NUM) / PERIOD_FRAC_DEN;
   localparam real CORE_PERIOD_NS = 5.0 / 3.0;
+  localparam real RATE_SETTLE_NS = 6000.0;
 
   // Port edges after port_clk_en rises by which a fresh snapshot has loaded,
   // once the core side has been out of reset long enough to post at once
@@ -88,36 +89,21 @@ module pgt_time_follower_chk #(
   realtime core_edge_at = 0.0;
   realtime step_at = -1.0e9;
 
-  // Widen the bound by twice the core period's excess over 600 MHz. The
-  // bound holds for that clock, and a slower one (rx_overflow runs at
-  // 100 MHz) adds to the reference and crossing terms.
-  realtime core_period = CORE_PERIOD_NS;
-  longint  slow_allowance = 0;
+  // Note the last core or port edge off its nominal rate. The bound holds
+  // at the nominal rates, and the follower adds the nominal port period, so
+  // a bench clock off it (rx_overflow runs the core at 100 MHz and
+  // ets_late_record slows a transmit clock) moves it by design. A gap
+  // across a low port_clk_en is a clock stop, not a rate.
+  realtime off_rate_at = -1.0e9;
+  realtime port_edge_at = 0.0;
+  bit      port_enable_seen = 1'b0;
 
   always @(posedge clk) begin
     if (ptp_step) step_at = core_edge_at;
-    if (core_edge_at > 0.0) core_period = $realtime - core_edge_at;
-    slow_allowance = core_period > CORE_PERIOD_NS + 0.01 ?
-        longint'($ceil(2.0 * (core_period - CORE_PERIOD_NS))) : 0;
-    core_edge_at = $realtime;
-  end
-
-  // Check the bound only while the port clock runs at its nominal rate, and
-  // from 600 core cycles after it last ran off it, when a new snapshot has
-  // loaded. The follower adds the nominal period, so a bench clock far off it
-  // (ets_late_record slows a transmit clock) drifts by design. A gap across
-  // a low port_clk_en is a clock stop, not a rate.
-  realtime port_edge_at = 0.0;
-  realtime off_rate_at = -1.0e9;
-  bit      port_enable_seen = 1'b0;
-
-  always @(posedge port_clk) begin
-    if (port_edge_at > 0.0 && port_enable_seen && port_clk_en &&
-        (($realtime - port_edge_at) > PORT_PERIOD_NS * 1.01 ||
-         ($realtime - port_edge_at) < PORT_PERIOD_NS * 0.99))
+    if (core_edge_at > 0.0 && (($realtime - core_edge_at) > CORE_PERIOD_NS * 1.01 ||
+                               ($realtime - core_edge_at) < CORE_PERIOD_NS * 0.99))
       off_rate_at = $realtime;
-    port_edge_at = $realtime;
-    port_enable_seen = port_clk_en;
+    core_edge_at = $realtime;
   end
 
   // Measure the follower against ptp_time, the seconds saturated far beyond
@@ -132,22 +118,32 @@ module pgt_time_follower_chk #(
     time_error = seconds * SECOND_NS + longint'(port_time[31:0]) - longint'(ptp_time[31:0]);
   end
 
-  a_follower_bound :
-  assert property (@(posedge port_clk)
-      disable iff (!port_rst_n || !port_rst_n_seen || !rst_n_seen || !post_rst_n || ptp_step ||
-                   $realtime - off_rate_at <= 600 * core_period ||
-                   $realtime - step_at <= 6 * PORT_PERIOD_NS + 4 * core_period)
-      port_time_valid |->
-      time_error <= BOUND_NS + slow_allowance && time_error >= -BOUND_NS - slow_allowance)
-  else
-    $error(
-        "time follower: port time %0d.%09d differs from ptp_time %0d.%09d by %0d ns",
-        port_time[79:32],
-        port_time[31:0],
-        ptp_time[79:32],
-        ptp_time[31:0],
-        time_error
-    );
+  // Check the bound at every port edge, from two snapshot intervals at the
+  // slowest bench clock (5.12 us) after the last edge off its rate. The
+  // check is procedural so that it sees the rate of the edge it runs at.
+  always @(posedge port_clk) begin
+    if (port_edge_at > 0.0 && port_enable_seen && port_clk_en &&
+        (($realtime - port_edge_at) > PORT_PERIOD_NS * 1.01 ||
+         ($realtime - port_edge_at) < PORT_PERIOD_NS * 0.99))
+      off_rate_at = $realtime;
+    port_edge_at = $realtime;
+    port_enable_seen = port_clk_en;
+
+    if (port_rst_n && port_rst_n_seen && rst_n_seen && post_rst_n && !ptp_step &&
+        $realtime - off_rate_at > RATE_SETTLE_NS &&
+        $realtime - step_at > 6 * PORT_PERIOD_NS + 4 * CORE_PERIOD_NS && port_time_valid)
+      a_follower_bound :
+      assert (time_error <= BOUND_NS && time_error >= -BOUND_NS)
+      else
+        $error(
+            "time follower: port time %0d.%09d differs from ptp_time %0d.%09d by %0d ns",
+            port_time[79:32],
+            port_time[31:0],
+            ptp_time[79:32],
+            ptp_time[31:0],
+            time_error
+        );
+  end
 
   // Count the port edges since port_clk_en rose. The port clock may be
   // stopped while it is low, so the rise is counted on the core side.

@@ -1099,24 +1099,36 @@ projections per port:
   then. When preemption is not active, an express start adds its wire time to
   a ``Pp`` that lies in the future, because the MAC may send the express frame
   first. ``Rp(t) = max(Pp - t, 0)`` is the preemptable wire time still unsent.
-* ``Kp``, the limit of the preemptable frames started under the whole-frame
-  rule. Each such start sets ``Kp`` to the earlier of ``Kp`` and its own
-  ``t + min(Uc, Uh)``. ``Kp`` is unset at reset and again whenever ``Rp``
-  reaches zero.
+* For each preemptable frame ``f`` it starts, the limit ``K(f) = t + min(Uc,
+  Uh)`` that ``f`` was admitted against, and its guarded wire time ``g(f)``:
+  ``min(D, Np)`` under the relaxed rule and ``D`` under the whole-frame rule
+  (both rules are given below). The guarded part of ``f`` is the first
+  ``g(f)`` of its wire time. ``A(f)`` is the wire time of ``f`` after its
+  guarded part plus the wire time of the preemptable frames started after
+  ``f``, and ``Rg(f, t) = max(Rp(t) - A(f), 0)`` is the preemptable wire time
+  still unsent up to the end of the guarded part of ``f``. The frame is
+  pending while ``Rg(f, t) > 0``. Wire time that an express start adds to
+  ``Pp`` is not part of any ``A(f)``.
 
 An express frame of class ``c`` passes when::
 
     Wx = max(t + L_max, Ex) + min(Rp(t), Np)   if preemption is active
     Wx = max(t + L_max, Ex, Pp)                 otherwise
+    Wk = Wx                                     if preemption is active
+    Wk = max(t + L_max, Ex)                     otherwise
     Wx + D + G <= t + Uc
-    Wx + D + Rp(t) + G <= Kp                    if preemption is active and Kp is set
+    Wk + D + Rg(f, t) + G <= K(f)               for every pending frame f
 
-It then sets ``Ex = Wx + D``. The last test keeps an express frame from
-pushing the rest of a whole-frame preemptable frame past the close or hold
-that frame was admitted against. A fragment paused there would stay paused
-through the silent run that follows and keep the port out of low-power idle.
-An express frame that fails only this test waits while the preemptable
-remainder drains.
+It then sets ``Ex = Wx + D``. The MAC may send an express frame ahead of the
+guarded part of a preemptable frame: by preempting it when preemption is
+active, and ahead of a preemptable frame that has not begun when it is not.
+The last test keeps that from pushing the guarded part past the close or hold
+it was admitted against. A limit binds only while the guarded part of its own
+frame is unsent, so an express frame that fails only this test waits at most
+until the guarded parts of the preemptable frames started before it have
+drained. Under the whole-frame rule the guarded part is the whole frame, so no
+fragment is paused past a close flagged for that rule, and none stays paused
+through the silent run that follows it.
 
 For a frame that waits for an opening, ``t`` is fixed as follows. A gate that
 opens at ``O`` counts as open for selection from the first core cycle in which
@@ -1154,10 +1166,10 @@ A model checks these invariants at the clients, each within ``G``:
 * An express frame occupies the wire (from its preamble to the end of its
   inter-frame gap) only while its class gate is open.
 * A preemptable frame is presented on its client only while its class gate is
-  open and hold is low. Under the relaxed rule its first ``min(D, Np)`` of
-  wire time ends before its class closes and before hold rises. Under the
-  whole-frame rule the whole frame does, counting the wire time of every
-  express frame that preempts it.
+  open and hold is low. Its guarded part (its first ``min(D, Np)`` of wire
+  time under the relaxed rule, the whole frame under the whole-frame rule)
+  ends before its class closes and before hold rises, counting the wire time
+  of every express frame sent ahead of the end of that part.
 * A paused preemptable fragment resumes only after hold falls. This may be in
   another class's window, which is normal preemption.
 

@@ -274,7 +274,8 @@ FORMAL_FULL_HARNESSES := dv/formal/pgt_free_walk_formal.sv
 FORMAL_SIM_SOURCES := rtl/lib/pgt_async_fifo.v rtl/lib/pgt_sync_bit.v rtl/lib/pgt_ram_1r1w.v \
   rtl/common/pgt_rr_arbiter.v rtl/common/pgt_commit_arb.v rtl/buffer/pgt_buf_refcount.v \
   rtl/frer/pgt_frer_step.v rtl/frer/pgt_frer_forward_ram.v rtl/frer/pgt_frer_state.v \
-  rtl/buffer/pgt_buf_alloc.v rtl/buffer/pgt_buf_read.v rtl/egress/pgt_egress_select.v \
+  rtl/buffer/pgt_buf_alloc.v rtl/buffer/pgt_buf_read.v rtl/egress/pgt_egress_guard.v \
+  rtl/egress/pgt_egress_select.v \
   $(filter-out $(FORMAL_FULL_HARNESSES),$(wildcard dv/formal/pgt_*_formal.sv)) dv/formal/pgt_formal_tb.sv
 FORMAL_FULL_SOURCES := rtl/buffer/pgt_buf_free.v $(FORMAL_FULL_HARNESSES) dv/formal/pgt_formal_full_tb.sv
 # The old work folders and status databases are removed first, and sby runs without -f. With

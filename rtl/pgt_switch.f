@@ -21,6 +21,7 @@ rtl/common/pgt_rr_arbiter.v
 rtl/common/pgt_commit_arb.v
 rtl/common/pgt_time_follower.v
 rtl/common/pgt_tick.v
+rtl/egress/pgt_egress_guard.v
 rtl/egress/pgt_egress_select.v
 rtl/frer/pgt_frer_step.v
 rtl/frer/pgt_frer_forward_ram.v

@@ -29,7 +29,9 @@ module pgt_egress_chk #(
     input logic                     gsc_hold,
     input logic [  UNTIL_WIDTH-1:0] gsc_until_hold,
     input logic [              7:0] gsc_close_lpi,
-    input logic [             79:0] ptp_time
+    input logic [             79:0] ptp_time,
+    input logic                     egr_upd_preempt_s3,
+    input logic                     egr_guard_full
 );
 
   `include "pgt_defs.vh"
@@ -77,29 +79,43 @@ module pgt_egress_chk #(
   // Projected ends of the express and the preemptable frames, relative to now
   longint express_left;
   longint preempt_left;
-  longint whole_left;
-  longint room_need;
   longint free_express;
+  longint free_keep;
   longint free_preempt;
   longint frame_time;
   longint frame_deadline;
   longint frame_amount;
   logic   guard_ok;
 
+  // Limit and wire time after the guarded part of every pending preemptable
+  // frame, oldest first
+  longint pending_limit[$];
+  longint pending_after[$];
+  longint room_least;
+  logic   room_found;
+
   always_comb begin
     frame_time = wire_time(start_class);
     free_preempt = max2(max2(LMAX, express_left), preempt_left);
     free_express = preempt_active ? max2(LMAX, express_left) + min2(preempt_left, TAIL) :
         free_preempt;
+    free_keep = preempt_active ? free_express : max2(LMAX, express_left);
     frame_deadline = to_units(gsc_until_close[start_class*UNTIL_WIDTH+:UNTIL_WIDTH]);
-    room_need = free_express + frame_time + EDGE + preempt_left;
+    room_least = 0;
+    room_found = 1'b0;
     if (start_path == PATH_EXPRESS) begin
       frame_amount = frame_time;
       guard_ok = free_express + frame_amount + EDGE <= frame_deadline;
 
-      // Leave the preemptable remainder room before a whole-frame limit
-      if (preempt_active && preempt_left > 0 && whole_left >= 0 && room_need > whole_left)
-        guard_ok = 1'b0;
+      // Keep the guarded part of every pending frame before its limit
+      foreach (pending_limit[index]) begin
+        if (preempt_left > pending_after[index] && (!room_found ||
+            pending_limit[index] - preempt_left + pending_after[index] < room_least)) begin
+          room_least = pending_limit[index] - preempt_left + pending_after[index];
+          room_found = 1'b1;
+        end
+      end
+      if (room_found && free_keep + frame_amount + EDGE > room_least) guard_ok = 1'b0;
     end else begin
       frame_deadline = min2(frame_deadline, to_units(gsc_until_hold));
       frame_amount = (preempt_active && !gsc_close_lpi[start_class]) ? min2(frame_time, TAIL) :
@@ -112,11 +128,11 @@ module pgt_egress_chk #(
     if (!rst_n) begin
       express_left <= 0;
       preempt_left <= 0;
-      whole_left   <= -1;
+      pending_limit.delete();
+      pending_after.delete();
     end else begin
       longint express_next;
       longint preempt_next;
-      longint whole_next;
       express_next = max2(express_left - CYCLE, 0);
       if (gsc_hold || (preempt_active && (express_left > 0 || accept_express)))
         preempt_next = preempt_left;
@@ -128,14 +144,20 @@ module pgt_egress_chk #(
       end
       if (accept && start_path == PATH_PREEMPT) preempt_next = free_preempt + frame_time - CYCLE;
 
-      // Keep the earliest limit of the whole-frame starts until the projection runs out
-      whole_next = (whole_left < 0 || preempt_left == 0) ? -1 : max2(whole_left - CYCLE, 0);
-      if (accept && start_path == PATH_PREEMPT && !(preempt_active && !gsc_close_lpi[start_class]))
-        whole_next = whole_next < 0 ? frame_deadline - CYCLE :
-            min2(whole_next, frame_deadline - CYCLE);
+      // Drop the frames whose guarded part has gone, count the limits down and
+      // add a new start behind the others
+      while (pending_after.size() > 0 && preempt_left <= pending_after[0]) begin
+        void'(pending_limit.pop_front());
+        void'(pending_after.pop_front());
+      end
+      foreach (pending_limit[index]) pending_limit[index] -= CYCLE;
+      if (accept && start_path == PATH_PREEMPT) begin
+        foreach (pending_after[index]) pending_after[index] += frame_time;
+        pending_limit.push_back(frame_deadline - CYCLE);
+        pending_after.push_back(frame_time - frame_amount);
+      end
       express_left <= express_next;
       preempt_left <= preempt_next;
-      whole_left   <= whole_next;
     end
   end
 
@@ -225,15 +247,21 @@ module pgt_egress_chk #(
   ) |-> guard_ok)
   else
     $error(
-        "class %0d path %0d: %0d units from the wire-free time %0d pass the deadline %0d or leave %0d units of preemptable remainder past the limit %0d",
+        "class %0d path %0d: %0d units from the wire-free time %0d pass the deadline %0d or the room %0d of %0d pending frames",
         start_class,
         start_path,
         frame_amount,
         start_path == PATH_EXPRESS ? free_express : free_preempt,
         frame_deadline,
-        preempt_left,
-        whole_left
+        room_least,
+        pending_limit.size()
     );
+
+  // The selector holds preemptable starts back while its guard queue is full
+  a_guard_queue :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+      egr_upd_preempt_s3 |-> !egr_guard_full)
+  else $error("preemptable start lands on a full guard queue");
 
   c_express_start :
   cover property (@(posedge clk) accept && start_path == PATH_EXPRESS);

@@ -6,7 +6,7 @@ prove_decided prove
 prove_decided_room prove
 prove_preempt_tied prove
 prove_bounded prove
-prove_whole_tied prove
+prove_queue_tied prove
 prove_one_update prove
 prove_back prove
 prove_class_0 prove
@@ -35,21 +35,21 @@ prove: smtbmc bitwuzla
 cover: smtbmc bitwuzla
 
 [script]
-prove_start: read_slang -DFORMAL -DGUARD_GROUP=GROUP_START -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
-prove_guard: read_slang -DFORMAL -DGUARD_GROUP=GROUP_GUARD -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
-prove_express_tied: read_slang -DFORMAL -DGUARD_GROUP=GROUP_EXPRESS_TIED -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
-prove_preempt_tied: read_slang -DFORMAL -DGUARD_GROUP=GROUP_PREEMPT_TIED -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
-prove_whole_tied: read_slang -DFORMAL -DGUARD_GROUP=GROUP_WHOLE_TIED -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
-prove_bounded: read_slang -DFORMAL -DGUARD_GROUP=GROUP_BOUNDED -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
-prove_one_update: read_slang -DFORMAL -DGUARD_GROUP=GROUP_ONE_UPDATE -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
-prove_decided: read_slang -DFORMAL -DGUARD_GROUP=GROUP_DECIDED -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
-prove_decided_room: read_slang -DFORMAL -DGUARD_GROUP=GROUP_DECIDED_ROOM -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
-prove_pipeline: read_slang -DFORMAL -DGUARD_GROUP=GROUP_PIPELINE -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
-prove_back: read_slang -DFORMAL -DGUARD_GROUP=GROUP_BACK -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
-prove_class_0: read_slang -DFORMAL -DGUARD_GROUP=GROUP_CLASS_0 -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
-prove_class_1: read_slang -DFORMAL -DGUARD_GROUP=GROUP_CLASS_1 -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
-prove_class_2: read_slang -DFORMAL -DGUARD_GROUP=GROUP_CLASS_2 -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
-cover: read_slang -DFORMAL -I. pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_start: read_slang -DFORMAL -DGUARD_GROUP=GROUP_START -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_guard: read_slang -DFORMAL -DGUARD_GROUP=GROUP_GUARD -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_express_tied: read_slang -DFORMAL -DGUARD_GROUP=GROUP_EXPRESS_TIED -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_preempt_tied: read_slang -DFORMAL -DGUARD_GROUP=GROUP_PREEMPT_TIED -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_queue_tied: read_slang -DFORMAL -DGUARD_GROUP=GROUP_QUEUE_TIED -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_bounded: read_slang -DFORMAL -DGUARD_GROUP=GROUP_BOUNDED -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_one_update: read_slang -DFORMAL -DGUARD_GROUP=GROUP_ONE_UPDATE -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_decided: read_slang -DFORMAL -DGUARD_GROUP=GROUP_DECIDED -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_decided_room: read_slang -DFORMAL -DGUARD_GROUP=GROUP_DECIDED_ROOM -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_pipeline: read_slang -DFORMAL -DGUARD_GROUP=GROUP_PIPELINE -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_back: read_slang -DFORMAL -DGUARD_GROUP=GROUP_BACK -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_class_0: read_slang -DFORMAL -DGUARD_GROUP=GROUP_CLASS_0 -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_class_1: read_slang -DFORMAL -DGUARD_GROUP=GROUP_CLASS_1 -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+prove_class_2: read_slang -DFORMAL -DGUARD_GROUP=GROUP_CLASS_2 -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
+cover: read_slang -DFORMAL -I. pgt_egress_guard.v pgt_egress_select.v pgt_egress_guard_formal.sv --top pgt_egress_guard_formal
 prep -top pgt_egress_guard_formal
 flatten
 async2sync
@@ -57,6 +57,7 @@ opt -full
 setundef -undriven -anyseq
 
 [files]
+rtl/egress/pgt_egress_guard.v
 rtl/egress/pgt_egress_select.v
 build/formal/small/pgt_defs.vh
 dv/formal/pgt_egress_guard_formal.sv

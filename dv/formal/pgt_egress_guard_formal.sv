@@ -17,6 +17,7 @@ module pgt_egress_guard_formal (
     input wire        hold_reload,
     input wire [15:0] hold_reload_units,
     input wire [17:0] config_offer,
+    input wire        watch_offer,
     input wire        clk
 );
 
@@ -34,6 +35,7 @@ module pgt_egress_guard_formal (
   localparam [W-1:0] FLOOR = 20'd6213;
   localparam [W-1:0] OFFER_FLOOR = 20'd6188;
   localparam [W-1:0] STALE = 20'd75;
+  localparam integer DEPTH = 3;
 
   reg                          rst_n = 1'b0;
   reg                          backbone;
@@ -140,8 +142,9 @@ module pgt_egress_guard_formal (
   // is due from the second cycle, so the claims cover the earliest offers the
   // selector can make.
   pgt_egress_select #(
-      .XG(1),
-      .UNTIL_WIDTH(UNTIL_WIDTH)
+      .XG         (1),
+      .UNTIL_WIDTH(UNTIL_WIDTH),
+      .GUARD_DEPTH(DEPTH)
   ) u_select (
       .clk             (clk),
       .rst_n           (rst_n),
@@ -185,7 +188,6 @@ module pgt_egress_guard_formal (
 
   reg [W-1:0] express_left = {W{1'b0}};
   reg [W-1:0] preempt_left = {W{1'b0}};
-  reg [W-1:0] whole_left = {W{1'b1}};
 
   function automatic [W-1:0] later(input [W-1:0] a, input [W-1:0] b);
     later = (a > b) ? a : b;
@@ -210,16 +212,28 @@ module pgt_egress_guard_formal (
       later(later(LMAX, express_left), preempt_left);
   wire [W-1:0] preempt_from = later(later(LMAX, express_left), preempt_left);
   wire [W-1:0] preempt_need = relaxed ? earlier(wire_time, NP) : wire_time;
-  wire whole_set = preempt && (preempt_left != {W{1'b0}}) && (whole_left != UNSET);
-  wire express_fits = (express_from + wire_time + EDGE <= close_time) &&
-      (!whole_set || (express_from + wire_time + EDGE + preempt_left <= whole_left));
+  wire [W-1:0] keep_from = preempt ? express_from : later(LMAX, express_left);
+
+  // One preemptable frame, picked freely at its start, is watched until its
+  // guarded part has gone. Its wire time after the guarded part grows by each
+  // later start when that start lands in the selector, which no offer sees
+  // before. As any frame can be picked, the check covers every frame.
+  reg watch_on = 1'b0;
+  reg watch_fresh = 1'b0;
+  reg [W-1:0] watch_limit = {W{1'b0}};
+  reg [W-1:0] watch_after = {W{1'b0}};
+  reg [W-1:0] flight_wire = {W{1'b0}};
+  reg [W-1:0] flight_guard = {W{1'b0}};
+  wire watch_pending = watch_on && (preempt_left > watch_after);
+  wire watch_fits = !watch_pending ||
+      (keep_from + wire_time + EDGE + (preempt_left - watch_after) <= watch_limit);
+
+  wire express_fits = (express_from + wire_time + EDGE <= close_time) && watch_fits;
   wire preempt_fits = !hold &&
       (preempt_from + preempt_need + EDGE <= earlier(close_time, hold_time));
   wire guard_kept = !offer_new || (express ? express_fits : preempt_fits);
 
-  // Move the projections on a start, else count them down. The whole-frame
-  // limit is dropped once the preemptable projection has run out.
-  wire [W-1:0] whole_base = (preempt_left == {W{1'b0}}) ? UNSET : whole_left;
+  // Move the projections on a start, else count them down
   wire [W-1:0] pending_end = (express ? express_from : preempt_from) + wire_time;
 
   always @(posedge clk) begin
@@ -227,12 +241,26 @@ module pgt_egress_guard_formal (
     else if (accept && express) express_left <= step(pending_end);
     else express_left <= step(express_left);
 
+    if (accept && !express) begin
+      flight_wire  <= wire_time;
+      flight_guard <= preempt_need;
+    end
+
     if (!rst_n) begin
-      whole_left <= UNSET;
-    end else if (accept && !express && !relaxed) begin
-      whole_left <= step(earlier(whole_base, earlier(close_time, hold_time)));
-    end else begin
-      whole_left <= (whole_base == UNSET) ? UNSET : step(whole_base);
+      watch_on    <= 1'b0;
+      watch_fresh <= 1'b0;
+    end else if (watch_on && !watch_pending) begin
+      watch_on    <= 1'b0;
+      watch_fresh <= 1'b0;
+    end else if (watch_on) begin
+      watch_limit <= step(watch_limit);
+      if (u_select.egr_upd_preempt_s3 && watch_fresh) watch_fresh <= 1'b0;
+      else if (u_select.egr_upd_preempt_s3) watch_after <= watch_after + flight_wire;
+    end else if (accept && !express && watch_offer) begin
+      watch_on    <= 1'b1;
+      watch_fresh <= 1'b1;
+      watch_limit <= step(earlier(close_time, hold_time));
+      watch_after <= wire_time - preempt_need;
     end
 
     if (!rst_n) begin
@@ -448,6 +476,8 @@ module pgt_egress_guard_formal (
        (u_select.egr_express_above_s3 == (express_back1 > OFFER_FLOOR)) &&
        (u_select.egr_preempt_above_s3 == (preempt_back1 > OFFER_FLOOR)) &&
        (u_select.egr_preempt_behind_s3 == (preempt_back1 > LMAX)));
+  wire less_kept = (aged < 3'd2) ||
+      (u_select.egr_guard_less == earlier(preempt_back1, later(LMAX, express_back1)));
   wire sample4_kept = (aged < 3'd3) ||
       ((u_select.egr_free_express_s4 == free_of(1'b1, express_back2, preempt_back2)) &&
        (u_select.egr_free_preempt_s4 == free_of(1'b0, express_back2, preempt_back2)) &&
@@ -473,43 +503,114 @@ module pgt_egress_guard_formal (
   wire stage4_kept = !warm || (settle < 3'd5) ||
       (near(u_select.egr_free_express_s4, floor_express_now, 4 * CYCLE) &&
        near(u_select.egr_free_preempt_s4, floor_preempt_now, 4 * CYCLE));
-  // Whole-frame limits. A limit in flight is taken as it will stand after the
-  // update, and with the selector's own limit it lies at or below the
-  // shadow's. The room for the preemptable remainder follows the selector's
-  // limit and projection with one cycle of age.
-  function automatic [W-1:0] less_floor(input [W-1:0] value, input [W-1:0] amount);
-    less_floor = (value > amount) ? value - amount : {W{1'b0}};
-  endfunction
+  // Guard queue. An entry's wire time after its guarded part is the sum less
+  // its end. The entries hold their frames in start order with at least
+  // 1,008 units between those times, and the oldest has drained by no more
+  // than the count-down since entries were last dropped. The limits rise from
+  // the oldest, and each stays within the report limit of its frame's time.
+  localparam integer SW = W + 2;
+  localparam integer LW = W + 1;
+  localparam [SW-1:0] GAP_MIN = 22'd1008;
 
-  wire [W-1:0] own_whole = u_select.egr_whole_left;
+  wire [SW-1:0] guard_sum = u_select.u_guard.egr_guard_sum;
+  wire [DEPTH-1:0] guard_valid = u_select.u_guard.egr_guard_valid;
+  wire [DEPTH*SW-1:0] guard_ends = u_select.u_guard.egr_guard_ends;
+  wire [DEPTH*LW-1:0] guard_limits = u_select.u_guard.egr_guard_limits;
+  wire guard_full = u_select.u_guard.full;
+
+  wire pf_s1 = flight_s1 && !express_s1;
+  wire pf_s2 = flight_s2 && !express_s2;
+  wire pf_s3 = flight_s3 && !express_s3;
+  wire preempt_flight = pf_s1 || pf_s2 || pf_s3;
+  wire [SW-1:0] flight_add = preempt_flight ? {2'd0, flight_wire} : {SW{1'b0}};
+  wire [SW:0] excess = preempt_s1 ? 23'd25 : preempt_s2 ? 23'd50 : preempt_s3 ? 23'd75 : 23'd100;
+
+  wire [SW-1:0] after_first = guard_sum - guard_ends[0+:SW];
+  wire [LW-1:0] limit_first = guard_limits[0+:LW];
+
+  wire [DEPTH-1:0] entry_kept;
+
+  for (c = 0; c < DEPTH; c = c + 1) begin : g_entry
+    wire [SW-1:0] after = guard_sum - guard_ends[c*SW+:SW];
+    wire [LW-1:0] limit = guard_limits[c*LW+:LW];
+    wire shape_kept;
+    if (c == 0) begin : g_first
+      assign shape_kept = !guard_valid[0] ||
+          ({1'b0, after} + {1'b0, flight_add} < {3'd0, own_preempt_view} + excess);
+    end else begin : g_later
+      wire [SW-1:0] after_before = guard_sum - guard_ends[(c-1)*SW+:SW];
+      wire [LW-1:0] limit_before = guard_limits[(c-1)*LW+:LW];
+      assign shape_kept = !guard_valid[c] || (guard_valid[c-1] &&
+          ({1'b0, after} + {1'b0, GAP_MIN} <= {1'b0, after_before}) && (limit_before <= limit));
+    end
+    assign entry_kept[c] = shape_kept &&
+        (!guard_valid[c] || ({1'b0, limit} <= {2'd0, REPORT_LIMIT} + {1'b0, after}));
+  end
+
+  // Starts in flight, with the wire time and guarded part that the harness
+  // took at the start
   wire [W-1:0] limit_pick_ns = {{(W - UNTIL_WIDTH) {1'b0}}, u_select.egr_upd_limit_s1};
   wire [W-1:0] limit_pick_s1 = (limit_pick_ns << 4) - limit_pick_ns;
-  wire [W-1:0] limit_flight = u_select.egr_upd_whole_s1 ? less_floor(limit_pick_s1, CYCLE) :
-      u_select.egr_upd_whole_s2 ? less_floor(u_select.egr_upd_limit_s2, 2 * CYCLE) :
-      u_select.egr_upd_limited_s3 ? u_select.egr_upd_limit_compare_s3 : UNSET;
-  wire limit_stage_kept =
-      (!u_select.egr_upd_whole_s1 || (flight_s1 && !express_s1 && (limit_pick_s1 <= REPORT_LIMIT))) &&
-      (!u_select.egr_upd_whole_s2 || (flight_s2 && !express_s2 &&
-                                      (u_select.egr_upd_limit_s2 <= REPORT_LIMIT))) &&
-      (!u_select.egr_upd_limited_s3 || (flight_s3 && !express_s3 &&
-                                        (u_select.egr_upd_limit_s3 <= REPORT_LIMIT))) &&
-      ((own_whole == UNSET) || (own_whole <= REPORT_LIMIT)) &&
-      (!warm || ((u_select.egr_upd_limit_s3 == {W{1'b0}}) ?
-                 (u_select.egr_upd_limit_compare_s3 <= CYCLE) :
-                 (u_select.egr_upd_limit_compare_s3 == u_select.egr_upd_limit_s3 + CYCLE)));
-  wire whole_tied = !(preempt && (preempt_left != {W{1'b0}}) && (whole_left != UNSET)) ||
-      (earlier(own_whole, limit_flight) <= whole_left);
+  wire [W-1:0] guard_pick_s1 = (u_select.egr_upd_whole_s1 || (u_select.egr_upd_wire_s1 < 18'd1476)) ?
+      {2'd0, u_select.egr_upd_wire_s1} : NP;
+  wire [LW-1:0] key_s3 = u_select.egr_upd_key_s3;
+  wire [LW-1:0] key_limit_s3 = key_s3 + {1'b0, flight_guard} + 3 * CYCLE;
+  wire flight_kept = !preempt_flight ||
+      (wire_in_range(flight_wire[17:0]) && (flight_wire[W-1:18] == 2'd0) &&
+       ((flight_guard == flight_wire) || (flight_guard == earlier(flight_wire, NP))) && !guard_full &&
+       (!pf_s1 || ((limit_pick_s1 <= REPORT_LIMIT) && ({2'd0, u_select.egr_upd_wire_s1} == flight_wire) &&
+                   (guard_pick_s1 == flight_guard))) &&
+       (!pf_s2 || ((u_select.egr_upd_limit_s2 <= REPORT_LIMIT) &&
+                   (u_select.egr_upd_tail_s2 == flight_wire) &&
+                   ({2'd0, u_select.egr_upd_guard_s2} == flight_guard))) &&
+       (!pf_s3 || ((key_limit_s3 <= {1'b0, REPORT_LIMIT}) &&
+                   (u_select.egr_upd_end_s3 + 2 * CYCLE >= flight_wire) &&
+                   ({2'd0, u_select.egr_upd_wire_s3} == flight_wire) &&
+                   ({2'd0, u_select.egr_upd_guard_s3} == flight_guard))));
+  wire offer_room_kept = !u_select.egr_offer_valid ||
+      (u_select.egr_offer_path == PGT_PATH_EXPRESS[0]) || !guard_full;
 
-  wire [W-1:0] own_room = (!preempt || (own_whole == UNSET) || (own_preempt_left == {W{1'b0}})) ?
-      UNSET : less_floor(own_whole, own_preempt_left);
-  wire room_kept = !warm || (settle < 3'd4) || (own_room == UNSET) ||
-      (u_select.egr_room_s3 <= own_room + CYCLE);
+  // The watched frame. While its start is in flight, the new entry will
+  // land at or below the harness's limit. After that, some entry has at most
+  // its wire time after the guarded part and at most its limit, so the
+  // oldest entry's limit is no higher.
+  wire [LW-1:0] watch_sum = {1'b0, watch_limit} + {1'b0, watch_after};
+  wire watch_fresh_kept = !watch_fresh || (watch_on && preempt_flight &&
+      (watch_after == flight_wire - flight_guard) &&
+      (!pf_s1 || ((limit_pick_s1 <= watch_limit + CYCLE) && (watch_limit >= flight_guard + 3 * CYCLE))) &&
+      (!pf_s2 || ((u_select.egr_upd_limit_s2 <= watch_limit + 2 * CYCLE) &&
+                  (watch_limit >= flight_guard + 2 * CYCLE))) &&
+      (!pf_s3 || (watch_limit >= flight_guard + CYCLE)) &&
+      (!pf_s3 || (key_limit_s3 <= {1'b0, watch_limit} + 3 * CYCLE)));
+  wire [DEPTH-1:0] witness;
+
+  for (c = 0; c < DEPTH; c = c + 1) begin : g_witness
+    wire [SW-1:0] after = guard_sum - guard_ends[c*SW+:SW];
+    wire [LW-1:0] limit = guard_limits[c*LW+:LW];
+    assign witness[c] = guard_valid[c] && (after <= {2'd0, watch_after}) && (limit <= watch_sum);
+  end
+
+  wire watch_kept = !watch_on || ((watch_limit <= 20'd65535) &&
+      ({1'b0, watch_after} < {1'b0, preempt_left} + 21'd20000) && (watch_fresh || (|witness)));
+
+  wire front_kept = !watch_on || watch_fresh ||
+      (guard_valid[0] && (limit_first <= watch_sum));
+
+  wire queue_tied = (&entry_kept) && flight_kept && offer_room_kept && watch_fresh_kept &&
+      watch_kept && front_kept && (!guard_valid[1] || guard_valid[0]);
+
+  // Wire-free time of an express candidate for the limits, which without
+  // preemption leaves out the preemptable frames it may overtake
+  wire [W-1:0] own_keep = preempt ? later(LMAX, own_express_left) + earlier(own_preempt_left, NP) :
+      later(LMAX, own_express_left);
 
   // Check a new offer
   wire decided_gate = !offer_new ||
       (own_end + OFFER_MARGIN <= (express ? close_time : earlier(close_time, hold_time)));
   wire decided_room = !offer_new || ((own_end + DECISION_MARGIN <= REPORT_LIMIT) &&
-      (!express || (own_room == UNSET) || (own_end + OFFER_MARGIN <= own_room)));
+      (!express || !guard_valid[0] ||
+       ({1'b0, own_keep} + {1'b0, wire_time} + {1'b0, OFFER_MARGIN} + {1'b0, own_preempt_left} <=
+        limit_first)));
   wire decided = decided_gate && decided_room;
 
   wire hold_sampled = !warm ||
@@ -567,8 +668,7 @@ module pgt_egress_guard_formal (
     wire fit_kept = !warm || !stable || (age < 3'd5) || (settle < 3'd7) ||
         !u_select.g_class[c].egr_fit_s6 ||
         ((class_end + DECISION_MARGIN <= REPORT_LIMIT) && (fit_floor + fit_margin <= class_close) &&
-         (!path_map[c] || (fit_floor + fit_margin <= hold_time)) &&
-         (path_map[c] || (own_room == UNSET) || (fit_floor + fit_margin <= own_room)));
+         (!path_map[c] || (fit_floor + fit_margin <= hold_time)));
 
     assign class_ready[c] = (age == 3'd7) && stable && nonempty[c];
     assign class_length_kept[c] = (class_length == 11'd60) || (class_length == 11'd90) ||
@@ -614,14 +714,14 @@ module pgt_egress_guard_formal (
       sample4_kept && sample5_kept && offer_end_kept && ((aged == 3'd7) || (settle <= aged));
 
   wire pipeline_kept = (&class_length_kept) && side_kept && config_kept && stage3_kept && stage4_kept && hold_sampled && (&class_kept) && offer_kept && back_kept &&
-      cold_kept && limit_stage_kept && room_kept;
+      cold_kept && less_kept;
 
 `ifdef FORMAL
   localparam integer GROUP_START = 0;
   localparam integer GROUP_GUARD = 1;
   localparam integer GROUP_EXPRESS_TIED = 2;
   localparam integer GROUP_PREEMPT_TIED = 3;
-  localparam integer GROUP_WHOLE_TIED = 4;
+  localparam integer GROUP_QUEUE_TIED = 4;
   localparam integer GROUP_BOUNDED = 5;
   localparam integer GROUP_ONE_UPDATE = 6;
   localparam integer GROUP_DECIDED = 7;
@@ -634,7 +734,7 @@ module pgt_egress_guard_formal (
   localparam integer GROUPS = 14;
 
   wire pipeline_rest_kept = (&class_length_kept) && side_kept && config_kept && stage3_kept &&
-      stage4_kept && hold_sampled && offer_kept && cold_kept && limit_stage_kept && room_kept;
+      stage4_kept && hold_sampled && offer_kept && cold_kept && less_kept;
 
   wire [GROUPS-1:0] group_kept = {
     !rst_n || decided_room,
@@ -646,7 +746,7 @@ module pgt_egress_guard_formal (
     !rst_n || decided_gate,
     !rst_n || one_update,
     !rst_n || bounded,
-    !rst_n || whole_tied,
+    !rst_n || queue_tied,
     !rst_n || preempt_tied,
     !rst_n || express_tied,
     !rst_n || guard_kept,
@@ -671,7 +771,7 @@ module pgt_egress_guard_formal (
   localparam [GROUPS-1:0] DECIDED_BEFORE = (1 << GROUP_BACK) | (1 << GROUP_PIPELINE);
   localparam [GROUPS-1:0] GUARD_BEFORE = DECIDED_BEFORE | (1 << GROUP_DECIDED) |
       (1 << GROUP_DECIDED_ROOM) | (1 << GROUP_EXPRESS_TIED) | (1 << GROUP_PREEMPT_TIED) |
-      (1 << GROUP_WHOLE_TIED) | (1 << GROUP_BOUNDED) | (1 << GROUP_ONE_UPDATE);
+      (1 << GROUP_QUEUE_TIED) | (1 << GROUP_BOUNDED) | (1 << GROUP_ONE_UPDATE);
   localparam [GROUPS-1:0] BEFORE = (`GUARD_GROUP == GROUP_GUARD) ? GUARD_BEFORE :
       ((`GUARD_GROUP == GROUP_DECIDED) || (`GUARD_GROUP == GROUP_DECIDED_ROOM)) ?
       DECIDED_BEFORE : {GROUPS{1'b0}};
@@ -688,7 +788,7 @@ module pgt_egress_guard_formal (
       assert (guard_kept);
       assert (express_tied);
       assert (preempt_tied);
-      assert (whole_tied);
+      assert (queue_tied);
       assert (bounded);
       assert (one_update);
       assert (decided);
@@ -700,12 +800,13 @@ module pgt_egress_guard_formal (
   always @(posedge clk) begin
     cover (rst_n && offer_new && !express && relaxed);
     cover (rst_n && offer_new && express && preempt && preempt_left != {W{1'b0}});
+    cover (rst_n && offer_new && express && watch_pending);
   end
 `else
   assert property (@(posedge clk) disable iff (!rst_n) guard_kept);
   assert property (@(posedge clk) disable iff (!rst_n) express_tied);
   assert property (@(posedge clk) disable iff (!rst_n) preempt_tied);
-  assert property (@(posedge clk) disable iff (!rst_n) whole_tied);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_tied);
   assert property (@(posedge clk) disable iff (!rst_n) bounded);
   assert property (@(posedge clk) disable iff (!rst_n) one_update);
   assert property (@(posedge clk) disable iff (!rst_n) decided);

@@ -136,7 +136,8 @@ module pgt_formal_tb;
       .hold_report      (guard_hold),
       .hold_reload      (guard_reload[3]),
       .hold_reload_units(guard_reload[31:16] ^ 16'h5a5a),
-      .config_offer     (guard_config)
+      .config_offer     (guard_config),
+      .watch_offer      (more[6] & more[7])
   );
 
   pgt_read_grant_formal u_read_grant (

@@ -32,6 +32,7 @@ module pgt_egress_select (
 
   parameter integer XG = 0;
   parameter integer UNTIL_WIDTH = 24;
+  parameter integer GUARD_DEPTH = (XG != 0) ? 16 : 8;
 
   `include "pgt_defs.vh"
 
@@ -119,12 +120,6 @@ module pgt_egress_select (
   localparam integer MARGIN_UNITS = EDGE_UNITS - (FIT_AGE_CYCLES - CLOSE_AGE_CYCLES) * CYCLE_UNITS;
   localparam integer STILL_CYCLES = OFFER_AGE_CYCLES;
 
-  // Age of a whole-frame limit when it lands, from the close and hold times
-  // of the offer cycle to the cycle after the update
-  localparam integer LIMIT_AGE_CYCLES = 4;
-  localparam integer LIMIT_AGE_UNITS = LIMIT_AGE_CYCLES * CYCLE_UNITS;
-  localparam integer LIMIT_LAND_UNITS = LIMIT_AGE_UNITS - CYCLE_UNITS;
-
   // Count-down of a new projection from its start to the cycle after it
   // lands
   localparam integer LAND_CYCLES = 4;
@@ -151,14 +146,16 @@ module pgt_egress_select (
   localparam [TIME_WIDTH-1:0] OFFER_FLOOR = OFFER_FLOOR_UNITS[TIME_WIDTH-1:0];
   localparam [TIME_WIDTH-1:0] TAIL = TAIL_UNITS[TIME_WIDTH-1:0];
   localparam [TIME_WIDTH-1:0] CYCLE = CYCLE_UNITS[TIME_WIDTH-1:0];
-  localparam [TIME_WIDTH-1:0] LIMIT_AGE = LIMIT_AGE_UNITS[TIME_WIDTH-1:0];
-  localparam [TIME_WIDTH-1:0] LIMIT_LAND = LIMIT_LAND_UNITS[TIME_WIDTH-1:0];
   localparam [TIME_WIDTH-1:0] LAND = LAND_UNITS[TIME_WIDTH-1:0];
   localparam [TIME_WIDTH-1:0] TWO_CYCLES = CYCLE + CYCLE;
   localparam [TIME_WIDTH-1:0] THREE_CYCLES = TWO_CYCLES + CYCLE;
   localparam [WIRE_WIDTH-1:0] WIRE_TAIL = TAIL_UNITS[WIRE_WIDTH-1:0];
   localparam [WIRE_WIDTH-1:0] WIRE_MARGIN = MARGIN_UNITS[WIRE_WIDTH-1:0];
   localparam [TIME_WIDTH:0] STALE = STALE_UNITS[TIME_WIDTH:0];
+  localparam [TIME_WIDTH:0] ROOM_AGE = {1'b0, TWO_CYCLES};
+  localparam integer KEY_WIDTH = TIME_WIDTH + 1;
+  localparam integer KEY_AGE_UNITS = 3 * CYCLE_UNITS;
+  localparam [KEY_WIDTH-1:0] KEY_AGE = KEY_AGE_UNITS[KEY_WIDTH-1:0];
   localparam [PGT_LENGTH_WIDTH-1:0] FRAME_MIN = PGT_FRAME_MIN[PGT_LENGTH_WIDTH-1:0];
   localparam [PGT_LENGTH_WIDTH-1:0] RTAG_BYTES = PGT_RTAG_BYTES[PGT_LENGTH_WIDTH-1:0];
   localparam [PGT_LENGTH_WIDTH-1:0] OVERHEAD_BYTES = PGT_WIRE_OVERHEAD_BYTES[PGT_LENGTH_WIDTH-1:0];
@@ -186,7 +183,8 @@ module pgt_egress_select (
   reg                             egr_preempt_active_s3;
   reg     [       TIME_WIDTH-1:0] egr_free_express_s4;
   reg     [       TIME_WIDTH-1:0] egr_free_preempt_s4;
-  reg     [       TIME_WIDTH-1:0] egr_room_s3;
+  wire    [       TIME_WIDTH-1:0] egr_room_s3;
+  reg     [       TIME_WIDTH-1:0] egr_guard_less;
   reg                             egr_express_above_s3;
   reg                             egr_preempt_above_s3;
   reg                             egr_preempt_behind_s3;
@@ -203,7 +201,6 @@ module pgt_egress_select (
   // Projected wire-free times
   reg     [       TIME_WIDTH-1:0] egr_express_left;
   reg     [       TIME_WIDTH-1:0] egr_preempt_left;
-  reg     [       TIME_WIDTH-1:0] egr_whole_left;
 
   // Start update
   reg                             egr_upd_valid_s1;
@@ -221,7 +218,7 @@ module pgt_egress_select (
   reg     [       TIME_WIDTH-1:0] egr_upd_free_s2;
   reg     [       TIME_WIDTH-1:0] egr_upd_base_s2;
   reg     [       TIME_WIDTH-1:0] egr_upd_tail_s2;
-  reg                             egr_upd_whole_s2;
+  reg     [       WIRE_WIDTH-1:0] egr_upd_guard_s2;
   reg     [       TIME_WIDTH-1:0] egr_upd_limit_s2;
   reg                             egr_upd_valid_s3;
   reg                             egr_upd_path_s3;
@@ -229,9 +226,9 @@ module pgt_egress_select (
   reg     [       TIME_WIDTH-1:0] egr_upd_express_end_s3;
   reg     [       TIME_WIDTH-1:0] egr_upd_end_s3;
   reg     [       TIME_WIDTH-1:0] egr_upd_end_less_s3;
-  reg                             egr_upd_limited_s3;
-  reg     [       TIME_WIDTH-1:0] egr_upd_limit_s3;
-  reg     [       TIME_WIDTH-1:0] egr_upd_limit_compare_s3;
+  reg     [        KEY_WIDTH-1:0] egr_upd_key_s3;
+  reg     [       WIRE_WIDTH-1:0] egr_upd_guard_s3;
+  reg     [       WIRE_WIDTH-1:0] egr_upd_wire_s3;
 
   // Decision
   reg     [        AGE_WIDTH-1:0] egr_settle;
@@ -267,6 +264,7 @@ module pgt_egress_select (
   wire    [      UNTIL_WIDTH-1:0] egr_offer_close_ns;
   wire    [         TIME_WIDTH:0] egr_offer_close;
   wire    [         TIME_WIDTH:0] egr_offer_hold;
+  wire    [         TIME_WIDTH:0] egr_offer_room;
   wire                            egr_offer_fits;
   wire                            egr_config_changed;
   wire                            egr_can_offer;
@@ -291,9 +289,11 @@ module pgt_egress_select (
   wire    [       TIME_WIDTH-1:0] egr_upd_land_s3;
   wire                            egr_express_busy;
   wire                            egr_accept_express;
-  wire    [         TIME_WIDTH:0] egr_room_now;
-  wire                            egr_room_open;
   wire                            egr_preempt_flight;
+  wire                            egr_side_flight;
+  wire    [       TIME_WIDTH-1:0] egr_guard_less_now;
+  wire                            egr_guard_held;
+  wire                            egr_guard_full;
 
   assign egr_accept = start_valid & start_ready;
   assign egr_accept_express = egr_accept & (egr_offer_path == PATH_EXPRESS);
@@ -422,7 +422,7 @@ module pgt_egress_select (
         end
       end
 
-      // Compare with the close, and with the next hold or the whole-frame room
+      // Compare with the close, and with the next hold or the express room
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           egr_fit_s6 <= 1'b0;
@@ -446,25 +446,6 @@ module pgt_egress_select (
       egr_hold_until_s3 <= TIME_FAR;
     end else begin
       egr_hold_until_s3 <= (egr_hold_wide << 4) - egr_hold_wide;
-    end
-  end
-
-  // Leave room for the preemptable remainder before a whole-frame limit. An
-  // express start pauses that remainder, so an express frame must end early
-  // enough for the remainder to finish before the limit as well.
-  assign egr_room_now = {1'b0, egr_whole_left} - {1'b0, egr_preempt_left};
-  assign egr_room_open = ~preempt_active | (egr_whole_left == TIME_FAR) |
-      (egr_preempt_left == {TIME_WIDTH{1'b0}});
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      egr_room_s3 <= TIME_FAR;
-    end else if (egr_room_open) begin
-      egr_room_s3 <= TIME_FAR;
-    end else if (egr_room_now[TIME_WIDTH]) begin
-      egr_room_s3 <= {TIME_WIDTH{1'b0}};
-    end else begin
-      egr_room_s3 <= egr_room_now[TIME_WIDTH-1:0];
     end
   end
 
@@ -579,7 +560,7 @@ module pgt_egress_select (
   end
 
   // Start update, the base of each new projection and the time added to it,
-  // and the limit in units
+  // and the limit in units with the guarded part of a preemptable frame
   assign egr_upd_limit_wide = {{(TIME_WIDTH - UNTIL_WIDTH) {1'b0}}, egr_upd_limit_s1};
 
   always @(posedge clk or negedge rst_n) begin
@@ -590,7 +571,7 @@ module pgt_egress_select (
       egr_upd_free_s2  <= {TIME_WIDTH{1'b0}};
       egr_upd_base_s2  <= {TIME_WIDTH{1'b0}};
       egr_upd_tail_s2  <= {TIME_WIDTH{1'b0}};
-      egr_upd_whole_s2 <= 1'b0;
+      egr_upd_guard_s2 <= {WIRE_WIDTH{1'b0}};
       egr_upd_limit_s2 <= {TIME_WIDTH{1'b0}};
     end else begin
       egr_upd_valid_s2 <= egr_upd_valid_s1;
@@ -599,7 +580,8 @@ module pgt_egress_select (
       egr_upd_free_s2  <= egr_upd_free_s1;
       egr_upd_base_s2  <= (egr_upd_path_s1 == PATH_EXPRESS) ? egr_upd_left_s1 : egr_upd_free_s1;
       egr_upd_tail_s2  <= egr_upd_block_s1 + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_wire_s1};
-      egr_upd_whole_s2 <= egr_upd_whole_s1;
+      egr_upd_guard_s2 <= (egr_upd_whole_s1 || (egr_upd_wire_s1 < WIRE_TAIL)) ? egr_upd_wire_s1 :
+          WIRE_TAIL;
       egr_upd_limit_s2 <= (egr_upd_limit_wide << 4) - egr_upd_limit_wide;
     end
   end
@@ -608,7 +590,9 @@ module pgt_egress_select (
   // every cycle up to its landing. The preemptable one counts down in the
   // cycles in which it did not stand still, two of them known here, and the
   // rest are taken off when it lands. A projection is replaced rather than
-  // grown, so a start from no projection counts down like any other.
+  // grown, so a start from no projection counts down like any other. The
+  // guard key of a preemptable start is its limit less its guarded part, aged
+  // to the push.
   assign egr_upd_counted_s2 = egr_preempt_still[1] ?
       (egr_preempt_still[0] ? {TIME_WIDTH{1'b0}} : CYCLE) :
       (egr_preempt_still[0] ? CYCLE : TWO_CYCLES);
@@ -624,9 +608,9 @@ module pgt_egress_select (
       egr_upd_express_end_s3 <= {TIME_WIDTH{1'b0}};
       egr_upd_end_s3 <= {TIME_WIDTH{1'b0}};
       egr_upd_end_less_s3 <= {TIME_WIDTH{1'b0}};
-      egr_upd_limited_s3 <= 1'b0;
-      egr_upd_limit_s3 <= {TIME_WIDTH{1'b0}};
-      egr_upd_limit_compare_s3 <= {TIME_WIDTH{1'b0}};
+      egr_upd_key_s3 <= {KEY_WIDTH{1'b0}};
+      egr_upd_guard_s3 <= {WIRE_WIDTH{1'b0}};
+      egr_upd_wire_s3 <= {WIRE_WIDTH{1'b0}};
     end else begin
       egr_upd_valid_s3 <= egr_upd_valid_s2;
       egr_upd_path_s3 <= egr_upd_path_s2;
@@ -634,11 +618,10 @@ module pgt_egress_select (
       egr_upd_express_end_s3 <= egr_upd_free_s2 + egr_upd_tail_s2 - LAND;
       egr_upd_end_s3 <= egr_upd_base_s2 + egr_upd_tail_s2 - egr_upd_counted_s2;
       egr_upd_end_less_s3 <= egr_upd_base_s2 + egr_upd_tail_s2 - egr_upd_counted_less_s2;
-      egr_upd_limited_s3 <= egr_upd_whole_s2;
-      egr_upd_limit_s3 <= (egr_upd_limit_s2 > LIMIT_AGE) ? egr_upd_limit_s2 - LIMIT_AGE :
-          {TIME_WIDTH{1'b0}};
-      egr_upd_limit_compare_s3 <= (egr_upd_limit_s2 > LIMIT_LAND) ? egr_upd_limit_s2 - LIMIT_LAND :
-          {TIME_WIDTH{1'b0}};
+      egr_upd_key_s3 <= {1'b0, egr_upd_limit_s2} -
+          {{(KEY_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_guard_s2} - KEY_AGE;
+      egr_upd_guard_s3 <= egr_upd_guard_s2;
+      egr_upd_wire_s3 <= egr_upd_tail_s2[WIRE_WIDTH-1:0];
     end
   end
 
@@ -696,30 +679,49 @@ module pgt_egress_select (
     end
   end
 
-  // Keep the earliest limit of the whole-frame starts still projected. It
-  // counts down in every cycle and is cleared once the preemptable projection
-  // has run out with no preemptable start in flight. A limit kept through a
-  // start is at worst early. A new limit is compared in a copy aged one cycle
-  // less, which stands for the present limit after this cycle's count-down.
+  // Keep the limit of every preemptable frame whose guarded part is unsent.
+  // Entries are not dropped while a start is in flight, because the
+  // preemptable projection rises only when the start lands.
   assign egr_preempt_flight = (egr_upd_valid_s1 & (egr_upd_path_s1 == PATH_PREEMPT)) |
       (egr_upd_valid_s2 & (egr_upd_path_s2 == PATH_PREEMPT)) | egr_upd_preempt_s3;
+  assign egr_side_flight = egr_upd_side_s1 | egr_upd_side_s2 | egr_upd_side_s3;
 
+  // Without preemption an express frame may go ahead of the preemptable
+  // frames, so its room is measured from the later of L_max and Ex. Taking
+  // the earlier of that and Pp off the limit lets the end from the later of
+  // the two stand for the rule. The operand is a cycle late, which only
+  // shrinks the room.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      egr_whole_left <= TIME_FAR;
-    end else if (egr_upd_preempt_s3 && egr_upd_limited_s3 &&
-                 (egr_upd_limit_compare_s3 < egr_whole_left)) begin
-      egr_whole_left <= egr_upd_limit_s3;
-    end else if ((egr_preempt_left == {TIME_WIDTH{1'b0}}) && !egr_preempt_flight) begin
-      egr_whole_left <= TIME_FAR;
-    end else if (egr_whole_left == TIME_FAR) begin
-      egr_whole_left <= TIME_FAR;
-    end else if (egr_whole_left > CYCLE) begin
-      egr_whole_left <= egr_whole_left - CYCLE;
+      egr_guard_less <= {TIME_WIDTH{1'b0}};
+    end else if (egr_preempt_left > egr_lmax_express_now) begin
+      egr_guard_less <= egr_lmax_express_now;
     end else begin
-      egr_whole_left <= {TIME_WIDTH{1'b0}};
+      egr_guard_less <= egr_preempt_left;
     end
   end
+
+  assign egr_guard_less_now = preempt_active ? egr_preempt_left : egr_guard_less;
+
+  pgt_egress_guard #(
+      .TIME_WIDTH (TIME_WIDTH),
+      .WIRE_WIDTH (WIRE_WIDTH),
+      .DEPTH      (GUARD_DEPTH),
+      .CYCLE_UNITS(CYCLE_UNITS)
+  ) u_guard (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .push        (egr_upd_preempt_s3),
+      .push_key    (egr_upd_key_s3),
+      .push_guard  (egr_upd_guard_s3),
+      .push_wire   (egr_upd_wire_s3),
+      .freeze      (egr_preempt_flight | egr_side_flight),
+      .preempt_left(egr_preempt_left),
+      .less        (egr_guard_less_now),
+      .room        (egr_room_s3),
+      .held        (egr_guard_held),
+      .full        (egr_guard_full)
+  );
 
   // Hold off decisions after a start or a change of configuration
   assign egr_config_changed = (cfg_backbone != egr_backbone_q) |
@@ -773,7 +775,8 @@ module pgt_egress_select (
         egr_express_found = 1'b1;
         egr_express_class = class_index[2:0];
       end
-      if (egr_eligible[class_index] && cfg_path_map[class_index] && !gsc_hold) begin
+      if (egr_eligible[class_index] && cfg_path_map[class_index] && !gsc_hold &&
+          !egr_guard_full) begin
         egr_preempt_found = 1'b1;
         egr_preempt_class = class_index[2:0];
       end
@@ -858,14 +861,20 @@ module pgt_egress_select (
   assign egr_offer_lag = lag_units(egr_offer_above, egr_offer_still, egr_preempt_still);
   assign egr_offer_late = {1'b0, egr_offer_end} + egr_offer_lag;
 
-  // Check the offered end against the close and hold times of the offer cycle
+  // Check the offered end against the close and hold times of the offer cycle,
+  // and an express end against the room. The room was registered a cycle
+  // before, and since then its limit has fallen by a cycle while its operand
+  // has not grown. Adding two cycles therefore keeps it at or below the room
+  // of the offer cycle with the three cycles that the offered end carries.
   assign egr_offer_close_ns = gsc_until_close[egr_offer_class*UNTIL_WIDTH+:UNTIL_WIDTH];
   assign egr_offer_close = {{(TIME_WIDTH - UNTIL_WIDTH - 3) {1'b0}}, egr_offer_close_ns, 4'd0} -
       {{(TIME_WIDTH + 1 - UNTIL_WIDTH) {1'b0}}, egr_offer_close_ns} + STALE;
   assign egr_offer_hold = {{(TIME_WIDTH - UNTIL_WIDTH - 3) {1'b0}}, gsc_until_hold, 4'd0} -
       {{(TIME_WIDTH + 1 - UNTIL_WIDTH) {1'b0}}, gsc_until_hold} + STALE;
+  assign egr_offer_room = {1'b0, egr_room_s3} + ROOM_AGE;
   assign egr_offer_fits = (egr_offer_late <= egr_offer_close) &
-      ((egr_offer_path == PATH_EXPRESS) | (egr_offer_late <= egr_offer_hold));
+      ((egr_offer_path == PATH_EXPRESS) | (egr_offer_late <= egr_offer_hold)) &
+      ((egr_offer_path == PATH_PREEMPT) | (egr_offer_late <= egr_offer_room));
 
   // Offer one start for one cycle, express first. The buffer takes every
   // offer of an enabled port that is not aborting in the cycle it is made, as
@@ -935,6 +944,6 @@ module pgt_egress_select (
   // Report an offer or a projected frame for the clock enable. The wire-free
   // projection counts down in core cycles, so it must keep its clock.
   assign busy = egr_offer_valid | egr_express_busy | (egr_preempt_left != {TIME_WIDTH{1'b0}}) |
-      egr_upd_valid_s1 | egr_upd_valid_s2 | egr_upd_valid_s3;
+      egr_upd_valid_s1 | egr_upd_valid_s2 | egr_upd_valid_s3 | egr_guard_held;
 
 endmodule

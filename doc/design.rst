@@ -302,10 +302,14 @@ cycles less 2 core cycles. With the floor, the fit is the rule at ``t`` while
 which ``Pp`` stood still. The check in the offer cycle is the rule at ``t`` in
 every case. An offer that fails it lapses, so every start keeps the
 guard-band rules with the gate times of its own cycle even when the
-nanoseconds step unevenly or ``Pp`` stood still. The room under ``Kp`` is
-checked in the fit only, from a sample 3 cycles old, which stays on the safe
-side by up to 3 cycles. The highest passing class on a free path is offered,
-express first, and no new offer is made for eight cycles after a start.
+nanoseconds step unevenly or ``Pp`` stood still. The room of an express
+candidate under the limits of the pending preemptable frames (see below) is
+checked in both places. The fit takes it from a sample 3 cycles old. The offer
+cycle takes the room registered in the cycle before and adds 2 cycles, because
+the limits have fallen by one cycle since and the projection they are measured
+against has not grown, so that check is safe and at most one cycle early. The
+highest passing class on a free path is offered, express first, and no new
+offer is made for eight cycles after a start.
 
 A class that is open only early (``gsc_open_early``) waits for its opening
 ``O`` in the selector. The scheduler shows an opening one or two cycles before
@@ -350,17 +354,47 @@ of 5/3 ns rather than by the whole nanoseconds by which ``ptp_time`` moves, so
 it can lie a fraction of a nanosecond to either side of the PTP time of the
 specification, and a stand-still of ``Pp`` ends on a cycle boundary.
 
-A preemptable start under the whole-frame rule carries the earlier of its
-close and hold times through the update pipeline. The selector keeps the
-earliest such limit (``egr_whole_left``) while preemptable frames are
-projected, counting it down in every cycle. A new limit is taken from the
-close and hold times of the offer cycle, in which the start is taken, and is
-aged by the 4 cycles to its landing. The limit is cleared when
-``Pp`` runs out with no preemptable start in flight. From the limit less
-``Pp`` the selector forms the room that an express candidate must fit when
-preemption is active. An express frame therefore never pushes a whole-frame
-fragment past its close into a silent run. The room is registered like a close
-time and compared in the same stage.
+Every preemptable start carries the earlier of its close and hold times of
+the offer cycle and its guarded part (``min(D, Np)`` or ``D``) through the
+update pipeline. When it lands, the guard queue (``pgt_egress_guard``) takes
+an entry for the frame. The entry's limit is ``K(f) - t`` plus ``A(f)``. It
+falls by a core cycle in every cycle and rises by the wire time of every
+later preemptable start, so the limit less ``Rp`` is the room ``K(f) - Rg(f,
+t)`` that the specification's last test leaves an express frame. The entry
+also keeps the point at which its guarded part ends in a running sum of
+preemptable wire time. The frame is pending while that sum less ``Rp`` lies
+below this point, and the oldest entry is dropped in the first cycle in which
+it does not. Wire time that an express start adds to ``Pp`` raises ``Rp`` but
+not the sum, so it lowers the room of every pending frame and delays its
+drain, as the specification gives.
+
+Pending frames drain in start order, so the least room over them is a
+sliding-window minimum. The queue holds its entries oldest first with rising
+limits. A new entry is placed behind the entries whose limits are lower, and
+the others are dropped, because they drain before the new frame and cannot
+bind while it is pending. The oldest entry then has the lowest limit, and the
+room of an express candidate is its limit less ``Rp``. Without preemption the
+room is measured from ``max(t + L_max, Ex)`` instead. It is then the limit
+less the earlier of ``Rp`` and ``max(L_max, Ex - t)``, taken one cycle late,
+which leaves it no larger. The projected end of an express frame counts from
+the later of the two, so comparing that end with this room is the rule. A
+limit stops at zero. That is exact, because the room of a pending frame never
+grows (a later start adds at least its own wire time to ``Rp``), so a limit at
+zero keeps the room at zero until its frame drains. An empty queue gives an
+unlimited room.
+
+No entry is dropped while a preemptable start or the side add of an express
+start is in flight, because ``Pp`` rises only when the start lands. The queue
+holds 16 entries at 10G and 8 at 1G. A frame is pending only while ``Pp``
+says its guarded part is unsent. ``Pp`` runs at most ``L_max - L_min`` ahead
+of the wire (355 ns at 10G, 373 ns at 1G), and a path starts a frame only
+when its context is free, which leaves at most the frames of its descriptor
+FIFO (6 at 10G and 3 at 1G) and the one on the wire unsent. With the shortest
+wire time (67.2 ns at 10G, 672 ns at 1G) the lag covers at most 6 more frames
+at 10G and 1 at 1G, so with the new frame 14 and 6 can be pending. While an
+express load keeps ``Pp`` standing still, ``Pp`` can run further ahead. The
+queue then holds preemptable candidates back while it is full rather than lose
+a limit, and the egress checker asserts that no start lands on a full queue.
 
 An offer stands for one core cycle. Its valid is masked in that cycle if its
 gate has closed, or hold has risen over a preemptable offer, since the

@@ -1356,15 +1356,16 @@ the cell width, so at 6 bits its queue entries lose their cell count.
      - At the cycle an offer is first made, an express frame's end,
        ``max(t + L_max, Ex)`` plus ``min(Rp, Np)`` with preemption active or
        ``max(t + L_max, Ex, Pp)`` without it, plus ``D + G``, lies at or
-       before its close. With preemption active and ``Kp`` set, that end plus
-       ``Rp`` also lies at or before ``Kp``. A preemptable frame starts only
-       with hold low, and
+       before its close. For a preemptable frame ``f`` whose guarded part is
+       unsent, ``Wk + D + Rg(f, t) + G`` also lies at or before ``K(f)``. A
+       preemptable frame starts only with hold low, and
        ``max(t + L_max, Ex, Pp)`` plus ``min(D, Np)`` (relaxed rule) or ``D``
        (whole-frame rule) plus ``G`` lies at or before both its close and the
-       next hold rise. The harness keeps ``Ex``, ``Pp`` and ``Kp`` itself by
-       the specification's rules.
+       next hold rise. The harness keeps ``Ex``, ``Pp``, ``K(f)`` and
+       ``A(f)`` itself by the specification's rules.
      - One 10G port, classes 0 to 2, lengths 60, 90, 200 and 1,500 bytes,
-       11-bit close and hold times (k-induction, depth 1)
+       11-bit close and hold times, a guard queue of 3 entries (k-induction,
+       depth 1)
    * - ``pgt_start_ready_formal``
      - The buffer's read engine takes every start that egress selection
        offers while the port is enabled and not aborting, in the cycle it is
@@ -1420,16 +1421,33 @@ The opening time and ``ptp_time`` are tied to zero, so every class shown
 open early is due. The opening compare can only withhold an offer, so the
 guard claims cover the earliest offers the selector can make.
 
+The harness watches one preemptable frame, picked freely when it starts, and
+keeps its ``K(f)`` and ``A(f)`` until its guarded part has gone. Because any
+frame can be picked, the check of an express start against the watched frame
+covers every pending frame. The harness adds a later start to ``A(f)`` in the
+cycle in which that start lands in the selector, which no offer sees before,
+so its figures match the selector's at every offer. The queue holds 3
+entries, because a full queue only holds preemptable starts back and so
+leaves the proof sound at any depth.
+
 The harness also carries the assertions that make the guard inductive, and
 they are proved with it. Its projections are tied to the selector's
-(``egr_express_left`` and ``egr_preempt_left`` at least the harness's own,
-and ``egr_whole_left`` at most the harness's ``Kp``), and while a start is in
-flight the selector's projection or limit is taken as it will stand when the
-update lands. Each new offer is checked against the selector's own projections
-with the decision margin, and every stage of the decision pipeline carries its
-own claim (wire time per head, projections sampled at stages 3 and 4, the
-express room at stage 3, the projected end at stage 5 and the fit at stage 6),
-so that each claim follows from the one before in one cycle. The offered end
+(``egr_express_left`` and ``egr_preempt_left`` at least the harness's own),
+and while a start is in flight the selector's projection is taken as it will
+stand when the update lands. The guard queue keeps its entries in start order
+with at least 1,008 units between the wire times after their guarded parts
+and with rising limits, each limit within the report limit of its frame, and
+its oldest entry is never more than four cycles of count-down past the point
+at which it is dropped, one cycle for every cycle in which no entry may be
+dropped and one for the cycle of the drop. While the watched frame's start is in flight,
+the new entry will land at or below the harness's limit. After that, some
+entry has at most the watched frame's wire time after its guarded part and
+at most its limit. Each new offer is checked against the selector's own
+projections with the decision margin, an express offer also against the
+oldest entry, and every stage of the decision pipeline carries its own claim
+(wire time per head, projections sampled at stages 3 and 4, the projected end
+at stage 5 and the fit at stage 6), so that each claim follows from the one
+before in one cycle. The offered end
 is sampled from projections four cycles old, so the harness also keeps the
 selector's projections of the last four cycles and ties each to the next by
 a count-down, or by none in a cycle the selector recorded as standing still.
@@ -1454,10 +1472,11 @@ their own cycle.
    * - Task
      - Groups taken in its own cycle
    * - ``prove_decided`` (offer against the gate times of its cycle),
-       ``prove_decided_room`` (report limit and room under ``Kp``)
+       ``prove_decided_room`` (report limit and room of the oldest guard entry)
      - Back history, settled pipeline
    * - ``prove_guard``
-     - Back history, settled pipeline, both offer checks, ties, bounds, one update in flight
+     - Back history, settled pipeline, both offer checks, ties, guard queue, bounds, one update in
+       flight
 
 With bitwuzla on a loaded machine the tasks took 871 s in all and the longest
 (``prove_decided``) 386 s. One earlier split into nine tasks, with no group

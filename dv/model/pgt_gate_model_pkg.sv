@@ -868,17 +868,18 @@ package pgt_gate_model_pkg;
                        klass, length, whole ? "whole-frame" : "relaxed",
                        first + guarded - real'(deadline));
 
-    // Under the whole-frame rule the express frames that preempt it count as well
+    // Count the express frames sent ahead of the end of its guarded part
     while (express_wire[port].size() != 0 && express_wire[port][0].stop < first - 1.0e6)
       void'(express_wire[port].pop_front());
-    if (whole && deadline != NEVER) begin
-      real projected = first + wire_time;
+    if (deadline != NEVER) begin
+      real projected = first + guarded;
       foreach (express_wire[port][i])
       if (express_wire[port][i].start >= first && express_wire[port][i].start < projected)
         projected += express_wire[port][i].stop - express_wire[port][i].start;
       if (projected > real'(deadline) + guard)
-        return $sformatf("preemptable class %0d frame of %0d bytes (whole-frame rule) ends %0.1f ns after its deadline with the express frames that preempt it",
-                         klass, length, projected - real'(deadline));
+        return $sformatf("preemptable class %0d frame of %0d bytes (%s rule) has its guarded part end %0.1f ns after its deadline with the express frames sent ahead of it",
+                         klass, length, whole ? "whole-frame" : "relaxed",
+                         projected - real'(deadline));
     end
     return "";
   endfunction

@@ -1171,12 +1171,22 @@ package pgt_model_pkg;
   // Guard band projections of one port, in 1/15 ns, stepped one core cycle at a time
   localparam longint GUARD_CYCLE = 25;
 
+  // Largest Uc or Uh, which the selector takes as that many ns
+  localparam longint GUARD_UNTIL_LIMIT = (64'd1 << PGT_UNTIL_WIDTH) - 1;
+
+  // A started preemptable frame while its guarded part is unsent: its limit K(f) from now, its
+  // guarded wire time g(f), and A(f), the preemptable wire time projected behind that part
+  typedef struct {
+    longint limit_left;
+    longint guarded;
+    longint behind;
+  } guard_frame_t;
+
   class pgt_guard;
     int port;
     longint express_left = 0;
     longint preempt_left = 0;
-    longint whole_left = 0;
-    bit whole_set = 0;
+    guard_frame_t frames[$];
 
     function new(int index);
       port = index;
@@ -1186,8 +1196,7 @@ package pgt_model_pkg;
       pgt_guard other = new(port);
       other.express_left = express_left;
       other.preempt_left = preempt_left;
-      other.whole_left = whole_left;
-      other.whole_set = whole_set;
+      other.frames = frames;
       return other;
     endfunction
 
@@ -1218,6 +1227,13 @@ package pgt_model_pkg;
       return later > preempt_left ? later : preempt_left;
     endfunction
 
+    // Wire-free time of an express candidate against the limits of the preemptable frames.
+    // Without preemption the MAC may send it ahead of every preemptable frame not yet begun.
+    function longint limit_free_time(bit preemption);
+      if (preemption) return free_time(1, 1);
+      return express_left > latency() ? express_left : latency();
+    endfunction
+
     // Part of the frame that must end before the deadline
     function longint amount(bit express, int length, bit whole);
       if (express || whole) return wire_time(length);
@@ -1230,37 +1246,58 @@ package pgt_model_pkg;
           edge_units();
     endfunction
 
-    // Express room under Kp, the end of the express frame plus the preemptable rest
-    function bit express_room(int length, bit preemption);
-      if (!preemption || !whole_set) return 1;
-      return free_time(1, 1) + wire_time(length) + preempt_left + edge_units() <= whole_left;
+    // Rg(f, t), the preemptable wire time still unsent up to the end of a frame's guarded part
+    function longint guarded_left(int index);
+      longint rest = preempt_left - frames[index].behind;
+      return rest > 0 ? rest : 0;
+    endfunction
+
+    // Slack of an express candidate under the tightest limit of a pending frame, in 1/15 ns.
+    // Negative when it fails that test, and 1 << 40 with no frame pending.
+    function longint limit_slack(int length, bit preemption);
+      longint slack = 1 << 40;
+      foreach (frames[i]) begin
+        longint room;
+        if (guarded_left(i) == 0) continue;
+        room = frames[i].limit_left - (limit_free_time(preemption) + wire_time(length) +
+                                       guarded_left(i) + edge_units());
+        if (room < slack) slack = room;
+      end
+      return slack;
+    endfunction
+
+    // Frames whose guarded part is still unsent
+    function int pending();
+      int count = 0;
+      foreach (frames[i]) if (guarded_left(i) > 0) count++;
+      return count;
     endfunction
 
     function bit passes(bit express, int length, bit preemption, bit whole, longint until_ns);
-      if (express && !express_room(length, preemption)) return 0;
+      if (express && limit_slack(length, preemption) < 0) return 0;
       return need(express, length, preemption, whole) <= 15 * until_ns;
     endfunction
 
-    // A start taken in the current cycle. A preemptable start under the whole-frame rule
-    // lowers Kp to its own limit, given in ns from the decision.
+    // A start taken in the current cycle. A preemptable start keeps its limit, min(Uc, Uh) in
+    // ns from the decision, with its guarded part at the end of the preemptable projection.
     function void start(bit express, int length, bit preemption, bit whole = 0,
-                        longint limit_ns = 0);
+                        longint limit_ns = GUARD_UNTIL_LIMIT);
       longint from = free_time(express, preemption);
       if (express) begin
         if (!preemption && preempt_left > 0) preempt_left += wire_time(length);
         express_left = from + wire_time(length);
       end else begin
+        longint guarded = amount(0, length, whole || !preemption);
         preempt_left = from + wire_time(length);
-        if (whole || !preemption) begin
-          if (!whole_set || 15 * limit_ns < whole_left) whole_left = 15 * limit_ns;
-          whole_set = 1;
-        end
+        foreach (frames[i]) frames[i].behind += wire_time(length);
+        frames.push_back('{15 * limit_ns, guarded, wire_time(length) - guarded});
       end
     endfunction
 
     // The end of the current cycle. The preemptable projection stands still while hold is high
     // and, with preemption, while an express frame is projected, the one just started included.
-    // Kp is unset once the preemptable projection has run out.
+    // A frame leaves the list once its guarded part has drained, and a later rise of the
+    // projection does not bring it back.
     //
     // Pass the PTP time that the core sees pass in the cycle (elapsed, in 1/15 ns). The
     // projections are PTP times and ptp_time moves in whole nanoseconds, so stepping a fixed
@@ -1269,11 +1306,9 @@ package pgt_model_pkg;
       if (!hold && !(preemption && express_left > 0))
         preempt_left = preempt_left > elapsed ? preempt_left - elapsed : 0;
       express_left = express_left > elapsed ? express_left - elapsed : 0;
-      whole_left -= elapsed;
-      if (preempt_left == 0) begin
-        whole_set = 0;
-        whole_left = 0;
-      end
+      foreach (frames[i]) frames[i].limit_left -= elapsed;
+      for (int i = frames.size() - 1; i >= 0; i--)
+        if (guarded_left(i) == 0) frames.delete(i);
     endfunction
   endclass
 

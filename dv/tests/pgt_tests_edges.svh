@@ -272,7 +272,7 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
 
         // At 10G the next hold is the long silent run after P2's window, which flags every close
         // for the whole-frame rule, so P1 gets a window for its whole frame. That window runs
-        // past P2's opening so that Kp leaves room for E over the rest of P1.
+        // past P2's opening so that the limit of P1 leaves E room over the rest of P1.
         plan[port].push_back('{"P1", 0, 0, xg ? 1518 : 1000, s, s + p1_close, xg});
         plan[port].push_back('{"E", 7, 1, xg ? 1000 : 200, s + e, s + e_close, 0});
         plan[port].push_back('{"P2", 1, 0, xg ? 1518 : 200, s + opening_b, 0, xg});
@@ -702,10 +702,10 @@ endfunction
 // One part of guard_express_push on a 10G and a 1G port. E1 (class 7) starts at an opening
 // shared with class 6, where E2 (class 6) waits for the express path. P (class 1, preemptable)
 // opens while E1 is on the wire and is admitted a few ns ahead of its close, under the
-// whole-frame rule with preemption off and under the relaxed rule with it on. E2 starts once
-// E1's last word has been read, after P's start and before P reaches the wire, and its wire time
-// is longer than P's slack. By the client invariants of the Guard bands section P must still be
-// presented, and its guarded part end, before class 1 closes.
+// whole-frame rule with preemption off and under the relaxed rule with it on. The express path
+// is free for E2 once E1's last word has been read, after P's start and before P reaches the
+// wire, and E2's wire time is longer than P's slack. E2 may start only when the guard model
+// passes it against P's limit, and P's guarded part must end before class 1 closes.
 task automatic edges_express_push(bit preemption, output longint base);
   int ports[2] = '{0, 2};
   longint pre = 20_000;
@@ -793,6 +793,7 @@ task automatic edges_express_push(bit preemption, output longint base);
     real e2_wire;
     real p_wire;
     real p_guarded;
+    real p_end;
     $display("[%0t] %s: part %s port %0d: E1 offered %0d cycles, P %0d cycles from their decision cycles, E2 %0d cycles after P",
              $time, test_name, part, port, longint'(e1_seen) - longint'(decisions[i][0]),
              longint'(p_seen) - longint'(decisions[i][1]), longint'(e2_seen) - longint'(p_seen));
@@ -816,44 +817,43 @@ task automatic edges_express_push(bit preemption, output longint base);
       end
       if (at == e2_seen) begin
         bit passes = guard.passes(1, lengths[i][2], preemption, 0, e2_close - now);
-        longint projected;
-
-        // With preemption Pp stands still until E2's projected end
-        guard.start(1, lengths[i][2], preemption);
-        projected = now + ((preemption ? guard.express_left : 0) + guard.preempt_left) / 15;
-        $display("[%0t] %s: part %s port %0d: model %s E2 of %0d bytes at %0d ns, after which Pp lies %0d ns after class 1 closes",
+        int pending = guard.pending();
+        longint slack = guard.limit_slack(lengths[i][2], preemption);
+        $display("[%0t] %s: part %s port %0d: model %s E2 of %0d bytes at %0d ns, %0d preemptable frames pending, slack under their limits %0.2f ns",
                  $time, test_name, part, port, passes ? "passes" : "fails", lengths[i][2], now,
-                 projected - close[i]);
+                 pending, pending == 0 ? 0.0 : real'(slack) / 15.0);
         if (!passes)
-          fail($sformatf("part %s port %0d: model does not pass E2 at its decision", part, port));
+          fail($sformatf("part %s port %0d: E2 offered %0d cycles after P, where the model does not pass it",
+                         part, port, longint'(e2_seen) - longint'(p_seen)));
+        guard.start(1, lengths[i][2], preemption);
       end
       if (at < e2_seen) guard.advance(0, preemption, 15 * (ptp_table[i][at - from + 1] - now));
     end
 
-    // Wire order, and P's guarded part against the close of class 1
+    // P's guarded part against the close of class 1, with E2 if it went ahead of that end
     e1_wire = push_beat(port, 0, real'(base + pre) - 500.0);
     e2_wire = e1_wire == 0.0 ? 0.0 : push_beat(port, 0, e1_wire + 1.0);
     p_wire = push_beat(port, 1, real'(base + pre) - 500.0);
     p_guarded = pgt_gate_model_pkg::wire_ns(lengths[i][1], byte_ns);
     if (preemption && p_guarded > 123.0 * byte_ns) p_guarded = 123.0 * byte_ns;
+    p_end = p_wire + p_guarded;
+    if (e2_wire >= p_wire && e2_wire < p_end)
+      p_end += pgt_gate_model_pkg::wire_ns(lengths[i][2], byte_ns);
     $display("[%0t] %s: part %s port %0d: first beats E1 %0.1f ns, E2 %0.1f ns, P %0.1f ns after S; class 1 closes %0d ns after S, P's guarded %0.1f ns end %0.1f ns after it",
              $time, test_name, part, port, e1_wire - real'(base + pre),
              e2_wire - real'(base + pre), p_wire - real'(base + pre), close[i] - base - pre,
-             p_guarded, p_wire + p_guarded - real'(close[i]));
+             p_guarded, p_end - real'(close[i]));
     if (e1_wire == 0.0 || e2_wire == 0.0 || p_wire == 0.0) begin
       fail($sformatf("part %s port %0d: a frame of the case never reached its client", part,
                      port));
       continue;
     end
-    if (e2_wire > p_wire)
-      fail($sformatf("part %s port %0d: P reached the wire ahead of E2, so the case was not reached",
-                     part, port));
     if (p_wire > real'(close[i]) + tolerance_ns)
       fail($sformatf("part %s port %0d: P presented %0.1f ns after class 1 closes", part, port,
                      p_wire - real'(close[i])));
-    else if (p_wire + p_guarded > real'(close[i]) + tolerance_ns)
+    else if (p_end > real'(close[i]) + tolerance_ns)
       fail($sformatf("part %s port %0d: P's guarded part ends %0.1f ns after class 1 closes",
-                     part, port, p_wire + p_guarded - real'(close[i])));
+                     part, port, p_end - real'(close[i])));
   end
 endtask
 

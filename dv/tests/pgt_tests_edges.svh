@@ -869,6 +869,289 @@ task automatic test_guard_express_push();
   check_gate_edges(8'h05, base);
 endtask
 
+// Express offers of every port in PTP ns, while armed_watch is set
+bit armed_watch = 0;
+real armed_offers[8][$];
+
+for (genvar port = 0; port < 8; port++) begin : g_armed_watch
+  wire valid;
+  bit offered = 0;
+  if (port < PGT_XG_PORTS) begin : g_xg_port
+    assign valid = xg_tx_e_valid[port];
+  end else begin : g_ge_port
+    assign valid = ge_tx_e_valid[port-PGT_XG_PORTS];
+  end
+  always @(posedge tx_clk[port]) begin
+    if (armed_watch && valid && !offered)
+      armed_offers[port].push_back(pgt_gate_model_pkg::ptp_at($realtime));
+    offered <= valid;
+  end
+end
+
+// PTP time of every core cycle while armed_watch is set, from armed_first_cycle on
+longint armed_ptp[$];
+longint unsigned armed_first_cycle = 0;
+
+always @(negedge clk)
+  if (armed_watch) begin
+    if (armed_ptp.size() == 0) armed_first_cycle = u_tsu.cycle;
+    armed_ptp.push_back(edges_ptp_in(u_tsu.cycle));
+  end
+
+// One port of express_after_armed: a first list, the list swapped in after it, the source of
+// the preemptable frames and of the express frames, and the openings of class 7 found
+class armed_port;
+  int port;
+  int source;
+  int express_source;
+  int frames;
+  longint cycle[2];
+  longint closed[2];
+  int cycles[2];
+  longint hold_advance;
+  real limit;
+  longint base[2];
+  longint openings[$];
+  int express_lengths[$];
+endclass
+
+// Replay the guard model of a port over the starts that the offer monitor logged, with the
+// limits and hold of the schedule model. Every express start must pass against the limits of
+// the pending preemptable frames, within the edge tolerance that the core's early hold and its
+// whole-ns times leave. Reports how many openings found a frame pending at their decision.
+task automatic armed_replay(armed_port plan);
+  pgt_gate_model_pkg::pgt_gate_port model = pgt_gate_model_pkg::port_model(plan.port);
+  pgt_model_pkg::pgt_guard guard = new(plan.port);
+  pgt_tb_pkg::offer_event_t starts[$];
+  longint unsigned decisions[$];
+  longint lead = plan.port < PGT_XG_PORTS ? 406 : 411;
+  longint allowed = longint'(15.0 * tolerance(plan.port));
+  longint worst = 64'sd1 << 40;
+  int next_start = 0;
+  int next_express = 0;
+  int next_opening = 0;
+  int pending_openings = 0;
+  int express_checked = 0;
+
+  // Starts of the port and decision cycles of the openings
+  foreach (pgt_tb_pkg::offers_taken[i]) begin
+    pgt_tb_pkg::offer_event_t offer = pgt_tb_pkg::offers_taken[i];
+    if (offer.cycle >= armed_first_cycle && edges_offer_port(offer.where) == plan.port)
+      starts.push_back(offer);
+  end
+  starts.sort(offer) with (offer.cycle);
+  foreach (plan.openings[k]) begin
+    longint unsigned found = 0;
+    foreach (armed_ptp[c])
+      if (armed_ptp[c] >= plan.openings[k] - lead) begin
+        found = armed_first_cycle + longint'(c) + 3;
+        break;
+      end
+    decisions.push_back(found);
+  end
+
+  // Step the model one core cycle at a time
+  for (int c = 0; c + 1 < armed_ptp.size(); c++) begin
+    longint unsigned cycle = armed_first_cycle + longint'(c);
+    longint now = armed_ptp[c];
+    if (next_opening < decisions.size() && decisions[next_opening] == cycle) begin
+      if (guard.pending() != 0) pending_openings++;
+      next_opening++;
+    end
+    while (next_start < starts.size() && starts[next_start].cycle <= cycle) begin
+      pgt_tb_pkg::offer_event_t offer = starts[next_start];
+      if (offer.path == 0) begin
+        int length = next_express < plan.express_lengths.size() ?
+            plan.express_lengths[next_express] : 60;
+        longint slack = guard.limit_slack(length, 1);
+        longint close_room = 15 * model.until_close(offer.klass, now) - guard.need(1, length, 1, 0);
+        if (close_room < slack) slack = close_room;
+        if (slack < worst) worst = slack;
+        express_checked++;
+        if (slack < -allowed)
+          fail($sformatf("port %0d: express frame %0d offered in cycle %0d (%0d ns), where the guard model fails it by %0.1f ns with %0d preemptable frames pending",
+                         plan.port, next_express, cycle, now, -real'(slack) / 15.0,
+                         guard.pending()));
+        guard.start(1, length, 1);
+        next_express++;
+      end else begin
+        longint limit = model.until_close(offer.klass, now);
+        if (model.until_hold(now) < limit) limit = model.until_hold(now);
+        guard.start(0, 1518, 1, model.close_lpi(offer.klass, now), limit);
+      end
+      next_start++;
+    end
+    guard.advance(model.hold(now), 1, 15 * (armed_ptp[c+1] - now));
+  end
+  $display("[%0t] %s: port %0d, guard model replayed over %0d starts: %0d of %0d openings find a preemptable frame pending at their decision, %0d express starts judged, least slack %0.1f ns",
+           $time, test_name, plan.port, starts.size(), pending_openings, decisions.size(),
+           express_checked, real'(worst) / 15.0);
+  if (express_checked != plan.express_lengths.size())
+    fail($sformatf("port %0d: %0d express starts logged for %0d express frames", plan.port,
+                   express_checked, plan.express_lengths.size()));
+endtask
+
+// Write a list of two entries: classes 0 to 6 with a release, then every class with a hold
+task automatic armed_entries(armed_port plan, int list);
+  bit [7:0] gates[$] = '{8'h7F, 8'hFF};
+  int ops[$] = '{2, 1};
+  longint intervals[$];
+  intervals = '{plan.closed[list], plan.cycle[list] - plan.closed[list]};
+  gate_entries(plan.port, plan.cycle[list], gates, ops, intervals, plan.hold_advance, 0);
+endtask
+
+// Queue the preemptable frames of a port, classes 0 to 6 in turn
+task automatic armed_preemptable(armed_port plan);
+  for (int k = 0; k < plan.frames; k++)
+    rx_send(plan.source, gate_frame(plan.port, plan.source, 1518, k % 7));
+endtask
+
+// Express frames after an armed first list on a busy preemptable path, at 10G port 0 and 1G
+// port 2. Each port commits its first list 12 us ahead and at once gets its preemptable frames
+// from its partner port, and a second list is swapped in while they are still in flight. Every
+// express frame is queued 3 us before its opening and must be presented within the Performance
+// figure at 10G, and within G at 1G, where the hold advance covers Np and the lead.
+task automatic test_express_after_armed();
+  armed_port plans[2];
+  longint first_base;
+  longint last_opening = 0;
+  edges_learn();
+
+  foreach (plans[i]) plans[i] = new;
+
+  // 10G port 0: 151 ns of hold advance, so a preemptable frame can still be pending at the
+  // express decision
+  plans[0].port = 0;
+  plans[0].source = 1;
+  plans[0].express_source = 4;
+  plans[0].frames = 60;
+  plans[0].cycle = '{8000, 7000};
+  plans[0].closed = '{6000, 4500};
+  plans[0].cycles = '{7, 6};
+  plans[0].hold_advance = 151;
+  plans[0].limit = 40.0 * 5.0 / 3.0 + 3.0 * 6.4;
+
+  // 1G port 2
+  plans[1].port = 2;
+  plans[1].source = 3;
+  plans[1].express_source = 5;
+  plans[1].frames = 10;
+  plans[1].cycle = '{20_000, 15_000};
+  plans[1].closed = '{14_000, 10_000};
+  plans[1].cycles = '{4, 3};
+  plans[1].hold_advance = 1100;
+  plans[1].limit = 2.0 * 8.0;
+
+  foreach (plans[i]) port_paths(plans[i].port, 8'h7F, 1);
+  armed_watch = 1;
+
+  // Commit each first list 12 us ahead and queue the preemptable frames right after it
+  foreach (plans[i]) begin
+    longint commit_at;
+    armed_entries(plans[i], 0);
+    commit_with_lead(plans[i].port, 12_000, plans[i].base[0], commit_at);
+    armed_preemptable(plans[i]);
+    plans[i].base[1] = plans[i].base[0] + plans[i].cycles[0] * plans[i].cycle[0];
+    $display("[%0t] %s: port %0d, first list committed at %0d ns for base %0d ns, %0d frames of 1,518 bytes queued, second list from %0d ns",
+             $time, test_name, plans[i].port, commit_at, plans[i].base[0], plans[i].frames,
+             plans[i].base[1]);
+  end
+  first_base = plans[0].base[0] < plans[1].base[0] ? plans[0].base[0] : plans[1].base[0];
+
+  // Openings of class 7 in both lists
+  foreach (plans[i]) begin
+    plans[i].openings.delete();
+    for (int list = 0; list < 2; list++)
+      for (int m = 0; m < plans[i].cycles[list]; m++)
+        plans[i].openings.push_back(plans[i].base[list] + m * plans[i].cycle[list] +
+                                    plans[i].closed[list]);
+    if (plans[i].openings[$] > last_opening) last_opening = plans[i].openings[$];
+  end
+
+  // Queue an express frame 3 us before every opening, and commit each second list 12 us
+  // before its base
+  begin
+    bit swapped[2] = '{0, 0};
+    int next[2] = '{0, 0};
+    forever begin
+      longint soonest = 64'sd1 << 62;
+      int which = -1;
+      bit swap = 0;
+      foreach (plans[i]) begin
+        if (!swapped[i] && plans[i].base[1] - 12_000 < soonest) begin
+          soonest = plans[i].base[1] - 12_000;
+          which = i;
+          swap = 1;
+        end
+        if (next[i] < plans[i].openings.size() && plans[i].openings[next[i]] - 3000 < soonest)
+        begin
+          soonest = plans[i].openings[next[i]] - 3000;
+          which = i;
+          swap = 0;
+        end
+      end
+      if (which < 0) break;
+      wait_until(soonest);
+      if (swap) begin
+        armed_entries(plans[which], 1);
+        gate_write(plans[which].port, PGT_REG_GATE_BASE_NS,
+                   32'(plans[which].base[1] % 1_000_000_000));
+        gate_write(plans[which].port, PGT_REG_GATE_BASE_SEC_LO,
+                   32'(plans[which].base[1] / 1_000_000_000));
+        gate_write(plans[which].port, PGT_REG_GATE_CTRL, 32'h3);
+        commit_wait(plans[which].port, plans[which].base[1]);
+        $display("[%0t] %s: port %0d, second list committed for base %0d ns, %0d ns ahead",
+                 $time, test_name, plans[which].port, plans[which].base[1],
+                 plans[which].base[1] - ptp_now());
+        swapped[which] = 1;
+      end else begin
+        armed_port plan = plans[which];
+        pgt_frame frame = gate_frame_in(plan.port, plan.express_source, 7, 60, 260);
+        plan.express_lengths.push_back(frame.data.size());
+        rx_send(plan.express_source, frame);
+        next[which]++;
+      end
+    end
+  end
+  wait_until(last_opening + 3000);
+
+  // Each opening against the first express offer at or after its frame was queued
+  foreach (plans[i]) begin
+    armed_port plan = plans[i];
+    int seen = 0;
+    real worst = -1.0e9;
+    foreach (plan.openings[k]) begin
+      longint opening = plan.openings[k];
+      real offer = 0.0;
+      real delay;
+      int list = opening < plan.base[1] ? 1 : 2;
+      foreach (armed_offers[plan.port][j])
+        if (armed_offers[plan.port][j] >= real'(opening - 3000)) begin
+          offer = armed_offers[plan.port][j];
+          break;
+        end
+      if (offer == 0.0) begin
+        fail($sformatf("port %0d: express frame of the opening at %0d ns (list %0d) never presented",
+                       plan.port, opening, list));
+        continue;
+      end
+      delay = offer - real'(opening);
+      if (delay > worst) worst = delay;
+      $display("[%0t] %s: port %0d list %0d, opening at %0d ns, express frame presented %0.1f ns after it",
+               $time, test_name, plan.port, list, opening, delay);
+      if (delay > plan.limit || delay < -tolerance(plan.port))
+        fail($sformatf("port %0d: express frame presented %0.1f ns from its opening at %0d ns (list %0d), limit %0.1f ns",
+                       plan.port, delay, opening, list, plan.limit));
+    end
+    $display("[%0t] %s: port %0d, worst express delay %0.1f ns over %0d openings, limit %0.1f ns",
+             $time, test_name, plan.port, worst, plan.openings.size(), plan.limit);
+  end
+  armed_watch = 0;
+  foreach (plans[i]) armed_replay(plans[i]);
+  drain(400_000);
+  check_gate_edges(8'h05, first_base);
+endtask
+
 // Bound of each case of release_step_second, and the stage it has reached
 longint edges_case_bound = 0;
 string edges_case_stage = "";
@@ -1169,6 +1452,15 @@ initial begin
   if (test_name == "guard_express_push") begin
     test_found = 1;
     test_guard_express_push();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "express_after_armed") begin
+    test_found = 1;
+    test_express_after_armed();
     test_finished = 1;
   end
 end

@@ -356,6 +356,12 @@ def edges():
     # A preemptable frame at 10G pushed past its close by a longer express frame
     pool.add(1, 0, 1, [400])
     pool.add(1, 0, 7, [1518])
+
+    # Express frames after an armed first list, over a busy preemptable path
+    for port, source, express_source in ((0, 1, 4), (2, 3, 5)):
+        for pcp in range(7):
+            pool.add(source, port, pcp, [1518])
+        pool.add(express_source, port, 7, range(60, 261, 10), variants=1)
     listing.write()
 
 

@@ -883,8 +883,8 @@ specification requires.
        class 6 frame E1 adds to its projection before hold rises, an express
        class 7 frame E2 starts while hold is high over the projected frame,
        and a 64-byte preemptable class 1 frame P2 waits for an opening after
-       hold falls. The reference model steps ``Ex``, ``Pp`` and ``Kp``
-       through the core cycles of the round by the PTP time the core sees
+       hold falls. The reference model steps ``Ex``, ``Pp`` and the limits
+       of the started preemptable frames through the core cycles of the round by the PTP time the core sees
        pass in each cycle, and sets the close of P2's window so that P2
        just fits at its decision with ``Uc`` 1 ns short (ports 0 and 2), or
        fits in no cycle of the window with ``Uc`` exact (ports 1 and 3).
@@ -899,8 +899,8 @@ specification requires.
        run at 10G, 200 bytes relaxed at 1G) waits for an opening after E has
        ended. At 10G that silent run is the next hold, so P1 also has a
        window for its whole frame. That window ends 600 ns after P2's
-       opening, so that ``Kp`` leaves E room over the rest of P1. The
-       boundaries are set as in ``guard_side_hold``.
+       opening, so that the limit of P1 leaves E room over the rest of P1.
+       The boundaries are set as in ``guard_side_hold``.
      - As for ``guard_side_hold``
    * - ``guard_fit_margin``
      - Ports 0 to 3, one list of two parts. In part A, with preemption off,
@@ -923,6 +923,31 @@ specification requires.
      - Each start offered in the decision cycle of its opening, seen by the
        offer monitor, where ``t + L_max`` lies 4 to 8 ns after the opening.
        Openings within ``G``
+   * - ``guard_express_push``
+     - E1 (class 7) starts at an opening that class 6 shares on ports 0 and
+       2, and E2 (class 6) waits behind it for the express path. A
+       preemptable class 1 frame P opens while E1 is on the wire and passes
+       3 ns ahead of its close, by the whole-frame rule with preemption off
+       (part A) and by the relaxed rule with it on (part B). The express path
+       is free for E2 after P's start and before P reaches the wire.
+     - E2 offered only in a cycle where the guard model, replayed over the
+       offers seen, passes it against P's limit. P presented, and its guarded
+       part ended with any express frame sent ahead of it, before class 1
+       closes
+   * - ``express_after_armed``
+     - Classes 0 to 6 preemptable and preemption on. 10G port 0 and 1G port
+       2 each commit a first list 12 µs ahead, classes 0 to 6 with a release
+       and then all classes with a hold (6 µs and 2 µs in an 8 µs cycle,
+       ``HOLD_ADVANCE`` 151 ns at 10G, 14 µs and 6 µs with 1,100 ns at 1G),
+       and their partner ports at once send 60 (10G) or 10 (1G) preemptable
+       frames of 1,518 bytes. A second list (4.5 µs and 2.5 µs, or 10 µs and
+       5 µs) is swapped in while those frames are still in flight. An
+       express frame of 60 to 260 bytes is queued from a 1G port 3 µs
+       before every class 7 opening of both lists.
+     - Every express frame presented within 40 Tc + 3 Tp (85.9 ns) of its
+       opening at 10G and within ``G`` at 1G, where the hold advance covers
+       ``Np`` and the lead. Every express start passes, within ``G``, the
+       guard model replayed over the starts seen. Wire intervals, hold edges
    * - ``release_step_second``
      - Ports 1 and 3 open class 7 halfway through a 10 µs cycle, the 1G list
        5 ns later so that both frames are decided in one core cycle. The time

@@ -932,6 +932,8 @@ task automatic armed_replay(armed_port plan);
   int next_opening = 0;
   int pending_openings = 0;
   int express_checked = 0;
+  int waiting = -1;
+  longint unsigned first_pass[$];
 
   // Starts of the port and decision cycles of the openings
   foreach (pgt_tb_pkg::offers_taken[i]) begin
@@ -956,7 +958,16 @@ task automatic armed_replay(armed_port plan);
     longint now = armed_ptp[c];
     if (next_opening < decisions.size() && decisions[next_opening] == cycle) begin
       if (guard.pending() != 0) pending_openings++;
+      waiting = next_opening;
+      first_pass.push_back(0);
       next_opening++;
+    end
+
+    // First cycle from its decision in which the model passes the frame of an opening
+    if (waiting >= 0 && waiting < plan.express_lengths.size() &&
+        guard.passes(1, plan.express_lengths[waiting], 1, 0, model.until_close(7, now))) begin
+      first_pass[waiting] = cycle;
+      waiting = -1;
     end
     while (next_start < starts.size() && starts[next_start].cycle <= cycle) begin
       pgt_tb_pkg::offer_event_t offer = starts[next_start];
@@ -972,6 +983,13 @@ task automatic armed_replay(armed_port plan);
           fail($sformatf("port %0d: express frame %0d offered in cycle %0d (%0d ns), where the guard model fails it by %0.1f ns with %0d preemptable frames pending",
                          plan.port, next_express, cycle, now, -real'(slack) / 15.0,
                          guard.pending()));
+        if (next_express < first_pass.size() && first_pass[next_express] != 0)
+          $display("[%0t] %s: port %0d, express frame %0d offered %0d cycles after the model first passes it, %0d ns before its opening and %0d cycles after its decision",
+                   $time, test_name, plan.port, next_express,
+                   longint'(cycle) - longint'(first_pass[next_express]),
+                   plan.openings[next_express] -
+                       armed_ptp[first_pass[next_express] - armed_first_cycle],
+                   longint'(first_pass[next_express]) - longint'(decisions[next_express]));
         guard.start(1, length, 1);
         next_express++;
       end else begin
@@ -1025,6 +1043,7 @@ task automatic test_express_after_armed();
   plans[0].source = 1;
   plans[0].express_source = 4;
   plans[0].frames = 60;
+  void'($value$plusargs("ARMED_FRAMES=%d", plans[0].frames));
   plans[0].cycle = '{8000, 7000};
   plans[0].closed = '{6000, 4500};
   plans[0].cycles = '{7, 6};

@@ -927,9 +927,10 @@ specification requires.
      - E1 (class 7) starts at an opening that class 6 shares on ports 0 and
        2, and E2 (class 6) waits behind it for the express path. A
        preemptable class 1 frame P opens while E1 is on the wire and passes
-       3 ns ahead of its close, by the whole-frame rule with preemption off
-       (part A) and by the relaxed rule with it on (part B). The express path
-       is free for E2 after P's start and before P reaches the wire.
+       with 3 to 4 ns to spare before its close, by the whole-frame rule with
+       preemption off (part A) and by the relaxed rule with it on (part B).
+       The express path is free for E2 after P's start and before P reaches
+       the wire.
      - E2 offered only in a cycle where the guard model, replayed over the
        offers seen, passes it against P's limit. P presented, and its guarded
        part ended with any express frame sent ahead of it, before class 1

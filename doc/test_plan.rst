@@ -936,15 +936,16 @@ specification requires.
        part ended with any express frame sent ahead of it, before class 1
        closes
    * - ``express_after_armed``
-     - Classes 0 to 6 preemptable and preemption on. 10G port 0 and 1G port
-       2 each commit a first list 12 µs ahead, classes 0 to 6 with a release
-       and then all classes with a hold (6 µs and 2 µs in an 8 µs cycle,
-       ``HOLD_ADVANCE`` 151 ns at 10G, 14 µs and 6 µs with 1,100 ns at 1G),
-       and their partner ports at once send 60 (10G) or 10 (1G) preemptable
-       frames of 1,518 bytes. A second list (4.5 µs and 2.5 µs, or 10 µs and
-       5 µs) is swapped in while those frames are still in flight. An
-       express frame of 60 to 260 bytes is queued from a 1G port 3 µs
-       before every class 7 opening of both lists.
+     - Classes 0 to 6 preemptable, with preemption on at 10G port 0 and 1G
+       port 2 and off at 10G port 1. Each port commits a first list 12 µs
+       ahead, classes 0 to 6 with a release and then all classes with a hold
+       (6 µs and 2 µs in an 8 µs cycle, ``HOLD_ADVANCE`` 151 ns at 10G, 14 µs
+       and 6 µs with 1,100 ns at 1G), and its partner port at once sends 60
+       (10G) or 10 (1G) preemptable frames of 1,518 bytes. A second list
+       (4.5 µs and 2.5 µs, or 10 µs and 5 µs) is swapped in while those
+       frames are still in flight. An express frame of 60 to 260 bytes is
+       queued from a 1G port 3 µs before every class 7 opening of both
+       lists.
      - Every express frame presented within 40 Tc + 3 Tp (85.9 ns) of its
        opening at 10G and within ``G`` at 1G, where the hold advance covers
        ``Np`` and the lead. Every express start passes, within ``G``, the

@@ -905,6 +905,7 @@ class armed_port;
   int source;
   int express_source;
   int frames;
+  bit preemption;
   longint cycle[2];
   longint closed[2];
   int cycles[2];
@@ -965,7 +966,8 @@ task automatic armed_replay(armed_port plan);
 
     // First cycle from its decision in which the model passes the frame of an opening
     if (waiting >= 0 && waiting < plan.express_lengths.size() &&
-        guard.passes(1, plan.express_lengths[waiting], 1, 0, model.until_close(7, now))) begin
+        guard.passes(1, plan.express_lengths[waiting], plan.preemption, 0,
+                     model.until_close(7, now))) begin
       first_pass[waiting] = cycle;
       waiting = -1;
     end
@@ -974,8 +976,9 @@ task automatic armed_replay(armed_port plan);
       if (offer.path == 0) begin
         int length = next_express < plan.express_lengths.size() ?
             plan.express_lengths[next_express] : 60;
-        longint slack = guard.limit_slack(length, 1);
-        longint close_room = 15 * model.until_close(offer.klass, now) - guard.need(1, length, 1, 0);
+        longint slack = guard.limit_slack(length, plan.preemption);
+        longint close_room = 15 * model.until_close(offer.klass, now) -
+            guard.need(1, length, plan.preemption, 0);
         if (close_room < slack) slack = close_room;
         if (slack < worst) worst = slack;
         express_checked++;
@@ -990,16 +993,16 @@ task automatic armed_replay(armed_port plan);
                    plan.openings[next_express] -
                        armed_ptp[first_pass[next_express] - armed_first_cycle],
                    longint'(first_pass[next_express]) - longint'(decisions[next_express]));
-        guard.start(1, length, 1);
+        guard.start(1, length, plan.preemption);
         next_express++;
       end else begin
         longint limit = model.until_close(offer.klass, now);
         if (model.until_hold(now) < limit) limit = model.until_hold(now);
-        guard.start(0, 1518, 1, model.close_lpi(offer.klass, now), limit);
+        guard.start(0, 1518, plan.preemption, model.close_lpi(offer.klass, now), limit);
       end
       next_start++;
     end
-    guard.advance(model.hold(now), 1, 15 * (armed_ptp[c+1] - now));
+    guard.advance(model.hold(now), plan.preemption, 15 * (armed_ptp[c+1] - now));
   end
   $display("[%0t] %s: port %0d, guard model replayed over %0d starts: %0d of %0d openings find a preemptable frame pending at their decision, %0d express starts judged, least slack %0.1f ns",
            $time, test_name, plan.port, starts.size(), pending_openings, decisions.size(),
@@ -1024,13 +1027,14 @@ task automatic armed_preemptable(armed_port plan);
     rx_send(plan.source, gate_frame(plan.port, plan.source, 1518, k % 7));
 endtask
 
-// Express frames after an armed first list on a busy preemptable path, at 10G port 0 and 1G
-// port 2. Each port commits its first list 12 us ahead and at once gets its preemptable frames
-// from its partner port, and a second list is swapped in while they are still in flight. Every
-// express frame is queued 3 us before its opening and must be presented within the Performance
-// figure at 10G, and within G at 1G, where the hold advance covers Np and the lead.
+// Express frames after an armed first list on a busy preemptable path, at 10G ports 0 and 1,
+// with preemption on and off, and at 1G port 2. Each port commits its first list 12 us ahead and
+// at once gets its preemptable frames from its partner port, and a second list is swapped in
+// while they are still in flight. Every express frame is queued 3 us before its opening and must
+// be presented within the Performance figure at 10G, and within G at 1G, where the hold advance
+// covers Np and the lead.
 task automatic test_express_after_armed();
-  armed_port plans[2];
+  armed_port plans[3];
   longint first_base;
   longint last_opening = 0;
   edges_learn();
@@ -1043,6 +1047,7 @@ task automatic test_express_after_armed();
   plans[0].source = 1;
   plans[0].express_source = 4;
   plans[0].frames = 60;
+  plans[0].preemption = 1;
   void'($value$plusargs("ARMED_FRAMES=%d", plans[0].frames));
   plans[0].cycle = '{8000, 7000};
   plans[0].closed = '{6000, 4500};
@@ -1055,13 +1060,26 @@ task automatic test_express_after_armed();
   plans[1].source = 3;
   plans[1].express_source = 5;
   plans[1].frames = 10;
+  plans[1].preemption = 1;
   plans[1].cycle = '{20_000, 15_000};
   plans[1].closed = '{14_000, 10_000};
   plans[1].cycles = '{4, 3};
   plans[1].hold_advance = 1100;
   plans[1].limit = 2.0 * 8.0;
 
-  foreach (plans[i]) port_paths(plans[i].port, 8'h7F, 1);
+  // 10G port 1 as port 0, with preemption off, so that every preemptable frame is guarded whole
+  plans[2].port = 1;
+  plans[2].source = 0;
+  plans[2].express_source = 6;
+  plans[2].frames = plans[0].frames;
+  plans[2].preemption = 0;
+  plans[2].cycle = plans[0].cycle;
+  plans[2].closed = plans[0].closed;
+  plans[2].cycles = plans[0].cycles;
+  plans[2].hold_advance = plans[0].hold_advance;
+  plans[2].limit = plans[0].limit;
+
+  foreach (plans[i]) port_paths(plans[i].port, 8'h7F, plans[i].preemption);
   armed_watch = 1;
 
   // Commit each first list 12 us ahead and queue the preemptable frames right after it
@@ -1075,7 +1093,8 @@ task automatic test_express_after_armed();
              $time, test_name, plans[i].port, commit_at, plans[i].base[0], plans[i].frames,
              plans[i].base[1]);
   end
-  first_base = plans[0].base[0] < plans[1].base[0] ? plans[0].base[0] : plans[1].base[0];
+  first_base = plans[0].base[0];
+  foreach (plans[i]) if (plans[i].base[0] < first_base) first_base = plans[i].base[0];
 
   // Openings of class 7 in both lists
   foreach (plans[i]) begin
@@ -1090,8 +1109,8 @@ task automatic test_express_after_armed();
   // Queue an express frame 3 us before every opening, and commit each second list 12 us
   // before its base
   begin
-    bit swapped[2] = '{0, 0};
-    int next[2] = '{0, 0};
+    bit swapped[3] = '{0, 0, 0};
+    int next[3] = '{0, 0, 0};
     forever begin
       longint soonest = 64'sd1 << 62;
       int which = -1;
@@ -1168,7 +1187,7 @@ task automatic test_express_after_armed();
   armed_watch = 0;
   foreach (plans[i]) armed_replay(plans[i]);
   drain(400_000);
-  check_gate_edges(8'h05, first_base);
+  check_gate_edges(8'h07, first_base);
 endtask
 
 // Bound of each case of release_step_second, and the stage it has reached

@@ -358,7 +358,7 @@ def edges():
     pool.add(1, 0, 7, [1518])
 
     # Express frames after an armed first list, over a busy preemptable path
-    for port, source, express_source in ((0, 1, 4), (2, 3, 5)):
+    for port, source, express_source in ((0, 1, 4), (2, 3, 5), (1, 0, 6)):
         for pcp in range(7):
             pool.add(source, port, pcp, [1518])
         pool.add(express_source, port, 7, range(60, 261, 10), variants=1)

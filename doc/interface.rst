@@ -1107,8 +1107,9 @@ projections per port:
   guarded part plus the wire time of the preemptable frames started after
   ``f``, and ``Rg(f, t) = max(Rp(t) - A(f), 0)`` is the preemptable wire time
   still unsent up to the end of the guarded part of ``f``. The frame is
-  pending while ``Rg(f, t) > 0``. Wire time that an express start adds to
-  ``Pp`` is not part of any ``A(f)``.
+  pending from its start until ``Rg(f, t)`` first reaches zero, and a later
+  rise of ``Rp`` does not make it pending again. Wire time that an express
+  start adds to ``Pp`` is not part of any ``A(f)``.
 
 An express frame of class ``c`` passes when::
 

@@ -256,10 +256,10 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
         hold_advance[port] = xg ? 1000 : 1500;
         hold_from[port] = s + e2 - hold_advance[port];
         hold_to[port] = s + release_at;
-        plan[port].push_back('{"P1", 0, 0, xg ? 1518 : 200, s, hold_from[port], 1});
+        plan[port].push_back('{"P1", 0, 0, xg ? 1518 : 200, s, hold_from[port], 0});
         plan[port].push_back('{"E1", 6, 1, xg ? 1000 : 200, s + e1, s + release_at, 0});
         plan[port].push_back('{"E2", 7, 1, xg ? 500 : 100, s + e2, s + release_at, 0});
-        plan[port].push_back('{"P2", 1, 0, 64, s + opening_b, 0, 1});
+        plan[port].push_back('{"P2", 1, 0, 64, s + opening_b, 0, 0});
       end else begin
         longint e = xg ? 600 : 2000;
         longint e_close = xg ? 2420 + shift : 6000;
@@ -283,6 +283,8 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
       first_cycle[port] = edges_decision(port, s);
 
       // The case under test must be reached: an express start over a projected preemptable frame
+      if (what == "side_hold" && (preempt_at[1] <= 0 || hold_at[1]))
+        problem = "E1 is not decided with hold low over a projected preemptable frame";
       if (what == "side_hold" && (preempt_at[2] <= 0 || !hold_at[2]))
         problem = "E2 is not decided with hold high over a projected preemptable frame";
       if (what == "accept_idle" && (preempt_at[1] <= 0 || express_at[1] != 0))
@@ -416,9 +418,11 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
   check_gate_edges(8'h0F, base);
 endtask
 
-// An express start without preemption while hold is high, over a projected preemptable frame
+// With preemption, an express start while hold is high over the projected rest of a relaxed
+// preemptable frame. Without preemption every preemptable frame is guarded whole up to its
+// limit, which lies at or before the hold rise, so no express frame can pass over it under hold.
 task automatic test_guard_side_hold();
-  edges_guard_rounds("side_hold", 0, 2);
+  edges_guard_rounds("side_hold", 1, 2);
 endtask
 
 // With preemption, an express start while no express frame is projected

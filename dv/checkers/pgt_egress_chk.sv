@@ -52,6 +52,9 @@ module pgt_egress_chk #(
   localparam longint FRAME_MIN = longint'(PGT_FRAME_MIN);
   localparam longint OVERHEAD_BYTES = longint'(PGT_WIRE_OVERHEAD_BYTES);
 
+  // Hold as the client sees it, up to 16 ns (10G) or 19 ns (1G) after it falls at the core
+  localparam int HOLD_TAIL_CYCLES = XG != 0 ? 10 : 12;
+
   wire accept = start_valid && start_ready;
   wire accept_express = accept && start_path == PATH_EXPRESS;
 
@@ -124,6 +127,15 @@ module pgt_egress_chk #(
     end
   end
 
+  int  hold_tail;
+  wire hold_client = gsc_hold || hold_tail != 0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) hold_tail <= 0;
+    else if (gsc_hold) hold_tail <= HOLD_TAIL_CYCLES;
+    else if (hold_tail != 0) hold_tail <= hold_tail - 1;
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       express_left <= 0;
@@ -134,13 +146,13 @@ module pgt_egress_chk #(
       longint express_next;
       longint preempt_next;
       express_next = max2(express_left - CYCLE, 0);
-      if (gsc_hold || (preempt_active && (express_left > 0 || accept_express)))
+      if (hold_client || (preempt_active && (express_left > 0 || accept_express)))
         preempt_next = preempt_left;
       else preempt_next = max2(preempt_left - CYCLE, 0);
       if (accept_express) begin
         express_next = free_express + frame_time - CYCLE;
         if (!preempt_active && preempt_left > 0)
-          preempt_next = preempt_left + frame_time - (gsc_hold ? 0 : CYCLE);
+          preempt_next = preempt_left + frame_time - (hold_client ? 0 : CYCLE);
       end
       if (accept && start_path == PATH_PREEMPT) preempt_next = free_preempt + frame_time - CYCLE;
 

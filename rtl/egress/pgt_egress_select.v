@@ -125,6 +125,13 @@ module pgt_egress_select (
   localparam integer LAND_CYCLES = 4;
   localparam integer LAND_UNITS = LAND_CYCLES * CYCLE_UNITS;
 
+  // Cycles that hold stays raised for the preemptable projection after it
+  // falls. The scheduler lowers hold at the core up to 16 ns (10G) or 19 ns
+  // (1G) before the client sees it fall, while a paused frame resumes only
+  // at the client.
+  localparam integer HOLD_TAIL_CYCLES = (XG != 0) ? 10 : 12;
+  localparam integer HOLD_TAIL_WIDTH = 4;
+
   // Opening lead in whole nanoseconds, L_max rounded up
   localparam integer OPEN_LEAD_NS = (LMAX_UNITS + 14) / 15;
   localparam integer SECOND_NS = 1000000000;
@@ -197,6 +204,7 @@ module pgt_egress_select (
   reg                             egr_still_express_s5;
   reg                             egr_still_preempt_s5;
   reg     [     STILL_CYCLES-1:0] egr_preempt_still;
+  reg     [  HOLD_TAIL_WIDTH-1:0] egr_hold_tail;
 
   // Projected wire-free times
   reg     [       TIME_WIDTH-1:0] egr_express_left;
@@ -273,6 +281,7 @@ module pgt_egress_select (
   wire    [       TIME_WIDTH-1:0] egr_floor_express_now;
   wire                            egr_preempt_max_s3;
   wire                            egr_preempt_stands;
+  wire                            egr_hold_client;
   wire    [         TIME_WIDTH:0] egr_offer_lag;
   wire    [         TIME_WIDTH:0] egr_offer_late;
   wire    [       TIME_WIDTH-1:0] egr_tail_block_now;
@@ -652,7 +661,21 @@ module pgt_egress_select (
   // because the frame is paused then. That starts in the cycle the express
   // start is taken, before its update is in flight. Without preemption an
   // express frame may take the wire first, so its wire time is added instead.
-  assign egr_preempt_stands = gsc_hold | (preempt_active & (egr_express_busy | egr_accept_express));
+  assign egr_preempt_stands = egr_hold_client |
+      (preempt_active & (egr_express_busy | egr_accept_express));
+
+  // Keep hold raised for the projection until it has fallen at the client
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_hold_tail <= {HOLD_TAIL_WIDTH{1'b0}};
+    end else if (gsc_hold) begin
+      egr_hold_tail <= HOLD_TAIL_CYCLES[HOLD_TAIL_WIDTH-1:0];
+    end else if (egr_hold_tail != {HOLD_TAIL_WIDTH{1'b0}}) begin
+      egr_hold_tail <= egr_hold_tail - 1'b1;
+    end
+  end
+
+  assign egr_hold_client = gsc_hold | (egr_hold_tail != {HOLD_TAIL_WIDTH{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -944,6 +967,7 @@ module pgt_egress_select (
   // Report an offer or a projected frame for the clock enable. The wire-free
   // projection counts down in core cycles, so it must keep its clock.
   assign busy = egr_offer_valid | egr_express_busy | (egr_preempt_left != {TIME_WIDTH{1'b0}}) |
-      egr_upd_valid_s1 | egr_upd_valid_s2 | egr_upd_valid_s3 | egr_guard_held;
+      egr_upd_valid_s1 | egr_upd_valid_s2 | egr_upd_valid_s3 | egr_guard_held |
+      (egr_hold_tail != {HOLD_TAIL_WIDTH{1'b0}});
 
 endmodule

@@ -337,10 +337,13 @@ the earlier of its close and the next hold rise. It needs only its first
 ``min(D, Np)`` to fit when preemption is active and ``gsc_close_lpi`` is low
 for its class, and the whole frame otherwise. ``Pp`` stops counting down
 while hold is high, so a paused frame keeps its unsent remainder, and while an
-express frame is projected with preemption active. Hold falls at the core up
-to 16 ns (10G) or 19 ns (1G) before it falls at the client, where a paused
-frame resumes, so ``Pp`` keeps standing still for 10 (10G) or 12 (1G) cycles
-after ``gsc_hold`` falls. The express stop begins in the
+express frame is projected with preemption active. The scheduler changes
+``gsc_hold`` up to 16 ns (10G) or 19 ns (1G) ahead of the schedule, to cover
+the synchronizer to the client, where a paused frame resumes. ``Pp``
+therefore keeps standing still for 10 (10G) or 12 (1G) cycles after
+``gsc_hold`` falls, which can leave it up to a cycle above the value of the
+specification. The early rise only keeps ``Pp`` higher. The express stop
+begins in the
 cycle in which the buffer takes the express start, before its update is in
 flight. A start changes the projections three cycles after it is taken, at the
 end of the update pipeline. The pipeline forms the new projection from values

@@ -126,9 +126,9 @@ module pgt_egress_select (
   localparam integer LAND_UNITS = LAND_CYCLES * CYCLE_UNITS;
 
   // Cycles that hold stays raised for the preemptable projection after it
-  // falls. The scheduler lowers hold at the core up to 16 ns (10G) or 19 ns
-  // (1G) before the client sees it fall, while a paused frame resumes only
-  // at the client.
+  // falls. The scheduler lowers hold up to 16 ns (10G) or 19 ns (1G) ahead
+  // of the schedule to cover the synchronizer, and a paused frame resumes
+  // only when hold falls at the client.
   localparam integer HOLD_TAIL_CYCLES = (XG != 0) ? 10 : 12;
   localparam integer HOLD_TAIL_WIDTH = 4;
 

@@ -1462,8 +1462,10 @@ leaves the proof sound at any depth.
 
 The harness also carries the assertions that make the guard inductive, and
 they are proved with it. Its projections are tied to the selector's
-(``egr_express_left`` and ``egr_preempt_left`` at least the harness's own),
-and while a start is in flight the selector's projection is taken as it will
+(``egr_express_left`` and ``egr_preempt_left`` at least the harness's own).
+The harness stands ``Pp`` still only while its hold is high, and the
+selector's ``Pp`` also stands for some cycles after hold falls, which only
+keeps it higher. While a start is in flight the selector's projection is taken as it will
 stand when the update lands. The guard queue keeps its entries in start order
 with at least 1,008 units between the wire times after their guarded parts
 and with rising limits, each limit within the report limit of its frame, and

@@ -1510,8 +1510,8 @@ their own cycle.
      - Back history, settled pipeline, both offer checks, ties, guard queue, bounds, one update in
        flight
 
-With bitwuzla on a loaded machine the tasks took 871 s in all and the longest
-(``prove_decided``) 386 s. One earlier split into nine tasks, with no group
+With bitwuzla on a loaded machine the tasks took 2,752 s in all and the longest
+(``prove_guard``) 1,338 s. One earlier split into nine tasks, with no group
 taken in its own cycle, did not end the guard and stage tasks within 50
 minutes once the offered end was aged. Before the selector was corrected,
 k-induction at depth 12 failed on the tie of ``Pp`` where the side add of an

@@ -878,19 +878,20 @@ specification requires.
        with the model's numbers, FRER counters, wire intervals, hold and LPI
        edges after the step within ``G``
    * - ``guard_side_hold``
-     - Preemption on on ports 0 to 3, because without it no express frame
-       can pass over a projected preemptable frame while hold is high. In
-       each 36 µs (10G) or 40 µs (1G) cycle a relaxed preemptable class 0
-       frame P1 opens the round and its first ``Np`` drains before hold
-       rises. An express class 6 frame E1 starts over the rest of P1 before
-       hold rises, an express class 7 frame E2 starts while hold is high
-       over it, and a 64-byte preemptable class 1 frame P2 waits for an
-       opening after hold falls. The reference model steps ``Ex``, ``Pp`` and the limits
-       of the started preemptable frames through the core cycles of the round by the PTP time the core sees
-       pass in each cycle, and sets the close of P2's window so that P2
-       just fits at its decision with ``Uc`` 1 ns short (ports 0 and 2), or
-       fits in no cycle of the window with ``Uc`` exact (ports 1 and 3).
-       Two rounds.
+     - Preemption on ports 0 to 3, because with it off no express frame can
+       pass over a projected preemptable frame while hold is high. In each
+       36 µs (10G) or 40 µs (1G) cycle a relaxed preemptable class 0 frame
+       P1 opens the round, and its first ``Np`` drains before an express
+       class 6 frame E1 starts over the rest of it. Hold rises after E1 has
+       started, and an express class 7 frame E2 starts while hold is high
+       over the same projection, so ``Pp`` stands still under hold with E1
+       and E2 on it. A 64-byte preemptable class 1 frame P2 waits for an
+       opening after hold falls. The reference model steps ``Ex``, ``Pp`` and
+       the limits of the started preemptable frames through the core cycles
+       of the round by the PTP time the core sees pass in each cycle, and
+       sets the close of P2's window so that P2 just fits at its decision
+       with ``Uc`` 1 ns short (ports 0 and 2), or fits in no cycle of the
+       window with ``Uc`` exact (ports 1 and 3). Two rounds.
      - Every start offered in the decision cycle of its opening, seen by the
        offer monitor. P2 offered at its decision where it fits, and not before
        its window ends where it does not. Wire intervals, hold edges

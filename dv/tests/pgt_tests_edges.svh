@@ -798,6 +798,9 @@ task automatic edges_express_push(bit preemption, output longint base);
     real p_wire;
     real p_guarded;
     real p_end;
+    bit e2_late;
+    bit e2_due;
+    longint unsigned last;
     $display("[%0t] %s: part %s port %0d: E1 offered %0d cycles, P %0d cycles from their decision cycles, E2 %0d cycles after P",
              $time, test_name, part, port, longint'(e1_seen) - longint'(decisions[i][0]),
              longint'(p_seen) - longint'(decisions[i][1]), longint'(e2_seen) - longint'(p_seen));
@@ -806,12 +809,11 @@ task automatic edges_express_push(bit preemption, output longint base);
                      part, port));
       continue;
     end
-    if (e2_seen <= p_seen || e2_seen - from >= 3000) begin
-      fail($sformatf("part %s port %0d: E2 not offered after P within the replayed cycles", part,
-                     port));
-      continue;
-    end
-    for (longint unsigned at = from; at <= e2_seen; at++) begin
+    // E2 may wait past the replayed cycles only where the model passes it in none of them
+    e2_late = e2_seen <= p_seen || e2_seen - from >= 3000;
+    last = e2_late ? from + 2999 : e2_seen;
+    e2_due = 0;
+    for (longint unsigned at = from; at <= last; at++) begin
       longint now = ptp_table[i][at - from];
       if (at == from) guard.start(1, lengths[i][0], preemption);
       if (at == p_seen) begin
@@ -819,7 +821,13 @@ task automatic edges_express_push(bit preemption, output longint base);
           fail($sformatf("part %s port %0d: model does not pass P at its decision", part, port));
         guard.start(0, lengths[i][1], preemption, !preemption, close[i] - now);
       end
-      if (at == e2_seen) begin
+      if (e2_late && at > p_seen && !e2_due &&
+          guard.passes(1, lengths[i][2], preemption, 0, e2_close - now)) begin
+        fail($sformatf("part %s port %0d: model passes E2 %0d cycles after P, where it is not offered",
+                       part, port, longint'(at) - longint'(p_seen)));
+        e2_due = 1;
+      end
+      if (!e2_late && at == e2_seen) begin
         bit passes = guard.passes(1, lengths[i][2], preemption, 0, e2_close - now);
         int pending = guard.pending();
         longint slack = guard.limit_slack(lengths[i][2], preemption);
@@ -831,8 +839,12 @@ task automatic edges_express_push(bit preemption, output longint base);
                          part, port, longint'(e2_seen) - longint'(p_seen)));
         guard.start(1, lengths[i][2], preemption);
       end
-      if (at < e2_seen) guard.advance(0, preemption, 15 * (ptp_table[i][at - from + 1] - now));
+      if (at < last) guard.advance(0, preemption, 15 * (ptp_table[i][at - from + 1] - now));
     end
+    if (e2_late)
+      $display("[%0t] %s: part %s port %0d: E2 waits past the replayed cycles, %s",
+               $time, test_name, part, port,
+               e2_due ? "although the model passes it in one" : "as the model passes it in none");
 
     // P's guarded part against the close of class 1, with E2 if it went ahead of that end
     e1_wire = push_beat(port, 0, real'(base + pre) - 500.0);
@@ -847,7 +859,7 @@ task automatic edges_express_push(bit preemption, output longint base);
              $time, test_name, part, port, e1_wire - real'(base + pre),
              e2_wire - real'(base + pre), p_wire - real'(base + pre), close[i] - base - pre,
              p_guarded, p_end - real'(close[i]));
-    if (e1_wire == 0.0 || e2_wire == 0.0 || p_wire == 0.0) begin
+    if (e1_wire == 0.0 || (!e2_late && e2_wire == 0.0) || p_wire == 0.0) begin
       fail($sformatf("part %s port %0d: a frame of the case never reached its client", part,
                      port));
       continue;

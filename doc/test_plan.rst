@@ -900,17 +900,20 @@ specification requires.
        with the model's numbers, FRER counters, wire intervals, hold and LPI
        edges after the step within ``G``
    * - ``guard_side_hold``
-     - Preemption off on ports 0 to 3. In each 36 µs (10G) or 40 µs (1G)
-       cycle a preemptable class 0 frame P1 opens the round, an express
-       class 6 frame E1 adds to its projection before hold rises, an express
-       class 7 frame E2 starts while hold is high over the projected frame,
-       and a 64-byte preemptable class 1 frame P2 waits for an opening after
-       hold falls. The reference model steps ``Ex``, ``Pp`` and ``Kp``
-       through the core cycles of the round by the PTP time the core sees
-       pass in each cycle, and sets the close of P2's window so that P2
-       just fits at its decision with ``Uc`` 1 ns short (ports 0 and 2), or
-       fits in no cycle of the window with ``Uc`` exact (ports 1 and 3).
-       Two rounds.
+     - Preemption on ports 0 to 3, because with it off no express frame can
+       pass over a projected preemptable frame while hold is high. In each
+       36 µs (10G) or 40 µs (1G) cycle a relaxed preemptable class 0 frame
+       P1 opens the round, and its first ``Np`` drains before an express
+       class 6 frame E1 starts over the rest of it. Hold rises after E1 has
+       started, and an express class 7 frame E2 starts while hold is high
+       over the same projection, so ``Pp`` stands still under hold with E1
+       and E2 on it. A 64-byte preemptable class 1 frame P2 waits for an
+       opening after hold falls. The reference model steps ``Ex``, ``Pp`` and
+       the limits of the started preemptable frames through the core cycles
+       of the round by the PTP time the core sees pass in each cycle, and
+       sets the close of P2's window so that P2 just fits at its decision
+       with ``Uc`` 1 ns short (ports 0 and 2), or fits in no cycle of the
+       window with ``Uc`` exact (ports 1 and 3). Two rounds.
      - Every start offered in the decision cycle of its opening, seen by the
        offer monitor. P2 offered at its decision where it fits, and not before
        its window ends where it does not. Wire intervals, hold edges
@@ -921,8 +924,8 @@ specification requires.
        run at 10G, 200 bytes relaxed at 1G) waits for an opening after E has
        ended. At 10G that silent run is the next hold, so P1 also has a
        window for its whole frame. That window ends 600 ns after P2's
-       opening, so that ``Kp`` leaves E room over the rest of P1. The
-       boundaries are set as in ``guard_side_hold``.
+       opening, so that the limit of P1 leaves E room over the rest of P1.
+       The boundaries are set as in ``guard_side_hold``.
      - As for ``guard_side_hold``
    * - ``guard_fit_margin``
      - Ports 0 to 3, one list of two parts. In part A, with preemption off,
@@ -945,6 +948,33 @@ specification requires.
      - Each start offered in the decision cycle of its opening, seen by the
        offer monitor, where ``t + L_max`` lies 4 to 8 ns after the opening.
        Openings within ``G``
+   * - ``guard_express_push``
+     - E1 (class 7) starts at an opening that class 6 shares on ports 0 and
+       2, and E2 (class 6) waits behind it for the express path. A
+       preemptable class 1 frame P opens while E1 is on the wire and passes
+       with 3 to 4 ns to spare before its close, by the whole-frame rule with
+       preemption off (part A) and by the relaxed rule with it on (part B).
+       The express path is free for E2 after P's start and before P reaches
+       the wire.
+     - E2 offered only in a cycle where the guard model, replayed over the
+       offers seen, passes it against P's limit. P presented, and its guarded
+       part ended with any express frame sent ahead of it, before class 1
+       closes
+   * - ``express_after_armed``
+     - Classes 0 to 6 preemptable, with preemption on at 10G port 0 and 1G
+       port 2 and off at 10G port 1. Each port commits a first list 12 µs
+       ahead, classes 0 to 6 with a release and then all classes with a hold
+       (6 µs and 2 µs in an 8 µs cycle, ``HOLD_ADVANCE`` 151 ns at 10G, 14 µs
+       and 6 µs with 1,100 ns at 1G), and its partner port at once sends 60
+       (10G) or 10 (1G) preemptable frames of 1,518 bytes. A second list
+       (4.5 µs and 2.5 µs, or 10 µs and 5 µs) is swapped in while those
+       frames are still in flight. An express frame of 60 to 260 bytes is
+       queued from a 1G port 3 µs before every class 7 opening of both
+       lists.
+     - Every express frame presented within 40 Tc + 3 Tp (85.9 ns) of its
+       opening at 10G and within ``G`` at 1G, where the hold advance covers
+       ``Np`` and the lead. Every express start passes, within ``G``, the
+       guard model replayed over the starts seen. Wire intervals, hold edges
    * - ``release_step_second``
      - Ports 1 and 3 open class 7 halfway through a 10 µs cycle, the 1G list
        5 ns later so that both frames are decided in one core cycle. The time
@@ -1410,15 +1440,16 @@ the cell width, so at 6 bits its queue entries lose their cell count.
      - At the cycle an offer is first made, an express frame's end,
        ``max(t + L_max, Ex)`` plus ``min(Rp, Np)`` with preemption active or
        ``max(t + L_max, Ex, Pp)`` without it, plus ``D + G``, lies at or
-       before its close. With preemption active and ``Kp`` set, that end plus
-       ``Rp`` also lies at or before ``Kp``. A preemptable frame starts only
-       with hold low, and
+       before its close. For a preemptable frame ``f`` whose guarded part is
+       unsent, ``Wk + D + Rg(f, t) + G`` also lies at or before ``K(f)``. A
+       preemptable frame starts only with hold low, and
        ``max(t + L_max, Ex, Pp)`` plus ``min(D, Np)`` (relaxed rule) or ``D``
        (whole-frame rule) plus ``G`` lies at or before both its close and the
-       next hold rise. The harness keeps ``Ex``, ``Pp`` and ``Kp`` itself by
-       the specification's rules.
+       next hold rise. The harness keeps ``Ex``, ``Pp``, ``K(f)`` and
+       ``A(f)`` itself by the specification's rules.
      - One 10G port, classes 0 to 2, lengths 60, 90, 200 and 1,500 bytes,
-       11-bit close and hold times (k-induction, depth 1)
+       11-bit close and hold times, a guard queue of 3 entries (k-induction,
+       depth 1)
    * - ``pgt_start_ready_formal``
      - The buffer's read engine takes every start that egress selection
        offers while the port is enabled and not aborting, in the cycle it is
@@ -1474,16 +1505,35 @@ The opening time and ``ptp_time`` are tied to zero, so every class shown
 open early is due. The opening compare can only withhold an offer, so the
 guard claims cover the earliest offers the selector can make.
 
+The harness watches one preemptable frame, picked freely when it starts, and
+keeps its ``K(f)`` and ``A(f)`` until its guarded part has gone. Because any
+frame can be picked, the check of an express start against the watched frame
+covers every pending frame. The harness adds a later start to ``A(f)`` in the
+cycle in which that start lands in the selector, which no offer sees before,
+so its figures match the selector's at every offer. The queue holds 3
+entries, because a full queue only holds preemptable starts back and so
+leaves the proof sound at any depth.
+
 The harness also carries the assertions that make the guard inductive, and
 they are proved with it. Its projections are tied to the selector's
-(``egr_express_left`` and ``egr_preempt_left`` at least the harness's own,
-and ``egr_whole_left`` at most the harness's ``Kp``), and while a start is in
-flight the selector's projection or limit is taken as it will stand when the
-update lands. Each new offer is checked against the selector's own projections
-with the decision margin, and every stage of the decision pipeline carries its
-own claim (wire time per head, projections sampled at stages 3 and 4, the
-express room at stage 3, the projected end at stage 5 and the fit at stage 6),
-so that each claim follows from the one before in one cycle. The offered end
+(``egr_express_left`` and ``egr_preempt_left`` at least the harness's own).
+The harness stands ``Pp`` still only while its hold is high, and the
+selector's ``Pp`` also stands for some cycles after hold falls, which only
+keeps it higher. While a start is in flight the selector's projection is taken as it will
+stand when the update lands. The guard queue keeps its entries in start order
+with at least 1,008 units between the wire times after their guarded parts
+and with rising limits, each limit within the report limit of its frame, and
+its oldest entry is never more than four cycles of count-down past the point
+at which it is dropped, one cycle for every cycle in which no entry may be
+dropped and one for the cycle of the drop. While the watched frame's start is in flight,
+the new entry will land at or below the harness's limit. After that, some
+entry has at most the watched frame's wire time after its guarded part and
+at most its limit. Each new offer is checked against the selector's own
+projections with the decision margin, an express offer also against the
+oldest entry, and every stage of the decision pipeline carries its own claim
+(wire time per head, projections sampled at stages 3 and 4, the projected end
+at stage 5 and the fit at stage 6), so that each claim follows from the one
+before in one cycle. The offered end
 is sampled from projections four cycles old, so the harness also keeps the
 selector's projections of the last four cycles and ties each to the next by
 a count-down, or by none in a cycle the selector recorded as standing still.
@@ -1508,13 +1558,14 @@ their own cycle.
    * - Task
      - Groups taken in its own cycle
    * - ``prove_decided`` (offer against the gate times of its cycle),
-       ``prove_decided_room`` (report limit and room under ``Kp``)
+       ``prove_decided_room`` (report limit and room of the oldest guard entry)
      - Back history, settled pipeline
    * - ``prove_guard``
-     - Back history, settled pipeline, both offer checks, ties, bounds, one update in flight
+     - Back history, settled pipeline, both offer checks, ties, guard queue, bounds, one update in
+       flight
 
-With bitwuzla on a loaded machine the tasks took 871 s in all and the longest
-(``prove_decided``) 386 s. One earlier split into nine tasks, with no group
+With bitwuzla on a loaded machine the tasks took 2,752 s in all and the longest
+(``prove_guard``) 1,338 s. One earlier split into nine tasks, with no group
 taken in its own cycle, did not end the guard and stage tasks within 50
 minutes once the offered end was aged. Before the selector was corrected,
 k-induction at depth 12 failed on the tie of ``Pp`` where the side add of an

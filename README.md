@@ -152,29 +152,14 @@ Failing checks:
   carried across it as `Commit and swap` asks. A realignment into a leading entry (before the
   first set-and-hold or set-and-release entry) in the first cycle after a swap loads the hold
   that the list's last cycle would wrap into it, where the schedule has none.
-- Test `top/guard_express_push`: an express start pushes an admitted preemptable frame past
-  its close. On ports 0 (10G) and 2 (1G), E1 (class 7) starts at an opening that class 6
-  shares, and E2 (class 6) waits behind it for the express path. P (class 1, preemptable)
-  opens while E1 is on the wire and passes with 3 to 4 ns to spare before class 1 closes, by
-  the whole-frame rule with preemption off (part A) and by the relaxed rule with it on (part B).
-  E2 is offered once E1's last word has been read, after P and before P reaches the wire, and
-  the express rule passes it, because it checks only class 6 (and `Kp`, which is set only under
-  the whole-frame rule, only with preemption on). The MAC gives E2 the wire at the end of E1,
-  so P is presented after class 1 closes, where the client invariants of the Guard bands
-  section expect its guarded part to end before the close:
-
-  | Part | Port | P presented after the close | P's guarded part ends after the close |
-  |---|---|---|---|
-  | A | 0 | 455.6 ns | 794.8 ns |
-  | A | 2 | 1,057.6 ns | 1,761.6 ns |
-  | B | 0 | 694.7 ns | 793.1 ns |
-  | B | 2 | 1,062.9 ns | 1,766.9 ns |
-
-  Once E2 has started, the guard model's `Pp` lies past the close too, so the design follows
-  the rules as written and the gap is in the specification. `top/gate_random` on seed 9 is
-  this case with preemption on. On port 3, P is a class 5 frame of 460 bytes admitted by the
-  relaxed rule, E2 an 849-byte class 6 frame offered 1,091 ns after it, and P's first beat
-  reaches its client about 245 ns after class 5 closes at 1000000088238 ns.
+- Test `top/guard_side_hold`: on ports 0 (10G) and 2 (1G), where the guard model lets P2 fit
+  at its decision with 0.33 ns to spare and `Uc` 1 ns short, P2 is offered in the next window
+  (3,030 and 3,270 cycles late) in both rounds. The scheduler lowers `gsc_hold` up to 16 ns
+  (10G) or 19 ns (1G) ahead of the schedule, and the selector keeps `Pp` standing still for 10
+  or 12 cycles after it falls, so that `Pp` never ends below the rule's value and no frame
+  leaves the guard queue while the model still holds it pending. That can leave `Pp` up to a
+  cycle (1.67 ns) above the model's. With 9 and 11 cycles these two ports pass, but `Pp` can
+  then end a cycle below the model. Ports 1 and 3, where P2 fits in no cycle, pass.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a
@@ -289,9 +274,6 @@ Checks not run or not in CI:
 
 Weaknesses:
 
-- `top/gate_random` fails on seed 9 (it passes on seeds 1 to 8) with the case of
-  `top/guard_express_push`, which is listed with the failing checks. `+GATE_DUMP=3` prints the
-  list, the path map, the preemption status and the starts of port 3.
 - A change of the nearest due opening that arrives with no entry edge does not wake the gate
   scheduler slice, and the slice's 12 ns wake lead is sized for a 600 MHz core clock. The slice
   also wakes early once per second. Found by reading.
@@ -371,3 +353,19 @@ Weaknesses:
 - In Verilator 5.052 a property that applies `|=>` or `$past` to a wire or variable declared
   inside a generate loop shares that state between the loop's instances, so the bound
   checkers index port vectors directly there or register the value for a one-cycle property.
+- A preemptable start that leaves a gap before it (`Wp` above `Pp`) raises `Rp` by the gap,
+  and so raises `Rg` of every earlier frame still pending, as the Guard bands rule gives. An
+  express frame can then wait longer than the wire needs. No test measures this.
+- The guard queue (16 entries at 10G, 8 at 1G) holds a preemptable start back while it is
+  full. Its depth is argued from the transmit FIFO's frames, `L_max - L_min` and `D_min`, and
+  an assertion checks that no start lands on a full queue, but no test fills it, and no test
+  measures preemptable throughput under heavy express traffic with preemption on, where `Pp`
+  stands still for long.
+- The Guard bands section does not say whether `Pp` already stands still in the decision cycle
+  of an express start. The guard model and the selector both hold it still there.
+- The time followers' step latency is close to its bound. With a step made while a timer post
+  is in flight, the TX bench (1G only) sees the stepped time loaded 54.2 ns after the strobe,
+  against 54.7 ns (6 port cycles plus 4 core cycles). No test makes two steps closer than one
+  handshake round trip, and at 10G only the top-level tests cover a step during a post.
+- Stamps read 0 from the fall of `port_clk_en`, which relies on the bit falling only once the
+  port has finished its frames. This was not checked.

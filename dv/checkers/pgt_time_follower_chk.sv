@@ -126,6 +126,10 @@ module pgt_time_follower_chk #(
         (($realtime - port_edge_at) > PORT_PERIOD_NS * 1.01 ||
          ($realtime - port_edge_at) < PORT_PERIOD_NS * 0.99))
       off_rate_at = $realtime;
+
+    // A core cycle already longer than nominal counts before its edge
+    if (core_edge_at > 0.0 && $realtime - core_edge_at > CORE_PERIOD_NS * 1.01)
+      off_rate_at = $realtime;
     port_edge_at = $realtime;
     port_enable_seen = port_clk_en;
 

@@ -300,3 +300,35 @@ such, and it is listed among the known issues of the README.
      - Lookup unit test stream_move, with the stream checker's assertions
        that no write falls between the two reads of a search and that a key
        present throughout a lookup hits.
+   * - R31
+     - A first list is armed while 1,518-byte preemptable frames saturate a
+       10G port. Every close is flagged for the whole-frame rule, so the first
+       starts set one express limit that is unset only when ``Rp`` reaches
+       zero. With preemptable frames starting back to back it never does, and
+       no express frame starts while the preemptable queue lasts.
+     - high
+     - Each preemptable start keeps its own limit, which binds express starts
+       only while that frame's guarded part is unsent. The selector keeps the
+       pending limits in a short queue, oldest first.
+     - Top-level test express_after_armed, with the egress checker's pending
+       frames and the egress guard proof.
+   * - R32
+     - An express frame E2 is offered after a preemptable frame P admitted
+       against the projection of an earlier express frame. The MAC sends E2
+       first, and P's guarded part ends after its close, with preemption on
+       (relaxed rule) or off (whole-frame rule).
+     - high
+     - The express test counts the unsent guarded part of every pending
+       preemptable frame against that frame's limit, with preemption on or
+       off, and from ``max(t + L_max, Ex)`` when preemption is off.
+     - Top-level tests guard_express_push and gate_random.
+   * - R33
+     - Under that rule a frame drains, and a later preemptable start that
+       leaves a gap raises ``Rp`` by the gap. Read literally, the drained
+       frame is pending again with its limit in the past, and every express
+       frame fails for up to ``L_max``.
+     - medium
+     - A frame stops binding once its guarded part has first drained, and a
+       later rise of ``Rp`` does not bring it back.
+     - Top-level test express_after_armed, with the guard model's pending
+       list.

@@ -105,13 +105,13 @@ Each row names the make target that measured it.
 | Lookup at line rate with 1,245 stream-table writes during traffic | 40.0 Mpps, longest request wait 4 cycles | 38.7 Mpps | `make test`, lookup/throughput |
 | Minimum-size frames on all eight ports while 376 stream-table writes move and replace entries | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/stream_rate |
 | Minimum-size frames on all eight ports at line rate (500 ppm fast clocks) | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/rate |
-| Express frame at an opening gate, with 1,518-byte preemptable frames saturating a 10G port | worst 4.3 ns after the opening over 1,250 openings at random phases | 40 core cycles plus 3 port cycles (85.9 ns) | `make test`, top/express_latency_1 to _4 and _mixed |
+| Express frame at an opening gate, with 1,518-byte preemptable frames saturating a 10G port | worst 4.9 ns after the opening over 1,250 openings at random phases | 40 core cycles plus 3 port cycles (85.9 ns) | `make test`, top/express_latency_1 to _4 and _mixed |
 | Express frame into an idle switch whose gate is open | worst 58.2 ns at 10G and 63.3 ns at 1G after it is queued, over 4 frames each | 40 core cycles plus 3 port cycles (85.9 ns at 10G, 90.7 ns at 1G) | `make test`, top/idle_express |
 | Gate edges at the clients, worst over the passing tests that check them, on the design before the realignment kept a carried hold | openings 8.7 ns over 41 tests, hold 5.6 ns and LPI 13.3 ns over 57 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, at least 94.3% of each of 5 runs in which an express frame preempts a preemptable frame started whole before the run, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage, top/preempt_lpi_run and top/dr23_all_silent |
-| Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 3.008% (22.6 slice cycles an entry edge, 15.0 a wake), register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test-one BENCH=top TEST=idle`, top/idle |
-| Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed 65 ns apart with bases 12 µs after each commit, 150 µs | gate scheduler 2.824% on seed 1 (27.9 slice cycles an entry edge), and 2.607% to 2.982% on seeds 1 to 6 (26.1 to 29.5 cycles an edge, the highest on seed 6), every other slice at most 0.012% | under 5% | `make test-one BENCH=top TEST=idle_phases SEED=1` to `6`, top/idle_phases |
-| Slice clock enables with all ports idle, two 10 µs entries on every port and the ports' bases one spacing apart modulo 10 µs in a shuffled port order, 100 µs a phase | gate scheduler 3.775% with the bases 1,253 ns apart (28.3 slice cycles an entry edge) and 4.600% with them 40 ns apart (34.5 cycles an edge, port offsets 160 40 240 0 80 280 200 120 ns) on seed 1, and at most 4.317% at 40 ns on seeds 2 to 4. The 17 spacings of the long sweep give at most 4.458% at 40 ns on seeds 1 and 2 (port offsets 80 0 160 240 200 40 280 120 ns on seed 1) and 4.175% on seed 3, and at most 4.017% at the other spacings (65 ns, seed 1) | under 5% | `make test-one BENCH=top TEST=idle_sweep`, with `+SWEEP_LONG` for the long sweep, top/idle_sweep |
+| Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 3.008% (22.6 slice cycles an entry edge, 15.0 a wake), register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
+| Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed 65 ns apart with bases 12 µs after each commit, 150 µs | gate scheduler 2.824% on seed 1 (27.9 slice cycles an entry edge), and 2.607% to 2.982% on seeds 1 to 6 (26.1 to 29.5 cycles an edge, the highest on seed 6), every other slice at most 0.012% | under 5% | `make test` (seed 1) and `make test-one BENCH=top TEST=idle_phases SEED=2` to `6`, top/idle_phases |
+| Slice clock enables with all ports idle, two 10 µs entries on every port and the ports' bases one spacing apart modulo 10 µs in a shuffled port order, 100 µs a phase | gate scheduler 3.775% with the bases 1,253 ns apart (28.3 slice cycles an entry edge) and 4.600% with them 40 ns apart (34.5 cycles an edge, port offsets 160 40 240 0 80 280 200 120 ns) on seed 1, and at most 4.317% at 40 ns on seeds 2 to 4. The 17 spacings of the long sweep give at most 4.458% at 40 ns on seeds 1 and 2 (port offsets 80 0 160 240 200 40 280 120 ns on seed 1) and 4.175% on seed 3, and at most 4.017% at the other spacings (65 ns, seed 1) | under 5% | `make test` (seed 1), `make test-one BENCH=top TEST=idle_sweep SEED=2` to `4`, and `+SWEEP_LONG` for the long sweep, top/idle_sweep |
 | Core clock after synthesis, slow corner, on the design before the time follower, gate slice wake and guard limit changes | worst setup slack −1,458.2 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
 | Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF, on the same design | worst setup slack +3,122.4 ps on the port clocks and +1,258.1 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
 | Cells after synthesis, on the same design | 1,039,677 cells, 165,320 flops, 185 RAM macros | under 120,000 flops | `make synth` |
@@ -120,9 +120,9 @@ Each row names the make target that measured it.
 | Layout of a 1G receive bridge, on the design before the receive reset change | 13,221 cells in 2,025.2 µm² of 4,788.8 µm², every net routed, no DRC violation, setup +572.2 ps (WC) and +941.5 ps (BC), hold +18.9 ps (WC and BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=rx_bridge_ge` |
 | Layout of a 1G transmit bridge, on the design before the record order change | 24,353 cells in 3,474.9 µm² of 7,962.9 µm², every net routed, no DRC violation, setup +337.4 ps (WC) and +745.5 ps (BC), hold +27.3 ps (WC) and +20.1 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=tx_bridge_ge` |
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control and the 1G egress selection | every control output known | `make netlist-check` |
-| Line and branch coverage of the RTL | 98.1% of lines, 98.5% of branches, 42 of 42 cover points | 90%, every cover point | `make coverage` |
-| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 34 proof and cover tasks and the 2 simulations passed, 0 failed, in 718 s | | `make formal` |
-| CI run from a clean clone, eight cores | 35 minutes 6 seconds. The top-level build took 216 s and the top-level tests 1,525 s after it, with the unit benches (2,012 s), formal (718 s) and the mutants (2,106 s) beside them | under 30 minutes | `.ci/run` |
+| Line and branch coverage of the RTL | 98.1% of lines, 98.6% of branches, 42 of 42 cover points | 90%, every cover point | `make coverage` |
+| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 34 proof and cover tasks and the 2 simulations passed, 0 failed, in 2,280 s | | `make formal` |
+| CI run from a clean clone, eight cores | 40 minutes 43 seconds. The top-level build took 191 s and the top-level tests 1,593 s after it, with the unit benches (2,362 s), formal (2,280 s) and the mutants (2,443 s) beside them | under 30 minutes | `.ci/run` |
 
 `gate_random` and `mix_random_1` print worst openings of 1,461.6 ns and 340.3 ns, from
 openings at which a frame of another class was still on the wire. `commit_lead_past` and
@@ -152,6 +152,16 @@ Failing checks:
   carried across it as `Commit and swap` asks. A realignment into a leading entry (before the
   first set-and-hold or set-and-release entry) in the first cycle after a swap loads the hold
   that the list's last cycle would wrap into it, where the schedule has none.
+- Test `top/step_at_offer`: on seed 1, 29 preemptable 64-byte class 0 frames of the 1G ports
+  2 to 6 are never sent. The test drains for 200 µs after its last round and finds them still
+  queued, with 21 cells and 17 descriptors held. A probe of port 3 in a copy of the bench shows
+  the guard queue (8 entries) full in most samples from 700 µs on, and the selector's `Pp`
+  5 to 13 µs ahead of the time, about 20 frames of 672 ns. `Pp` stands still while each
+  round's express frame is projected, so with the path busy at line rate it gains on the wire
+  in every round, and each start stays pending for as long. At the end the preemptable path
+  stays busy for more than 30 µs with two or three entries in the queue while `Pp` counts down
+  only about 144 ns in 10 µs. The cause was not found. The test passed on the design before the
+  guard queue.
 - Test `top/guard_side_hold`: on ports 0 (10G) and 2 (1G), where the guard model lets P2 fit
   at its decision with 0.33 ns to spare and `Uc` 1 ns short, P2 is offered in the next window
   (3,030 and 3,270 cycles late) in both rounds. The scheduler lowers `gsc_hold` up to 16 ns
@@ -180,10 +190,11 @@ Failing checks:
 
 Missed or unmeasured targets:
 
-- `.ci/run` takes 35 minutes 6 seconds on eight cores, against its target of 30 minutes. The
-  mutants are the longest step (2,106 s), and the unit benches (2,012 s) and the top-level tests
-  run beside them, about 20 processes on the eight cores, and the whole run takes 270 minutes
-  of processor time. No step was cut to meet the figure.
+- `.ci/run` takes 40 minutes 43 seconds on eight cores, against its target of 30 minutes. The
+  mutants are the longest step (2,443 s), and the unit benches (2,362 s), formal (2,280 s, of
+  which the egress guard band task `prove_guard` takes about 1,340 s) and the top-level tests
+  run beside them, and the whole run takes 306 minutes of processor time. No step was cut to
+  meet the figure.
 - The gate scheduler misses its budgets after three attempts. It holds 47,820 flops (15,000
   budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth`. The third attempt goes
   in steps. Its first step (whole-word field names, named port widths) is in this design. Its
@@ -358,9 +369,10 @@ Weaknesses:
   express frame can then wait longer than the wire needs. No test measures this.
 - The guard queue (16 entries at 10G, 8 at 1G) holds a preemptable start back while it is
   full. Its depth is argued from the transmit FIFO's frames, `L_max - L_min` and `D_min`, and
-  an assertion checks that no start lands on a full queue, but no test fills it, and no test
-  measures preemptable throughput under heavy express traffic with preemption on, where `Pp`
-  stands still for long.
+  an assertion checks that no start lands on a full queue. That argument leaves out the time
+  by which `Pp` stands still while express frames are projected, and `top/step_at_offer`
+  fills the queue (listed above). No test measures preemptable throughput under heavy express
+  traffic with preemption on.
 - The Guard bands section does not say whether `Pp` already stands still in the decision cycle
   of an express start. The guard model and the selector both hold it still there.
 - The time followers' step latency is close to its bound. With a step made while a timer post

@@ -1093,11 +1093,12 @@ projections per port:
 
 * ``Ex``, the projected end of the last express frame started.
 * ``Pp``, the projected end of the preemptable frames started. It stands
-  still while hold is high, and, when preemption is active, while an express
-  frame is projected on the wire (``t < Ex``), because the frame may be paused
-  then. When preemption is not active, an express start adds its wire time to
-  a ``Pp`` that lies in the future, because the MAC may send the express frame
-  first. ``Rp(t) = max(Pp - t, 0)`` is the preemptable wire time still unsent.
+  still while hold is high, because a paused frame keeps its unsent rest then.
+  An express start adds its wire time to a ``Pp`` that lies in the future,
+  because the MAC may send the express frame first. When preemption is active
+  it also adds ``Nc = 24 * bt``, the mCRC, inter-frame gap and fragment
+  preamble by which a cut lengthens the preemptable frame it cuts.
+  ``Rp(t) = max(Pp - t, 0)`` is the preemptable wire time still unsent.
 * For each preemptable frame ``f`` it starts, the limit ``K(f) = t + min(Uc,
   Uh)`` that ``f`` was admitted against, and its guarded wire time ``g(f)``:
   ``min(D, Np)`` under the relaxed rule and ``D`` under the whole-frame rule
@@ -1107,7 +1108,7 @@ projections per port:
   ``f``, and ``Rg(f, t) = max(Rp(t) - A(f), 0)`` is the preemptable wire time
   still unsent up to the end of the guarded part of ``f``. The frame is
   pending from its start until ``Rg(f, t)`` first reaches zero, and a later
-  rise of ``Rp`` does not make it pending again. Wire time that an express
+  rise of ``Rp`` does not make it pending again. The time that an express
   start adds to ``Pp`` is not part of any ``A(f)``.
 
 An express frame of class ``c`` passes when::
@@ -1129,6 +1130,22 @@ until the guarded parts of the preemptable frames started before it have
 drained. Under the whole-frame rule the guarded part is the whole frame, so no
 fragment is paused past a close flagged for that rule, and none stays paused
 through the silent run that follows it.
+
+A pending frame ``f`` needs no test of its own while a later pending frame
+``f'`` has ``K(f') + A(f') <= K(f) + A(f)``, because ``f`` drains first and
+until then the test of ``f'`` is the stricter one. The selector keeps the
+limits of the other pending frames, at most ``Qg`` of them (16 at 10G, 8 at
+1G). A preemptable start that would leave ``Qg + 1`` limits to keep does not
+wait for room. Its frame ``n`` joins the newest kept frame ``m`` instead, and
+from then on the two are tested as one::
+
+    Wk + D + Rp(t) - A(m) + G <= K(m)
+
+until the guarded part of ``n`` has drained (``Rp(t) <= A(n)``). A later start
+can join the pair in the same way. The joined test is never weaker than the
+two it replaces, because ``K(m) + A(m) < K(n) + A(n)`` and ``A(m) >= A(n)``.
+It can keep an express frame back for longer than the tests above, by at most
+the time until the guarded part of ``n`` drains.
 
 For a frame that waits for an opening, ``t`` is fixed as follows. A gate that
 opens at ``O`` counts as open for selection from the first core cycle in which

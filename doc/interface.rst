@@ -1113,14 +1113,18 @@ projections per port:
 
 An express frame of class ``c`` passes when::
 
-    Wx = max(t + L_max, Ex) + min(Rp(t), Np)   if preemption is active
+    Wx = max(t + L_max + min(Rp(t), Np), Ex)   if preemption is active
     Wx = max(t + L_max, Ex, Pp)                 otherwise
     Wk = Wx                                     if preemption is active
     Wk = max(t + L_max, Ex)                     otherwise
     Wx + D + G <= t + Uc
     Wk + D + Rg(f, t) + G <= K(f)               for every pending frame f
 
-It then sets ``Ex = Wx + D``. The MAC may send an express frame ahead of the
+It then sets ``Ex = Wx + D``. With preemption, an express frame that reaches
+the MAC while the express frame before it is still on the wire follows it
+directly, and one that reaches it later waits at most ``min(Rp(t), Np)`` for a
+preemptable fragment, so a burst does not add ``Np`` for every frame. The MAC
+may send an express frame ahead of the
 guarded part of a preemptable frame: by preempting it when preemption is
 active, and ahead of a preemptable frame that has not begun when it is not.
 The last test keeps that from pushing the guarded part past the close or hold

@@ -332,3 +332,17 @@ such, and it is listed among the known issues of the README.
        later rise of ``Rp`` does not bring it back.
      - Top-level test express_after_armed, with the guard model's pending
        list.
+   * - R34
+     - With preemption active, ``Pp`` stands still from each express decision
+       to ``Ex``, a span that holds ``L_max`` and ``min(Rp, Np)`` besides the
+       express wire time, and in a burst each frame adds ``Np`` again. ``Pp``
+       runs microseconds ahead of the wire, the kept limits never drain, the
+       short queue of limits fills, and preemptable frames wait on an idle
+       wire until the buffer drops frames.
+     - high
+     - An express start adds its wire time and the cut overhead ``Nc`` to a
+       future ``Pp`` instead, and a preemptable start that finds every limit
+       kept joins the newest one rather than waiting.
+     - Top-level tests preempt_burst, guard_join, preempt_load,
+       preempt_load_step, preempt_tx_reset and step_at_offer, with the room
+       assertion of the egress checker and the egress guard proof.

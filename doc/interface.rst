@@ -1124,16 +1124,15 @@ It then sets ``Ex = Wx + D``. With preemption, an express frame that reaches
 the MAC while the express frame before it is still on the wire follows it
 directly, and one that reaches it later waits at most ``min(Rp(t), Np)`` for a
 preemptable fragment, so a burst does not add ``Np`` for every frame. The MAC
-may send an express frame ahead of the
-guarded part of a preemptable frame: by preempting it when preemption is
-active, and ahead of a preemptable frame that has not begun when it is not.
-The last test keeps that from pushing the guarded part past the close or hold
-it was admitted against. A limit binds only while the guarded part of its own
-frame is unsent, so an express frame that fails only this test waits at most
-until the guarded parts of the preemptable frames started before it have
-drained. Under the whole-frame rule the guarded part is the whole frame, so no
-fragment is paused past a close flagged for that rule, and none stays paused
-through the silent run that follows it.
+may send an express frame ahead of the guarded part of a preemptable frame: by
+preempting it when preemption is active, and ahead of a preemptable frame that
+has not begun when it is not. The last test keeps that from pushing the guarded
+part past the close or hold it was admitted against. A limit binds only while
+the guarded part of its own frame is unsent, so an express frame that fails
+only this test waits at most until the guarded parts of the preemptable frames
+started before it have drained. Under the whole-frame rule the guarded part is
+the whole frame, so no fragment is paused past a close flagged for that rule,
+and none stays paused through the silent run that follows it.
 
 A pending frame ``f`` needs no test of its own while a later pending frame
 ``f'`` has ``K(f') + A(f') <= K(f) + A(f)``, because ``f`` drains first and

@@ -42,6 +42,13 @@ module pgt_egress_chk #(
   localparam longint PORT_CYCLE = XG != 0 ? 96 : 120;
   localparam longint TAIL = 123 * BYTE_TIME;
   localparam longint EDGE = 2 * PORT_CYCLE;
+  localparam longint CUT = 24 * BYTE_TIME;
+
+  // An express start adds nothing to a preemptable projection in the upper
+  // half of the selector's range
+  localparam int SCALED_WIDTH = UNTIL_WIDTH + 4;
+  localparam int TIME_WIDTH = (SCALED_WIDTH > 18 ? SCALED_WIDTH : 18) + 2;
+  localparam longint SIDE_CEILING = longint'(1) << (TIME_WIDTH - 1);
 
   // Longest start latency, 232 core cycles and 3 port cycles
   localparam longint LMAX = 232 * CYCLE + 3 * PORT_CYCLE;
@@ -146,13 +153,13 @@ module pgt_egress_chk #(
       longint express_next;
       longint preempt_next;
       express_next = max2(express_left - CYCLE, 0);
-      if (hold_client || (preempt_active && (express_left > 0 || accept_express)))
-        preempt_next = preempt_left;
+      if (hold_client) preempt_next = preempt_left;
       else preempt_next = max2(preempt_left - CYCLE, 0);
       if (accept_express) begin
         express_next = free_express + frame_time - CYCLE;
-        if (!preempt_active && preempt_left > 0)
-          preempt_next = preempt_left + frame_time - (hold_client ? 0 : CYCLE);
+        if (preempt_left > 0 && preempt_left < SIDE_CEILING)
+          preempt_next = preempt_left + frame_time + (preempt_active ? CUT : 0) -
+              (hold_client ? 0 : CYCLE);
       end
       if (accept && start_path == PATH_PREEMPT) preempt_next = free_preempt + frame_time - CYCLE;
 

@@ -83,6 +83,10 @@ module pgt_egress_select (
   localparam integer TAIL_BYTES = 123;
   localparam integer TAIL_UNITS = TAIL_BYTES * BYTE_UNITS;
 
+  // Mcrc, gap and fragment preamble that a cut adds to a preemptable frame
+  localparam integer CUT_BYTES = 24;
+  localparam integer CUT_UNITS = CUT_BYTES * BYTE_UNITS;
+
   // Longest start latency L_max: selection, the wait for start_ready,
   // dequeue, read grants of the header and the preload, RAM read, edit and
   // FIFO write (231 core cycles, rounded up to 232), then the FIFO crossing
@@ -158,6 +162,7 @@ module pgt_egress_select (
   localparam [TIME_WIDTH-1:0] THREE_CYCLES = TWO_CYCLES + CYCLE;
   localparam [WIRE_WIDTH-1:0] WIRE_TAIL = TAIL_UNITS[WIRE_WIDTH-1:0];
   localparam [WIRE_WIDTH-1:0] WIRE_MARGIN = MARGIN_UNITS[WIRE_WIDTH-1:0];
+  localparam [WIRE_WIDTH-1:0] WIRE_CUT = CUT_UNITS[WIRE_WIDTH-1:0];
   localparam [TIME_WIDTH:0] STALE = STALE_UNITS[TIME_WIDTH:0];
   localparam [TIME_WIDTH:0] ROOM_AGE = {1'b0, TWO_CYCLES};
   localparam integer KEY_WIDTH = TIME_WIDTH + 1;
@@ -218,6 +223,7 @@ module pgt_egress_select (
   reg     [       TIME_WIDTH-1:0] egr_upd_left_s1;
   reg     [       TIME_WIDTH-1:0] egr_upd_block_s1;
   reg     [       WIRE_WIDTH-1:0] egr_upd_wire_s1;
+  reg                             egr_upd_cut_s1;
   reg                             egr_upd_whole_s1;
   reg     [      UNTIL_WIDTH-1:0] egr_upd_limit_s1;
   reg                             egr_upd_valid_s2;
@@ -226,6 +232,7 @@ module pgt_egress_select (
   reg     [       TIME_WIDTH-1:0] egr_upd_free_s2;
   reg     [       TIME_WIDTH-1:0] egr_upd_base_s2;
   reg     [       TIME_WIDTH-1:0] egr_upd_tail_s2;
+  reg     [       WIRE_WIDTH-1:0] egr_upd_add_s2;
   reg     [       WIRE_WIDTH-1:0] egr_upd_guard_s2;
   reg     [       TIME_WIDTH-1:0] egr_upd_limit_s2;
   reg                             egr_upd_valid_s3;
@@ -294,10 +301,10 @@ module pgt_egress_select (
   wire                            egr_upd_preempt_s3;
   wire                            egr_upd_lands_s3;
   wire    [       TIME_WIDTH-1:0] egr_upd_counted_s2;
+  wire    [       TIME_WIDTH-1:0] egr_upd_add_wide_s2;
   wire    [       TIME_WIDTH-1:0] egr_upd_counted_less_s2;
   wire    [       TIME_WIDTH-1:0] egr_upd_land_s3;
   wire                            egr_express_busy;
-  wire                            egr_accept_express;
   wire                            egr_preempt_flight;
   wire                            egr_side_flight;
   wire    [       TIME_WIDTH-1:0] egr_guard_less_now;
@@ -305,7 +312,6 @@ module pgt_egress_select (
   wire                            egr_guard_full;
 
   assign egr_accept = start_valid & start_ready;
-  assign egr_accept_express = egr_accept & (egr_offer_path == PATH_EXPRESS);
 
   genvar c;
   generate
@@ -537,8 +543,10 @@ module pgt_egress_select (
   end
 
   // Start update, first the wire-free time of the start, the preemptable
-  // projection that an express start without preemption extends, and the
-  // wire time
+  // projection that an express start extends, and the wire time. An express
+  // start adds nothing to a preemptable projection in the upper half of its
+  // range, so that it cannot wrap. Only express traffic through a long hold
+  // with preemption active takes it there.
   assign egr_upd_wire_now = egr_wire_s3_all[egr_offer_class*WIRE_WIDTH+:WIRE_WIDTH];
   assign egr_upd_tail_now = (egr_offer_path == PATH_EXPRESS) & preempt_active;
 
@@ -551,6 +559,7 @@ module pgt_egress_select (
       egr_upd_left_s1  <= {TIME_WIDTH{1'b0}};
       egr_upd_block_s1 <= {TIME_WIDTH{1'b0}};
       egr_upd_wire_s1  <= {WIRE_WIDTH{1'b0}};
+      egr_upd_cut_s1   <= 1'b0;
       egr_upd_whole_s1 <= 1'b0;
       egr_upd_limit_s1 <= {UNTIL_WIDTH{1'b0}};
     end else begin
@@ -559,17 +568,20 @@ module pgt_egress_select (
       egr_upd_limit_s1 <= (egr_offer_close_ns < gsc_until_hold) ? egr_offer_close_ns :
           gsc_until_hold;
       egr_upd_path_s1 <= egr_offer_path;
-      egr_upd_side_s1  <= egr_accept & (egr_offer_path == PATH_EXPRESS) & ~preempt_active &
-          (egr_preempt_left != 0);
+      egr_upd_side_s1  <= egr_accept & (egr_offer_path == PATH_EXPRESS) &
+          (egr_preempt_left != 0) & ~egr_preempt_left[TIME_WIDTH-1];
       egr_upd_free_s1 <= egr_upd_tail_now ? egr_lmax_express_now : egr_all_free_now;
       egr_upd_left_s1 <= egr_preempt_left;
       egr_upd_block_s1 <= egr_upd_tail_now ? egr_tail_block_now : {TIME_WIDTH{1'b0}};
       egr_upd_wire_s1 <= egr_upd_wire_now;
+      egr_upd_cut_s1 <= egr_upd_tail_now;
     end
   end
 
   // Start update, the base of each new projection and the time added to it,
-  // and the limit in units with the guarded part of a preemptable frame
+  // and the limit in units with the guarded part of a preemptable frame. An
+  // express start under preemption adds its wire time and the cut to the
+  // preemptable projection, not the tail it waits for.
   assign egr_upd_limit_wide = {{(TIME_WIDTH - UNTIL_WIDTH) {1'b0}}, egr_upd_limit_s1};
 
   always @(posedge clk or negedge rst_n) begin
@@ -580,6 +592,7 @@ module pgt_egress_select (
       egr_upd_free_s2  <= {TIME_WIDTH{1'b0}};
       egr_upd_base_s2  <= {TIME_WIDTH{1'b0}};
       egr_upd_tail_s2  <= {TIME_WIDTH{1'b0}};
+      egr_upd_add_s2   <= {WIRE_WIDTH{1'b0}};
       egr_upd_guard_s2 <= {WIRE_WIDTH{1'b0}};
       egr_upd_limit_s2 <= {TIME_WIDTH{1'b0}};
     end else begin
@@ -589,6 +602,7 @@ module pgt_egress_select (
       egr_upd_free_s2  <= egr_upd_free_s1;
       egr_upd_base_s2  <= (egr_upd_path_s1 == PATH_EXPRESS) ? egr_upd_left_s1 : egr_upd_free_s1;
       egr_upd_tail_s2  <= egr_upd_block_s1 + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_wire_s1};
+      egr_upd_add_s2   <= egr_upd_cut_s1 ? egr_upd_wire_s1 + WIRE_CUT : egr_upd_wire_s1;
       egr_upd_guard_s2 <= (egr_upd_whole_s1 || (egr_upd_wire_s1 < WIRE_TAIL)) ? egr_upd_wire_s1 :
           WIRE_TAIL;
       egr_upd_limit_s2 <= (egr_upd_limit_wide << 4) - egr_upd_limit_wide;
@@ -602,6 +616,7 @@ module pgt_egress_select (
   // grown, so a start from no projection counts down like any other. The
   // guard key of a preemptable start is its limit less its guarded part, aged
   // to the push.
+  assign egr_upd_add_wide_s2 = {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_add_s2};
   assign egr_upd_counted_s2 = egr_preempt_still[1] ?
       (egr_preempt_still[0] ? {TIME_WIDTH{1'b0}} : CYCLE) :
       (egr_preempt_still[0] ? CYCLE : TWO_CYCLES);
@@ -625,8 +640,8 @@ module pgt_egress_select (
       egr_upd_path_s3 <= egr_upd_path_s2;
       egr_upd_side_s3 <= egr_upd_side_s2;
       egr_upd_express_end_s3 <= egr_upd_free_s2 + egr_upd_tail_s2 - LAND;
-      egr_upd_end_s3 <= egr_upd_base_s2 + egr_upd_tail_s2 - egr_upd_counted_s2;
-      egr_upd_end_less_s3 <= egr_upd_base_s2 + egr_upd_tail_s2 - egr_upd_counted_less_s2;
+      egr_upd_end_s3 <= egr_upd_base_s2 + egr_upd_add_wide_s2 - egr_upd_counted_s2;
+      egr_upd_end_less_s3 <= egr_upd_base_s2 + egr_upd_add_wide_s2 - egr_upd_counted_less_s2;
       egr_upd_key_s3 <= {1'b0, egr_upd_limit_s2} -
           {{(KEY_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_guard_s2} - KEY_AGE;
       egr_upd_guard_s3 <= egr_upd_guard_s2;
@@ -656,13 +671,9 @@ module pgt_egress_select (
       (egr_upd_valid_s1 & (egr_upd_path_s1 == PATH_EXPRESS)) |
       (egr_upd_valid_s2 & (egr_upd_path_s2 == PATH_EXPRESS)) | egr_upd_express_s3;
 
-  // Count the preemptable projection down. It stays while hold is raised, and
-  // while express frames are projected on the wire if preemption is active,
-  // because the frame is paused then. That starts in the cycle the express
-  // start is taken, before its update is in flight. Without preemption an
-  // express frame may take the wire first, so its wire time is added instead.
-  assign egr_preempt_stands = egr_hold_client |
-      (preempt_active & (egr_express_busy | egr_accept_express));
+  // Count the preemptable projection down except while hold is raised at the
+  // client, when a paused frame keeps its rest
+  assign egr_preempt_stands = egr_hold_client;
 
   // Keep hold raised for the projection until it has fallen at the client
   always @(posedge clk or negedge rst_n) begin

@@ -2,7 +2,10 @@
 
 module pgt_egress_chk #(
     parameter integer XG = 0,
-    parameter integer UNTIL_WIDTH = 24
+    parameter integer UNTIL_WIDTH = 24,
+    parameter integer GUARD_DEPTH = 8,
+    localparam integer SCALED_WIDTH = UNTIL_WIDTH + 4,
+    localparam integer TIME_WIDTH = (SCALED_WIDTH > 18 ? SCALED_WIDTH : 18) + 2
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -30,8 +33,7 @@ module pgt_egress_chk #(
     input logic [  UNTIL_WIDTH-1:0] gsc_until_hold,
     input logic [              7:0] gsc_close_lpi,
     input logic [             79:0] ptp_time,
-    input logic                     egr_upd_preempt_s3,
-    input logic                     egr_guard_full
+    input logic [   TIME_WIDTH-1:0] egr_room_s3
 );
 
   `include "pgt_defs.vh"
@@ -46,9 +48,11 @@ module pgt_egress_chk #(
 
   // An express start adds nothing to a preemptable projection in the upper
   // half of the selector's range
-  localparam int SCALED_WIDTH = UNTIL_WIDTH + 4;
-  localparam int TIME_WIDTH = (SCALED_WIDTH > 18 ? SCALED_WIDTH : 18) + 2;
   localparam longint SIDE_CEILING = longint'(1) << (TIME_WIDTH - 1);
+  localparam logic [TIME_WIDTH-1:0] ROOM_FAR = '1;
+
+  // Cycles from a start until the selector's room stands on its landing
+  localparam int ROOM_SETTLE = 6;
 
   // Longest start latency, 232 core cycles and 3 port cycles
   localparam longint LMAX = 232 * CYCLE + 3 * PORT_CYCLE;
@@ -97,12 +101,18 @@ module pgt_egress_chk #(
   longint frame_amount;
   logic   guard_ok;
 
-  // Limit and wire time after the guarded part of every pending preemptable
-  // frame, oldest first
+  // Kept limits of the pending preemptable frames, oldest first: the time to
+  // the limit, the wire time after the guarded part of the limit's own frame,
+  // and that of the last frame joined to it, which ends the entry
   longint pending_limit[$];
   longint pending_after[$];
+  longint pending_drain[$];
   longint room_least;
   logic   room_found;
+  longint room_less;
+  longint rule_room;
+  logic   rule_found;
+  logic   guard_join;
 
   always_comb begin
     frame_time = wire_time(start_class);
@@ -119,7 +129,7 @@ module pgt_egress_chk #(
 
       // Keep the guarded part of every pending frame before its limit
       foreach (pending_limit[index]) begin
-        if (preempt_left > pending_after[index] && (!room_found ||
+        if (preempt_left > pending_drain[index] && (!room_found ||
             pending_limit[index] - preempt_left + pending_after[index] < room_least)) begin
           room_least = pending_limit[index] - preempt_left + pending_after[index];
           room_found = 1'b1;
@@ -132,6 +142,23 @@ module pgt_egress_chk #(
           frame_time;
       guard_ok = free_preempt + frame_amount + EDGE <= frame_deadline;
     end
+  end
+
+  // Form the room of the rule as the selector keeps it. Without preemption
+  // the selector takes the earlier of Pp and max(L_max, Ex) off the limits
+  // and tests an end from the later of the two, which is the same test.
+  always_comb begin
+    room_less = preempt_active ? preempt_left : min2(preempt_left, max2(LMAX, express_left));
+    rule_room = 0;
+    rule_found = 1'b0;
+    foreach (pending_limit[index]) begin
+      if (preempt_left > pending_drain[index] && (!rule_found ||
+          pending_limit[index] + pending_after[index] - room_less < rule_room)) begin
+        rule_room = pending_limit[index] + pending_after[index] - room_less;
+        rule_found = 1'b1;
+      end
+    end
+    if (rule_room < 0) rule_room = 0;
   end
 
   int  hold_tail;
@@ -149,9 +176,12 @@ module pgt_egress_chk #(
       preempt_left <= 0;
       pending_limit.delete();
       pending_after.delete();
+      pending_drain.delete();
+      guard_join <= 1'b0;
     end else begin
       longint express_next;
       longint preempt_next;
+      guard_join <= 1'b0;
       express_next = max2(express_left - CYCLE, 0);
       if (hold_client) preempt_next = preempt_left;
       else preempt_next = max2(preempt_left - CYCLE, 0);
@@ -163,17 +193,36 @@ module pgt_egress_chk #(
       end
       if (accept && start_path == PATH_PREEMPT) preempt_next = free_preempt + frame_time - CYCLE;
 
-      // Drop the frames whose guarded part has gone, count the limits down and
-      // add a new start behind the others
-      while (pending_after.size() > 0 && preempt_left <= pending_after[0]) begin
+      // Drop the entries whose last guarded part has gone and count the limits
+      // down
+      while (pending_drain.size() > 0 && preempt_left <= pending_drain[0]) begin
         void'(pending_limit.pop_front());
         void'(pending_after.pop_front());
+        void'(pending_drain.pop_front());
       end
       foreach (pending_limit[index]) pending_limit[index] -= CYCLE;
+
+      // Drop the limits that a new start makes needless, then add it behind
+      // the others, or join it to the newest when every entry is kept
       if (accept && start_path == PATH_PREEMPT) begin
-        foreach (pending_after[index]) pending_after[index] += frame_time;
-        pending_limit.push_back(frame_deadline - CYCLE);
-        pending_after.push_back(frame_time - frame_amount);
+        while (pending_limit.size() > 0 &&
+               pending_limit[$] + pending_after[$] >= frame_deadline - CYCLE - frame_amount) begin
+          void'(pending_limit.pop_back());
+          void'(pending_after.pop_back());
+          void'(pending_drain.pop_back());
+        end
+        foreach (pending_after[index]) begin
+          pending_after[index] += frame_time;
+          pending_drain[index] += frame_time;
+        end
+        if (pending_limit.size() == GUARD_DEPTH) begin
+          pending_drain[$] = frame_time - frame_amount;
+          guard_join <= 1'b1;
+        end else begin
+          pending_limit.push_back(frame_deadline - CYCLE);
+          pending_after.push_back(frame_time - frame_amount);
+          pending_drain.push_back(frame_time - frame_amount);
+        end
       end
       express_left <= express_next;
       preempt_left <= preempt_next;
@@ -276,11 +325,41 @@ module pgt_egress_chk #(
         pending_limit.size()
     );
 
-  // The selector holds preemptable starts back while its guard queue is full
-  a_guard_queue :
+  // Check the selector's room against the rule's in every cycle once the
+  // last start has landed. The room is registered, so it is compared with
+  // the rule of the cycle before.
+  int     room_age;
+  longint rule_room_q;
+  logic   rule_found_q;
+  logic   rule_mode_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_age     <= 0;
+      rule_room_q  <= 0;
+      rule_found_q <= 1'b0;
+      rule_mode_q  <= 1'b0;
+    end else begin
+      if (accept) room_age <= 0;
+      else if (room_age < ROOM_SETTLE) room_age <= room_age + 1;
+      rule_room_q  <= rule_room;
+      rule_found_q <= rule_found;
+      rule_mode_q  <= preempt_active;
+    end
+  end
+
+  a_guard_room :
   assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
-      egr_upd_preempt_s3 |-> !egr_guard_full)
-  else $error("preemptable start lands on a full guard queue");
+      room_age >= ROOM_SETTLE && rule_found_q |->
+      egr_room_s3 != ROOM_FAR && longint'(egr_room_s3) <= rule_room_q)
+  else
+    $error(
+        "guard room %0d units over the rule's %0d with %0d kept limits, preemption %0d",
+        egr_room_s3,
+        rule_room_q,
+        pending_limit.size(),
+        rule_mode_q
+    );
 
   c_express_start :
   cover property (@(posedge clk) accept && start_path == PATH_EXPRESS);
@@ -291,9 +370,13 @@ module pgt_egress_chk #(
   c_timed_start :
   cover property (@(posedge clk) accept && start_timed);
 
+  c_guard_join :
+  cover property (@(posedge clk) guard_join);
+
 endmodule
 
 bind pgt_egress_select pgt_egress_chk #(
     .XG         (XG),
-    .UNTIL_WIDTH(UNTIL_WIDTH)
+    .UNTIL_WIDTH(UNTIL_WIDTH),
+    .GUARD_DEPTH(GUARD_DEPTH)
 ) u_egress_chk (.*);

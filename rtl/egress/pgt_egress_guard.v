@@ -11,8 +11,7 @@ module pgt_egress_guard (
     preempt_left,
     less,
     room,
-    held,
-    full
+    held
 );
 
   parameter integer TIME_WIDTH = 20;
@@ -34,7 +33,6 @@ module pgt_egress_guard (
   input wire [TIME_WIDTH-1:0] less;
   output reg [TIME_WIDTH-1:0] room;
   output wire held;
-  output wire full;
 
   localparam [LIMIT_WIDTH-1:0] CYCLE = CYCLE_UNITS[LIMIT_WIDTH-1:0];
   localparam [TIME_WIDTH-1:0] TIME_FAR = {TIME_WIDTH{1'b1}};
@@ -60,6 +58,7 @@ module pgt_egress_guard (
   wire                       egr_guard_pop;
   wire [          DEPTH-1:0] egr_guard_below;
   wire [          DEPTH-1:0] egr_guard_kept;
+  wire                       egr_guard_join;
   wire [DEPTH*LIMIT_WIDTH-1:0] egr_guard_aged;
 
   integer                    index;
@@ -105,7 +104,12 @@ module pgt_egress_guard (
       {2'b00, preempt_left};
   assign egr_guard_pop = egr_guard_valid[0] & ~egr_guard_drained[SUM_WIDTH-1] & ~freeze & ~push;
 
-  // Push behind the older entries with lower limits, which drops the rest
+  // Push behind the older entries with lower limits, which drops the rest. A
+  // push that finds every entry kept joins the newest, which keeps its lower
+  // limit and takes the new end, so it binds until the new frame's guarded
+  // part has gone.
+  assign egr_guard_join = &egr_guard_below;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_guard_valid  <= {DEPTH{1'b0}};
@@ -117,6 +121,9 @@ module pgt_egress_guard (
         if (egr_guard_below[index]) begin
           egr_guard_limits[index*LIMIT_WIDTH+:LIMIT_WIDTH] <=
               egr_guard_aged[index*LIMIT_WIDTH+:LIMIT_WIDTH];
+          if (egr_guard_join && (index == DEPTH - 1)) begin
+            egr_guard_ends[index*SUM_WIDTH+:SUM_WIDTH] <= egr_guard_new_end;
+          end
         end else begin
           egr_guard_ends[index*SUM_WIDTH+:SUM_WIDTH] <= egr_guard_new_end;
           egr_guard_limits[index*LIMIT_WIDTH+:LIMIT_WIDTH] <= egr_guard_new_limit;
@@ -152,6 +159,5 @@ module pgt_egress_guard (
   end
 
   assign held = egr_guard_valid[0];
-  assign full = egr_guard_valid[DEPTH-1];
 
 endmodule

@@ -309,7 +309,6 @@ module pgt_egress_select (
   wire                            egr_side_flight;
   wire    [       TIME_WIDTH-1:0] egr_guard_less_now;
   wire                            egr_guard_held;
-  wire                            egr_guard_full;
 
   assign egr_accept = start_valid & start_ready;
 
@@ -753,8 +752,7 @@ module pgt_egress_select (
       .preempt_left(egr_preempt_left),
       .less        (egr_guard_less_now),
       .room        (egr_room_s3),
-      .held        (egr_guard_held),
-      .full        (egr_guard_full)
+      .held        (egr_guard_held)
   );
 
   // Hold off decisions after a start or a change of configuration
@@ -809,8 +807,7 @@ module pgt_egress_select (
         egr_express_found = 1'b1;
         egr_express_class = class_index[2:0];
       end
-      if (egr_eligible[class_index] && cfg_path_map[class_index] && !gsc_hold &&
-          !egr_guard_full) begin
+      if (egr_eligible[class_index] && cfg_path_map[class_index] && !gsc_hold) begin
         egr_preempt_found = 1'b1;
         egr_preempt_class = class_index[2:0];
       end

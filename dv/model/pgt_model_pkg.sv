@@ -1174,12 +1174,15 @@ package pgt_model_pkg;
   // Largest Uc or Uh, which the selector takes as that many ns
   localparam longint GUARD_UNTIL_LIMIT = (64'd1 << PGT_UNTIL_WIDTH) - 1;
 
-  // A started preemptable frame while its guarded part is unsent: its limit K(f) from now, its
-  // guarded wire time g(f), and A(f), the preemptable wire time projected behind that part
+  // Kept limit of a pending preemptable frame: K(f) from now, g(f), A(f), and the A() of the
+  // newest frame joined to it, down to which the preemptable projection must drain before the
+  // entry is released. An entry that nothing joined drains at its own A(f).
   typedef struct {
     longint limit_left;
     longint guarded;
     longint behind;
+    longint drain;
+    bit joined;
   } guard_frame_t;
 
   class pgt_guard;
@@ -1187,6 +1190,7 @@ package pgt_model_pkg;
     longint express_left = 0;
     longint preempt_left = 0;
     guard_frame_t frames[$];
+    int joins = 0;
 
     function new(int index);
       port = index;
@@ -1197,6 +1201,7 @@ package pgt_model_pkg;
       other.express_left = express_left;
       other.preempt_left = preempt_left;
       other.frames = frames;
+      other.joins = joins;
       return other;
     endfunction
 
@@ -1214,6 +1219,16 @@ package pgt_model_pkg;
 
     function longint tail();
       return 123 * byte_time();
+    endfunction
+
+    // Nc, by which a cut lengthens the preemptable frame it cuts
+    function longint cut_overhead();
+      return 24 * byte_time();
+    endfunction
+
+    // Qg, the limits the selector keeps
+    function int limit_room();
+      return port < PGT_XG_PORTS ? 16 : 8;
     endfunction
 
     function longint wire_time(int length);
@@ -1246,19 +1261,21 @@ package pgt_model_pkg;
           edge_units();
     endfunction
 
-    // Rg(f, t), the preemptable wire time still unsent up to the end of a frame's guarded part
+    // Rg(f, t) of a kept entry. A joined entry counts from A(m) of its oldest frame, and goes
+    // negative once that frame has drained while a frame joined to it has not.
     function longint guarded_left(int index);
       longint rest = preempt_left - frames[index].behind;
+      if (frames[index].joined) return rest;
       return rest > 0 ? rest : 0;
     endfunction
 
-    // Slack of an express candidate under the tightest limit of a pending frame, in 1/15 ns.
-    // Negative when it fails that test, and 1 << 40 with no frame pending.
+    // Slack of an express candidate under the tightest kept limit, in 1/15 ns. Negative when it
+    // fails that test, and 1 << 40 with no limit kept.
     function longint limit_slack(int length, bit preemption);
       longint slack = 1 << 40;
       foreach (frames[i]) begin
         longint room;
-        if (guarded_left(i) == 0) continue;
+        if (preempt_left <= frames[i].drain) continue;
         room = frames[i].limit_left - (limit_free_time(preemption) + wire_time(length) +
                                        guarded_left(i) + edge_units());
         if (room < slack) slack = room;
@@ -1266,10 +1283,10 @@ package pgt_model_pkg;
       return slack;
     endfunction
 
-    // Frames whose guarded part is still unsent
+    // Kept limits that still bind
     function int pending();
       int count = 0;
-      foreach (frames[i]) if (guarded_left(i) > 0) count++;
+      foreach (frames[i]) if (preempt_left > frames[i].drain) count++;
       return count;
     endfunction
 
@@ -1278,37 +1295,55 @@ package pgt_model_pkg;
       return need(express, length, preemption, whole) <= 15 * until_ns;
     endfunction
 
-    // A start taken in the current cycle. A preemptable start keeps its limit, min(Uc, Uh) in
-    // ns from the decision, with its guarded part at the end of the preemptable projection.
+    // A start taken in the current cycle. An express start pushes a preemptable projection that
+    // lies ahead by its wire time, and by Nc with preemption. A preemptable start keeps its
+    // limit, min(Uc, Uh) in ns from the decision, drops every kept limit that its own makes
+    // redundant, and joins the newest kept entry when Qg are already kept.
     function void start(bit express, int length, bit preemption, bit whole = 0,
                         longint limit_ns = GUARD_UNTIL_LIMIT);
       longint from = free_time(express, preemption);
       if (express) begin
-        if (!preemption && preempt_left > 0) preempt_left += wire_time(length);
+        if (preempt_left > 0)
+          preempt_left += wire_time(length) + (preemption ? cut_overhead() : 0);
         express_left = from + wire_time(length);
       end else begin
         longint guarded = amount(0, length, whole || !preemption);
+        longint behind = wire_time(length) - guarded;
+        longint limit_left = 15 * limit_ns;
         preempt_left = from + wire_time(length);
-        foreach (frames[i]) frames[i].behind += wire_time(length);
-        frames.push_back('{15 * limit_ns, guarded, wire_time(length) - guarded});
+        foreach (frames[i]) begin
+          frames[i].behind += wire_time(length);
+          frames[i].drain += wire_time(length);
+        end
+
+        // Drop the limits that the new frame dominates
+        for (int i = frames.size() - 1; i >= 0; i--)
+          if (limit_left + behind <= frames[i].limit_left + frames[i].behind) frames.delete(i);
+
+        // Keep the new limit, or join the newest kept entry
+        if (frames.size() < limit_room()) begin
+          frames.push_back('{limit_left, guarded, behind, behind, 0});
+        end else begin
+          frames[frames.size() - 1].drain = behind;
+          frames[frames.size() - 1].joined = 1;
+          joins++;
+        end
       end
     endfunction
 
-    // The end of the current cycle. The preemptable projection stands still while hold is high
-    // and, with preemption, while an express frame is projected, the one just started included.
-    // A frame leaves the list once its guarded part has drained, and a later rise of the
-    // projection does not bring it back.
+    // The end of the current cycle. The preemptable projection stands still while hold is high.
+    // An entry leaves the list once the projection has drained to its drain point, and a later
+    // rise of the projection does not bring it back.
     //
     // Pass the PTP time that the core sees pass in the cycle (elapsed, in 1/15 ns). The
     // projections are PTP times and ptp_time moves in whole nanoseconds, so stepping a fixed
     // 5/3 ns a cycle drifts by up to 1 ns from the decision times of the Guard bands section.
     function void advance(bit hold, bit preemption, longint elapsed = GUARD_CYCLE);
-      if (!hold && !(preemption && express_left > 0))
-        preempt_left = preempt_left > elapsed ? preempt_left - elapsed : 0;
+      if (!hold) preempt_left = preempt_left > elapsed ? preempt_left - elapsed : 0;
       express_left = express_left > elapsed ? express_left - elapsed : 0;
       foreach (frames[i]) frames[i].limit_left -= elapsed;
       for (int i = frames.size() - 1; i >= 0; i--)
-        if (guarded_left(i) == 0) frames.delete(i);
+        if (preempt_left <= frames[i].drain) frames.delete(i);
     endfunction
   endclass
 

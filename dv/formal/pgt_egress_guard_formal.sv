@@ -31,6 +31,7 @@ module pgt_egress_guard_formal (
   localparam [W-1:0] BYTE = 20'd12;
   localparam [W-1:0] LMAX = 20'd6088;
   localparam [W-1:0] NP = 20'd1476;
+  localparam [W-1:0] CUT = 20'd288;
   localparam [W-1:0] EDGE = 20'd192;
   localparam [W-1:0] FLOOR = 20'd6213;
   localparam [W-1:0] OFFER_FLOOR = 20'd6188;
@@ -183,8 +184,12 @@ module pgt_egress_guard_formal (
   wire [W-1:0] wire_bytes = {9'd0, (edited < 11'd60) ? 11'd60 : edited} + 20'd24;
   wire [W-1:0] wire_time = (wire_bytes << 3) + (wire_bytes << 2);
 
-  // Shadow projections, as times left from the present cycle
+  // Shadow projections, as times left from the present cycle. An express
+  // start pushes a preemptable projection that lies ahead by its wire time,
+  // and by the cut with preemption, up to the ceiling below which the
+  // selector adds.
   localparam [W-1:0] UNSET = {W{1'b1}};
+  localparam [W-1:0] SIDE_CEILING = 20'h80000;
 
   reg [W-1:0] express_left = {W{1'b0}};
   reg [W-1:0] preempt_left = {W{1'b0}};
@@ -235,6 +240,8 @@ module pgt_egress_guard_formal (
 
   // Move the projections on a start, else count them down
   wire [W-1:0] pending_end = (express ? express_from : preempt_from) + wire_time;
+  wire [W-1:0] side_end = later(preempt_left,
+      earlier(preempt_left + wire_time + (preempt ? CUT : {W{1'b0}}), SIDE_CEILING));
 
   always @(posedge clk) begin
     if (!rst_n) express_left <= {W{1'b0}};
@@ -267,9 +274,9 @@ module pgt_egress_guard_formal (
       preempt_left <= {W{1'b0}};
     end else if (accept && !express) begin
       preempt_left <= step(pending_end);
-    end else if (accept && !preempt && preempt_left != {W{1'b0}}) begin
-      preempt_left <= hold ? preempt_left + wire_time : step(preempt_left + wire_time);
-    end else if (hold || (preempt && (express_left != {W{1'b0}} || accept))) begin
+    end else if (accept && preempt_left != {W{1'b0}}) begin
+      preempt_left <= hold ? side_end : step(side_end);
+    end else if (hold) begin
       preempt_left <= preempt_left;
     end else begin
       preempt_left <= step(preempt_left);
@@ -284,7 +291,7 @@ module pgt_egress_guard_formal (
   // projection less the count-down of the cycles since the start, which the
   // selector records as standing still or not.
   localparam [W-1:0] EXPRESS_FAR = 20'h08000;
-  localparam [W-1:0] PREEMPT_FAR = 20'h0d000;
+  localparam [W-1:0] PREEMPT_FAR = 20'h86000;
 
   wire flight_s1 = u_select.egr_upd_valid_s1;
   wire flight_s2 = u_select.egr_upd_valid_s2;
@@ -305,9 +312,11 @@ module pgt_egress_guard_formal (
   wire [W-1:0] tail_s1 = u_select.egr_upd_block_s1 + {2'd0, u_select.egr_upd_wire_s1};
   wire [W-1:0] express_end_s1 = u_select.egr_upd_free_s1 + tail_s1;
   wire [W-1:0] express_end_s2 = u_select.egr_upd_free_s2 + u_select.egr_upd_tail_s2;
-  wire [W-1:0] preempt_end_s1 = (express_s1 ? u_select.egr_upd_left_s1 : u_select.egr_upd_free_s1) +
-      tail_s1;
-  wire [W-1:0] preempt_end_s2 = u_select.egr_upd_base_s2 + u_select.egr_upd_tail_s2;
+  wire [W-1:0] side_add_s1 = {2'd0, u_select.egr_upd_wire_s1} +
+      (u_select.egr_upd_cut_s1 ? CUT : {W{1'b0}});
+  wire [W-1:0] preempt_end_s1 = express_s1 ? u_select.egr_upd_left_s1 + side_add_s1 :
+      u_select.egr_upd_free_s1 + tail_s1;
+  wire [W-1:0] preempt_end_s2 = u_select.egr_upd_base_s2 + {2'd0, u_select.egr_upd_add_s2};
   wire [W-1:0] counted_s1 = still[0] ? {W{1'b0}} : CYCLE;
   wire [W-1:0] counted_s2 = (still[0] ? {W{1'b0}} : CYCLE) + (still[1] ? {W{1'b0}} : CYCLE);
   wire [W-1:0] own_express_left = u_select.egr_express_left;
@@ -338,9 +347,10 @@ module pgt_egress_guard_formal (
                                    !u_select.egr_upd_valid_s3 : 1'b1) &&
       (u_select.egr_upd_valid_s3 ? (u_select.egr_settle == 3'd2) : 1'b1) &&
       (!start_valid || (u_select.egr_settle >= 3'd7)) &&
-      (!u_select.egr_upd_side_s1 || (express_s1 && !preempt)) &&
-      (!u_select.egr_upd_side_s2 || (express_s2 && !preempt)) &&
-      (!u_select.egr_upd_side_s3 || (express_s3 && !preempt));
+      (!flight_s1 || (u_select.egr_upd_cut_s1 == (express_s1 && preempt))) &&
+      (!u_select.egr_upd_side_s1 || express_s1) &&
+      (!u_select.egr_upd_side_s2 || express_s2) &&
+      (!u_select.egr_upd_side_s3 || express_s3);
 
   // Check a new offer against the selector's own projections. The decision
   // saw them five cycles before the offer with a margin of 142 units, two
@@ -373,6 +383,8 @@ module pgt_egress_guard_formal (
                       (u_select.egr_upd_free_s2 < PREEMPT_FAR) &&
                       (u_select.egr_upd_base_s2 < PREEMPT_FAR) &&
                       (u_select.egr_upd_tail_s2 >= 20'd1008) &&
+                      (u_select.egr_upd_add_s2 >= 18'd1008) &&
+                      (u_select.egr_upd_add_s2 <= 18'd18648) &&
                       (u_select.egr_upd_tail_s2 < PREEMPT_FAR) &&
                       (express_end_s2 < PREEMPT_FAR) &&
                       (!preempt_s2 || (preempt_end_s2 < PREEMPT_FAR)))) &&
@@ -508,6 +520,9 @@ module pgt_egress_guard_formal (
   // 1,008 units between those times, and the oldest has drained by no more
   // than the count-down since entries were last dropped. The limits rise from
   // the oldest, and each stays within the report limit of its frame's time.
+  // A join gives the newest entry the end of the joined frame and keeps its
+  // lower limit, which keeps that shape, because a guarded part is at least
+  // 1,008 units long.
   localparam integer SW = W + 2;
   localparam integer LW = W + 1;
   localparam [SW-1:0] GAP_MIN = 22'd1008;
@@ -516,7 +531,6 @@ module pgt_egress_guard_formal (
   wire [DEPTH-1:0] guard_valid = u_select.u_guard.egr_guard_valid;
   wire [DEPTH*SW-1:0] guard_ends = u_select.u_guard.egr_guard_ends;
   wire [DEPTH*LW-1:0] guard_limits = u_select.u_guard.egr_guard_limits;
-  wire guard_full = u_select.u_guard.full;
 
   wire pf_s1 = flight_s1 && !express_s1;
   wire pf_s2 = flight_s2 && !express_s2;
@@ -557,18 +571,17 @@ module pgt_egress_guard_formal (
   wire [LW-1:0] key_limit_s3 = key_s3 + {1'b0, flight_guard} + 3 * CYCLE;
   wire flight_kept = !preempt_flight ||
       (wire_in_range(flight_wire[17:0]) && (flight_wire[W-1:18] == 2'd0) &&
-       ((flight_guard == flight_wire) || (flight_guard == earlier(flight_wire, NP))) && !guard_full &&
+       ((flight_guard == flight_wire) || (flight_guard == earlier(flight_wire, NP))) &&
        (!pf_s1 || ((limit_pick_s1 <= REPORT_LIMIT) && ({2'd0, u_select.egr_upd_wire_s1} == flight_wire) &&
                    (guard_pick_s1 == flight_guard))) &&
        (!pf_s2 || ((u_select.egr_upd_limit_s2 <= REPORT_LIMIT) &&
                    (u_select.egr_upd_tail_s2 == flight_wire) &&
+                   ({2'd0, u_select.egr_upd_add_s2} == flight_wire) &&
                    ({2'd0, u_select.egr_upd_guard_s2} == flight_guard))) &&
        (!pf_s3 || ((key_limit_s3 <= {1'b0, REPORT_LIMIT}) &&
                    (u_select.egr_upd_end_s3 + 2 * CYCLE >= flight_wire) &&
                    ({2'd0, u_select.egr_upd_wire_s3} == flight_wire) &&
                    ({2'd0, u_select.egr_upd_guard_s3} == flight_guard))));
-  wire offer_room_kept = !u_select.egr_offer_valid ||
-      (u_select.egr_offer_path == PGT_PATH_EXPRESS[0]) || !guard_full;
 
   // The watched frame. While its start is in flight, the new entry will
   // land at or below the harness's limit. After that, some entry has at most
@@ -596,7 +609,7 @@ module pgt_egress_guard_formal (
   wire front_kept = !watch_on || watch_fresh ||
       (guard_valid[0] && (limit_first <= watch_sum));
 
-  wire queue_tied = (&entry_kept) && flight_kept && offer_room_kept && watch_fresh_kept &&
+  wire queue_tied = (&entry_kept) && flight_kept && watch_fresh_kept &&
       watch_kept && front_kept && (!guard_valid[1] || guard_valid[0]);
 
   // Wire-free time of an express candidate for the limits, which without

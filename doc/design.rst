@@ -334,8 +334,16 @@ its offer comes three cycles after it, as the specification gives. A change of
 A close time of 0 stops every start of its class. A saturated close or hold
 time is scaled like any other, so it bounds a frame by its value rather than
 letting every frame pass. The projections are kept two bits wider than the
-wider of a scaled close time and a wire time, because a projection can pass
-the largest close time by one frame, its tail and ``L_max``. A close time that
+wider of a scaled close time and a wire time. ``Ex`` and the ``Pp`` of a
+preemptable start pass the largest close time by at most one frame, its tail
+and ``L_max``. With preemption active, the express starts that follow can
+take ``Pp`` up to about one more close time ahead of ``Ex``, which the second
+bit covers. Only while hold is high can ``Pp`` grow further, because every
+express start adds to it then and nothing counts it down. An express start
+therefore adds nothing to a ``Pp`` in the upper half of its range (2^29
+units, 35.8 ms), so that the projection cannot wrap. This is the one place
+where ``Pp`` can lie below the value of the specification, and it needs more
+than 35 ms of express traffic within one hold. A close time that
 the scheduler forces to 0 while an offer stands makes that offer lapse,
 because of the check in the offer cycle.
 
@@ -346,26 +354,28 @@ candidate is tested from the later of ``t + L_max``, ``Ex`` and ``Pp`` against
 the earlier of its close and the next hold rise. It needs only its first
 ``min(D, Np)`` to fit when preemption is active and ``gsc_close_lpi`` is low
 for its class, and the whole frame otherwise. ``Pp`` stops counting down
-while hold is high, so a paused frame keeps its unsent remainder, and while an
-express frame is projected with preemption active. The scheduler changes
+while hold is high, so a paused frame keeps its unsent remainder. The scheduler changes
 ``gsc_hold`` up to 16 ns (10G) or 19 ns (1G) ahead of the schedule, to cover
 the synchronizer to the client, where a paused frame resumes. ``Pp``
 therefore keeps standing still for 10 (10G) or 12 (1G) cycles after
 ``gsc_hold`` falls, which can leave it up to a cycle above the value of the
-specification. The early rise only keeps ``Pp`` higher. The express stop
-begins in the
-cycle in which the buffer takes the express start, before its update is in
-flight. A start changes the projections three cycles after it is taken, at the
-end of the update pipeline. The pipeline forms the new projection from values
-of the offer cycle, that is the wire-free time of the start, or ``Pp`` for the
-side add of an express start without preemption, plus the wire time. It then
-takes off the count-down of the four cycles from the start to the cycle after
-the landing. ``Ex`` counts down in all four. ``Pp`` counts down only in those
-in which it did not stand still, as recorded in the same history that ages the
-offered end. The new value replaces the projection rather than being added to
-it. A start from no projection therefore lands at the value that the rule
-gives, and an express start from no ``Ex`` holds ``Pp`` still no longer than
-the rule gives. Note that every projection counts down by a core cycle
+specification. The early rise only keeps ``Pp`` higher. An express start
+adds its wire time to a ``Pp`` that lies in the future, and with preemption
+active also ``Nc`` (288 units at 10G, 2,880 at 1G).
+
+A start changes the projections three cycles after it is taken, at the end of
+the update pipeline. The pipeline forms the new projection from values of the
+offer cycle. For ``Ex`` and for the ``Pp`` of a preemptable start, that is the
+wire-free time of the start plus the amount it adds (for an express frame
+under preemption, its tail ``min(Rp, Np)`` and its wire time). For the side
+add of an express start, it is ``Pp`` plus the wire time and ``Nc``, which the
+pipeline carries in a term of its own, because the tail is no part of it. The
+pipeline then takes off the count-down of the four cycles from the start to
+the cycle after the landing. ``Ex`` counts down in all four. ``Pp`` counts
+down only in those in which it did not stand still, as recorded in the same
+history that ages the offered end. The new value replaces the projection
+rather than being added to it. A start from no projection therefore lands at
+the value that the rule gives. Note that every projection counts down by a core cycle
 of 5/3 ns rather than by the whole nanoseconds by which ``ptp_time`` moves, so
 it can lie a fraction of a nanosecond to either side of the PTP time of the
 specification, and a stand-still of ``Pp`` ends on a cycle boundary.
@@ -380,7 +390,7 @@ t)`` that the specification's last test leaves an express frame. The entry
 also keeps the point at which its guarded part ends in a running sum of
 preemptable wire time. The frame is pending while that sum less ``Rp`` lies
 below this point, and the oldest entry is dropped in the first cycle in which
-it does not. Wire time that an express start adds to ``Pp`` raises ``Rp`` but
+it does not. The time that an express start adds to ``Pp`` raises ``Rp`` but
 not the sum, so it lowers the room of every pending frame and delays its
 drain, as the specification gives.
 
@@ -401,16 +411,29 @@ unlimited room.
 
 No entry is dropped while a preemptable start or the side add of an express
 start is in flight, because ``Pp`` rises only when the start lands. The queue
-holds 16 entries at 10G and 8 at 1G. A frame is pending only while ``Pp``
-says its guarded part is unsent. ``Pp`` runs at most ``L_max - L_min`` ahead
-of the wire (355 ns at 10G, 373 ns at 1G), and a path starts a frame only
-when its context is free, which leaves at most the frames of its descriptor
-FIFO (6 at 10G and 3 at 1G) and the one on the wire unsent. With the shortest
-wire time (67.2 ns at 10G, 672 ns at 1G) the lag covers at most 6 more frames
-at 10G and 1 at 1G, so with the new frame 14 and 6 can be pending. While an
-express load keeps ``Pp`` standing still, ``Pp`` can run further ahead. The
-queue then holds preemptable candidates back while it is full rather than lose
-a limit, and the egress checker asserts that no start lands on a full queue.
+holds 16 entries at 10G and 8 at 1G. A frame is pending only while ``Pp`` says
+its guarded part is unsent. A path starts a frame only when its context is
+free, which leaves at most the frames of its descriptor FIFO (6 at 10G and 3
+at 1G) and the one on the wire unsent. ``Pp`` runs ahead of the wire by at
+most ``L_max - L_min`` (355 ns at 10G, 373 ns at 1G), which with the shortest
+wire time (67.2 ns at 10G, 672 ns at 1G) covers at most 6 more frames at 10G
+and 1 at 1G. With the new frame, 14 and 6 can then be pending. ``Pp`` runs
+further ahead in two cases: by the wire time of the express frames sent while
+hold is high, and by ``Nc`` for each express frame that goes between two
+preemptable frames instead of cutting one while the preemptable path stays
+busy. Short preemptable frames, which cannot be cut, make the second case
+common. The queue can then fill.
+
+A preemptable start never waits for room in the queue. A push that finds
+every entry kept and the queue full joins the new frame to the newest entry.
+That entry keeps its own limit, which is the lower one, and takes the end of
+the new frame, so it binds until the new frame's guarded part has drained.
+This is the joined test of the specification. It can hold an express frame
+back for longer than the two limits would apart, by at most the time until
+the new frame's guarded part drains, but it never lets one through earlier.
+The egress checker keeps the limits and joins of the rule in a list of its
+own and asserts, in every cycle from the third after a start has landed, that
+the room the selector registers is no larger than the rule's.
 
 An offer stands for one core cycle. Its valid is masked in that cycle if its
 gate has closed, or hold has risen over a preemptable offer, since the

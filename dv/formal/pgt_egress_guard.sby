@@ -23,8 +23,8 @@ cover
 # This is sound because each group so taken is proved from the cycle before
 # alone, so the order has no loop. The opening time and ptp_time are tied to
 # zero, which leaves every early opening due, because the opening compare can
-# only withhold an offer. On a loaded machine the fourteen prove tasks took
-# 2,678 s in all, the longest (prove_guard) 1,338 s.
+# only withhold an offer. With two tasks at a time on a loaded machine, the
+# fourteen prove tasks took 2,523 s in all, the longest (prove_guard) 988 s.
 prove: mode prove
 prove: depth 1
 cover: mode cover

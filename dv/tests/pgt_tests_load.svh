@@ -11,7 +11,9 @@ real load_blocked_until[8];
 real load_idle_run[8];
 real load_idle_worst[8];
 real load_idle_worst_at[8];
+real load_idle_clean[8];
 int load_queued_worst[8];
+int load_queued_clean[8];
 
 // L_max of a port in ns
 function automatic real load_lead(int port);
@@ -67,6 +69,8 @@ function automatic void load_sample(int port, bit busy, bit preempt_open, bit ex
   int queued = pgt_model_pkg::expected[port][0].size();
   if (load_express) queued += pgt_model_pkg::expected[port][7].size();
   if (queued > load_queued_worst[port]) load_queued_worst[port] = queued;
+  if (pgt_model_pkg::errors == 0 && queued > load_queued_clean[port])
+    load_queued_clean[port] = queued;
   if (busy || !load_waiting(port, preempt_open, express_open)) begin
     load_idle_run[port] = 0.0;
     return;
@@ -76,6 +80,8 @@ function automatic void load_sample(int port, bit busy, bit preempt_open, bit ex
     load_idle_worst[port] = load_idle_run[port];
     load_idle_worst_at[port] = pgt_gate_model_pkg::ptp_at($realtime);
   end
+  if (pgt_model_pkg::errors == 0 && load_idle_run[port] > load_idle_clean[port])
+    load_idle_clean[port] = load_idle_run[port];
 endfunction
 
 // Sample between edges, where the client and MAC model values of the next edge are settled
@@ -104,7 +110,9 @@ function automatic void load_monitor_clear();
     load_idle_run[port] = 0.0;
     load_idle_worst[port] = 0.0;
     load_idle_worst_at[port] = 0.0;
+    load_idle_clean[port] = 0.0;
     load_queued_worst[port] = 0;
+    load_queued_clean[port] = 0;
   end
 endfunction
 
@@ -131,13 +139,16 @@ function automatic string load_queue_text();
   return text;
 endfunction
 
-// Longest idle wire with a frame waiting, and the largest queue, by port
+// Longest idle wire with a frame waiting, and the largest queue, by port. Once the model has
+// parted from the switch (a frame lost or out of order), its list can hold frames that the
+// switch no longer has, so the idle time before the first scoreboard error is given as well.
 function automatic void load_report(string what, bit [7:0] ports);
   for (int port = 0; port < 8; port++) begin
     if (!ports[port]) continue;
-    $display("[%0t] %s: port %0d, longest idle wire with a frame waiting %0.1f ns (at %0.1f ns), limit %0.1f ns, at most %0d frames queued",
+    $display("[%0t] %s: port %0d, longest idle wire with a frame waiting %0.1f ns (at %0.1f ns), %0.1f ns before the first scoreboard error, limit %0.1f ns, at most %0d frames queued (%0d before that error)",
              $time, test_name, port, load_idle_worst[port], load_idle_worst_at[port],
-             load_edge(port), load_queued_worst[port]);
+             load_idle_clean[port], load_edge(port), load_queued_worst[port],
+             load_queued_clean[port]);
     if (load_idle_worst[port] > load_edge(port))
       fail($sformatf("port %0d %s: wire idle for %0.1f ns with a frame waiting, limit %0.1f ns", port,
                      what, load_idle_worst[port], load_edge(port)));
@@ -305,6 +316,8 @@ task automatic test_preempt_tx_reset();
     int waiting = 0;
     int lost_before = pgt_model_pkg::optional_dropped;
     real worst_before;
+    real release_ns;
+    real first_ns;
     pgt_frame frame;
 
     // Backlog of class 0 frames with express frames among them
@@ -345,13 +358,19 @@ task automatic test_preempt_tx_reset();
     tx_edge(port);
     tx_rst_n[port] <= 1;
     pgt_model_pkg::tx_down[port] = 0;
-    load_blocked_until[port] = $realtime + load_lead(port);
+    release_ns = $realtime;
+    load_blocked_until[port] = release_ns + load_lead(port);
+    first_ns = -1.0;
+    while (first_ns < 0 && $realtime < release_ns + 20_000.0) begin
+      tx_edge(port);
+      if (tx_offered(port)) first_ns = $realtime - release_ns;
+    end
     while (pgt_model_pkg::calls::pending() != 0 && longint'($time) < reset_at + 200_000)
       wait_ns(200);
     load_forget_aborted(port);
-    $display("[%0t] %s: round %0d, reset of %0d ns, %0d frames certain to wait, %0d optional frames lost, longest idle wire with a frame waiting %0.1f ns",
-             $time, test_name, round, hold_ns, waiting,
-             pgt_model_pkg::optional_dropped - lost_before, load_idle_worst[port]);
+    $display("[%0t] %s: round %0d, reset of %0d ns released at %0.1f ns, %0d frames certain to wait, %0d optional frames lost, first beat %0.1f ns after the release, longest idle wire with a frame waiting %0.1f ns",
+             $time, test_name, round, hold_ns, pgt_gate_model_pkg::ptp_at(release_ns), waiting,
+             pgt_model_pkg::optional_dropped - lost_before, first_ns, load_idle_worst[port]);
     if (load_idle_worst[port] > load_edge(port))
       fail($sformatf("round %0d: wire idle for %0.1f ns after the reset with a frame waiting, limit %0.1f ns",
                      round, load_idle_worst[port], load_edge(port)));

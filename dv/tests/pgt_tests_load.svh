@@ -64,12 +64,23 @@ function automatic bit load_waiting(int port, bit preempt_open, bit express_open
   return 0;
 endfunction
 
+// The model still follows the switch: no scoreboard error and no frame dropped
+function automatic bit load_model_clean();
+  if (pgt_model_pkg::errors != 0) return 0;
+  for (int port = 0; port < 8; port++)
+    if (pgt_model_pkg::counters[port][PGT_CNT_RX_NO_CELL] != 0 ||
+        pgt_model_pkg::counters[port][PGT_CNT_DROP_QUEUE] != 0 ||
+        pgt_model_pkg::counters[port][PGT_CNT_DROP_DESC] != 0)
+      return 0;
+  return 1;
+endfunction
+
 // One port cycle: busy when a beat transfers, the MAC model counts out a gap or it cuts a frame
 function automatic void load_sample(int port, bit busy, bit preempt_open, bit express_open);
   int queued = pgt_model_pkg::expected[port][0].size();
   if (load_express) queued += pgt_model_pkg::expected[port][7].size();
   if (queued > load_queued_worst[port]) load_queued_worst[port] = queued;
-  if (pgt_model_pkg::errors == 0 && queued > load_queued_clean[port])
+  if (queued > load_queued_clean[port] && load_model_clean())
     load_queued_clean[port] = queued;
   if (busy || !load_waiting(port, preempt_open, express_open)) begin
     load_idle_run[port] = 0.0;
@@ -80,7 +91,7 @@ function automatic void load_sample(int port, bit busy, bit preempt_open, bit ex
     load_idle_worst[port] = load_idle_run[port];
     load_idle_worst_at[port] = pgt_gate_model_pkg::ptp_at($realtime);
   end
-  if (pgt_model_pkg::errors == 0 && load_idle_run[port] > load_idle_clean[port])
+  if (load_idle_run[port] > load_idle_clean[port] && load_model_clean())
     load_idle_clean[port] = load_idle_run[port];
 endfunction
 
@@ -139,13 +150,13 @@ function automatic string load_queue_text();
   return text;
 endfunction
 
-// Longest idle wire with a frame waiting, and the largest queue, by port. Once the model has
-// parted from the switch (a frame lost or out of order), its list can hold frames that the
-// switch no longer has, so the idle time before the first scoreboard error is given as well.
+// Longest idle wire with a frame waiting, and the largest queue, by port. Once a frame is
+// dropped the model may have kept a frame that the switch dropped, or the other way round, so
+// the figures before the first drop or scoreboard error are given as well.
 function automatic void load_report(string what, bit [7:0] ports);
   for (int port = 0; port < 8; port++) begin
     if (!ports[port]) continue;
-    $display("[%0t] %s: port %0d, longest idle wire with a frame waiting %0.1f ns (at %0.1f ns), %0.1f ns before the first scoreboard error, limit %0.1f ns, at most %0d frames queued (%0d before that error)",
+    $display("[%0t] %s: port %0d, longest idle wire with a frame waiting %0.1f ns (at %0.1f ns), %0.1f ns before the first drop or scoreboard error, limit %0.1f ns, at most %0d frames queued (%0d before then)",
              $time, test_name, port, load_idle_worst[port], load_idle_worst_at[port],
              load_idle_clean[port], load_edge(port), load_queued_worst[port],
              load_queued_clean[port]);

@@ -327,6 +327,7 @@ task automatic test_preempt_tx_reset();
     int waiting = 0;
     int lost_before = pgt_model_pkg::optional_dropped;
     real worst_before;
+    real worst_before_at;
     real release_ns;
     real first_ns;
     pgt_frame frame;
@@ -359,6 +360,7 @@ task automatic test_preempt_tx_reset();
     pgt_model_pkg::calls::abort_port(port);
     load_blocked_until[port] = 1.0e30;
     worst_before = load_idle_worst[port];
+    worst_before_at = load_idle_worst_at[port];
     load_idle_worst[port] = 0.0;
     #(0.2);
     tx_rst_n[port] = 0;
@@ -386,7 +388,10 @@ task automatic test_preempt_tx_reset();
       fail($sformatf("round %0d: wire idle for %0.1f ns after the reset with a frame waiting, limit %0.1f ns",
                      round, load_idle_worst[port], load_edge(port)));
     if (waiting == 0) fail($sformatf("round %0d: no frame certain to wait at the reset", round));
-    if (worst_before > load_idle_worst[port]) load_idle_worst[port] = worst_before;
+    if (worst_before > load_idle_worst[port]) begin
+      load_idle_worst[port] = worst_before;
+      load_idle_worst_at[port] = worst_before_at;
+    end
   end
   drain();
   load_watch = 0;

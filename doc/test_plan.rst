@@ -812,6 +812,42 @@ specification requires.
        preemptable frames of 1,200 to 1,518 bytes at a random phase.
      - Guard bands of preemptable starts under a load that leaves gaps,
        opening edges within ``G``
+   * - ``preempt_load``
+     - Every port runs class 0 preemptable and class 7 express with
+       preemption active, under the list [0x01, 2 µs][0x81, 2 µs] of set
+       operations in a 4 µs cycle. Each port receives a 64-byte class 0
+       frame every 80 ns (10G, 88% of the line) or 1,000 ns (1G, 70%), and
+       at every cycle start a 64-byte express frame that waits for its
+       opening. The two 10G ports feed each other and each 1G port feeds the
+       one below it (port 7 feeds port 2). The express frames come from the
+       10G ports, four from each, which keeps every ingress line at 95% or
+       less. The test runs 150 cycles (``+CYCLES``) and drains. A class 0
+       frame can start once ``L_max`` and the commit bound of 100 ns have
+       passed since its last receive beat, and while one waits the wire may
+       be idle for no more than ``G``. Every drop counter reads zero. The
+       test prints per port the longest such idle time and the most frames
+       queued, also up to the first scoreboard error.
+     - Preemptable starts under a steady load with guard limits pending,
+       the join of a start to the newest kept limit
+   * - ``preempt_load_step``
+     - The load of ``preempt_load`` with a step of +3 ns and -3 ns in turn,
+       460 to 311 ns before each opening and 1 ns later in each of 150
+       cycles. A realigning port keeps its gates closed, so no frame counts
+       as waiting from the step until ``L_max`` after the port's
+       realignment bound of 100 (p + 1) core cycles.
+     - The same load with steps as express starts are offered
+   * - ``preempt_tx_reset``
+     - 1G port 4 with preemption active and no list receives class 0 frames
+       of 64 to 600 bytes from ports 2 and 5 and class 7 frames of 64 to
+       300 bytes from port 3. Each of 12 rounds (``+ROUNDS``) builds a
+       backlog, puts an express frame on the wire shortly before the reset,
+       and holds the transmit reset for 0.5 to 3 µs at a random moment, with
+       no frame arriving during the reset. The first five frames of each
+       queue (its four descriptors and the frame being read) may have been
+       started, so they are optional. From ``L_max`` after the release the
+       wire may be idle for no more than ``G`` while a frame waits, and
+       every drop counter reads zero.
+     - Port transmit reset with both paths busy and a paused fragment
    * - ``lpi_coverage``
      - 1G port 4 silent for 70% of a 100 µs cycle, ``WAKE_LEAD`` 5 µs,
        ``MIN_SLEEP`` 10 µs. Worst LPI coverage of a silent run, and every

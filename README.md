@@ -162,6 +162,24 @@ Failing checks:
   stays busy for more than 30 µs with two or three entries in the queue while `Pp` counts down
   only about 144 ns in 10 µs. The cause was not found. The test passed on the design before the
   guard queue.
+- Test `top/preempt_load`: on seed 1, with every port loaded to 70% (1G) or 88% (10G) by
+  64-byte class 0 frames and one express frame a cycle, the wire stays idle for up to 3,296 ns
+  on each 1G port while a class 0 frame that could start waits, and for up to 2,816 ns (port 0)
+  and 2,003 ns (port 1) at 10G, against `G` (16 ns and 12.8 ns). The class 0 queues grow to 130
+  to 141 frames before the first drop and hold 70 to 206 frames after 150 cycles, and the
+  buffer runs out of cells, so ports 0 and 1 count 320 and 337 frames in NO_CELL. The model
+  decides a shortage of cells at its own time, so after the first drop it parts from the switch
+  (unexpected frames, frames out of order, frames never sent), and the idle figures of the
+  10G ports after that point (about 400 µs) count frames that the switch dropped.
+- Test `top/preempt_load_step`: with the load of `preempt_load` and the steps of
+  `step_at_offer`, and no frame counted as waiting while a port may be realigning, the wire
+  stays idle for up to 2,960 ns on the 1G ports and 2,605 ns at 10G before the first drop,
+  the queues hold 87 to 183 frames after 150 cycles, and ports 0 and 1 count 102 and 105
+  frames in NO_CELL, with the same model errors after the first drop.
+- Test `top/preempt_tx_reset`: after 7 of the 12 transmit resets of 1G port 4 the wire stays
+  idle for 1,656 to 7,832 ns while frames wait, and in 6 of them the first beat comes 1,368 to
+  8,248 ns after the release, where the Port transmit reset section gives `L_max` (410.7 ns).
+  Every frame that is certain to wait is sent in the end, and every counter matches the model.
 - Test `top/guard_side_hold`: on ports 0 (10G) and 2 (1G), where the guard model lets P2 fit
   at its decision with 0.33 ns to spare and `Uc` 1 ns short, P2 is offered in the next window
   (3,030 and 3,270 cycles late) in both rounds. The scheduler lowers `gsc_hold` up to 16 ns

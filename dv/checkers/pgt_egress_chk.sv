@@ -117,7 +117,7 @@ module pgt_egress_chk #(
   always_comb begin
     frame_time = wire_time(start_class);
     free_preempt = max2(max2(LMAX, express_left), preempt_left);
-    free_express = preempt_active ? max2(LMAX, express_left) + min2(preempt_left, TAIL) :
+    free_express = preempt_active ? max2(LMAX + min2(preempt_left, TAIL), express_left) :
         free_preempt;
     free_keep = preempt_active ? free_express : max2(LMAX, express_left);
     frame_deadline = to_units(gsc_until_close[start_class*UNTIL_WIDTH+:UNTIL_WIDTH]);

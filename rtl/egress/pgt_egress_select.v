@@ -190,7 +190,7 @@ module pgt_egress_select (
   // Guard band
   reg     [       TIME_WIDTH-1:0] egr_hold_until_s3;
   reg     [       TIME_WIDTH-1:0] egr_lmax_express_s3;
-  reg     [       TIME_WIDTH-1:0] egr_tail_block_s3;
+  reg     [       TIME_WIDTH-1:0] egr_tail_floor_s3;
   reg     [       TIME_WIDTH-1:0] egr_preempt_s3;
   reg                             egr_preempt_active_s3;
   reg     [       TIME_WIDTH-1:0] egr_free_express_s4;
@@ -198,6 +198,7 @@ module pgt_egress_select (
   wire    [       TIME_WIDTH-1:0] egr_room_s3;
   reg     [       TIME_WIDTH-1:0] egr_guard_less;
   reg                             egr_express_above_s3;
+  reg                             egr_tail_above_s3;
   reg                             egr_preempt_above_s3;
   reg                             egr_preempt_behind_s3;
   reg                             egr_above_express_s4;
@@ -221,7 +222,7 @@ module pgt_egress_select (
   reg                             egr_upd_side_s1;
   reg     [       TIME_WIDTH-1:0] egr_upd_free_s1;
   reg     [       TIME_WIDTH-1:0] egr_upd_left_s1;
-  reg     [       TIME_WIDTH-1:0] egr_upd_block_s1;
+  reg     [       TIME_WIDTH-1:0] egr_upd_floor_s1;
   reg     [       WIRE_WIDTH-1:0] egr_upd_wire_s1;
   reg                             egr_upd_cut_s1;
   reg                             egr_upd_whole_s1;
@@ -231,7 +232,7 @@ module pgt_egress_select (
   reg                             egr_upd_side_s2;
   reg     [       TIME_WIDTH-1:0] egr_upd_free_s2;
   reg     [       TIME_WIDTH-1:0] egr_upd_base_s2;
-  reg     [       TIME_WIDTH-1:0] egr_upd_tail_s2;
+  reg     [       WIRE_WIDTH-1:0] egr_upd_wire_s2;
   reg     [       WIRE_WIDTH-1:0] egr_upd_add_s2;
   reg     [       WIRE_WIDTH-1:0] egr_upd_guard_s2;
   reg     [       TIME_WIDTH-1:0] egr_upd_limit_s2;
@@ -291,7 +292,9 @@ module pgt_egress_select (
   wire                            egr_hold_client;
   wire    [         TIME_WIDTH:0] egr_offer_lag;
   wire    [         TIME_WIDTH:0] egr_offer_late;
-  wire    [       TIME_WIDTH-1:0] egr_tail_block_now;
+  wire    [       TIME_WIDTH-1:0] egr_tail_lmax_now;
+  wire    [       TIME_WIDTH-1:0] egr_tail_floor_now;
+  wire    [       TIME_WIDTH-1:0] egr_tail_offer_now;
   wire    [       TIME_WIDTH-1:0] egr_all_free_now;
   wire    [       TIME_WIDTH-1:0] egr_all_free_s3;
   wire    [       WIRE_WIDTH-1:0] egr_upd_wire_now;
@@ -463,11 +466,15 @@ module pgt_egress_select (
     end
   end
 
-  // Floor the express end at L_max, for the decision also at its age, and
-  // bound the preemptable tail
+  // Floor the express end at L_max, for the decision also at its age. With
+  // preemption an express frame waits for the preemptable tail from its own
+  // arrival, so that tail is added to the floor rather than to Ex.
   assign egr_lmax_express_now = (egr_express_left > LMAX) ? egr_express_left : LMAX;
   assign egr_floor_express_now = (egr_express_left > FLOOR) ? egr_express_left : FLOOR;
-  assign egr_tail_block_now = (egr_preempt_left > TAIL) ? TAIL : egr_preempt_left;
+  assign egr_tail_lmax_now = (egr_preempt_left > TAIL) ? LMAX + TAIL : LMAX + egr_preempt_left;
+  assign egr_tail_floor_now = (egr_preempt_left > TAIL) ? FLOOR + TAIL : FLOOR + egr_preempt_left;
+  assign egr_tail_offer_now = (egr_preempt_left > TAIL) ? OFFER_FLOOR + TAIL :
+      OFFER_FLOOR + egr_preempt_left;
   assign egr_all_free_now = (egr_preempt_left > egr_lmax_express_now) ? egr_preempt_left :
       egr_lmax_express_now;
 
@@ -477,7 +484,8 @@ module pgt_egress_select (
       egr_express_above_s3  <= 1'b0;
       egr_preempt_above_s3  <= 1'b0;
       egr_preempt_behind_s3 <= 1'b0;
-      egr_tail_block_s3     <= {TIME_WIDTH{1'b0}};
+      egr_tail_above_s3     <= 1'b0;
+      egr_tail_floor_s3     <= FLOOR;
       egr_preempt_s3        <= {TIME_WIDTH{1'b0}};
       egr_preempt_active_s3 <= 1'b0;
     end else begin
@@ -485,15 +493,17 @@ module pgt_egress_select (
       egr_express_above_s3  <= (egr_express_left > OFFER_FLOOR);
       egr_preempt_above_s3  <= (egr_preempt_left > OFFER_FLOOR);
       egr_preempt_behind_s3 <= (egr_preempt_left > LMAX);
-      egr_tail_block_s3     <= egr_tail_block_now;
+      egr_tail_above_s3     <= (egr_express_left > egr_tail_offer_now);
+      egr_tail_floor_s3     <= egr_tail_floor_now;
       egr_preempt_s3        <= egr_preempt_left;
       egr_preempt_active_s3 <= preempt_active;
     end
   end
 
   // Project the wire-free time for each path. An express frame waits for the
-  // preemptable tail when preemption is active, and for every preemptable
-  // frame released before it when it is not.
+  // preemptable tail after its own arrival, or for the express frame before
+  // it, when preemption is active, and for every preemptable frame released
+  // before it when it is not.
   assign egr_preempt_max_s3 = (egr_preempt_s3 > egr_lmax_express_s3);
   assign egr_all_free_s3 = egr_preempt_max_s3 ? egr_preempt_s3 : egr_lmax_express_s3;
 
@@ -504,7 +514,8 @@ module pgt_egress_select (
     end else begin
       egr_free_preempt_s4 <= egr_all_free_s3;
       if (egr_preempt_active_s3) begin
-        egr_free_express_s4 <= egr_lmax_express_s3 + egr_tail_block_s3;
+        egr_free_express_s4 <= (egr_lmax_express_s3 > egr_tail_floor_s3) ? egr_lmax_express_s3 :
+            egr_tail_floor_s3;
       end else begin
         egr_free_express_s4 <= egr_all_free_s3;
       end
@@ -513,7 +524,8 @@ module pgt_egress_select (
 
   // Note whether a projection behind each wire-free time lies above the
   // floor of the offer cycle, and whether the preemptable one lies above L_max
-  // and may have stood still since
+  // and may have stood still since. Under preemption the express floor of the
+  // offer cycle includes the tail.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       egr_above_express_s4 <= 1'b0;
@@ -528,7 +540,7 @@ module pgt_egress_select (
       egr_above_preempt_s4 <= egr_preempt_above_s3 | egr_express_above_s3;
       egr_still_preempt_s4 <= egr_preempt_behind_s3;
       if (egr_preempt_active_s3) begin
-        egr_above_express_s4 <= egr_express_above_s3;
+        egr_above_express_s4 <= egr_tail_above_s3;
         egr_still_express_s4 <= 1'b0;
       end else begin
         egr_above_express_s4 <= egr_preempt_above_s3 | egr_express_above_s3;
@@ -541,11 +553,13 @@ module pgt_egress_select (
     end
   end
 
-  // Start update, first the wire-free time of the start, the preemptable
-  // projection that an express start extends, and the wire time. An express
-  // start adds nothing to a preemptable projection in the upper half of its
-  // range, so that it cannot wrap. Only express traffic through a long hold
-  // with preemption active takes it there.
+  // Start update, first the two sides of the wire-free time of the start
+  // (under preemption, Ex and the floor of an express start with its
+  // preemptable tail), the preemptable projection that an express start
+  // extends, and the wire time. An express start adds nothing to a
+  // preemptable projection in the upper half of its range, so that it cannot
+  // wrap. Only express traffic through a long hold with preemption active
+  // takes it there.
   assign egr_upd_wire_now = egr_wire_s3_all[egr_offer_class*WIRE_WIDTH+:WIRE_WIDTH];
   assign egr_upd_tail_now = (egr_offer_path == PATH_EXPRESS) & preempt_active;
 
@@ -556,7 +570,7 @@ module pgt_egress_select (
       egr_upd_side_s1  <= 1'b0;
       egr_upd_free_s1  <= {TIME_WIDTH{1'b0}};
       egr_upd_left_s1  <= {TIME_WIDTH{1'b0}};
-      egr_upd_block_s1 <= {TIME_WIDTH{1'b0}};
+      egr_upd_floor_s1 <= {TIME_WIDTH{1'b0}};
       egr_upd_wire_s1  <= {WIRE_WIDTH{1'b0}};
       egr_upd_cut_s1   <= 1'b0;
       egr_upd_whole_s1 <= 1'b0;
@@ -571,16 +585,16 @@ module pgt_egress_select (
           (egr_preempt_left != 0) & ~egr_preempt_left[TIME_WIDTH-1];
       egr_upd_free_s1 <= egr_upd_tail_now ? egr_lmax_express_now : egr_all_free_now;
       egr_upd_left_s1 <= egr_preempt_left;
-      egr_upd_block_s1 <= egr_upd_tail_now ? egr_tail_block_now : {TIME_WIDTH{1'b0}};
+      egr_upd_floor_s1 <= egr_upd_tail_now ? egr_tail_lmax_now : {TIME_WIDTH{1'b0}};
       egr_upd_wire_s1 <= egr_upd_wire_now;
       egr_upd_cut_s1 <= egr_upd_tail_now;
     end
   end
 
-  // Start update, the base of each new projection and the time added to it,
-  // and the limit in units with the guarded part of a preemptable frame. An
-  // express start under preemption adds its wire time and the cut to the
-  // preemptable projection, not the tail it waits for.
+  // Start update, the wire-free time, the base of each new projection and the
+  // time added to it, and the limit in units with the guarded part of a
+  // preemptable frame. An express start under preemption adds its wire time
+  // and the cut to the preemptable projection, not the tail it waits for.
   assign egr_upd_limit_wide = {{(TIME_WIDTH - UNTIL_WIDTH) {1'b0}}, egr_upd_limit_s1};
 
   always @(posedge clk or negedge rst_n) begin
@@ -590,7 +604,7 @@ module pgt_egress_select (
       egr_upd_side_s2  <= 1'b0;
       egr_upd_free_s2  <= {TIME_WIDTH{1'b0}};
       egr_upd_base_s2  <= {TIME_WIDTH{1'b0}};
-      egr_upd_tail_s2  <= {TIME_WIDTH{1'b0}};
+      egr_upd_wire_s2  <= {WIRE_WIDTH{1'b0}};
       egr_upd_add_s2   <= {WIRE_WIDTH{1'b0}};
       egr_upd_guard_s2 <= {WIRE_WIDTH{1'b0}};
       egr_upd_limit_s2 <= {TIME_WIDTH{1'b0}};
@@ -598,9 +612,9 @@ module pgt_egress_select (
       egr_upd_valid_s2 <= egr_upd_valid_s1;
       egr_upd_path_s2  <= egr_upd_path_s1;
       egr_upd_side_s2  <= egr_upd_side_s1;
-      egr_upd_free_s2  <= egr_upd_free_s1;
+      egr_upd_free_s2  <= (egr_upd_free_s1 > egr_upd_floor_s1) ? egr_upd_free_s1 : egr_upd_floor_s1;
       egr_upd_base_s2  <= (egr_upd_path_s1 == PATH_EXPRESS) ? egr_upd_left_s1 : egr_upd_free_s1;
-      egr_upd_tail_s2  <= egr_upd_block_s1 + {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_wire_s1};
+      egr_upd_wire_s2  <= egr_upd_wire_s1;
       egr_upd_add_s2   <= egr_upd_cut_s1 ? egr_upd_wire_s1 + WIRE_CUT : egr_upd_wire_s1;
       egr_upd_guard_s2 <= (egr_upd_whole_s1 || (egr_upd_wire_s1 < WIRE_TAIL)) ? egr_upd_wire_s1 :
           WIRE_TAIL;
@@ -638,13 +652,14 @@ module pgt_egress_select (
       egr_upd_valid_s3 <= egr_upd_valid_s2;
       egr_upd_path_s3 <= egr_upd_path_s2;
       egr_upd_side_s3 <= egr_upd_side_s2;
-      egr_upd_express_end_s3 <= egr_upd_free_s2 + egr_upd_tail_s2 - LAND;
+      egr_upd_express_end_s3 <= egr_upd_free_s2 +
+          {{(TIME_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_wire_s2} - LAND;
       egr_upd_end_s3 <= egr_upd_base_s2 + egr_upd_add_wide_s2 - egr_upd_counted_s2;
       egr_upd_end_less_s3 <= egr_upd_base_s2 + egr_upd_add_wide_s2 - egr_upd_counted_less_s2;
       egr_upd_key_s3 <= {1'b0, egr_upd_limit_s2} -
           {{(KEY_WIDTH - WIRE_WIDTH) {1'b0}}, egr_upd_guard_s2} - KEY_AGE;
       egr_upd_guard_s3 <= egr_upd_guard_s2;
-      egr_upd_wire_s3 <= egr_upd_tail_s2[WIRE_WIDTH-1:0];
+      egr_upd_wire_s3 <= egr_upd_wire_s2;
     end
   end
 

@@ -301,7 +301,7 @@ inputs earlier, so each sample is aged to ``t`` as follows.
      - ``L_max`` floor raised by 5 cycles, and the 2 cycles between the two samples taken off the margin
    * - ``Ex`` and ``Pp`` in the offered end
      - 4 cycles
-     - One cycle added back when a projection lies above ``L_max`` plus 4 cycles, and one for every cycle in which ``Pp`` stood still
+     - One cycle added back when a projection lies above ``L_max`` plus 4 cycles (for an express candidate under preemption, when ``Ex`` lies above that plus ``min(Pp, Np)``), and one for every cycle in which ``Pp`` stood still
    * - Close and hold times in the offer check
      - 0 cycles
      - Compared as the scheduler gives them, plus the 3 cycles that the offered end still carries
@@ -310,9 +310,13 @@ The margin added to every frame is therefore the edge tolerance of two port
 cycles less 2 core cycles. With the floor, the fit is the rule at ``t`` while
 ``Pp`` counts down, and it overstates the room by a cycle for every cycle in
 which ``Pp`` stood still. The check in the offer cycle is the rule at ``t`` in
-every case. An offer that fails it lapses, so every start keeps the
-guard-band rules with the gate times of its own cycle even when the
-nanoseconds step unevenly or ``Pp`` stood still. The room of an express
+every case. An offer that fails it lapses, so every start keeps the guard-band
+rules with the gate times of its own cycle even when the nanoseconds step
+unevenly or ``Pp`` stood still. One term is not aged in either place. The tail
+``min(Rp, Np)`` that an express candidate under preemption adds to the floor
+comes from the sampled ``Pp``, so while ``Pp`` counts down through its last
+``Np`` the candidate is tested from up to 5 cycles (fit) or 4 cycles (offer)
+later than the rule gives, which can only hold it back. The room of an express
 candidate under the limits of the pending preemptable frames (see below) is
 checked in both places. The fit takes it from a sample 3 cycles old. The offer
 cycle takes the room registered in the cycle before and adds 2 cycles, because
@@ -347,38 +351,41 @@ than 35 ms of express traffic within one hold. A close time that
 the scheduler forces to 0 while an offer stands makes that offer lapse,
 because of the check in the offer cycle.
 
-An express candidate is tested from ``max(t + L_max, Ex)`` plus the part of the
-preemptable projection that cannot be preempted (at most ``Np``), or from the
-later of that and ``Pp`` when preemption is not active. A preemptable
-candidate is tested from the later of ``t + L_max``, ``Ex`` and ``Pp`` against
-the earlier of its close and the next hold rise. It needs only its first
-``min(D, Np)`` to fit when preemption is active and ``gsc_close_lpi`` is low
-for its class, and the whole frame otherwise. ``Pp`` stops counting down
-while hold is high, so a paused frame keeps its unsent remainder. The scheduler changes
-``gsc_hold`` up to 16 ns (10G) or 19 ns (1G) ahead of the schedule, to cover
-the synchronizer to the client, where a paused frame resumes. ``Pp``
-therefore keeps standing still for 10 (10G) or 12 (1G) cycles after
-``gsc_hold`` falls, which can leave it up to a cycle above the value of the
-specification. The early rise only keeps ``Pp`` higher. An express start
-adds its wire time to a ``Pp`` that lies in the future, and with preemption
-active also ``Nc`` (288 units at 10G, 2,880 at 1G).
+With preemption active, an express candidate is tested from the later of ``Ex``
+and ``t + L_max + min(Rp, Np)``, where ``min(Rp, Np)`` is the part of the
+preemptable projection that cannot be preempted. It waits for that part from
+its own arrival at the MAC, so a frame that follows another express frame
+directly waits for nothing more. Without preemption it is tested from the later
+of ``t + L_max``, ``Ex`` and ``Pp``. A preemptable candidate is tested from the
+later of ``t + L_max``, ``Ex`` and ``Pp`` against the earlier of its close and
+the next hold rise. It needs only its first ``min(D, Np)`` to fit when
+preemption is active and ``gsc_close_lpi`` is low for its class, and the whole
+frame otherwise. ``Pp`` stops counting down while hold is high, so a paused
+frame keeps its unsent remainder. The scheduler changes ``gsc_hold`` up to 16
+ns (10G) or 19 ns (1G) ahead of the schedule, to cover the synchronizer to the
+client, where a paused frame resumes. ``Pp`` therefore keeps standing still for
+10 (10G) or 12 (1G) cycles after ``gsc_hold`` falls, which can leave it up to a
+cycle above the value of the specification. The early rise only keeps ``Pp``
+higher. An express start adds its wire time to a ``Pp`` that lies in the
+future, and with preemption active also ``Nc`` (288 units at 10G, 2,880 at 1G).
 
 A start changes the projections three cycles after it is taken, at the end of
 the update pipeline. The pipeline forms the new projection from values of the
 offer cycle. For ``Ex`` and for the ``Pp`` of a preemptable start, that is the
-wire-free time of the start plus the amount it adds (for an express frame
-under preemption, its tail ``min(Rp, Np)`` and its wire time). For the side
-add of an express start, it is ``Pp`` plus the wire time and ``Nc``, which the
-pipeline carries in a term of its own, because the tail is no part of it. The
-pipeline then takes off the count-down of the four cycles from the start to
-the cycle after the landing. ``Ex`` counts down in all four. ``Pp`` counts
-down only in those in which it did not stand still, as recorded in the same
-history that ages the offered end. The new value replaces the projection
-rather than being added to it. A start from no projection therefore lands at
-the value that the rule gives. Note that every projection counts down by a core cycle
-of 5/3 ns rather than by the whole nanoseconds by which ``ptp_time`` moves, so
-it can lie a fraction of a nanosecond to either side of the PTP time of the
-specification, and a stand-still of ``Pp`` ends on a cycle boundary.
+wire-free time of the start plus its wire time. The first stage holds the two
+sides of an express wire-free time under preemption, ``max(L_max, Ex)`` and
+``L_max + min(Rp, Np)``, and the second takes the later. For the side add of an
+express start, it is ``Pp`` plus the wire time and ``Nc``, which the pipeline
+carries in a term of its own. The pipeline then takes off the count-down of the
+four cycles from the start to the cycle after the landing. ``Ex`` counts down
+in all four. ``Pp`` counts down only in those in which it did not stand still,
+as recorded in the same history that ages the offered end. The new value
+replaces the projection rather than being added to it. A start from no
+projection therefore lands at the value that the rule gives. Note that every
+projection counts down by a core cycle of 5/3 ns rather than by the whole
+nanoseconds by which ``ptp_time`` moves, so it can lie a fraction of a
+nanosecond to either side of the PTP time of the specification, and a
+stand-still of ``Pp`` ends on a cycle boundary.
 
 Every preemptable start carries the earlier of its close and hold times of
 the offer cycle and its guarded part (``min(D, Np)`` or ``D``) through the

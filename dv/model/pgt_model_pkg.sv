@@ -1290,6 +1290,13 @@ package pgt_model_pkg;
       return count;
     endfunction
 
+    // Joined entries that still bind
+    function int joined();
+      int count = 0;
+      foreach (frames[i]) if (frames[i].joined && preempt_left > frames[i].drain) count++;
+      return count;
+    endfunction
+
     function bit passes(bit express, int length, bit preemption, bit whole, longint until_ns);
       if (express && limit_slack(length, preemption) < 0) return 0;
       return need(express, length, preemption, whole) <= 15 * until_ns;

@@ -95,8 +95,10 @@ TOP_TESTS_SCHEDULE := step_second_silent step_second_open step_second_swap commi
   stop_in_realign preempt_lpi_run swap_cycle_start arm_endless_run
 TOP_TESTS_PORTS := apb_first_cycle rx_reset_after_first_beat ets_full_order disable_paused_frame \
   clock_stop_restart clock_stop_short rx_reset_between_edges disable_at_start rx_reset_pulse_count
+TOP_TESTS_PREEMPT := preempt_burst guard_join
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER) \
-  $(TOP_TESTS_EDGES) $(TOP_TESTS_STREAM) $(TOP_TESTS_SCHEDULE) $(TOP_TESTS_PORTS)
+  $(TOP_TESTS_EDGES) $(TOP_TESTS_STREAM) $(TOP_TESTS_SCHEDULE) $(TOP_TESTS_PORTS) \
+  $(TOP_TESTS_PREEMPT)
 
 .PHONY: all check lint elab test test-units test-bench test-one test-seconds mutants formal coverage model synth pnr netlist-check netlist-test clean
 all: check

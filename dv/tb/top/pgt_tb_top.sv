@@ -503,6 +503,7 @@ module pgt_tb_top;
   `include "pgt_tests_stream.svh"
   `include "pgt_tests_schedule.svh"
   `include "pgt_tests_ports.svh"
+  `include "pgt_tests_preempt.svh"
 
   initial begin
     int seed;

@@ -362,6 +362,14 @@ def edges():
         for pcp in range(7):
             pool.add(source, port, pcp, [1518])
         pool.add(express_source, port, 7, range(60, 261, 10), variants=1)
+
+    # Express bursts over queued preemptable frames at 1G port 3, from 10G ports 1 and 0
+    for pcp in range(4):
+        pool.add(1, 3, pcp, range(64, 464, 19))
+    pool.add(1, 3, 0, range(99, 64, -4))
+    for pcp in range(4, 8):
+        pool.add(1, 3, pcp, [64])
+        pool.add(0, 3, pcp, [64])
     listing.write()
 
 

@@ -932,9 +932,9 @@ specification requires.
        a preemptable class 6 frame (1,000 bytes at 10G, 200 at 1G) waits
        alone for its opening. In part B, with preemption on, a preemptable
        class 0 frame P1 opens the round, an express class 7 frame E starts
-       over it so that ``Pp`` stands still, and a 64-byte preemptable class
-       1 frame P2 waits for an opening after E has ended. The guard model
-       places the hold rise after the last frame of each part so that its
+       over it and adds its wire time and ``Nc`` to ``Pp``, and a 64-byte
+       preemptable class 1 frame P2 waits for an opening after E has ended.
+       The guard model places the hold rise after the last frame of each part so that its
        whole frame fits at its decision with 1 to 1.5 ns to spare (ports 0
        and 2, so it still fits with ``Uh`` 1 ns short) or 2.5 to 3.5 ns
        (ports 1 and 3).
@@ -975,6 +975,33 @@ specification requires.
        opening at 10G and within ``G`` at 1G, where the hold advance covers
        ``Np`` and the lead. Every express start passes, within ``G``, the
        guard model replayed over the starts seen. Wire intervals, hold edges
+   * - ``preempt_burst``
+     - 1G port 3 with preemption active, classes 0 to 3 on the preemptable
+       path and 4 to 7 express, and the gate scheduler disabled. 10G port 1
+       sends 12 preemptable frames of 64 to 463 bytes back to back, and once
+       the first of them is on the preemptable client, 16 express frames of
+       64 bytes and 12 more preemptable frames. Three rounds, each drained
+       before the next.
+     - Every frame against the model, none dropped. The wire of port 3 is
+       never idle for more than ``G`` while a frame that could have started
+       has not ended. A frame can start ``L_max`` and the 100 ns commit bound
+       after the port samples its last receive beat. The test prints the
+       longest such idle time.
+   * - ``guard_join``
+     - 1G port 3 as in ``preempt_burst``, under a 60 µs list that closes
+       classes 1 to 3 for its last 10 µs and keeps class 0 and the express
+       classes open. 10G port 1 sends a class 0 frame of 406 bytes and ten
+       of 99 down to 64 bytes, and once the first is on the preemptable
+       client, 16 express frames of 64 bytes. From 14 µs into the round,
+       10G port 0 sends an express frame every 1.5 µs, 12 in all. Two
+       rounds. Frames with one close keep a single limit between them, so
+       the limits beyond the first seven at a 1G port are always saturated
+       ones, and this case takes its joins from class 0.
+     - Every express and preemptable start passes the guard model replayed
+       over the starts seen, with the limits and hold of the schedule model.
+       The model must join limits and decide express frames while a joined
+       entry binds, and the test prints its join count. Wire intervals, no
+       frame lost
    * - ``release_step_second``
      - Ports 1 and 3 open class 7 halfway through a 10 µs cycle, the 1G list
        5 ns later so that both frames are decided in one core cycle. The time

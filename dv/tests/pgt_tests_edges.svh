@@ -455,7 +455,7 @@ endfunction
 // A preemptable frame just ahead of a hold rise: 1 to 1.5 ns of whole-frame slack on ports 0 and
 // 2, so that it still fits with Uh 1 ns short, and 2.5 to 3.5 ns on ports 1 and 3. Part A has
 // preemption off and the frame alone, part B has preemption on and the frame behind a
-// preemptable frame whose projection an express frame holds still.
+// preemptable frame whose projection an express frame pushes by its wire time and Nc.
 task automatic test_guard_fit_margin();
   longint base;
   longint pre = 20_000;

@@ -1235,10 +1235,15 @@ package pgt_model_pkg;
       return longint'((length > 60 ? length : 60) + 24) * byte_time();
     endfunction
 
-    // Wire-free time of a candidate, relative to the decision cycle
+    // Wire-free time of a candidate, relative to the decision cycle. With preemption an express
+    // frame waits for a preemptable fragment from its own arrival, so an express frame still on
+    // the wire ahead of it hides that wait.
     function longint free_time(bit express, bit preemption);
       longint later = express_left > latency() ? express_left : latency();
-      if (express && preemption) return later + (preempt_left < tail() ? preempt_left : tail());
+      if (express && preemption) begin
+        longint arrival = latency() + (preempt_left < tail() ? preempt_left : tail());
+        return arrival > express_left ? arrival : express_left;
+      end
       return later > preempt_left ? later : preempt_left;
     endfunction
 

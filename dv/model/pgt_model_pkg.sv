@@ -1235,10 +1235,15 @@ package pgt_model_pkg;
       return longint'((length > 60 ? length : 60) + 24) * byte_time();
     endfunction
 
-    // Wire-free time of a candidate, relative to the decision cycle
+    // Wire-free time of a candidate, relative to the decision cycle. With preemption an express
+    // frame waits for a preemptable fragment from its own arrival, so an express frame still on
+    // the wire ahead of it hides that wait.
     function longint free_time(bit express, bit preemption);
       longint later = express_left > latency() ? express_left : latency();
-      if (express && preemption) return later + (preempt_left < tail() ? preempt_left : tail());
+      if (express && preemption) begin
+        longint arrival = latency() + (preempt_left < tail() ? preempt_left : tail());
+        return arrival > express_left ? arrival : express_left;
+      end
       return later > preempt_left ? later : preempt_left;
     endfunction
 
@@ -1287,6 +1292,13 @@ package pgt_model_pkg;
     function int pending();
       int count = 0;
       foreach (frames[i]) if (preempt_left > frames[i].drain) count++;
+      return count;
+    endfunction
+
+    // Joined entries that still bind
+    function int joined();
+      int count = 0;
+      foreach (frames[i]) if (frames[i].joined && preempt_left > frames[i].drain) count++;
       return count;
     endfunction
 

@@ -24,7 +24,7 @@ cover
 # alone, so the order has no loop. The opening time and ptp_time are tied to
 # zero, which leaves every early opening due, because the opening compare can
 # only withhold an offer. With two tasks at a time on a loaded machine, the
-# fourteen prove tasks took 2,523 s in all, the longest (prove_guard) 988 s.
+# fourteen prove tasks took 1,563 s in all, the longest (prove_guard) 759 s.
 prove: mode prove
 prove: depth 1
 cover: mode cover

@@ -213,7 +213,7 @@ module pgt_egress_guard_formal (
   wire [W-1:0] close_time = {4'd0, close_left[start_class*16+:16]};
   wire [W-1:0] hold_time = {4'd0, hold_left};
   wire [W-1:0] express_from = preempt ?
-      later(LMAX, express_left) + earlier(preempt_left, NP) :
+      later(LMAX + earlier(preempt_left, NP), express_left) :
       later(later(LMAX, express_left), preempt_left);
   wire [W-1:0] preempt_from = later(later(LMAX, express_left), preempt_left);
   wire [W-1:0] preempt_need = relaxed ? earlier(wire_time, NP) : wire_time;
@@ -309,13 +309,14 @@ module pgt_egress_guard_formal (
   wire preempt_s1 = (flight_s1 && !express_s1) || side_s1;
   wire preempt_s2 = (flight_s2 && !express_s2) || side_s2;
   wire preempt_s3 = (flight_s3 && !express_s3) || side_s3;
-  wire [W-1:0] tail_s1 = u_select.egr_upd_block_s1 + {2'd0, u_select.egr_upd_wire_s1};
-  wire [W-1:0] express_end_s1 = u_select.egr_upd_free_s1 + tail_s1;
-  wire [W-1:0] express_end_s2 = u_select.egr_upd_free_s2 + u_select.egr_upd_tail_s2;
-  wire [W-1:0] side_add_s1 = {2'd0, u_select.egr_upd_wire_s1} +
-      (u_select.egr_upd_cut_s1 ? CUT : {W{1'b0}});
+  wire [W-1:0] wire_s1 = {2'd0, u_select.egr_upd_wire_s1};
+  wire [W-1:0] wire_s2 = {2'd0, u_select.egr_upd_wire_s2};
+  wire [W-1:0] express_end_s1 = later(u_select.egr_upd_free_s1, u_select.egr_upd_floor_s1) +
+      wire_s1;
+  wire [W-1:0] express_end_s2 = u_select.egr_upd_free_s2 + wire_s2;
+  wire [W-1:0] side_add_s1 = wire_s1 + (u_select.egr_upd_cut_s1 ? CUT : {W{1'b0}});
   wire [W-1:0] preempt_end_s1 = express_s1 ? u_select.egr_upd_left_s1 + side_add_s1 :
-      u_select.egr_upd_free_s1 + tail_s1;
+      u_select.egr_upd_free_s1 + wire_s1;
   wire [W-1:0] preempt_end_s2 = u_select.egr_upd_base_s2 + {2'd0, u_select.egr_upd_add_s2};
   wire [W-1:0] counted_s1 = still[0] ? {W{1'b0}} : CYCLE;
   wire [W-1:0] counted_s2 = (still[0] ? {W{1'b0}} : CYCLE) + (still[1] ? {W{1'b0}} : CYCLE);
@@ -362,7 +363,7 @@ module pgt_egress_guard_formal (
   wire [W-1:0] own_express = own_express_left;
   wire [W-1:0] own_preempt = own_preempt_left;
   wire [W-1:0] own_from = (express && preempt) ?
-      later(LMAX, own_express) + earlier(own_preempt, NP) :
+      later(LMAX + earlier(own_preempt, NP), own_express) :
       later(later(LMAX, own_express), own_preempt);
   wire [W-1:0] own_end = own_from + (express ? wire_time : preempt_need);
 
@@ -375,17 +376,16 @@ module pgt_egress_guard_formal (
                       (u_select.egr_upd_free_s1 >= LMAX) &&
                       (u_select.egr_upd_free_s1 < PREEMPT_FAR) &&
                       (u_select.egr_upd_left_s1 < PREEMPT_FAR) &&
-                      (u_select.egr_upd_block_s1 <= NP) &&
-                      (express_s1 || (u_select.egr_upd_block_s1 == {W{1'b0}})) &&
+                      (u_select.egr_upd_floor_s1 <= LMAX + NP) &&
+                      (express_s1 || (u_select.egr_upd_floor_s1 == {W{1'b0}})) &&
                       (express_end_s1 < PREEMPT_FAR) &&
                       (!preempt_s1 || (preempt_end_s1 < PREEMPT_FAR)))) &&
       (!flight_s2 || ((u_select.egr_upd_free_s2 >= LMAX) &&
                       (u_select.egr_upd_free_s2 < PREEMPT_FAR) &&
                       (u_select.egr_upd_base_s2 < PREEMPT_FAR) &&
-                      (u_select.egr_upd_tail_s2 >= 20'd1008) &&
+                      (u_select.egr_upd_wire_s2 >= 18'd1008) &&
                       (u_select.egr_upd_add_s2 >= 18'd1008) &&
                       (u_select.egr_upd_add_s2 <= 18'd18648) &&
-                      (u_select.egr_upd_tail_s2 < PREEMPT_FAR) &&
                       (express_end_s2 < PREEMPT_FAR) &&
                       (!preempt_s2 || (preempt_end_s2 < PREEMPT_FAR)))) &&
       (!flight_s3 || (u_select.egr_upd_express_end_s3 < PREEMPT_FAR)) &&
@@ -410,11 +410,11 @@ module pgt_egress_guard_formal (
 
   wire [2:0] settle = u_select.egr_settle;
   wire [W-1:0] free_express_now = preempt ?
-      later(LMAX, own_express_left) + earlier(own_preempt_left, NP) :
+      later(LMAX + earlier(own_preempt_left, NP), own_express_left) :
       later(later(LMAX, own_express_left), own_preempt_left);
   wire [W-1:0] free_preempt_now = later(later(LMAX, own_express_left), own_preempt_left);
   wire [W-1:0] floor_express_now = preempt ?
-      later(FLOOR, own_express_left) + earlier(own_preempt_left, NP) :
+      later(FLOOR + earlier(own_preempt_left, NP), own_express_left) :
       later(later(FLOOR, own_express_left), own_preempt_left);
   wire [W-1:0] floor_preempt_now = later(later(FLOOR, own_express_left), own_preempt_left);
 
@@ -466,14 +466,15 @@ module pgt_egress_guard_formal (
   function automatic [W-1:0] free_of(input express_path, input [W-1:0] express_then,
                                      input [W-1:0] preempt_then);
     free_of = (express_path && preempt) ?
-        later(FLOOR, express_then) + earlier(preempt_then, NP) :
+        later(FLOOR + earlier(preempt_then, NP), express_then) :
         later(later(FLOOR, express_then), preempt_then);
   endfunction
 
   function automatic above_of(input express_path, input [W-1:0] express_then,
                               input [W-1:0] preempt_then);
-    above_of = (express_then > OFFER_FLOOR) ||
-        (!(express_path && preempt) && (preempt_then > OFFER_FLOOR));
+    above_of = (express_path && preempt) ?
+        (express_then > OFFER_FLOOR + earlier(preempt_then, NP)) :
+        ((express_then > OFFER_FLOOR) || (preempt_then > OFFER_FLOOR));
   endfunction
 
   function automatic still_of(input express_path, input [W-1:0] preempt_then);
@@ -483,7 +484,8 @@ module pgt_egress_guard_formal (
   wire sample3_kept = (aged < 3'd2) ||
       ((u_select.egr_preempt_s3 == preempt_back1) &&
        (u_select.egr_lmax_express_s3 == later(FLOOR, express_back1)) &&
-       (u_select.egr_tail_block_s3 == earlier(preempt_back1, NP)) &&
+       (u_select.egr_tail_floor_s3 == FLOOR + earlier(preempt_back1, NP)) &&
+       (u_select.egr_tail_above_s3 == (express_back1 > OFFER_FLOOR + earlier(preempt_back1, NP))) &&
        (u_select.egr_preempt_active_s3 == preempt) &&
        (u_select.egr_express_above_s3 == (express_back1 > OFFER_FLOOR)) &&
        (u_select.egr_preempt_above_s3 == (preempt_back1 > OFFER_FLOOR)) &&
@@ -509,7 +511,7 @@ module pgt_egress_guard_formal (
 
   wire stage3_kept = !warm || (settle < 3'd4) ||
       (near(u_select.egr_lmax_express_s3, later(FLOOR, own_express_left), CYCLE) &&
-       near(u_select.egr_tail_block_s3, earlier(own_preempt_left, NP), CYCLE) &&
+       near(u_select.egr_tail_floor_s3, FLOOR + earlier(own_preempt_left, NP), CYCLE) &&
        near(u_select.egr_preempt_s3, own_preempt_left, CYCLE) &&
        (u_select.egr_preempt_active_s3 == preempt));
   wire stage4_kept = !warm || (settle < 3'd5) ||
@@ -575,7 +577,7 @@ module pgt_egress_guard_formal (
        (!pf_s1 || ((limit_pick_s1 <= REPORT_LIMIT) && ({2'd0, u_select.egr_upd_wire_s1} == flight_wire) &&
                    (guard_pick_s1 == flight_guard))) &&
        (!pf_s2 || ((u_select.egr_upd_limit_s2 <= REPORT_LIMIT) &&
-                   (u_select.egr_upd_tail_s2 == flight_wire) &&
+                   (wire_s2 == flight_wire) &&
                    ({2'd0, u_select.egr_upd_add_s2} == flight_wire) &&
                    ({2'd0, u_select.egr_upd_guard_s2} == flight_guard))) &&
        (!pf_s3 || ((key_limit_s3 <= {1'b0, REPORT_LIMIT}) &&
@@ -614,7 +616,7 @@ module pgt_egress_guard_formal (
 
   // Wire-free time of an express candidate for the limits, which without
   // preemption leaves out the preemptable frames it may overtake
-  wire [W-1:0] own_keep = preempt ? later(LMAX, own_express_left) + earlier(own_preempt_left, NP) :
+  wire [W-1:0] own_keep = preempt ? later(LMAX + earlier(own_preempt_left, NP), own_express_left) :
       later(LMAX, own_express_left);
 
   // Check a new offer
@@ -653,12 +655,12 @@ module pgt_egress_guard_formal (
     // may stand on a preemptable projection that stood still
     wire express_tail = !path_map[c] && preempt;
     wire [W-1:0] class_amount = class_relaxed ? earlier(class_wire, NP) : class_wire;
-    wire [W-1:0] class_tail = earlier(own_preempt_left, NP) + class_amount;
+    wire [W-1:0] class_tail = earlier(own_preempt_left, NP);
     wire [W-1:0] end_floor = express_tail ?
-        later(LMAX + 2 * CYCLE, own_express_left) + class_tail : class_end;
+        later(LMAX + 2 * CYCLE + class_tail, own_express_left) + class_amount : class_end;
     wire [W-1:0] end_margin = express_tail ? DECISION_MARGIN + 3 * CYCLE : DECISION_MARGIN;
     wire [W-1:0] fit_floor = express_tail ?
-        later(LMAX + CYCLE, own_express_left) + class_tail : class_end;
+        later(LMAX + CYCLE + class_tail, own_express_left) + class_amount : class_end;
     wire [W-1:0] fit_margin = express_tail ? OFFER_MARGIN : FIT_MARGIN;
 
     wire length_kept = !stable || (u_select.g_class[c].egr_length_s1 == class_edited);

@@ -1511,15 +1511,19 @@ frame can be picked, the check of an express start against the watched frame
 covers every pending frame. The harness adds a later start to ``A(f)`` in the
 cycle in which that start lands in the selector, which no offer sees before,
 so its figures match the selector's at every offer. The queue holds 3
-entries, because a full queue only holds preemptable starts back and so
-leaves the proof sound at any depth.
+entries, so that a fourth start with a rising limit joins the newest entry,
+which the cover task reaches. A joined entry keeps a limit below the new
+frame's until the new frame has drained, so the watched frame keeps an entry
+that binds it, and the argument does not depend on the depth.
 
 The harness also carries the assertions that make the guard inductive, and
 they are proved with it. Its projections are tied to the selector's
 (``egr_express_left`` and ``egr_preempt_left`` at least the harness's own).
 The harness stands ``Pp`` still only while its hold is high, and the
 selector's ``Pp`` also stands for some cycles after hold falls, which only
-keeps it higher. While a start is in flight the selector's projection is taken as it will
+keeps it higher. An express start adds its wire time to a harness ``Pp``
+above zero, and ``Nc`` with preemption, up to the ceiling of the selector
+(half the projection range). While a start is in flight the selector's projection is taken as it will
 stand when the update lands. The guard queue keeps its entries in start order
 with at least 1,008 units between the wire times after their guarded parts
 and with rising limits, each limit within the report limit of its frame, and

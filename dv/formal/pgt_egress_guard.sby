@@ -25,10 +25,12 @@ cover
 # zero, which leaves every early opening due, because the opening compare can
 # only withhold an offer. With two tasks at a time on a loaded machine, the
 # fourteen prove tasks took 2,523 s in all, the longest (prove_guard) 988 s.
+# The cover task reaches a join of the guard queue, which takes four
+# preemptable starts, at step 41.
 prove: mode prove
 prove: depth 1
 cover: mode cover
-cover: depth 21
+cover: depth 42
 
 [engines]
 prove: smtbmc bitwuzla

@@ -814,6 +814,7 @@ module pgt_egress_guard_formal (
     cover (rst_n && offer_new && !express && relaxed);
     cover (rst_n && offer_new && express && preempt && preempt_left != {W{1'b0}});
     cover (rst_n && offer_new && express && watch_pending);
+    cover (rst_n && u_select.u_guard.push && u_select.u_guard.egr_guard_join);
   end
 `else
   assert property (@(posedge clk) disable iff (!rst_n) guard_kept);

@@ -920,12 +920,18 @@ specification requires.
    * - ``guard_accept_idle``
      - Preemption on ports 0 to 3. P1 (1,518 bytes at 10G, 1,000 at 1G) opens
        the round, an express class 7 frame E starts over it with no express
-       frame projected, and P2 (1,518 bytes whole-frame before a long silent
-       run at 10G, 200 bytes relaxed at 1G) waits for an opening after E has
-       ended. At 10G that silent run is the next hold, so P1 also has a
-       window for its whole frame. That window ends 600 ns after P2's
-       opening, so that the limit of P1 leaves E room over the rest of P1.
-       The boundaries are set as in ``guard_side_hold``.
+       frame projected and adds its wire time and ``Nc`` to ``Pp``, and P2
+       (1,518 bytes whole-frame before a long silent run at 10G, 200 bytes
+       relaxed at 1G) waits for an opening after E has ended. P2 can be
+       offered only once P1 has been read out, and it must be decided while
+       ``Pp`` still lies beyond ``t + L_max`` and ``Ex``. At 10G, E therefore
+       opens 1,080 ns after P1, when the rest of P1 fits in the transmit
+       FIFO, and P2 opens 950 ns after E, between ``Ex`` and ``Pp``. At 1G, E
+       opens 2,000 ns after P1 and P2 is decided about 490 ns before ``Pp``,
+       after the FIFO has taken the last word of P1. At 10G that silent run is
+       the next hold, so P1 also has a window for its whole frame. That window
+       ends 600 ns after P2's opening, so that the limit of P1 leaves E room
+       over the rest of P1. The boundaries are set as in ``guard_side_hold``.
      - As for ``guard_side_hold``
    * - ``guard_fit_margin``
      - Ports 0 to 3, one list of two parts. In part A, with preemption off,
@@ -934,6 +940,12 @@ specification requires.
        class 0 frame P1 opens the round, an express class 7 frame E starts
        over it and adds its wire time and ``Nc`` to ``Pp``, and a 64-byte
        preemptable class 1 frame P2 waits for an opening after E has ended.
+       E (500 to 504 bytes at 10G, 100 at 1G) and P2 open 1,080 ns and 1,630
+       ns (10G) or 600 ns and 2,900 ns (1G) after P1, so that P2 is decided
+       from ``Pp`` once P1 has been read out, as in ``guard_accept_idle``.
+       The 10G length of E is the first that puts the hold rise in range,
+       because the fraction of a nanosecond in P2's need depends only on the
+       lengths.
        The guard model places the hold rise after the last frame of each part so that its
        whole frame fits at its decision with 1 to 1.5 ns to spare (ports 0
        and 2, so it still fits with ``Uh`` 1 ns short) or 2.5 to 3.5 ns

@@ -261,10 +261,11 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
         plan[port].push_back('{"E2", 7, 1, xg ? 500 : 100, s + e2, s + release_at, 0});
         plan[port].push_back('{"P2", 1, 0, 64, s + opening_b, 0, 0});
       end else begin
-        longint e = xg ? 600 : 2000;
-        longint e_close = xg ? 2420 + shift : 6000;
+        longint e = xg ? 1080 : 2000;
+        longint e_close;
         longint p1_close;
-        opening_b = (xg ? 2420 : 11000) + shift;
+        opening_b = (xg ? 2030 : 10_100) + shift;
+        e_close = xg ? opening_b : 6000;
         p1_close = xg ? opening_b + 600 : 2000;
         hold_advance[port] = 0;
         hold_from[port] = 0;
@@ -273,6 +274,12 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
         // At 10G the next hold is the long silent run after P2's window, which flags every close
         // for the whole-frame rule, so P1 gets a window for its whole frame. That window runs
         // past P2's opening so that the limit of P1 leaves E room over the rest of P1.
+        //
+        // P2 is offered only once the last word of P1 has been read, yet its decision must come
+        // while Pp still lies beyond t + L_max. At 10G E therefore cuts P1 about 150 ns before
+        // its end, so that the rest of P1 is already in the transmit FIFO, and P2 opens between
+        // Ex and Pp. At 1G the FIFO frees the path over 500 ns before the end of P1, so P2 is
+        // decided about 490 ns ahead of Pp.
         plan[port].push_back('{"P1", 0, 0, xg ? 1518 : 1000, s, s + p1_close, xg});
         plan[port].push_back('{"E", 7, 1, xg ? 1000 : 200, s + e, s + e_close, 0});
         plan[port].push_back('{"P2", 1, 0, xg ? 1518 : 200, s + opening_b, 0, xg});
@@ -332,7 +339,8 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
       ops[port] = '{0, 0, 0, 0, 0, 0, 0, 0};
       if (xg) begin
         gates[port] = '{8'h04, 8'h01, 8'h81, 8'h03, 8'h02, 8'h00, 8'h02, 8'h04};
-        intervals[port] = '{pre, 600, opening_b - 600, plan[port][0].deadline - s - opening_b,
+        intervals[port] = '{pre, plan[port][1].opening - s, s + opening_b - plan[port][1].opening,
+                            plan[port][0].deadline - s - opening_b,
                             close[port] - plan[port][0].deadline, s + late[port] - close[port],
                             4000, 1000};
       end else begin
@@ -479,8 +487,8 @@ task automatic test_guard_fit_margin();
     longint low_units = port % 2 == 0 ? 8 : 38;
     longint far = base + 200_000;
     longint s = base + pre;
-    longint e_at = 600;
-    longint p2_at = xg ? 2000 : 3200;
+    longint e_at = xg ? 1080 : 600;
+    longint p2_at = xg ? 1630 : 2900;
     longint margin;
     longint need;
     longint preempt_units;
@@ -499,15 +507,21 @@ task automatic test_guard_fit_margin();
              $time, test_name, port, real'(need) / 15.0, edges_ptp_in(edges_decision(port, s)),
              rise[port][0] - edges_ptp_in(edges_decision(port, s)), real'(margin) / 15.0);
 
-    // Part B: P1, then E while P1 is projected, then P2 from the projection P1 left
+    // Part B: P1, then E while P1 is projected, then P2 from the projection P1 and E left. P2
+    // is decided once P1 has been read out and while Pp still lies beyond t + L_max, as in
+    // guard_accept_idle. The fraction of a ns in P2's need does not depend on the opening
+    // times, so E is lengthened a byte at a time until the hold rise lands in range.
     part_b[port] = rise[port][0] - base + hold_advance[port] + 4000 + gap;
     s = base + part_b[port];
-    plan[port][1].delete();
-    plan[port][1].push_back('{"P1", 0, 0, xg ? 1518 : 200, s, far, 0});
-    plan[port][1].push_back('{"E", 7, 1, xg ? 500 : 100, s + e_at, far, 0});
-    plan[port][1].push_back('{"P2", 1, 0, 64, s + p2_at, far, 0});
-    rise[port][1] = fit_hold_rise(port, plan[port][1], 1, low_units, problem, margin, need,
-                                  preempt_units);
+    for (int extra = 0; extra < 5; extra++) begin
+      plan[port][1].delete();
+      plan[port][1].push_back('{"P1", 0, 0, xg ? 1518 : 200, s, far, 0});
+      plan[port][1].push_back('{"E", 7, 1, (xg ? 500 : 100) + extra, s + e_at, far, 0});
+      plan[port][1].push_back('{"P2", 1, 0, 64, s + p2_at, far, 0});
+      rise[port][1] = fit_hold_rise(port, plan[port][1], 1, low_units, problem, margin, need,
+                                    preempt_units);
+      if (margin >= 15 && margin <= 15 * (low_units / 15) + 23) break;
+    end
     $display("[%0t] %s: port %0d part B, P2 needs %0.2f ns at its decision (%0d ns) from a preemptable projection of %0.2f ns, hold rises %0d ns after it, slack %0.2f ns",
              $time, test_name, port, real'(need) / 15.0,
              edges_ptp_in(edges_decision(port, s + p2_at)), real'(preempt_units) / 15.0,

@@ -908,12 +908,16 @@ specification requires.
        started, and an express class 7 frame E2 starts while hold is high
        over the same projection, so ``Pp`` stands still under hold with E1
        and E2 on it. A 64-byte preemptable class 1 frame P2 waits for an
-       opening after hold falls. The reference model steps ``Ex``, ``Pp`` and
-       the limits of the started preemptable frames through the core cycles
-       of the round by the PTP time the core sees pass in each cycle, and
-       sets the close of P2's window so that P2 just fits at its decision
-       with ``Uc`` 1 ns short (ports 0 and 2), or fits in no cycle of the
-       window with ``Uc`` exact (ports 1 and 3). Two rounds.
+       opening after hold falls. At 10G, where the rest of P1 resumes when
+       hold falls, E2 has 1,000 bytes and P2 opens 970 ns after the fall, so
+       that P1 has been read out at P2's decision while ``Pp`` still lies
+       beyond ``t + L_max`` by the wire time of E2. The reference model
+       steps ``Ex``, ``Pp`` and the limits of the started preemptable frames
+       through the core cycles of the round by the PTP time the core sees
+       pass in each cycle, and sets the close of P2's window so that P2 just
+       fits at its decision with ``Uc`` 1 ns short (ports 0 and 2), or fits
+       in no cycle of the window with ``Uc`` exact (ports 1 and 3). Two
+       rounds.
      - Every start offered in the decision cycle of its opening, seen by the
        offer monitor. P2 offered at its decision where it fits, and not before
        its window ends where it does not. Wire intervals, hold edges

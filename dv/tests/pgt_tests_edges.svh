@@ -252,13 +252,17 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
         longint e1 = xg ? 600 : 1500;
         longint e2 = xg ? 2400 : 4000;
         longint release_at = xg ? 4400 : 6000;
-        opening_b = (xg ? 4950 : 6550) + shift;
+        opening_b = (xg ? 5370 : 6550) + shift;
         hold_advance[port] = xg ? 1000 : 1500;
         hold_from[port] = s + e2 - hold_advance[port];
         hold_to[port] = s + release_at;
+        // At 10G the rest of P1 resumes when hold falls, and P2 can be offered only once its last
+        // word has been read, so P2 opens 970 ns after the release. Pp then still lies beyond
+        // t + L_max by the wire time of E2, which was sent while P1 stood paused, and E2 is long
+        // enough to leave P2 a window of over 512 ns.
         plan[port].push_back('{"P1", 0, 0, xg ? 1518 : 200, s, hold_from[port], 0});
         plan[port].push_back('{"E1", 6, 1, xg ? 1000 : 200, s + e1, s + release_at, 0});
-        plan[port].push_back('{"E2", 7, 1, xg ? 500 : 100, s + e2, s + release_at, 0});
+        plan[port].push_back('{"E2", 7, 1, xg ? 1000 : 100, s + e2, s + release_at, 0});
         plan[port].push_back('{"P2", 1, 0, 64, s + opening_b, 0, 0});
       end else begin
         longint e = xg ? 1080 : 2000;

@@ -1481,7 +1481,7 @@ the cell width, so at 6 bits its queue entries lose their cell count.
      - All 16 contexts and 64 queues, 64 cells (k-induction, depth 1)
    * - ``pgt_egress_guard_formal``
      - At the cycle an offer is first made, an express frame's end,
-       ``max(t + L_max, Ex)`` plus ``min(Rp, Np)`` with preemption active or
+       ``max(t + L_max + min(Rp, Np), Ex)`` with preemption active or
        ``max(t + L_max, Ex, Pp)`` without it, plus ``D + G``, lies at or
        before its close. For a preemptable frame ``f`` whose guarded part is
        unsent, ``Wk + D + Rg(f, t) + G`` also lies at or before ``K(f)``. A

@@ -126,14 +126,24 @@ function automatic int burst_longest_idle(real source_period, output real at);
   return longest;
 endfunction
 
+// The wire of the watched port is never idle for more than G while a frame could start
+task automatic burst_check_idle(real source_period);
+  real longest_at;
+  int longest;
+  longest = burst_longest_idle(source_period, longest_at);
+  $display("[%0t] %s: longest idle wire with a frame waiting %0.1f ns (%0d port cycles) at %0.1f ns, limit G = 2 port cycles, %0d idle runs",
+           $time, test_name, longest * GE_PERIOD, longest, longest_at, burst_idle.size());
+  if (longest > 2)
+    fail($sformatf("port %0d wire idle for %0.1f ns at %0.1f ns while a frame could start",
+                   burst_port, longest * GE_PERIOD, longest_at));
+endtask
+
 // Express bursts over queued preemptable frames at 1G port 3, gate scheduler disabled. Each
 // round sends 12 preemptable frames from 10G port 1, then, once the first of them is on the
 // preemptable client, 16 express frames and 12 more preemptable frames from the same port.
 task automatic test_preempt_burst();
   int port = 3;
   int source = 1;
-  int longest;
-  real longest_at;
   edges_learn();
   port_paths(port, 8'h0F, 1);
   burst_start(port);
@@ -151,13 +161,7 @@ task automatic test_preempt_burst();
   burst_watch = 0;
   burst_check_delivery();
 
-  // Idle wire with a frame waiting
-  longest = burst_longest_idle(XG_PERIOD, longest_at);
-  $display("[%0t] %s: longest idle wire with a frame waiting %0.1f ns (%0d port cycles) at %0.1f ns, limit G = 2 port cycles, %0d idle runs",
-           $time, test_name, longest * GE_PERIOD, longest, longest_at, burst_idle.size());
-  if (longest > 2)
-    fail($sformatf("port %0d wire idle for %0.1f ns at %0.1f ns while a frame could start",
-                   port, longest * GE_PERIOD, longest_at));
+  burst_check_idle(XG_PERIOD);
 endtask
 
 // Replay the guard model over the starts of the watched port that the offer monitor logged,
@@ -247,56 +251,55 @@ task automatic burst_replay(bit preemption, output int joins, output int joined_
                    express_checked + preempt_checked, burst_sent.size()));
 endtask
 
-// Guard limits joined at 1G port 3 under a 60 us list in which classes 1 to 3 close for the
-// last 10 us, and class 0 and the express classes 4 to 7 stay open. Of two pending frames with
-// one close, the later makes the limit of the earlier redundant, so a port never keeps more real
-// closes than it has preemptable classes, at most seven next to an express class, and a join
-// needs eight kept. The kept limits of this case are therefore those of class 0, which saturate.
+// Guard limits joined at 1G port 3 under a 60 us list that closes classes 1 to 3 for its last
+// 10 us, while class 0 and the express classes 4 to 7 stay open. Frames of one class admitted
+// against one close keep a single limit between them, so with an express class a 1G port keeps
+// at most seven real closes and every join lands on a saturated limit of class 0.
 //
-// Each round queues a class 0 frame of 406 bytes and ten of 99 down to 64 bytes from 10G port
-// 1, and once the first is on the preemptable client, 16 express frames from the same port.
-// Their burst pauses the long frame and leaves the projections far ahead of the wire, so the
-// short frames are all pending at once. Each of them has a shorter guarded part than the one
-// before, which keeps every limit. Express frames from 10G port 0, one every 1.5 us, are then
-// decided while the joined entry binds.
+// A saturated limit stays kept only while the next preemptable start comes more than that
+// frame's wire time after it. Express frames of 64 bytes from 10G port 0, one every 1.3 us over
+// a backlog of 64-byte class 0 frames from 10G port 1, make the wire alternate. A 64-byte frame
+// cannot be cut, so each express frame moves Pp ahead of the wire by Nc, and after some 20 of
+// them more than eight frames are pending and later starts join.
 task automatic test_guard_join();
   int port = 3;
-  int source = 1;
-  longint cycle = 60_000;
+  int backlog = 90;
+  int paced = 80;
+  longint spacing = 1300;
   longint base;
+  longint paced_from;
   int joins;
   int joined_decisions;
+  int seen;
   edges_learn();
   port_paths(port, 8'h0F, 1);
   base = ptp_now() + 30_000;
-  gate_list(port, base, cycle, '{8'hFF, 8'hF1}, '{0, 0}, '{50_000, 10_000});
+  gate_list(port, base, 60_000, '{8'hFF, 8'hF1}, '{0, 0}, '{50_000, 10_000});
   burst_start(port);
-  for (int round = 0; round < 2; round++) begin
-    longint queued_at = base + round * cycle + 1000;
-    int seen;
-    wait_until(queued_at);
-    seen = burst_preempt_starts;
-    burst_send(source, gate_frame(port, source, 406, 0));
-    for (int length = 99; length > 64; length -= 4)
-      burst_send(source, gate_frame(port, source, length, 0));
-    burst_send(source, gate_frame(port, source, 64, 0));
-    burst_wait_preempt(seen, 20_000);
-    for (int k = 0; k < 16; k++) burst_send(source, gate_frame(port, source, 64, 4 + k % 4));
-    $display("[%0t] %s: round %0d, 11 preemptable frames and a burst of 16 express frames queued",
-             $time, test_name, round);
 
-    // Pace express frames from port 0 over the short frames
-    wait_until(queued_at + 14_000);
-    for (int k = 0; k < 12; k++) begin
-      burst_send(0, gate_frame(port, 0, 64, 4 + k % 4));
-      wait_until(queued_at + 14_000 + (k + 1) * 1500);
-    end
-    $display("[%0t] %s: round %0d, 12 paced express frames queued", $time, test_name, round);
-    wait_until(base + (round + 1) * cycle);
+  // Queue the class 0 backlog
+  wait_until(base + 1000);
+  seen = burst_preempt_starts;
+  for (int k = 0; k < backlog; k++) burst_send(1, gate_frame(port, 1, 64, 0));
+  burst_wait_preempt(seen, 20_000);
+  $display("[%0t] %s: %0d class 0 frames of 64 bytes queued, the first on the preemptable client",
+           $time, test_name, backlog);
+
+  // Pace express frames over the backlog
+  paced_from = ptp_now();
+  for (int k = 0; k < paced; k++) begin
+    burst_send(0, gate_frame(port, 0, 64, 4 + k % 4));
+    wait_until(paced_from + (k + 1) * spacing);
+    if (k % 20 == 19)
+      $display("[%0t] %s: %0d express frames paced, %0d preemptable starts", $time, test_name,
+               k + 1, burst_preempt_starts);
   end
+
+  // Check delivery, the idle wire and the replayed guard model
   drain(200_000, 500);
   burst_watch = 0;
   burst_check_delivery();
+  burst_check_idle(XG_PERIOD);
   burst_replay(1, joins, joined_decisions);
   if (joins == 0) fail("the guard model joined no limits, so the case is not reached");
   else if (joined_decisions == 0) fail("no express frame was decided while a joined entry binds");

@@ -1006,18 +1006,25 @@ specification requires.
    * - ``guard_join``
      - 1G port 3 as in ``preempt_burst``, under a 60 µs list that closes
        classes 1 to 3 for its last 10 µs and keeps class 0 and the express
-       classes open. 10G port 1 sends a class 0 frame of 406 bytes and ten
-       of 99 down to 64 bytes, and once the first is on the preemptable
-       client, 16 express frames of 64 bytes. From 14 µs into the round,
-       10G port 0 sends an express frame every 1.5 µs, 12 in all. Two
-       rounds. Frames with one close keep a single limit between them, so
-       the limits beyond the first seven at a 1G port are always saturated
-       ones, and this case takes its joins from class 0.
+       classes open. 10G port 1 queues 90 class 0 frames of 64 bytes, and
+       once the first is on the preemptable client, 10G port 0 sends an
+       express frame of 64 bytes every 1.3 µs, 80 in all. The wire then
+       alternates. A 64-byte frame cannot be cut, so every express frame
+       moves ``Pp`` a further ``Nc`` ahead of the wire, and after about 20
+       of them more than ``Qg`` class 0 frames are pending. Their limits
+       saturate and their starts lie more than a wire time apart, so none
+       dominates another and later starts join. A list with a real close
+       cannot make a 1G port join. Frames admitted against one close keep
+       a single limit, a limit is the earlier of the close and the next
+       hold, and a real limit drops every older saturated one. With an
+       express class, at most seven real limits are therefore kept, and a
+       real limit is never the newest of eight.
      - Every express and preemptable start passes the guard model replayed
        over the starts seen, with the limits and hold of the schedule model.
        The model must join limits and decide express frames while a joined
-       entry binds, and the test prints its join count. Wire intervals, no
-       frame lost
+       entry binds, and the test prints its join count. The wire of port 3
+       is never idle for more than ``G`` while a frame that could have
+       started has not ended. Wire intervals, no frame lost.
    * - ``release_step_second``
      - Ports 1 and 3 open class 7 halfway through a 10 µs cycle, the 1G list
        5 ns later so that both frames are decided in one core cycle. The time

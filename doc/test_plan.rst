@@ -944,24 +944,34 @@ specification requires.
        started, and an express class 7 frame E2 starts while hold is high
        over the same projection, so ``Pp`` stands still under hold with E1
        and E2 on it. A 64-byte preemptable class 1 frame P2 waits for an
-       opening after hold falls. The reference model steps ``Ex``, ``Pp`` and
-       the limits of the started preemptable frames through the core cycles
-       of the round by the PTP time the core sees pass in each cycle, and
-       sets the close of P2's window so that P2 just fits at its decision
-       with ``Uc`` 1 ns short (ports 0 and 2), or fits in no cycle of the
-       window with ``Uc`` exact (ports 1 and 3). Two rounds.
+       opening after hold falls. At 10G, where the rest of P1 resumes when
+       hold falls, E2 has 1,000 bytes and P2 opens 970 ns after the fall, so
+       that P1 has been read out at P2's decision while ``Pp`` still lies
+       beyond ``t + L_max`` by the wire time of E2. The reference model
+       steps ``Ex``, ``Pp`` and the limits of the started preemptable frames
+       through the core cycles of the round by the PTP time the core sees
+       pass in each cycle, and sets the close of P2's window so that P2 just
+       fits at its decision with ``Uc`` 1 ns short (ports 0 and 2), or fits
+       in no cycle of the window with ``Uc`` exact (ports 1 and 3). Two
+       rounds.
      - Every start offered in the decision cycle of its opening, seen by the
        offer monitor. P2 offered at its decision where it fits, and not before
        its window ends where it does not. Wire intervals, hold edges
    * - ``guard_accept_idle``
      - Preemption on ports 0 to 3. P1 (1,518 bytes at 10G, 1,000 at 1G) opens
        the round, an express class 7 frame E starts over it with no express
-       frame projected, and P2 (1,518 bytes whole-frame before a long silent
-       run at 10G, 200 bytes relaxed at 1G) waits for an opening after E has
-       ended. At 10G that silent run is the next hold, so P1 also has a
-       window for its whole frame. That window ends 600 ns after P2's
-       opening, so that the limit of P1 leaves E room over the rest of P1.
-       The boundaries are set as in ``guard_side_hold``.
+       frame projected and adds its wire time and ``Nc`` to ``Pp``, and P2
+       (1,518 bytes whole-frame before a long silent run at 10G, 200 bytes
+       relaxed at 1G) waits for an opening after E has ended. P2 can be
+       offered only once P1 has been read out, and it must be decided while
+       ``Pp`` still lies beyond ``t + L_max`` and ``Ex``. At 10G, E therefore
+       opens 1,080 ns after P1, when the rest of P1 fits in the transmit
+       FIFO, and P2 opens 950 ns after E, between ``Ex`` and ``Pp``. At 1G, E
+       opens 2,000 ns after P1 and P2 is decided about 490 ns before ``Pp``,
+       after the FIFO has taken the last word of P1. At 10G that silent run is
+       the next hold, so P1 also has a window for its whole frame. That window
+       ends 600 ns after P2's opening, so that the limit of P1 leaves E room
+       over the rest of P1. The boundaries are set as in ``guard_side_hold``.
      - As for ``guard_side_hold``
    * - ``guard_fit_margin``
      - Ports 0 to 3, one list of two parts. In part A, with preemption off,
@@ -970,6 +980,12 @@ specification requires.
        class 0 frame P1 opens the round, an express class 7 frame E starts
        over it and adds its wire time and ``Nc`` to ``Pp``, and a 64-byte
        preemptable class 1 frame P2 waits for an opening after E has ended.
+       E (500 to 504 bytes at 10G, 100 at 1G) and P2 open 1,080 ns and 1,630
+       ns (10G) or 600 ns and 2,900 ns (1G) after P1, so that P2 is decided
+       from ``Pp`` once P1 has been read out, as in ``guard_accept_idle``.
+       The 10G length of E is the first that puts the hold rise in range,
+       because the fraction of a nanosecond in P2's need depends only on the
+       lengths.
        The guard model places the hold rise after the last frame of each part so that its
        whole frame fits at its decision with 1 to 1.5 ns to spare (ports 0
        and 2, so it still fits with ``Uh`` 1 ns short) or 2.5 to 3.5 ns
@@ -1026,18 +1042,25 @@ specification requires.
    * - ``guard_join``
      - 1G port 3 as in ``preempt_burst``, under a 60 µs list that closes
        classes 1 to 3 for its last 10 µs and keeps class 0 and the express
-       classes open. 10G port 1 sends a class 0 frame of 406 bytes and ten
-       of 99 down to 64 bytes, and once the first is on the preemptable
-       client, 16 express frames of 64 bytes. From 14 µs into the round,
-       10G port 0 sends an express frame every 1.5 µs, 12 in all. Two
-       rounds. Frames with one close keep a single limit between them, so
-       the limits beyond the first seven at a 1G port are always saturated
-       ones, and this case takes its joins from class 0.
+       classes open. 10G port 1 queues 90 class 0 frames of 64 bytes, and
+       once the first is on the preemptable client, 10G port 0 sends an
+       express frame of 64 bytes every 1.3 µs, 80 in all. The wire then
+       alternates. A 64-byte frame cannot be cut, so every express frame
+       moves ``Pp`` a further ``Nc`` ahead of the wire, and after about 20
+       of them more than ``Qg`` class 0 frames are pending. Their limits
+       saturate and their starts lie more than a wire time apart, so none
+       dominates another and later starts join. A list with a real close
+       cannot make a 1G port join. Frames admitted against one close keep
+       a single limit, a limit is the earlier of the close and the next
+       hold, and a real limit drops every older saturated one. With an
+       express class, at most seven real limits are therefore kept, and a
+       real limit is never the newest of eight.
      - Every express and preemptable start passes the guard model replayed
        over the starts seen, with the limits and hold of the schedule model.
        The model must join limits and decide express frames while a joined
-       entry binds, and the test prints its join count. Wire intervals, no
-       frame lost
+       entry binds, and the test prints its join count. The wire of port 3
+       is never idle for more than ``G`` while a frame that could have
+       started has not ended. Wire intervals, no frame lost.
    * - ``release_step_second``
      - Ports 1 and 3 open class 7 halfway through a 10 µs cycle, the 1G list
        5 ns later so that both frames are decided in one core cycle. The time

@@ -346,3 +346,14 @@ such, and it is listed among the known issues of the README.
      - Top-level tests preempt_burst, guard_join, preempt_load,
        preempt_load_step, preempt_tx_reset and step_at_offer, with the room
        assertion of the egress checker and the egress guard proof.
+   * - R35
+     - With preemption, ``Wx = max(t + L_max, Ex) + min(Rp, Np)`` adds ``Np``
+       for every frame of a back-to-back express burst, so ``Ex`` runs 16 µs
+       ahead of the wire after 16 frames of 64 bytes at 1G. Preemptable
+       frames project from it, miss closes they would fit, and keep their
+       limits for as long.
+     - medium
+     - An express frame waits for a preemptable fragment only from its own
+       arrival, so ``Wx = max(t + L_max + min(Rp, Np), Ex)``.
+     - Top-level tests preempt_burst and guard_join, with the egress guard
+       proof.

@@ -96,7 +96,8 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 ## Measured results
 
 Figures from the tests on seed 1 in the `.ci/run` of this design, from the synthesis of the
-design before the time follower, gate slice wake and guard limit changes, and from layouts of earlier designs.
+design before the guard band mend (the express side add, the join of guard limits and the
+express wire-free time), and from layouts of this and earlier designs.
 Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
@@ -112,14 +113,14 @@ Each row names the make target that measured it.
 | Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 3.008% (22.6 slice cycles an entry edge, 15.0 a wake), register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
 | Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed 65 ns apart with bases 12 µs after each commit, 150 µs | gate scheduler 2.824% on seed 1 (27.9 slice cycles an entry edge), and 2.607% to 2.982% on seeds 1 to 6 (26.1 to 29.5 cycles an edge, the highest on seed 6), every other slice at most 0.012% | under 5% | `make test` (seed 1) and `make test-one BENCH=top TEST=idle_phases SEED=2` to `6`, top/idle_phases |
 | Slice clock enables with all ports idle, two 10 µs entries on every port and the ports' bases one spacing apart modulo 10 µs in a shuffled port order, 100 µs a phase | gate scheduler 3.775% with the bases 1,253 ns apart (28.3 slice cycles an entry edge) and 4.600% with them 40 ns apart (34.5 cycles an edge, port offsets 160 40 240 0 80 280 200 120 ns) on seed 1, and at most 4.317% at 40 ns on seeds 2 to 4. The 17 spacings of the long sweep give at most 4.458% at 40 ns on seeds 1 and 2 (port offsets 80 0 160 240 200 40 280 120 ns on seed 1) and 4.175% on seed 3, and at most 4.017% at the other spacings (65 ns, seed 1) | under 5% | `make test` (seed 1), `make test-one BENCH=top TEST=idle_sweep SEED=2` to `4`, and `+SWEEP_LONG` for the long sweep, top/idle_sweep |
-| Core clock after synthesis, slow corner, on the design before the time follower, gate slice wake and guard limit changes | worst setup slack −1,458.2 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
-| Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF, on the same design | worst setup slack +3,122.4 ps on the port clocks and +1,258.1 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
-| Cells after synthesis, on the same design | 1,039,677 cells, 165,320 flops, 185 RAM macros | under 120,000 flops | `make synth` |
+| Core clock after synthesis, slow corner, on the design before the guard band mend | worst setup slack −1,631.1 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
+| Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF, on the same design | worst setup slack +3,111.7 ps on the port clocks and +1,269.2 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
+| Cells after synthesis, on the same design | 1,118,901 cells, 170,889 flops, 185 RAM macros | under 120,000 flops | `make synth` |
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
-| Layout of a 1G egress selection | 13,603 cells in 1,867.1 µm², every net routed, no DRC violation, setup +269.3 ps (WC) and +559.1 ps (BC), hold +33.6 ps (WC) and +24.8 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
+| Layout of a 1G egress selection | 28,430 cells in 3,632.4 µm² of 8,006.3 µm², every net routed, no DRC violation, setup −371.1 ps (WC) and +187.2 ps (BC), hold +51.6 ps (WC) and +21.3 ps (BC) (see the known issues) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
 | Layout of a 1G receive bridge, on the design before the receive reset change | 13,221 cells in 2,025.2 µm² of 4,788.8 µm², every net routed, no DRC violation, setup +572.2 ps (WC) and +941.5 ps (BC), hold +18.9 ps (WC and BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=rx_bridge_ge` |
 | Layout of a 1G transmit bridge, on the design before the record order change | 24,353 cells in 3,474.9 µm² of 7,962.9 µm², every net routed, no DRC violation, setup +337.4 ps (WC) and +745.5 ps (BC), hold +27.3 ps (WC) and +20.1 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=tx_bridge_ge` |
-| Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control and the 1G egress selection | every control output known | `make netlist-check` |
+| Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control (an earlier design) and the 1G egress selection (this design) | every control output known | `make netlist-check` |
 | Line and branch coverage of the RTL | 98.1% of lines, 98.6% of branches, 42 of 42 cover points | 90%, every cover point | `make coverage` |
 | Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 34 proof and cover tasks and the 2 simulations passed, 0 failed, in 2,280 s | | `make formal` |
 | CI run from a clean clone, eight cores | 40 minutes 43 seconds. The top-level build took 191 s and the top-level tests 1,593 s after it, with the unit benches (2,362 s), formal (2,280 s) and the mutants (2,443 s) beside them | under 30 minutes | `.ci/run` |
@@ -140,54 +141,19 @@ listed test that passes. `make mutants` does the same for a surviving mutant nam
 
 Failing checks:
 
-- Test `top/guard_fit_margin`: in part B on port 0, P2 is not offered before its hold rise,
-  although the guard model gives it 1.33 ns to spare with `Uh` exact. Ports 1 to 3 offer it in
-  its decision cycle. The selector counts its projections down, and the stand-still of `Pp`
-  behind E, in core cycles of 5/3 ns, while the guard model steps them by the PTP time that the
-  core sees pass, in whole nanoseconds. At P2's decision (1000000085881 ns) the selector's `Pp`
-  is 564.47 ns where the model has 563.47 ns, and `Uh` reads 647 ns, 1 ns short. P2 then misses
-  by 0.67 ns and is offered 1,343 cycles after its decision cycle, after hold falls.
 - Found by reading, with no test yet: a swap that happens at a realignment restarts the new
   list with the hold of the loaded entry only, so a programmed hold of the old list is not
   carried across it as `Commit and swap` asks. A realignment into a leading entry (before the
   first set-and-hold or set-and-release entry) in the first cycle after a swap loads the hold
   that the list's last cycle would wrap into it, where the schedule has none.
-- Test `top/step_at_offer`: on seed 1, 29 preemptable 64-byte class 0 frames of the 1G ports
-  2 to 6 are never sent. The test drains for 200 µs after its last round and finds them still
-  queued, with 21 cells and 17 descriptors held. A probe of port 3 in a copy of the bench shows
-  the guard queue (8 entries) full in most samples from 700 µs on, and the selector's `Pp`
-  5 to 13 µs ahead of the time, about 20 frames of 672 ns. `Pp` stands still while each
-  round's express frame is projected, so with the path busy at line rate it gains on the wire
-  in every round, and each start stays pending for as long. At the end the preemptable path
-  stays busy for more than 30 µs with two or three entries in the queue while `Pp` counts down
-  only about 144 ns in 10 µs. The cause was not found. The test passed on the design before the
-  guard queue.
-- Test `top/preempt_load`: on seed 1, with every port loaded to 70% (1G) or 88% (10G) by
-  64-byte class 0 frames and one express frame a cycle, the wire stays idle for up to 3,296 ns
-  on each 1G port while a class 0 frame that could start waits, and for up to 2,816 ns (port 0)
-  and 2,003 ns (port 1) at 10G, against `G` (16 ns and 12.8 ns). The class 0 queues grow to 130
-  to 141 frames before the first drop and hold 70 to 206 frames after 150 cycles, and the
-  buffer runs out of cells, so ports 0 and 1 count 320 and 337 frames in NO_CELL. The model
-  decides a shortage of cells at its own time, so after the first drop it parts from the switch
-  (unexpected frames, frames out of order, frames never sent), and the idle figures of the
-  10G ports after that point (about 400 µs) count frames that the switch dropped.
-- Test `top/preempt_load_step`: with the load of `preempt_load` and the steps of
-  `step_at_offer`, and no frame counted as waiting while a port may be realigning, the wire
-  stays idle for up to 2,960 ns on the 1G ports and 2,605 ns at 10G before the first drop,
-  the queues hold 87 to 183 frames after 150 cycles, and ports 0 and 1 count 102 and 105
-  frames in NO_CELL, with the same model errors after the first drop.
-- Test `top/preempt_tx_reset`: after 7 of the 12 transmit resets of 1G port 4 the wire stays
-  idle for 1,656 to 7,832 ns while frames wait, and in 6 of them the first beat comes 1,368 to
-  8,248 ns after the release, where the Port transmit reset section gives `L_max` (410.7 ns).
-  Every frame that is certain to wait is sent in the end, and every counter matches the model.
 - Test `top/guard_side_hold`: on ports 0 (10G) and 2 (1G), where the guard model lets P2 fit
-  at its decision with 0.33 ns to spare and `Uc` 1 ns short, P2 is offered in the next window
-  (3,030 and 3,270 cycles late) in both rounds. The scheduler lowers `gsc_hold` up to 16 ns
-  (10G) or 19 ns (1G) ahead of the schedule, and the selector keeps `Pp` standing still for 10
-  or 12 cycles after it falls, so that `Pp` never ends below the rule's value and no frame
-  leaves the guard queue while the model still holds it pending. That can leave `Pp` up to a
-  cycle (1.67 ns) above the model's. With 9 and 11 cycles these two ports pass, but `Pp` can
-  then end a cycle below the model. Ports 1 and 3, where P2 fits in no cycle, pass.
+  at its decision with 0.53 and 0.33 ns to spare and `Uc` 1 ns short, P2 is offered in the
+  next window (2,778 and 3,270 cycles late) in both rounds. The scheduler raises and lowers
+  `gsc_hold` up to 16 ns (10G) or 19 ns (1G) ahead of the schedule, and the selector holds
+  `Pp` still from the early rise and for 10 or 12 cycles after the fall, so that `Pp` never
+  lies below the rule's value. At P2's decision on port 0 the selector's `Pp` is about 981 ns
+  where the model has 966 ns. With P2's window 25 ns wider both ports offer it in its decision
+  cycle. Ports 1 and 3, where P2 fits in no cycle, pass.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a
@@ -225,41 +191,55 @@ Missed or unmeasured targets:
   started, and the earlier reworks' figure of 30,810 flops and 8 macros came from a Yosys count
   outside any make target.
 - 600 MHz is not met after synthesis. `make synth`, with every data input driven by a BUFx2
-  cell and every output loaded with 3.9 fF, gives a worst setup slack on `clk` of −1,458.2 ps at
-  the slow corner and +266.6 ps at the fast one, on the design before the time follower, gate
-  slice wake and guard limit changes. The worst path is one unbuffered
-  stage of 1,806 ps from the gate scheduler's realignment state to the address pins of the 64
-  list macros. The next are −414.0 ps from the egress selection's `egr_preempt_still` to the
-  buffer's free descriptor count, −133.3 ps and −90.3 ps from a gate engine's `until_hold` to
-  power control, −88.7 ps from `psel` to the gate scheduler's lead adder, −12.6 ps from
-  `ptp_time` to the selector's offer release and −4.1 ps from the realignment state to the list
-  reader's issue index. Every port clock and crossing has positive setup slack at both corners
-  (+3,122.4 ps or more on the port clocks), and hold (−1.2 ps at the fast corner on the 1G
-  transmit clocks) is left to place and route. The single-port list of the third gate attempt
-  cuts the fan-out to 16 macros, and `make synth SYNTH_UNIT=pgt_gate_sched` of it gives
-  −249.6 ps at the slow corner from the unit's `raw_write` input over 36 levels to the list RAM
-  slices. This is the third attempt at the clock.
-- The flop budget of 120,000 is missed. `make synth` gives 1,039,677 cells, 165,320 flops and
-  185 RAM macros, on the design before the time follower, gate slice wake and guard limit
-  changes:
+  cell and every output loaded with 3.9 fF, gives a worst setup slack on `clk` of −1,631.1 ps at
+  the slow corner and +175.3 ps at the fast one, on the design before the guard band mend. The
+  worst path is one unbuffered stage of 1,806 ps from the gate scheduler's realignment state to
+  the address pins of the 64 list macros. The next are −451.9 ps from the egress selection's
+  `start_class` through its offer check to the buffer's free descriptor count, −110.7 ps from
+  `ptp_time` to the selector's offer release, −93.8 ps and −63.3 ps from a gate engine's
+  `until_hold` to power control, −20.0 ps from `psel` to the gate scheduler's lead adder, and
+  −13.9 ps to −5.7 ps from `ptp_time` to the gate engines' requests. Every port clock and
+  crossing has positive setup slack at both corners (+3,111.7 ps or more on the port clocks),
+  and hold (−1.2 ps at the fast corner on the transmit clocks) is left to place and route. The
+  single-port list of the third gate attempt cuts the fan-out to 16 macros, and
+  `make synth SYNTH_UNIT=pgt_gate_sched` of it gives −249.6 ps at the slow corner from the
+  unit's `raw_write` input over 36 levels to the list RAM slices. This is the third attempt at
+  the clock.
+- The flop budget of 120,000 is missed. `make synth` gives 1,118,901 cells, 170,889 flops and
+  185 RAM macros, on the design before the guard band mend:
 
   | Unit | Instances | Cells | Flops | Macros |
   |---|---|---|---|---|
-  | `pgt_gate_sched` | 1 | 355,954 | 47,820 | 64 |
-  | `pgt_tx_bridge` | 8 | 225,646 | 41,868 | 0 |
-  | `pgt_rx_bridge` | 8 | 152,565 | 30,339 | 0 |
-  | `pgt_egress_select` | 8 | 121,738 | 16,356 | 0 |
-  | `pgt_buffer` | 1 | 102,826 | 14,873 | 96 |
-  | `pgt_regfile` | 1 | 33,582 | 6,024 | 2 |
-  | `pgt_frer` | 1 | 19,779 | 4,103 | 14 |
+  | `pgt_gate_sched` | 1 | 361,542 | 47,825 | 64 |
+  | `pgt_tx_bridge` | 8 | 225,493 | 41,892 | 0 |
+  | `pgt_egress_select` | 8 | 194,820 | 21,892 | 0 |
+  | `pgt_rx_bridge` | 8 | 152,700 | 30,339 | 0 |
+  | `pgt_buffer` | 1 | 102,999 | 14,873 | 96 |
+  | `pgt_regfile` | 1 | 33,517 | 6,024 | 2 |
+  | `pgt_frer` | 1 | 19,854 | 4,103 | 14 |
   | `pgt_lookup_stream` | 1 | 13,101 | 1,915 | 3 |
-  | `pgt_lookup_table` | 1 | 7,166 | 741 | 0 |
-  | `pgt_switch` (own cells) | 1 | 5,184 | 891 | 0 |
+  | `pgt_lookup_table` | 1 | 7,059 | 741 | 0 |
+  | `pgt_switch` (own cells) | 1 | 5,680 | 895 | 0 |
   | `pgt_ram_sp` | 3 | 2,136 | 390 | 6 |
-- Power control, the 1G egress selection and the 1G receive and transmit bridges are laid out
-  and pass `make pnr`, on earlier designs, and no layout was run on this one. The register file
+
+  The egress selection grew from 16,356 flops to 21,892 with the queue of guard limits.
+- The 1G egress selection of this design is laid out with every net routed and no DRC
+  violation, but misses WC setup by −371.1 ps (`make pnr PNR_UNITS=egress_ge`, 55 minutes). The
+  only failing endpoint is the `start_valid` output, on a combinational path of about 20 levels
+  from the `gsc_until_close` and `gsc_until_hold` inputs through the offer check (the class mux,
+  the scaling by 15 and the compare with the offered end), which the 500 ps input and output
+  delays of `syn/constraint.sdc` leave 667 ps. The check against the gate times of the offer
+  cycle came with an earlier design, after the last passing layout of this unit. The netlists
+  of this layout pass `make netlist-check`. The design with the express side add and the join,
+  before the express wire-free time changed, gave −349.8 ps. A second attempt registered the
+  offered end and its quota of whole nanoseconds a cycle before the offer, so that the offer
+  cycle kept only a 24-bit compare. Its layout moved the worst path into the decision cycle,
+  from the class choice through the division by 15 to the quota register (−951.9 ps after
+  clock tree synthesis, where the run was stopped), so it is not part of this design.
+- Power control and the 1G receive and transmit bridges are laid out and pass `make pnr`, on
+  earlier designs. The register file
   does not lay out. At 40% utilization its 4,911 port bits do not fit the 4,836 pin positions,
-  and at 35% global routing stops on congestion (overflow 619). No third setting was tried. Under the machine's load the egress selection (11,151 cells after synthesis) took 98 minutes, so the
+  and at 35% global routing stops on congestion (overflow 619). No third setting was tried. The
   register file, the 10G egress selection, the bridges, the buffer sub-units, the lookup and FRER
   were not laid out on this design. FRER's first run (19,597 cells and 14 macros, 40%
   utilization, 2 µm macro halo) was stopped in detailed routing after about three hours with
@@ -375,8 +355,8 @@ Weaknesses:
 - The egress selection counts its projections down, and the stand-still of `Pp`, by core
   cycles of 5/3 ns, while the guard band rules step by `ptp_time` in whole nanoseconds. Over a
   stand-still of a few hundred cycles the two drift apart by up to about 1 ns either way, so a
-  projection can also lie below the rule's value by that much. `top/guard_fit_margin` shows the
-  high side. A count by the measured advance of `ptp_time` was tried and failed 8 of the 15
+  projection can also lie below the rule's value by that much. `Pp` stands still only under
+  hold, so the drift builds over a hold. A count by the measured advance of `ptp_time` was tried and failed 8 of the 15
   egress guard band proofs, because the fixed ages of the decision pipeline also assume 5 ns
   per 3 cycles, so it is not part of this design.
 - In Verilator 5.052 a property that applies `|=>` or `$past` to a wire or variable declared
@@ -385,14 +365,22 @@ Weaknesses:
 - A preemptable start that leaves a gap before it (`Wp` above `Pp`) raises `Rp` by the gap,
   and so raises `Rg` of every earlier frame still pending, as the Guard bands rule gives. An
   express frame can then wait longer than the wire needs. No test measures this.
-- The guard queue (16 entries at 10G, 8 at 1G) holds a preemptable start back while it is
-  full. Its depth is argued from the transmit FIFO's frames, `L_max - L_min` and `D_min`, and
-  an assertion checks that no start lands on a full queue. That argument leaves out the time
-  by which `Pp` stands still while express frames are projected, and `top/step_at_offer`
-  fills the queue (listed above). No test measures preemptable throughput under heavy express
-  traffic with preemption on.
-- The Guard bands section does not say whether `Pp` already stands still in the decision cycle
-  of an express start. The guard model and the selector both hold it still there.
+- A frame started later on one path of a port can reach its client before a frame started
+  earlier on the other path, because each path has its own read context, transmit FIFOs and
+  presentation rule, and a new express frame's first words are read first (found by reading
+  the read engine and the transmit bridge). An express frame can then find a preemptable frame
+  decided after it already on the wire and wait up to `Np` past its `Wx`, and that preemptable
+  frame's projection can fall short by up to `Nc` when the express frame cuts it. The Guard
+  bands rules leave this case out, and no test makes it.
+- With hold high and preemption active, every express start adds to `Pp` and nothing counts it
+  down. An express start therefore adds nothing once `Pp` is in the upper half of its range
+  (35.8 ms), where `Pp` would lie below the rule's value. This needs more than 35 ms of express
+  traffic within one hold.
+- A joined guard limit is never a real close at a 1G port with an express class: a pending
+  frame's limit makes the older limits of the same close redundant, so at most seven real
+  closes can be kept there, and a join falls on a saturated limit. `top/guard_join` makes 33
+  joins, all on saturated limits, so the joined test is not seen binding an express frame. No
+  join was made at 10G (16 limits).
 - The time followers' step latency is close to its bound. With a step made while a timer post
   is in flight, the TX bench (1G only) sees the stepped time loaded 54.2 ns after the strobe,
   against 54.7 ns (6 port cycles plus 4 core cycles). No test makes two steps closer than one

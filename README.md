@@ -108,6 +108,7 @@ Each row names the make target that measured it.
 | Minimum-size frames on all eight ports at line rate (500 ppm fast clocks) | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/rate |
 | Express frame at an opening gate, with 1,518-byte preemptable frames saturating a 10G port | worst 4.9 ns after the opening over 1,250 openings at random phases | 40 core cycles plus 3 port cycles (85.9 ns) | `make test`, top/express_latency_1 to _4 and _mixed |
 | Express frame into an idle switch whose gate is open | worst 58.2 ns at 10G and 63.3 ns at 1G after it is queued, over 4 frames each | 40 core cycles plus 3 port cycles (85.9 ns at 10G, 90.7 ns at 1G) | `make test`, top/idle_express |
+| Preemptable frames waiting on an idle wire, preemption active, with 64-byte class 0 frames at 70% (1G) or 88% (10G) of the line and an express frame each 4 µs cycle under a list, 150 cycles, also with ±3 ns steps before each opening; an express burst over queued preemptable frames at 1G; 12 transmit resets of a 1G port under mixed traffic | longest idle wire while a frame that could start waits 0.0 ns on every port under the list load (at most 7 frames queued, no frame dropped), 8.0 ns after the bursts, 0.0 ns after the resets (first beat 64.0 ns after each release) | at most 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/preempt_load, preempt_load_step, preempt_burst and preempt_tx_reset |
 | Gate edges at the clients, worst over the passing tests that check them, on the design before the realignment kept a carried hold | openings 8.7 ns over 41 tests, hold 5.6 ns and LPI 13.3 ns over 57 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, at least 94.3% of each of 5 runs in which an express frame preempts a preemptable frame started whole before the run, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage, top/preempt_lpi_run and top/dr23_all_silent |
 | Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 3.008% (22.6 slice cycles an entry edge, 15.0 a wake), register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
@@ -121,9 +122,9 @@ Each row names the make target that measured it.
 | Layout of a 1G receive bridge, on the design before the receive reset change | 13,221 cells in 2,025.2 µm² of 4,788.8 µm², every net routed, no DRC violation, setup +572.2 ps (WC) and +941.5 ps (BC), hold +18.9 ps (WC and BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=rx_bridge_ge` |
 | Layout of a 1G transmit bridge, on the design before the record order change | 24,353 cells in 3,474.9 µm² of 7,962.9 µm², every net routed, no DRC violation, setup +337.4 ps (WC) and +745.5 ps (BC), hold +27.3 ps (WC) and +20.1 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=tx_bridge_ge` |
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control (an earlier design) and the 1G egress selection (this design) | every control output known | `make netlist-check` |
-| Line and branch coverage of the RTL | 98.1% of lines, 98.6% of branches, 42 of 42 cover points | 90%, every cover point | `make coverage` |
-| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 34 proof and cover tasks and the 2 simulations passed, 0 failed, in 2,280 s | | `make formal` |
-| CI run from a clean clone, eight cores | 40 minutes 43 seconds. The top-level build took 191 s and the top-level tests 1,593 s after it, with the unit benches (2,362 s), formal (2,280 s) and the mutants (2,443 s) beside them | under 30 minutes | `.ci/run` |
+| Line and branch coverage of the RTL | 98.1% of lines, 98.6% of branches, 43 of 43 cover points | 90%, every cover point | `make coverage` |
+| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 34 proof and cover tasks and the 2 simulations passed, 0 failed, in 1,642 s | | `make formal` |
+| CI run from a clean clone, eight cores | 30 minutes 42 seconds. The top-level build took 157 s and the top-level tests 1,394 s after it, with the unit benches (1,660 s), formal (1,642 s) and the mutants (1,843 s) beside them | under 30 minutes | `.ci/run` |
 
 `gate_random` and `mix_random_1` print worst openings of 1,461.6 ns and 340.3 ns, from
 openings at which a frame of another class was still on the wire. `commit_lead_past` and
@@ -174,11 +175,11 @@ Failing checks:
 
 Missed or unmeasured targets:
 
-- `.ci/run` takes 40 minutes 43 seconds on eight cores, against its target of 30 minutes. The
-  mutants are the longest step (2,443 s), and the unit benches (2,362 s), formal (2,280 s, of
-  which the egress guard band task `prove_guard` takes about 1,340 s) and the top-level tests
-  run beside them, and the whole run takes 306 minutes of processor time. No step was cut to
-  meet the figure.
+- `.ci/run` takes 30 minutes 42 seconds on eight cores, against its target of 30 minutes. The
+  mutants are the longest step (1,843 s), and the unit benches (1,660 s), formal (1,642 s, of
+  which the egress guard band task `prove_guard` takes 834 s) and the top-level tests run
+  beside them, and the whole run takes 235 minutes of processor time. No step was cut to meet
+  the figure.
 - The gate scheduler misses its budgets after three attempts. It holds 47,820 flops (15,000
   budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth`. The third attempt goes
   in steps. Its first step (whole-word field names, named port widths) is in this design. Its

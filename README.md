@@ -263,6 +263,7 @@ Checks not run or not in CI:
   the netlist and the cell models, and the build was stopped while compiling C++.
 - Mutant rows M32, M33 and M36 of the gate scheduler were dropped because the scheduler's
   rework removed their lines. Rows M56 to M58 were drawn in their place with `draw.sh` (seed 5).
+  M33 was restored later on the reset of `event_ahead`, and M46 on `gsc_next_valid`.
 - `make formal` proves the FIFO, the round-robin arbiter, the commit order, the
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
   the cell allocator (64 cells), the free walker (frames of up to 4 cells from 4), the read
@@ -275,7 +276,9 @@ Checks not run or not in CI:
   `dv/mutants/eqy/prove.sh M18`, not by `make formal`. M49 is proved equivalent by eqy, M50 by
   k-induction on a lockstep miter of the transmit bridge, and M51 by k-induction on a lockstep
   miter of the frame editor, which assumes that the read engine sends no word of a path between
-  the last word of a frame and the next header. They are run by `dv/mutants/eqy/prove.sh`.
+  the last word of a frame and the next header. M33 is proved equivalent by k-induction on a
+  lockstep miter of the scheduler's event path, the wake comparator and the power controller,
+  with no assumption but a start in reset. They are run by `dv/mutants/eqy/prove.sh`.
 - The seed of `make test` (`SEED`) changes the stimulus of a top-level test only where the test
   draws random values. Of the 22 gate and guard tests run on seeds 2 and 3, only `gate_random`
   and `express_latency_2` do. The other 20, `mix_random_1` and `mix_random_2` among them (each

@@ -1742,10 +1742,14 @@ of its row (seed 1). Rows that left the table are listed as dropped.
      - M31
      - killed by ``top/ets_step``, through the snapshot spacing assertion of
        the time follower checker
-   * - unknown
+   * - ``common``
      - M17
-     - not in the table since it was first committed, with no reason
-       recorded
+     - killed by ``top/mixed``, in which the arbiter grants nothing and no
+       frame is forwarded before the watchdog expires.
+       The row was drawn on ``pgt_commit_arb.v`` one commit before the first
+       table, lost its line to the shared round-robin arbiter and was
+       replaced by M31. It now holds its fault on the same job in
+       ``pgt_rr_arbiter.v``.
    * - ``egress``
      - M19, M20, M21
      - killed, M20 by ``top/gate_quick``

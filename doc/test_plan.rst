@@ -1721,7 +1721,9 @@ of its row (seed 1). Rows that left the table are listed as dropped.
        around RAM
    * - ``buffer``
      - M09, M12
-     - killed. M07 and M08 are waived, M10 and M11 are proved equivalent.
+     - killed. M07 and M08 are proved equivalent by k-induction on a
+       lockstep miter of the read engine, which assumes no queue head longer
+       than 1,524 bytes. M10 and M11 are proved equivalent.
    * - ``buffer``
      - M44, M45
      - killed by ``buffer/bank_holdoff`` and ``buffer/bank_fill``. Both rows

@@ -275,7 +275,10 @@ Checks not run or not in CI:
   `dv/mutants/eqy/prove.sh M18`, not by `make formal`. M49 is proved equivalent by eqy, M50 by
   k-induction on a lockstep miter of the transmit bridge, and M51 by k-induction on a lockstep
   miter of the frame editor, which assumes that the read engine sends no word of a path between
-  the last word of a frame and the next header. They are run by `dv/mutants/eqy/prove.sh`.
+  the last word of a frame and the next header. M07 and M08 are proved equivalent by k-induction
+  on a lockstep miter of the buffer read engine, which assumes that no queue head is longer than
+  1,524 bytes, as the receive path discards longer frames. They are run by
+  `dv/mutants/eqy/prove.sh`.
 - The seed of `make test` (`SEED`) changes the stimulus of a top-level test only where the test
   draws random values. Of the 22 gate and guard tests run on seeds 2 and 3, only `gate_random`
   and `express_latency_2` do. The other 20, `mix_random_1` and `mix_random_2` among them (each

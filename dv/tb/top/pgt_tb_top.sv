@@ -505,6 +505,7 @@ module pgt_tb_top;
   `include "pgt_tests_ports.svh"
   `include "pgt_tests_preempt.svh"
   `include "pgt_tests_load.svh"
+  `include "pgt_tests_far.svh"
 
   initial begin
     int seed;

@@ -1217,6 +1217,61 @@ specification requires.
        run, twice, with old wake leads of 2 and 1.5 µs
      - ``lpi_req`` falling the old list's ``WAKE_LEAD`` before the base time,
        within ``G``
+   * - ``far_close``
+     - 10G ports 0 and 1 and 1G ports 3 and 5 run a list of 2^31 - 1 ns whose
+       set-and-release entry 0 opens classes 7 and 0 for 2^30 ns + 20 µs
+       (5.6 µs less at 10G) and whose set-and-hold entry 1 keeps class 0
+       open, with a hold advance of 1 µs. Class 7 is express on ports 0 and
+       3, and class 0 preemptable with preemption off on ports 1 and 5. All
+       frames are 1,518 bytes long. Two frames per port follow the swap. Then
+       frames wait in entry 1, and the time steps into the next entry 0 at
+       2^24 ns + 3 µs, 2^23 ns + 7 µs, 2^23 ns - 5 µs and 30 µs before the 1G
+       close, and last at 2^29 ns + 50 µs. 1G ports 2 and 4 run a one-entry
+       list of 2^31 - 1 ns that keeps both classes open, and a frame is sent
+       to each after the last step, 12 µs before their cycle ends.
+     - Both frames after the swap presented within 31 µs, none in entry 1.
+       After each step every waiting frame presented within the port's
+       realignment bound, ``L_max`` and 150 ns. Two of three frames sent
+       before the close 30 µs away at 1G and all three at 10G, the third
+       presented after the last step. The frames of ports 2 and 4 presented
+       within 8 µs of the step, not held for the cycle end. ``Uc`` and ``Uh``
+       at these distances judged by the gate close checker.
+   * - ``far_base``
+     - 10G port 0 and 1G port 2 commit a list of 39,997 ns with class 7 open
+       for 8 µs, with the base time 22,500,000 cycles (about 900 s) before
+       the swap wanted 40 µs after the commit. Ports 4, 6, 1 and 7 commit a
+       list that opens class 7 in entry 0, with base times 2^24, 2^31, 2^33
+       and 2^40 ns plus 30 µs after the commit write. A 64-byte class 7
+       frame waits on every port. The time then steps to 15 to 55 µs before
+       each far base time in turn, landing ports 0 and 2 in their closed
+       entry. 1G port 5 runs a list with classes 7 and 0 open and swaps at
+       the same time as port 2 to a list that keeps them open for 2^23 ns +
+       2 µs, with hold rising 1 µs before they close. A 1,518-byte express
+       frame and a preemptable one arrive 7.5 µs before that swap.
+     - The swap of port 2 within 16 ns of the wanted cycle start, with both
+       frames within ``G`` of it. No far swap, bank flip or frame in the 45
+       µs after the commits, and the later swaps still armed after every
+       step. Each far swap within 16 ns of its base time with its frame
+       within ``G``, and the frames of ports 0 and 2 within ``G`` of their
+       first opening after each step. Both frames of port 5 presented at
+       least 2 µs before the swap.
+   * - ``far_lpi_commit``
+     - 10G port 0 and 1G ports 3 and 6 run a list of 2^31 - 1 ns with class
+       7 open for 20 µs and silent after, and 1G port 4 a one-entry silent
+       list, with ``WAKE_LEAD`` 2 µs and ``MIN_SLEEP`` 5 µs. Port 3 commits
+       before its silent run with the base time 30 µs into it, port 6 5 µs
+       into the run for 35 µs in, port 4 while asleep for 2^24 ns + 50 µs
+       ahead, and port 0 before its run for 2^30 ns + 60 µs ahead. Each new
+       list opens class 7 in entry 0 for a waiting 64-byte frame. 1G port 7
+       runs the silent list too and, 5 µs into the run, commits a list whose
+       entry 0 is silent for 2^23 ns + 30 µs before class 7 opens, with its
+       base time 20 µs into the run. The time steps to 25 µs before port 7's
+       opening and the two far base times.
+     - LPI requested at the commit write on port 4 only, and 5 µs into the
+       run on ports 6 and 7. ``lpi_req`` rising at the start of the run on
+       ports 0 and 3, falling ``WAKE_LEAD`` before each opening of class 7
+       within ``G``, and every frame within ``G`` of its opening. Ports 0, 4
+       and 7 still asleep 60 µs into the run, ports 0 and 4 still armed.
 
 The gate close checker (``dv/checkers/pgt_gate_close_chk.sv``) is bound to
 the switch in the top-level bench only. In every core cycle it takes the

@@ -1793,14 +1793,22 @@ of its row (seed 1). Rows that left the table are listed as dropped.
        fall. The comparator is instantiated only at the top level, and with
        the fault its wake output stays high.
    * - ``gate``
-     - M32, M33, M36
+     - M32, M33
      - dropped, because their lines left ``pgt_gate_sched`` and
        ``pgt_gate_engine`` when the gate scheduler was reworked. M56 to M58
-       replace them.
+       replace them and M36.
    * - ``gate``
-     - M46, M47
-     - dropped, because they were drawn over a reworked gate scheduler that
-       was reverted. M54 and M55 replace them.
+     - M46
+     - dropped, because it was drawn over a reworked gate scheduler that
+       was reverted. M54 and M55 replace it and M47.
+   * - ``gate``
+     - M36, M47
+     - restored on the lines that now do the job of their old lines. In
+       one shared gate build (2 minutes 9 seconds), M36 survived
+       ``gate/annotate`` and M47 ``gate/random``. Both are proved
+       equivalent by eqy, M47 under the rule that the entry reader sends no
+       valid set with a negative close, which an sby task proves of the
+       reader.
    * - ``frer``
      - M38 to M41
      - killed by ``frer/pass_through``

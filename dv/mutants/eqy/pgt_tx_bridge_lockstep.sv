@@ -149,11 +149,7 @@ module pgt_tx_bridge_lockstep #(
       (!gold.txb_valid_s1 || (gold.txb_last_s1 == gate.txb_last_s1)) &&
       (gold.txb_path_s1 == gate.txb_path_s1) && (gold.txb_first_s1 == gate.txb_first_s1) &&
       (gold.txb_data_s1 == gate.txb_data_s1) && (gold.txb_timed_s1 == gate.txb_timed_s1) &&
-      (gold.txb_release_ns_s1 == gate.txb_release_ns_s1) &&
-      (gold.txb_release_low_s1 == gate.txb_release_low_s1) &&
-      (gold.txb_release_high_s1 == gate.txb_release_high_s1) &&
-      (gold.txb_release_carry_s1 == gate.txb_release_carry_s1) &&
-      (gold.txb_release_borrow_s1 == gate.txb_release_borrow_s1);
+      (gold.txb_release_s1 == gate.txb_release_s1);
 
   // Compare the state of both frame editors
   wire same_core0 = (gold.g_path[0].u_core.txc_in_frame == `GATE_CORE0 .txc_in_frame) &&

@@ -9,12 +9,28 @@ configs=$root/dv/mutants/eqy
 out=$root/build/eqy
 limit=600
 script_limit=3600
+jobs=4
 
-[ $# -gt 0 ] || { echo "usage: prove.sh id ..." >&2; exit 2; }
+usage() {
+  echo "usage: prove.sh [--jobs count] id ..." >&2
+  exit 2
+}
+
+ids=()
+while [ $# -gt 0 ]; do
+  case $1 in
+    --jobs) jobs=${2:?}; shift ;;
+    -*) usage ;;
+    *) ids+=("$1") ;;
+  esac
+  shift
+done
+[ ${#ids[@]} -gt 0 ] || usage
 export TMPDIR=${TMPDIR:-/tmp}
 failed=0
 
-for id in "$@"; do
+for id in "${ids[@]}"; do
+  begin=$SECONDS
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   [ -n "$row" ] || { echo "prove: no row $id" >&2; failed=1; continue; }
   IFS=$'\t' read -r _ _ file line _ _ old new _ _ <<<"$row"
@@ -43,7 +59,7 @@ for id in "$@"; do
   if [ -f "$configs/$id.eqy" ]; then
     ran=1
     echo "prove: $id eqy"
-    if (cd "$root" && timeout -k 30 "$limit" eqy -f -j 4 -d "$out/$id/eqy" "$configs/$id.eqy") >"$out/$id/eqy.log" 2>&1 &&
+    if (cd "$root" && timeout -k 30 "$limit" eqy -f -j "$jobs" -d "$out/$id/eqy" "$configs/$id.eqy") >"$out/$id/eqy.log" 2>&1 &&
       [ -f "$out/$id/eqy/PASS" ]; then
       echo "prove: $id eqy PASS"
     else
@@ -55,7 +71,7 @@ for id in "$@"; do
     ran=1
     echo "prove: $id sby"
     rm -rf "$out/$id"/sby*/
-    if (cd "$root" && timeout -k 30 "$limit" sby -f -j 4 --prefix "$out/$id/sby" "$configs/$id.sby") >"$out/$id/sby.log" 2>&1; then
+    if (cd "$root" && timeout -k 30 "$limit" sby -f -j "$jobs" --prefix "$out/$id/sby" "$configs/$id.sby") >"$out/$id/sby.log" 2>&1; then
       for status in "$out/$id"/sby*/status; do
         echo "prove: $id sby $(basename "$(dirname "$status")") $(awk '{ print $1 }' "$status")"
       done
@@ -76,6 +92,7 @@ for id in "$@"; do
     fi
   fi
   [ "$ran" -eq 1 ] || { echo "prove: $id has no eqy, sby or ys config"; failed=1; }
+  echo "prove: $id ended after $((SECONDS - begin)) s"
 done
 
 exit "$failed"

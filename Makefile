@@ -253,11 +253,12 @@ test-seconds:
 	  >dv/scripts/test_seconds.txt
 	@echo "test-seconds: $$(grep -vc '^#' dv/scripts/test_seconds.txt) tests written"
 
-# Planted test bugs. Rows with a switched form share one build of their bench.
-MUTANT_UNITS ?= lib lookup buffer rx common egress tx regs gate frer power
+# Planted test bugs, every row of the table unless MUTANT_UNITS names units. Rows with a switched
+# form share one build of their bench, and rows proved equivalent run their proofs.
+MUTANT_UNITS ?=
 MUTANT_FLAGS ?=
 mutants:
-	@dv/mutants/run.sh --jobs $(JOBS) $(MUTANT_FLAGS) --units "$(MUTANT_UNITS)"
+	@dv/mutants/run.sh --jobs $(JOBS) $(MUTANT_FLAGS) $(if $(strip $(MUTANT_UNITS)),--units "$(MUTANT_UNITS)")
 
 # Line, branch and cover-point coverage of the RTL from the data that make test leaves
 coverage:

@@ -1680,12 +1680,16 @@ The mutant table (``dv/mutants/mutants.tsv``) holds one-line faults drawn at
 random from the RTL, half of them in control logic. Every row is a deliberate
 test bug with the line's old and new text and the one test that must fail
 when the fault is in. A fault is applied only to a copy of the tree under
-``build/mutants``, never to the RTL. ``make mutants`` runs every row that is
-not waived or proved equivalent, prints each outcome as it comes, ends with a
-summary line and fails unless every row it runs is killed or is a survivor
-listed in the known issues of the README (a line beginning with ``- Mutant
-M<nn>``). A build error or a
-wall-clock time-out is not a kill, and a stop by the testbench watchdog is.
+``build/mutants``, never to the RTL. ``make mutants`` runs every row of the
+table. A row marked equivalent runs its equivalence proof, and every other
+row, a waived one too, runs its test. The run prints each outcome as it comes
+and ends with one line that counts the rows as killed, proved equivalent,
+waived, survived and listed in the known issues of the README (a line
+beginning with ``- Mutant M<nn>``), or failed, and names every row that was
+not killed. It fails if any row is counted as failed, which includes a proof
+that does not pass or has no config, or if more than two rows are waived. A
+build error or a wall-clock time-out is not a kill, and a stop by the
+testbench watchdog is.
 ``dv/mutants/README.rst`` describes the draw, the runner and the proofs.
 
 Most rows share one build of their bench. Each such row has a switched form

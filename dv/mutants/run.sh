@@ -15,9 +15,10 @@ seed=1
 update=0
 lint_only=0
 separate=0
+dry_run=0
 
 usage() {
-  echo "usage: run.sh [--update] [--lint] [--separate] [--jobs count] [--timeout seconds]" \
+  echo "usage: run.sh [--update] [--lint] [--separate] [--dry-run] [--jobs count] [--timeout seconds]" \
     "[--watchdog cycles] [--opt flag] [--table file] [--units list] [id|unit ...]" >&2
   exit 2
 }
@@ -28,6 +29,7 @@ while [ $# -gt 0 ]; do
     --update) update=1 ;;
     --lint) lint_only=1 ;;
     --separate) separate=1 ;;
+    --dry-run) dry_run=1 ;;
     --jobs) jobs=${2:?}; shift ;;
     --timeout) limit=${2:?}; shift ;;
     --watchdog) watchdog=${2:?}; shift ;;
@@ -43,11 +45,17 @@ done
 mkdir -p "$out/slots"
 export root table switched out limit watchdog optimize jobs seed update
 
-# Print an outcome, keep it for the summary and, with --update, write it to the status column
+# Print an outcome, keep it for the summary and, with --update, write it to the status column.
+# The status of a proof row, and the waiver of a waived row that is not killed, hold the
+# written reasons of the row, so they are kept.
 finish() {
   echo "run: $1 $2"
   echo "$2" >"$out/$1.outcome"
   [ "$update" -eq 1 ] || return 0
+  case $(field "$1" status) in
+    equivalent*) return 0 ;;
+    waived*) [ "$2" = killed ] || return 0 ;;
+  esac
   (
     flock 9
     awk -F'\t' -v OFS='\t' -v id="$1" -v status="$2" '$1 == id { $10 = status } { print }' "$table" \
@@ -343,32 +351,71 @@ shared() {
   } | xargs -P "$jobs" -I{} bash -c 'shared_job $1 "$2" "$3"' _ {} "$bench" "$binary"
 }
 
+# Give the processes of one proof
+proof_jobs() { echo $((jobs < 2 ? jobs : 2)); }
+
+# List the proof configs of a row
+proof_configs() {
+  local config
+  for config in "$root/dv/mutants/eqy/$1".{eqy,sby,ys}; do
+    [ -f "$config" ] && echo "${config#"$root/"}"
+  done
+}
+
+# Run the equivalence proof of a row, which must pass for the row to count as proved
+proof() {
+  local id=$1 log=$out/$1.proof.log begin=$SECONDS
+  if [ -z "$(proof_configs "$id")" ]; then
+    echo "run: $id proof, no config in dv/mutants/eqy"
+    finish "$id" "no proof"
+    return
+  fi
+  echo "run: $id proof $(proof_configs "$id" | paste -sd' ')"
+  if hold "$(proof_jobs)" timeout -k 60 "$limit" "$root/dv/mutants/eqy/prove.sh" --jobs "$(proof_jobs)" "$id" \
+    </dev/null >"$log" 2>&1; then
+    echo "run: $id proof passed in $((SECONDS - begin)) s"
+    finish "$id" proved
+  else
+    echo "run: $id proof did not pass in $((SECONDS - begin)) s, see $log"
+    finish "$id" "proof failed"
+  fi
+}
+
 export -f finish field locate copy_tree replace_line bench_of name_of build_lock hold build_jobs single \
   bench_arguments \
-  control_run switched_run shared_job shared
+  control_run switched_run shared_job shared proof_jobs proof_configs proof
 export lint_only
 
-# Pick the rows by id or unit. Rows settled by a proof or waiver run only when named by id.
+
+# Pick the rows by id or unit, every row of the table when none is named. A row whose status
+# begins with equivalent runs its proof, and every other row runs its test, a waived one too.
 rows=$(awk -F'\t' -v list="${selected[*]}" '
   BEGIN { n = split(list, words, " "); for (i = 1; i <= n; i++) wanted[words[i]] = 1 }
-  /^#/ || $1 == "id" { next }
-  n == 0 || ($1 in wanted) || ($2 in wanted) {
-    settled = $10 ~ /^(waived|equivalent)/ && !($1 in wanted)
-    print $1, settled ? "settled" : "run"
-  }' "$table")
+  /^#/ || $1 == "id" || $1 == "" { next }
+  n == 0 || ($1 in wanted) || ($2 in wanted) { print $1, ($10 ~ /^equivalent/ ? "proof" : "test") }' "$table")
 [ -n "$rows" ] || { echo "run: no rows match ${selected[*]}" >&2; exit 2; }
+total=$(awk -F'\t' '!/^#/ && $1 != "id" && $1 != ""' "$table" | wc -l)
+waivers=$(awk -F'\t' '!/^#/ && $1 != "id" && $10 ~ /^waived/ { print $1 }' "$table" | paste -sd' ')
+waiver_count=$(wc -w <<<"$waivers")
+if [ ${#selected[@]} -eq 0 ]; then
+  echo "run: every row of the table, $total rows"
+else
+  echo "run: $(wc -l <<<"$rows") of $total rows, selected by ${selected[*]}"
+fi
 
-# Sort the rows into shared bench builds and builds of their own
+# Sort the rows into proofs, shared bench builds and builds of their own. The plain mutants of
+# --lint are applied to every row, proof rows among them.
 run_ids=()
+proofs=()
 singles=()
 declare -A groups
-while read -r id state; do
-  if [ "$state" = settled ]; then
-    echo "run: $id $(field "$id" status | cut -d: -f1), not run"
-    continue
-  fi
+while read -r id kind; do
   run_ids+=("$id")
   rm -f "$out/$id.outcome"
+  if [ "$kind" = proof ] && [ "$lint_only" -eq 0 ]; then
+    proofs+=("$id")
+    continue
+  fi
   bench=$(bench_of "$(field "$id" test)")
   if [ "$separate" -eq 0 ] && [ "$lint_only" -eq 0 ] && [ -f "$switched" ] &&
     awk -F'\t' -v id="$id" '$1 == id { found = 1 } END { exit !found }' "$switched"; then
@@ -377,9 +424,9 @@ while read -r id state; do
     singles+=("$id")
   fi
 done <<<"$rows"
-[ ${#run_ids[@]} -gt 0 ] || { echo "mutants: no row to run"; exit 0; }
 
-# Start the top-level builds first, because they take longest
+# Start the top-level builds first, because they take longest, and the proofs last, because
+# no row waits for them
 tasks=()
 [ -n "${groups[top]:-}" ] && tasks+=("shared top ${groups[top]}")
 for id in "${singles[@]}"; do
@@ -391,45 +438,101 @@ done
 for id in "${singles[@]}"; do
   [ "$(bench_of "$(field "$id" test)")" = top ] || tasks+=("single $id")
 done
-echo "run: ${#run_ids[@]} rows in ${#tasks[@]} builds, $jobs at a time"
+for id in "${proofs[@]}"; do
+  tasks+=("proof $id")
+done
+
+# Show the plan of a dry run and check what can be checked without running
+if [ "$dry_run" -eq 1 ]; then
+  missing=0
+  for task in "${tasks[@]}"; do
+    read -r kind subject list <<<"$task"
+    case $kind in
+      shared) echo "run: shared $subject build for $list" ;;
+      single) echo "run: $subject test $(field "$subject" test), own build" ;;
+      proof)
+        configs=$(proof_configs "$subject" | paste -sd' ')
+        echo "run: $subject proof ${configs:-missing}"
+        [ -n "$configs" ] || missing=$((missing + 1))
+        ;;
+    esac
+  done
+  echo "mutants: dry run of ${#run_ids[@]} rows in ${#tasks[@]} tasks, ${#proofs[@]} proofs," \
+    "$missing without a proof config, $waiver_count waived rows in the table ($waivers)"
+  [ "$missing" -eq 0 ] && [ "$waiver_count" -le 2 ]
+  exit
+fi
+
+echo "run: ${#run_ids[@]} rows in ${#tasks[@]} tasks, $jobs processes at a time"
 start=$SECONDS
 printf '%s\n' "${tasks[@]}" | xargs -P "$jobs" -I{} bash -c '$1' _ {}
 
-# Tally against the survivors listed in the known issues of the README
+# Tally every row against its waiver and the survivors listed in the known issues of the README
 known=$(grep -oE '^- Mutant M[0-9]+' "$root/README.md" 2>/dev/null | awk '{ print $3 }' || true)
 killed=0
-survived=0
+proved=0
+waived=0
 listed=0
-not_run=0
+failed=0
+not_killed=()
 for id in "${run_ids[@]}"; do
   outcome=$(cat "$out/$id.outcome" 2>/dev/null || echo "no outcome")
+  status=$(field "$id" status)
   case $outcome in
+    parses) ;;
     killed)
       killed=$((killed + 1))
+      [[ $status == waived* ]] && echo "mutants: note, $id is killed but waived in the table"
       grep -qxF "$id" <<<"$known" && echo "mutants: note, $id is killed but listed as a known issue"
       ;;
+    proved)
+      proved=$((proved + 1))
+      not_killed+=("$id proved")
+      ;;
     survived)
-      survived=$((survived + 1))
-      if grep -qxF "$id" <<<"$known"; then
+      if [[ $status == waived* ]]; then
+        waived=$((waived + 1))
+        not_killed+=("$id waived")
+        echo "mutants: $id survived, waived"
+      elif grep -qxF "$id" <<<"$known"; then
         listed=$((listed + 1))
+        not_killed+=("$id listed")
         echo "mutants: $id survived, listed as a known issue"
       else
+        failed=$((failed + 1))
+        not_killed+=("$id survived")
         echo "mutants: $id survived"
       fi
       ;;
-    parses) ;;
-    *) not_run=$((not_run + 1)); echo "mutants: $id $outcome" ;;
+    *)
+      failed=$((failed + 1))
+      not_killed+=("$id $outcome")
+      echo "mutants: $id $outcome"
+      ;;
   esac
 done
 
 if [ "$lint_only" -eq 1 ]; then
-  echo "mutants: $not_run of ${#run_ids[@]} do not apply or parse"
-  [ "$not_run" -eq 0 ]
+  echo "mutants: $failed of ${#run_ids[@]} do not apply or parse"
+  [ "$failed" -eq 0 ]
   exit
 fi
-echo "mutants: $killed of ${#run_ids[@]} killed, $survived survived ($listed listed as known issues)," \
-  "$not_run not run, in $(((SECONDS - start) / 60)) min $(((SECONDS - start) % 60)) s"
-if [ "$survived" -eq "$listed" ] && [ "$not_run" -eq 0 ]; then
+if [ "$waiver_count" -gt 2 ]; then
+  echo "mutants: $waiver_count rows are waived in the table ($waivers), at most 2 may be"
+fi
+
+# Give the counts and the rows that were not killed on one line
+if [ ${#selected[@]} -eq 0 ]; then
+  scope="$total rows"
+else
+  scope="${#run_ids[@]} of $total rows"
+fi
+list=none
+[ ${#not_killed[@]} -gt 0 ] && list=$(printf '%s, ' "${not_killed[@]}")
+echo "mutants: $scope, $killed killed, $proved proved equivalent, $waived waived," \
+  "$listed survived (listed), $failed failed, in $(((SECONDS - start) / 60)) min $(((SECONDS - start) % 60)) s." \
+  "Not killed: ${list%, }"
+if [ "$failed" -eq 0 ] && [ "$waiver_count" -le 2 ]; then
   echo "mutants: passed"
 else
   echo "mutants: failed"

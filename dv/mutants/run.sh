@@ -52,12 +52,12 @@ finish() {
   echo "run: $1 $2"
   echo "$2" >"$out/$1.outcome"
   [ "$update" -eq 1 ] || return 0
-  case $(field "$1" status) in
-    equivalent*) return 0 ;;
-    waived*) [ "$2" = killed ] || return 0 ;;
-  esac
   (
     flock 9
+    case $(field "$1" status) in
+      equivalent*) exit 0 ;;
+      waived*) [ "$2" = killed ] || exit 0 ;;
+    esac
     awk -F'\t' -v OFS='\t' -v id="$1" -v status="$2" '$1 == id { $10 = status } { print }' "$table" \
       >"$out/table.$1.tmp" && cat "$out/table.$1.tmp" >"$table"
   ) 9>"$out/table.lock"
@@ -371,7 +371,7 @@ proof() {
     return
   fi
   echo "run: $id proof $(proof_configs "$id" | paste -sd' ')"
-  if hold "$(proof_jobs)" timeout -k 60 "$limit" "$root/dv/mutants/eqy/prove.sh" --jobs "$(proof_jobs)" "$id" \
+  if hold "$(proof_jobs)" "$root/dv/mutants/eqy/prove.sh" --jobs "$(proof_jobs)" --timeout "$limit" "$id" \
     </dev/null >"$log" 2>&1; then
     echo "run: $id proof passed in $((SECONDS - begin)) s"
     finish "$id" proved
@@ -385,7 +385,6 @@ export -f finish field locate copy_tree replace_line bench_of name_of build_lock
   bench_arguments \
   control_run switched_run shared_job shared proof_jobs proof_configs proof
 export lint_only
-
 
 # Pick the rows by id or unit, every row of the table when none is named. A row whose status
 # begins with equivalent runs its proof, and every other row runs its test, a waived one too.

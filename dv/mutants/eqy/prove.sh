@@ -12,7 +12,7 @@ script_limit=3600
 jobs=4
 
 usage() {
-  echo "usage: prove.sh [--jobs count] id ..." >&2
+  echo "usage: prove.sh [--jobs count] [--timeout seconds] id ..." >&2
   exit 2
 }
 
@@ -20,6 +20,7 @@ ids=()
 while [ $# -gt 0 ]; do
   case $1 in
     --jobs) jobs=${2:?}; shift ;;
+    --timeout) limit=${2:?}; shift ;;
     -*) usage ;;
     *) ids+=("$1") ;;
   esac

@@ -208,21 +208,39 @@ test:
 	@$(MAKE) -s test-bench BENCH=top || true
 	@dv/scripts/run_tests.sh summary
 
-# Leaf cell and unit benches, adding to the results of the run. The benches build JOBS at a time
-# with one compile job each, longest first, and a bench that fails to build fails its tests.
-UNIT_BINARIES = $(BENCH_BINARY_frer) $(BENCH_BINARY_buffer) $(BENCH_BINARY_gate) $(BENCH_BINARY_lookup) \
-  $(BENCH_BINARY_tx) \
-  $(foreach tb,$(LIB_BENCHES),build/lib/$(tb)/V$(tb))
+# Leaf cell and unit benches, adding to the results of the run. Builds and tests share JOBS
+# slots of one make, the builds first, longest first and with one compile job each. The tests
+# follow longest first, and those of a bench start as soon as its own build has ended.
+UNIT_BENCHES := frer buffer gate lookup tx
+UNIT_TESTS := $(addprefix lib/,$(LIB_BENCHES)) \
+  $(foreach bench,$(UNIT_BENCHES),$(addprefix $(bench)/,$(BENCH_TESTS_$(bench))))
+UNIT_BUILDS := $(UNIT_BENCHES) $(addprefix lib/,$(LIB_BENCHES))
 test-units:
 	@mkdir -p build
-	@$(MAKE) -s -k -j $(JOBS) $(UNIT_BINARIES) JOBS=1 || true
-	@for tb in $(LIB_BENCHES); do \
-	  $(MAKE) -s build/lib/$$tb/V$$tb || true; \
-	  $(RUN) lib build/lib/$$tb/V$$tb $(SEED) $$tb; \
-	done
-	@for bench in lookup buffer frer gate tx; do \
-	  $(MAKE) -s test-bench BENCH=$$bench || true; \
-	done
+	@$(MAKE) -s -k -j $(JOBS) $(addprefix unit-build/,$(UNIT_BUILDS)) \
+	  $(addprefix unit-test/,$(shell dv/scripts/run_tests.sh order $(UNIT_TESTS))) JOBS=1
+
+# Give the build of a unit test (a bench, or lib/<bench> for a leaf cell bench), its binary and
+# its bench name for the results
+unit_build = $(if $(filter lib/%,$(1)),$(1),$(firstword $(subst /, ,$(1))))
+unit_binary = $(if $(filter lib/%,$(1)),build/lib/$(notdir $(1))/V$(notdir $(1)),$(BENCH_BINARY_$(1)))
+unit_bench = $(firstword $(subst /, ,$(1)))
+
+# A bench that fails to build fails each of its tests, with no binary
+define UNIT_BUILD_RULE
+.PHONY: unit-build/$(1)
+unit-build/$(1):
+	@$$(MAKE) -s $(call unit_binary,$(1)) || true
+endef
+$(foreach build,$(UNIT_BUILDS),$(eval $(call UNIT_BUILD_RULE,$(build))))
+
+define UNIT_TEST_RULE
+.PHONY: unit-test/$(1)
+unit-test/$(1): unit-build/$(call unit_build,$(1))
+	@RUN_ARGS="$$(BENCH_ARGS_$(call unit_bench,$(1)))" $$(RUN) $(call unit_bench,$(1)) \
+	  $(call unit_binary,$(call unit_build,$(1))) $$(SEED) $(notdir $(1))
+endef
+$(foreach test,$(UNIT_TESTS),$(eval $(call UNIT_TEST_RULE,$(test))))
 
 test-bench:
 	@$(MAKE) -s $(BENCH_BINARY_$(BENCH)) || true

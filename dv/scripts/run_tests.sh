@@ -2,6 +2,7 @@
 # Run simulation tests and tally the results
 #
 #   run_tests.sh run BENCH BINARY SEED TEST...   run tests, append to build/results.txt
+#   run_tests.sh order BENCH/TEST...             print the names, longest test first
 #   run_tests.sh summary                         print the tally, fail on a new failure
 #
 # A verdict line ends with the test's wall-clock time ("PASS in 12 s"), and build/results.txt
@@ -33,37 +34,45 @@ run_one() {
   printf 'test %-8s %-28s %s in %d s\n' "$bench" "$test" "$line" $((SECONDS - start))
 }
 
-# Run the tests of one bench, several at a time, and record the verdicts
+# Sort the names bench/test on the input longest first, by their seconds in
+# dv/scripts/test_seconds.txt. A test with no time there comes ahead of them, because it may be long.
+longest_first() {
+  local times=${TEST_SECONDS:-dv/scripts/test_seconds.txt}
+  [ -f "$times" ] || times=/dev/null
+  awk 'FILENAME != "-" { seconds[$1] = $2; next }
+    { print (($0 in seconds) ? seconds[$0] : 1e9), FNR, $0 }' "$times" - |
+    sort -k1,1gr -k2,2n | cut -d' ' -f3
+}
+
+if [ "$mode" = order ]; then
+  printf '%s\n' "$@" | longest_first
+  exit 0
+fi
+
+# Run the tests of one bench, several at a time, and record the verdicts. Runs of one bench can
+# go side by side, so each keeps its verdicts in a file of its own.
 if [ "$mode" = run ]; then
   bench=$1 binary=$2 seed=$3
   shift 3
   mkdir -p "build/$bench"
-  rm -f "build/$bench/verdicts.txt"
-  touch "build/$bench/verdicts.txt"
+  verdicts=$(mktemp "build/$bench/verdicts.XXXXXX")
   export -f run_one
   export RUN_ARGS
 
-  # Start the longest tests first, by their seconds in dv/scripts/test_seconds.txt. A test with
-  # no time there starts ahead of them, because it may be long.
-  times=${TEST_SECONDS:-dv/scripts/test_seconds.txt}
-  [ -f "$times" ] || times=/dev/null
-  printf '%s\n' "$@" |
-    awk -v bench="$bench" 'FILENAME != "-" { seconds[$1] = $2; next }
-      { name = bench "/" $0; print ((name in seconds) ? seconds[name] : 1e9), FNR, $0 }' "$times" - |
-    sort -k1,1gr -k2,2n | cut -d' ' -f3 |
+  printf '%s\n' "$@" | sed "s|^|$bench/|" | longest_first | cut -d/ -f2- |
     xargs -P "${JOBS:-4}" -I{} bash -c 'run_one "$@"' _ "$bench" "$binary" "$seed" {} |
     while read -r line; do
       echo "$line"
       read -r _ b t verdict _ <<<"$line"
       seconds=$(awk '{ print $(NF - 1) }' <<<"$line")
       echo "$verdict $b/$t $seconds" >>"$results"
-      echo "$verdict" >>"build/$bench/verdicts.txt"
+      echo "$verdict" >>"$verdicts"
     done
 
-  # Tally of this run
-  passed=$(grep -c '^PASS' "build/$bench/verdicts.txt")
-  echo "$bench: $passed passed, $(($# - passed)) failed of $# tests"
-  rm -f "build/$bench/verdicts.txt"
+  # Tally a run of several tests, whose verdict lines may lie far apart
+  passed=$(grep -c '^PASS' "$verdicts")
+  [ $# -gt 1 ] && echo "$bench: $passed passed, $(($# - passed)) failed of $# tests"
+  rm -f "$verdicts"
   exit 0
 fi
 
@@ -100,5 +109,5 @@ if [ "$mode" = summary ]; then
   exit $?
 fi
 
-echo "usage: run_tests.sh run BENCH BINARY SEED TEST... | summary" >&2
+echo "usage: run_tests.sh run BENCH BINARY SEED TEST... | order BENCH/TEST... | summary" >&2
 exit 2

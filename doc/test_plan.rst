@@ -1699,9 +1699,8 @@ The catching tests first run with every switch low, as the control, and a
 row whose test fails there is not judged. Each row then runs its own test
 with its own switch high. M45 writes the bit of another bank, which no
 switched line can express without a second driver, so it runs in a build of
-its own. Top-level copies are built without coverage and without C++
-optimization of the per-cycle code, and they run with a watchdog of 200,000
-core cycles.
+its own. Top-level copies are built without coverage, and they run with a
+watchdog of 200,000 core cycles.
 
 ``gate/swap_long`` and ``top/apb_wake`` were added as catching tests for M37
 and M43.

@@ -9,7 +9,7 @@ switched=$root/dv/mutants/switched.tsv
 out=$root/build/mutants
 limit=3600
 watchdog=200000
-optimize=-O0
+optimize=-O2
 jobs=1
 seed=1
 update=0
@@ -192,7 +192,7 @@ single() {
     return
   fi
 
-  # A top-level test gets the short watchdog and the unoptimized build
+  # A top-level test gets the short watchdog and the options of the shared build
   build_lock "$bench" hold "$(build_jobs "$bench")" timeout -k 60 "$limit" make -C "$copy" test-one \
     BENCH="$bench" TEST="$name" COVERAGE= JOBS="$(build_jobs "$bench")" WATCHDOG="$watchdog" \
     TOP_OPT="$optimize" TOP_GROUPS=0 </dev/null >"$log" 2>&1

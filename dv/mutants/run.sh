@@ -124,10 +124,15 @@ build_lock() {
 # Run a command while holding some of the run's job slots, so that the builds and tests of
 # every bench together keep to --jobs processes
 hold() {
-  local count=$1 index slot status
+  local count=$1 index slot status queue
   local -a held
   shift
   [ "$count" -gt "$jobs" ] && count=$jobs
+
+  # Wait for the slots in turn. Without the queue a build that needs several slots is passed
+  # again and again by runs that need one, and the shared top-level build can start late.
+  exec {queue}>>"$out/slots/queue"
+  flock "$queue"
   while :; do
     held=()
     for ((index = 0; index < jobs; index++)); do
@@ -143,6 +148,7 @@ hold() {
     for slot in "${held[@]}"; do exec {slot}>&-; done
     sleep 1
   done
+  exec {queue}>&-
   "$@"
   status=$?
   for slot in "${held[@]}"; do exec {slot}>&-; done

@@ -1454,6 +1454,116 @@ module pgt_gate_tb;
     void'(check_swaps(0, 2));
   endtask
 
+  // Clearing the enable of port 7 before its turn to realign, and setting it again before that
+  // turn. The disable cancels the realignment, so the port, which has no list left, must keep
+  // every gate open and never show a realignment.
+  task automatic test_enable_before_realign();
+    pgt_gate_list list = new_list(now_ns() + 10_000, 3, 800, 1000);
+    int shown = 0;
+    int closed = 0;
+    set_entry(list, 0, 8'h80, 1, 2000);
+    set_entry(list, 1, 8'h7F, 2, 3000);
+    set_entry(list, 2, 8'h00, 0, 5000);
+    close_cycle(list);
+    min_sleep = 1000;
+    for (int p = 0; p < 8; p++) begin
+      start_list(p, list);
+    end
+    run_ns(20_000);
+
+    // Toggle the enable while ports 0 to 6 realign
+    step_to(now_ns() + 2345);
+    cycles(4);
+    enable(7, 0);
+    cycles(4);
+    enable(7, 1);
+    note($sformatf("port 7 enabled again %0d cycles after the step", cycle - step_cycle));
+
+    // Watch port 7 up to the deadline of the last realignment
+    repeat (100 * 8 + 8) begin
+      @(posedge clk);
+      if (gsc_realigning[7]) shown++;
+      if (gsc_open[7*8+:8] != 8'hFF) closed++;
+    end
+    for (int p = 0; p < 7; p++)
+      if (!step_seen[p]) fail($sformatf("port %0d never showed realignment after the step", p));
+    step_cycle = 0;
+    if (shown != 0) fail($sformatf("port 7 showed a cancelled realignment for %0d cycles", shown));
+    if (closed != 0) fail($sformatf("port 7 had gates closed for %0d cycles without a list", closed));
+    run_ns(15_000);
+  endtask
+
+  // A step while port 7 runs an all-silent list in low-power idle with a wake lead of
+  // 2^32 - 1 ns, so that its realignment would take an armed swap whose base time lies up to
+  // that much further ahead. Port 7 is disabled, enabled and committed again before its turn,
+  // with a base time about 2^32 ns ahead. The disable cancels the realignment, so the swap
+  // must stay armed. Port 7 is printed as it changes. The base time is moved by SHIFT ns
+  // (+SHIFT=<ns>), whose default puts the end of a new entry a few cycles after a realignment
+  // of port 7 would load it.
+  task automatic test_rearm_before_realign();
+    pgt_gate_list list = new_list(now_ns() + 10_000, 3, 800, 1000);
+    pgt_gate_list silent_list = new_list(now_ns() + 10_000, 1, 0, 64'hFFFF_FFFF);
+    pgt_gate_list new_list_value;
+    longint target;
+    longint shift = -2425;
+    int shown = 0;
+    bit [21:0] view;
+    void'($value$plusargs("SHIFT=%d", shift));
+    set_entry(list, 0, 8'h80, 1, 2000);
+    set_entry(list, 1, 8'h7F, 2, 3000);
+    set_entry(list, 2, 8'h00, 0, 5000);
+    close_cycle(list);
+    set_entry(silent_list, 0, 8'h00, 0, 8000);
+    close_cycle(silent_list);
+    min_sleep = 1000;
+    for (int p = 0; p < 7; p++) begin
+      start_list(p, list);
+    end
+    start_list(7, silent_list);
+    run_ns(20_000);
+    if (!gsc_lpi[7]) fail("port 7 requests no LPI before the step");
+
+    // New list of port 7, written ahead of the step
+    target = now_ns() + 2345;
+    new_list_value = new_list(target + 64'hFFFF_FFFF + 6000 + shift, 3, 1000, 1000);
+    set_entry(new_list_value, 0, 8'h01, 0, 2000);
+    set_entry(new_list_value, 1, 8'h00, 2, 4000);
+    set_entry(new_list_value, 2, 8'h80, 1, 2000);
+    close_cycle(new_list_value);
+    write_list(7, new_list_value);
+
+    // Disable, enable and commit again while ports 0 to 6 realign
+    step_to(target);
+    cycles(4);
+    enable(7, 0);
+    cycles(4);
+    enable(7, 1);
+    commit(7);
+    note($sformatf("port 7 armed again %0d cycles after the step", cycle - step_cycle));
+
+    // Trace port 7 up to well past the deadline of the last realignment
+    view = {gsc_close_lpi[7*8+:8], gsc_open[7*8+:8], gsc_status[7*11+:6]};
+    repeat (2000) begin
+      @(posedge clk);
+      if (gsc_realigning[7]) shown++;
+      if (gsc_swap_done[7]) note("port 7 swapped");
+      if ({gsc_close_lpi[7*8+:8], gsc_open[7*8+:8], gsc_status[7*11+:6]} != view)
+        note($sformatf("port 7 whole-frame flags %02x, gates %02x, armed %0b, entry %0d",
+                       gsc_close_lpi[7*8+:8], gsc_open[7*8+:8], gsc_swap_armed[7],
+                       gsc_status[7*11+:6]));
+      view = {gsc_close_lpi[7*8+:8], gsc_open[7*8+:8], gsc_status[7*11+:6]};
+    end
+    for (int p = 0; p < 7; p++)
+      if (!step_seen[p]) fail($sformatf("port %0d never showed realignment after the step", p));
+    step_cycle = 0;
+    note($sformatf("port 7 at the end: whole-frame flags %02x, gates %02x, armed %0b, entry %0d",
+                   gsc_close_lpi[7*8+:8], gsc_open[7*8+:8], gsc_swap_armed[7],
+                   gsc_status[7*11+:6]));
+    if (shown != 0) fail($sformatf("port 7 showed a cancelled realignment for %0d cycles", shown));
+    if (!gsc_swap_armed[7]) fail("port 7 has no swap armed for its base time");
+    run_ns(10_000);
+  endtask
+
   // Verdict
   task automatic finish_test();
     string line = "";
@@ -1534,6 +1644,8 @@ module pgt_gate_tb;
       "leading_run": test_leading_run();
       "swap_held_quiet": test_swap_held_quiet();
       "step_held_swap": test_step_held_swap();
+      "enable_before_realign": test_enable_before_realign();
+      "rearm_before_realign": test_rearm_before_realign();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     finish_test();

@@ -1258,72 +1258,85 @@ whole-frame rule must be flagged. Spare flags are counted but not failed. The
 earliest next event must not be later than the next model edge. Run one test
 with ``make test-one BENCH=gate TEST=<name>``.
 
-===================  =================================================================
-Test                 Stimulus
-===================  =================================================================
-``annotate``         40 entries on all ports: class 7 open over 20 short entries, 12
-                     silent entries of 600 ns, a hold advance of 3 µs over 600 ns entries
-``silent_hold``      An open and a silent entry without any release entry
-``lpi_runs``         Silent runs at, below and above ``WAKE_LEAD + MIN_SLEEP``, one
-                     across the cycle wrap, on three wake leads
-``swap_future``      All ports swap at one future base time inside an old hold window
-``swap_past``        A base time 107 µs in the past moves to the first cycle start
-                     at or after the write plus the commit lead
-``base_lead``        Base times from 200 µs before the write to 7,990 ns after it,
-                     each swapping at the first cycle start at or after the write
-                     plus 8,000 ns
-``lpi_lead``         A commit 8 µs into a silent run with ``lpi_req`` high and a base
-                     time 10 µs ahead, which the wake lead of 3 µs moves a cycle on
-``step``             Steps forward and back across a close, and seven cycles forward
-``step_second``      A step to 5,000 ns after a seconds boundary, into a silent run
-                     and an open entry that began in the previous second, two ports
-                     taking an armed swap at the realignment
-``step_in_commit``   A step 100 µs past a new base time 5 cycles after the commit
-                     writes, which must swap at the realignment after the commit
-``long_cycle``       A ``CYCLE`` of 3 s run as 2^31 - 1 ns, with a step into the
-                     second cycle
-``time_add``         The time adder alone, carries both ways with and without a
-                     borrow or carry across the low 24 bits of the seconds, and
-                     2,000 random sums against a reference sum
-``random``           Three rounds of random lists on all ports, one time step
-``disable``          Clearing the enable cancels an armed swap and opens all gates
-``commit_fetch``     36 commits, one core cycle apart, across the fetch of the next
-                     entry, so that the pass writes entry 0 while the entry is read
-``disable_realign``  Clearing the enable of port 7 while it realigns after a step
-``hold_entry``       A set-and-hold entry 0 with a 2 µs hold advance, at a swap and as
-                     the first list of a port
-``silent_commit``    A commit 100 µs ahead 500 ns after a swap that continues an
-                     endless silent run into a silent entry 0, with a minimum sleep
-                     longer than the run
-``swap_cut``         Every port swaps 1 to 60 ns after an old entry starts, all eight
-                     within 60 ns, with hold up and an opening of new entry 0, twice
-``swap_minimum``     Eight ports of 512 ns entries commit back to back with base
-                     times at other points of an entry, twice
-``wrap_run``         Silent runs across the cycle end of 2,000 and 2,500 ns against
-                     LPI thresholds of 2,400 to 2,600 ns
-``swap_on_edge``     Base times at the very start of an old entry, where class 7 opens
-                     and class 1 stays open across the swap, twice
-``arm_endless``      A list that opens a gate armed 10 µs into the endless run of an
-                     all-silent list, on a 10G and a 1G port, at two wake leads
-``leading_run``      A swap inside an open entry into a list whose leading silent run
-                     of four entries (3,036 ns) is below the LPI threshold of 3,500 ns
-                     in the first cycle and above it once the 1,000 ns tail wraps in,
-                     on a 10G and a 1G port. LPI over the first leading run must
-                     match the model within 60 ns.
-``swap_held_quiet``  A swap under a hold carried from the old list into an entry 0
-                     that closes class 7, where the hold of the last entry wraps into
-                     entry 0 ahead of a long silent entry 1, on a 10G and a 1G port
-``swap_long``        A swap on port 3 inside an old entry where classes 0 to 3 never
-                     close, into a list that keeps them open for 10 ms in entry 0,
-                     longer than a close time can count
-``step_held_swap``   A 5 µs forward step after a swap that carries a programmed hold
-                     into a one-entry list with no release and no silent run, so hold
-                     must stay high after the realignment
-===================  =================================================================
+=========================  =================================================================
+Test                       Stimulus
+=========================  =================================================================
+``annotate``               40 entries on all ports: class 7 open over 20 short entries, 12
+                           silent entries of 600 ns, a hold advance of 3 µs over 600 ns entries
+``silent_hold``            An open and a silent entry without any release entry
+``lpi_runs``               Silent runs at, below and above ``WAKE_LEAD + MIN_SLEEP``, one
+                           across the cycle wrap, on three wake leads
+``swap_future``            All ports swap at one future base time inside an old hold window
+``swap_past``              A base time 107 µs in the past moves to the first cycle start
+                           at or after the write plus the commit lead
+``base_lead``              Base times from 200 µs before the write to 7,990 ns after it,
+                           each swapping at the first cycle start at or after the write
+                           plus 8,000 ns
+``lpi_lead``               A commit 8 µs into a silent run with ``lpi_req`` high and a base
+                           time 10 µs ahead, which the wake lead of 3 µs moves a cycle on
+``step``                   Steps forward and back across a close, and seven cycles forward
+``step_second``            A step to 5,000 ns after a seconds boundary, into a silent run
+                           and an open entry that began in the previous second, two ports
+                           taking an armed swap at the realignment
+``step_in_commit``         A step 100 µs past a new base time 5 cycles after the commit
+                           writes, which must swap at the realignment after the commit
+``long_cycle``             A ``CYCLE`` of 3 s run as 2^31 - 1 ns, with a step into the
+                           second cycle
+``time_add``               The time adder alone, carries both ways with and without a
+                           borrow or carry across the low 24 bits of the seconds, and
+                           2,000 random sums against a reference sum
+``random``                 Three rounds of random lists on all ports, one time step
+``disable``                Clearing the enable cancels an armed swap and opens all gates
+``commit_fetch``           36 commits, one core cycle apart, across the fetch of the next
+                           entry, so that the pass writes entry 0 while the entry is read
+``disable_realign``        Clearing the enable of port 7 while it realigns after a step
+``hold_entry``             A set-and-hold entry 0 with a 2 µs hold advance, at a swap and as
+                           the first list of a port
+``silent_commit``          A commit 100 µs ahead 500 ns after a swap that continues an
+                           endless silent run into a silent entry 0, with a minimum sleep
+                           longer than the run
+``swap_cut``               Every port swaps 1 to 60 ns after an old entry starts, all eight
+                           within 60 ns, with hold up and an opening of new entry 0, twice
+``swap_minimum``           Eight ports of 512 ns entries commit back to back with base
+                           times at other points of an entry, twice
+``wrap_run``               Silent runs across the cycle end of 2,000 and 2,500 ns against
+                           LPI thresholds of 2,400 to 2,600 ns
+``swap_on_edge``           Base times at the very start of an old entry, where class 7 opens
+                           and class 1 stays open across the swap, twice
+``arm_endless``            A list that opens a gate armed 10 µs into the endless run of an
+                           all-silent list, on a 10G and a 1G port, at two wake leads
+``leading_run``            A swap inside an open entry into a list whose leading silent run
+                           of four entries (3,036 ns) is below the LPI threshold of 3,500 ns
+                           in the first cycle and above it once the 1,000 ns tail wraps in,
+                           on a 10G and a 1G port. LPI over the first leading run must
+                           match the model within 60 ns.
+``swap_held_quiet``        A swap under a hold carried from the old list into an entry 0
+                           that closes class 7, where the hold of the last entry wraps into
+                           entry 0 ahead of a long silent entry 1, on a 10G and a 1G port
+``swap_long``              A swap on port 3 inside an old entry where classes 0 to 3 never
+                           close, into a list that keeps them open for 10 ms in entry 0,
+                           longer than a close time can count
+``step_held_swap``         A 5 µs forward step after a swap that carries a programmed hold
+                           into a one-entry list with no release and no silent run, so hold
+                           must stay high after the realignment
+``enable_before_realign``  Port 7 disabled 4 cycles after a step and enabled 4 cycles later,
+                           before its turn to realign. It must keep every gate open and never
+                           show a realignment.
+``rearm_before_realign``   Port 7, in LPI on an all-silent list with a wake lead of
+                           2^32 - 1 ns, disabled, enabled and committed again after a step
+                           with a base time about 2^32 ns ahead. The swap must stay armed.
+=========================  =================================================================
 
 In ``swap_cut``, ``swap_minimum`` and ``swap_on_edge`` a gate must also read
 open wherever the model has it open for 4 ns either way, so that an opening that
 follows a nearer one is not shown late.
+
+``enable_before_realign`` and ``rearm_before_realign`` fail on this design. In
+the first, port 7 shows a realignment with every gate closed for 13 cycles. In
+the second, port 7 swaps at its realignment, about 4.3 s before its base time.
+With the default base time (``+SHIFT=-2425``) it then runs the open entry of the
+time before the swap, where the checker's assertion on the hold of the next set
+stops the run. Neither test is in the bench's test list of the Makefile.
 
 FRER unit testbench
 -------------------
@@ -1784,9 +1797,14 @@ of its row (seed 1). Rows that left the table are listed as dropped.
    * - ``gate``
      - M58
      - survived ``gate/swap_held_quiet``, as it survived the other gate
-       bench tests before. By reading, the fault cannot reach an output,
-       because every close is flagged while a swap is armed. No proof was
-       made, and the README lists it as a known issue.
+       bench tests before. By reading, a list entry read for a swap is in
+       force only while the swap is armed, when every close is flagged. A
+       port enabled again before its turn to realign after a step is loaded
+       unfrozen and can run an open entry read for the swap after the swap,
+       but that entry has every close flagged in the product and the mutant
+       alike (see Open rows in Mutants). ``rearm_before_realign`` reaches it and
+       gives the same log with the mutant. No proof was made, and the README
+       lists the row as a known issue.
    * - ``gate``
      - M57
      - killed by ``top/edge_gate``, which must see the gate scheduler enable

@@ -1803,8 +1803,10 @@ of its row (seed 1). Rows that left the table are listed as dropped.
        unfrozen and can run an open entry read for the swap after the swap,
        but that entry has every close flagged in the product and the mutant
        alike (see Open rows in Mutants). ``rearm_before_realign`` reaches it and
-       gives the same log with the mutant. No proof was made, and the README
-       lists the row as a known issue.
+       gives the same log with the mutant. A list entry left over in the same
+       way needs a second commit armed before the port's turn, which was not
+       driven. No proof was made, and the README lists the row as a known
+       issue.
    * - ``gate``
      - M57
      - killed by ``top/edge_gate``, which must see the gate scheduler enable

@@ -139,6 +139,19 @@ module pgt_gate_chk #(
           g_engine[p].u_engine.load_carry_keeps;
     end
 
+    // Register a port that the realignment holds frozen
+    logic frozen_before;
+    always @(posedge clk) begin
+      frozen_before <= rst_n && g_engine[p].u_engine.realign_freeze &&
+          g_engine[p].u_engine.enable;
+    end
+
+    // A realignment loads only a port frozen up to that cycle
+    a_load_frozen :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        g_engine[p].u_engine.realign_load |-> frozen_before)
+    else $error("port %0d loaded by a realignment without being frozen", p);
+
     // A disabled port has every gate open and requests nothing
     a_disabled_open :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)

@@ -169,6 +169,10 @@ module pgt_gate_align (
   reg                         align_any;
   wire [        PGT_PORTS-1:0] align_ready = align_todo & ~committing;
 
+  // A disable clears freeze until the next step, so a port enabled again before its turn is
+  // neither chosen nor loaded
+  wire [        PGT_PORTS-1:0] frozen = freeze & enable;
+
   // A port whose commit is still running waits for it, and the ports after it go ahead
   always @(*) begin
     align_next_port = {PW{1'b0}};
@@ -255,6 +259,7 @@ module pgt_gate_align (
       swap_pulse <= {PGT_PORTS{1'b0}};
       align_add_valid <= 1'b0;
       freeze <= freeze & enable;
+      align_todo <= align_todo & enable;
 
       // Time just after the step
       step_delay <= ptp_step;
@@ -292,7 +297,7 @@ module pgt_gate_align (
           end
 
           ALIGN_CHOOSE: begin
-            if (!enable[align_port]) begin
+            if (!frozen[align_port]) begin
               align_todo[align_port] <= 1'b0;
               align_state <= ALIGN_SCAN;
             end else if (armed[align_port] && $signed(base_gap) < $signed(align_lead)) begin
@@ -405,10 +410,10 @@ module pgt_gate_align (
           end
 
           ALIGN_LOAD: begin
-            load[align_port] <= 1'b1;
+            load[align_port] <= frozen[align_port];
             freeze[align_port] <= 1'b0;
             align_todo[align_port] <= 1'b0;
-            swap_pulse[align_port] <= align_swap;
+            swap_pulse[align_port] <= align_swap && frozen[align_port];
             align_state <= ALIGN_SCAN;
           end
 

@@ -37,6 +37,7 @@ module pgt_apb_bfm (
     logic [31:0] result;
     bit slave_error;
     bit done;
+    bit chained;
   endclass
 
   pgt_apb_request requests[$];
@@ -57,14 +58,17 @@ module pgt_apb_bfm (
     slave_error = request.slave_error;
   endtask
 
-  // Bus process, setup then access phase
+  // Bus process, setup then access phase. A chained request takes the cycle after the access
+  // phase before it as its setup phase, with no idle cycle between.
   initial begin
+    pgt_apb_request request = null;
     forever begin
-      pgt_apb_request request;
       int waited;
-      @(posedge clk);
-      if (requests.size() == 0) continue;
-      request = requests.pop_front();
+      if (request == null) begin
+        @(posedge clk);
+        if (requests.size() == 0) continue;
+        request = requests.pop_front();
+      end
       psel <= 1'b1;
       penable <= 1'b0;
       pwrite <= request.write;
@@ -89,12 +93,43 @@ module pgt_apb_bfm (
         $display("ERROR apb: read of 0x%04x returned unknown bits %h", request.address, prdata);
         errors++;
       end
+      request.done = 1;
+      if (requests.size() != 0 && requests[0].chained) begin
+        request = requests.pop_front();
+        continue;
+      end
       psel <= 1'b0;
       penable <= 1'b0;
       pwdata <= 32'($urandom);
-      request.done = 1;
+      request = null;
     end
   end
+
+  // A write and a read of another or the same address, the read's setup phase in the first
+  // cycle after the write's access phase
+  task automatic write_then_read(input logic [15:0] write_address, input logic [31:0] value,
+                                 input logic [15:0] read_address, output logic [31:0] result);
+    pgt_apb_request first = new;
+    pgt_apb_request second = new;
+    first.write = 1;
+    first.address = write_address;
+    first.value = value;
+    first.strobe = 4'hF;
+    second.write = 0;
+    second.address = read_address;
+    second.value = 32'd0;
+    second.strobe = 4'h0;
+    second.chained = 1;
+    requests.push_back(first);
+    requests.push_back(second);
+    while (!second.done) @(posedge clk);
+    result = second.result;
+    if (first.slave_error !== 1'b0 || second.slave_error !== 1'b0) begin
+      $display("ERROR apb: write 0x%04x then read 0x%04x, pslverr %b and %b", write_address,
+               read_address, first.slave_error, second.slave_error);
+      errors++;
+    end
+  endtask
 
   task automatic write(input logic [15:0] address, input logic [31:0] value,
                        input bit expect_error = 0, input logic [3:0] strobe = 4'hF);

@@ -506,6 +506,7 @@ module pgt_tb_top;
   `include "pgt_tests_preempt.svh"
   `include "pgt_tests_load.svh"
   `include "pgt_tests_far.svh"
+  `include "pgt_tests_realign.svh"
 
   initial begin
     int seed;

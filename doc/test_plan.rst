@@ -42,6 +42,8 @@ block.
        advances by the new period, so it still follows real time.
    * - APB4 master (``pgt_apb_bfm``)
      - Read and write tasks that check ``pslverr`` and unknown read data.
+       ``write_then_read`` gives the read its setup phase in the first cycle
+       after the write's access phase.
    * - Start offer monitor (``pgt_offer_mon``)
      - Bound into every egress selector beside its checker. Logs each core
        cycle in which an offer waits for ``start_ready`` and each offer that
@@ -1272,6 +1274,35 @@ specification requires.
        ports 0 and 3, falling ``WAKE_LEAD`` before each opening of class 7
        within ``G``, and every frame within ``G`` of its opening. Ports 0, 4
        and 7 still asleep 60 µs into the run, ports 0 and 4 still armed.
+   * - ``realign_stop_start``
+     - Every port runs a list of 64 entries. Class 7 opens in entry 0 only,
+       class 0 stays open to the end of entry 62 (10 µs), and entry 63 is
+       silent for 24 µs, with ``WAKE_LEAD`` and ``MIN_SLEEP`` of 2 µs. Eight
+       64-byte class 7 frames wait for 1G port 7 and ten 400-byte ones for
+       10G port 1 when the time steps 3 µs forward into entry 63. CTRL bit 0
+       of both ports is cleared 4 core cycles after the strobe and set again
+       30 cycles after it. In a second round it is cleared at 450 and set at
+       700 cycles on port 7, and at 110 and 170 cycles on port 1. Each write
+       is followed by a read of CTRL whose setup phase is the next cycle.
+     - CTRL reads 0 in the first cycle after the clear and while cleared,
+       and 1 from the first cycle after the set until 900 cycles after the
+       strobe. STATUS shows neither hold nor LPI. No class 7 frame before
+       the clear, and all of them within their wire time and 2 µs after it.
+       ``hold`` and ``lpi_req`` low at both ports from 100 ns after the clear
+       to 16 µs after the step. The other ports realigned within their
+       bounds. At least one clear finds CTRL bit 3 set.
+   * - ``realign_stop_commit``
+     - As ``realign_stop_start``, but the set of CTRL bit 0 also commits a
+       list of 30 µs (class 0 for 12 µs, classes 7 and 0 for 8 µs, class 0
+       for 10 µs) with its base time 130 ns past the commit lead, so that a
+       realignment of the port at its bound would take the swap. Between the
+       rounds both ports are stopped and the first list is committed again.
+     - CTRL bit 3 never set after the clear, bit 1 or 2 set from the first
+       cycle after the commit until 900 cycles after the strobe, and the
+       operating bank unchanged then. The bank flips within 16 ns of the
+       base time, and CTRL then reads 1. Every waiting class 7 frame
+       presented between the clear and the base time. ``hold`` and
+       ``lpi_req`` as in ``realign_stop_start``.
 
 The gate close checker (``dv/checkers/pgt_gate_close_chk.sv``) is bound to
 the switch in the top-level bench only. In every core cycle it takes the

@@ -261,9 +261,6 @@ Checks not run or not in CI:
 - `make netlist-test` has not run a test to the end. With power control's synthesized netlist
   (`NETLIST_UNIT=power_ctrl NETLIST_TOP=pgt_power_ctrl NETLIST_TEST=smoke`) Verilator accepts
   the netlist and the cell models, and the build was stopped while compiling C++.
-- Mutant rows M32, M33 and M36 of the gate scheduler were dropped because the scheduler's
-  rework removed their lines. Rows M56 to M58 were drawn in their place with `draw.sh` (seed 5).
-  M33 was restored later on the reset of `event_ahead`, and M46 on `gsc_next_valid`.
 - `make formal` proves the FIFO, the round-robin arbiter, the commit order, the
   reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
   the cell allocator (64 cells), the free walker (frames of up to 4 cells from 4), the read
@@ -271,17 +268,6 @@ Checks not run or not in CI:
   classes, four frame lengths, with the opening time and `ptp_time` tied to zero, so the opening
   compare is not proved) and the start handshake between one selector and the read engine
   without a bound.
-- Mutant M18 is proved equivalent by k-induction on a lockstep miter of the time follower, which
-  assumes the nanoseconds field of `ptp_time` below 10^9, as specified. It is run by
-  `dv/mutants/eqy/prove.sh M18`, not by `make formal`. M49 is proved equivalent by eqy, M50 by
-  k-induction on a lockstep miter of the transmit bridge, and M51 by k-induction on a lockstep
-  miter of the frame editor, which assumes that the read engine sends no word of a path between
-  the last word of a frame and the next header. M33 is proved equivalent by k-induction on a
-  lockstep miter of the scheduler's event path, the wake comparator and the power controller,
-  with no assumption but a start in reset. M07 and M08 are proved equivalent by k-induction
-  on a lockstep miter of the buffer read engine, which assumes that no queue head is longer than
-  1,524 bytes, as the receive path discards longer frames. They are run by
-  `dv/mutants/eqy/prove.sh`.
 - The seed of `make test` (`SEED`) changes the stimulus of a top-level test only where the test
   draws random values. Of the 22 gate and guard tests run on seeds 2 and 3, only `gate_random`
   and `express_latency_2` do. The other 20, `mix_random_1` and `mix_random_2` among them (each
@@ -394,3 +380,17 @@ Weaknesses:
   handshake round trip, and at 10G only the top-level tests cover a step during a post.
 - Stamps read 0 from the fall of `port_clk_en`, which relies on the bit falling only once the
   port has finished its frames. This was not checked.
+- Eight rows of the mutant table are settled by proofs that `make mutants` runs, and five of
+  them rest on a rule of the rest of the switch. M10 assumes that queue cells and frame cells
+  never exceed 1,024, M18 that `ptp_time` nanoseconds stay below 10^9, M51 that the read engine
+  sends no word of a path between the last word of a frame and the next header, and M07 and M08
+  that no queue head is longer than 1,524 bytes. M47 rests on a rule that a second proof shows
+  the gate reader keeps (no close time is negative). The proof of M33 ends at the outputs of
+  power control, and that the scheduler's wake outputs reach only the wake comparator and power
+  control was read from the top level, not checked by a tool.
+- The read engine has no guard of its own for a queue head of 2,017 to 2,031 bytes, whose word
+  count would wrap to 0 so that the engine follows a next cell that was never loaded. Only the
+  discard of frames over 1,524 bytes at ingress prevents it (found while proving M07 and M08).
+- The switched form of mutant M46 was not checked against its plain mutant, because the check
+  ran out of a 10 GiB limit. The plain mutant was run on its own and fails the same test at the
+  same cycle.

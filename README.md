@@ -380,7 +380,7 @@ Weaknesses:
   handshake round trip, and at 10G only the top-level tests cover a step during a post.
 - Stamps read 0 from the fall of `port_clk_en`, which relies on the bit falling only once the
   port has finished its frames. This was not checked.
-- Eight rows of the mutant table are settled by proofs that `make mutants` runs, and five of
+- Twelve rows of the mutant table are settled by proofs that `make mutants` runs, and five of
   them rest on a rule of the rest of the switch. M10 assumes that queue cells and frame cells
   never exceed 1,024, M18 that `ptp_time` nanoseconds stay below 10^9, M51 that the read engine
   sends no word of a path between the last word of a frame and the next header, and M07 and M08

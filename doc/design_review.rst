@@ -357,3 +357,17 @@ such, and it is listed among the known issues of the README.
        arrival, so ``Wx = max(t + L_max + min(Rp, Np), Ex)``.
      - Top-level tests preempt_burst and guard_join, with the egress guard
        proof.
+   * - R36
+     - A port is disabled after a time step and enabled again before its turn
+       to realign. The realignment still takes the port at its turn and loads
+       it although the disable cleared its freeze, so the port shows a
+       realignment without a list, or swaps a list committed after the enable
+       long before its base time. A set that the engine holds for the next
+       entry stays valid across the load.
+     - medium
+     - A disable drops the port's pending realignment. A port whose freeze
+       was cleared is passed over at its turn, and a realignment that has
+       already chosen the port neither loads it nor swaps its list.
+     - Gate bench tests enable_before_realign and rearm_before_realign, with
+       the gate checker's assertion that a realignment loads only a frozen
+       port.

@@ -1331,12 +1331,12 @@ In ``swap_cut``, ``swap_minimum`` and ``swap_on_edge`` a gate must also read
 open wherever the model has it open for 4 ns either way, so that an opening that
 follows a nearer one is not shown late.
 
-``enable_before_realign`` and ``rearm_before_realign`` fail on this design. In
-the first, port 7 shows a realignment with every gate closed for 13 cycles. In
-the second, port 7 swaps at its realignment, about 4.3 s before its base time.
-With the default base time (``+SHIFT=-2425``) it then runs the open entry of the
-time before the swap, where the checker's assertion on the hold of the next set
-stops the run. Neither test is in the bench's test list of the Makefile.
+Before the realignment dropped the turn of a disabled port,
+``enable_before_realign`` and ``rearm_before_realign`` failed. In the first,
+port 7 showed a realignment with every gate closed for 13 cycles. In the
+second, port 7 swapped at its realignment, about 4.3 s before its base time.
+Both now pass, and on the design before the fix the checker's assertion that a
+realignment loads only a frozen port stops both.
 
 FRER unit testbench
 -------------------
@@ -1796,17 +1796,13 @@ of its row (seed 1). Rows that left the table are listed as dropped.
        fourth entry of the first leading run
    * - ``gate``
      - M58
-     - survived ``gate/swap_held_quiet``, as it survived the other gate
-       bench tests before. By reading, a list entry read for a swap is in
-       force only while the swap is armed, when every close is flagged. A
-       port enabled again before its turn to realign after a step is loaded
-       unfrozen and can run an open entry read for the swap after the swap,
-       but that entry has every close flagged in the product and the mutant
-       alike (see Open rows in Mutants). ``rearm_before_realign`` reaches it and
-       gives the same log with the mutant. A list entry left over in the same
-       way needs a second commit armed before the port's turn, which was not
-       driven. No proof was made, and the README lists the row as a known
-       issue.
+     - survived ``gate/swap_held_quiet``, ``gate/enable_before_realign`` and
+       ``gate/rearm_before_realign`` (a separate copy of the gate bench with
+       the plain mutant). Since the realignment fix, every realignment load
+       follows a freeze. The reader part of the proof in ``eqy/M58.sby``
+       passes by k-induction at depth 2 in 48 s. The engine part does not
+       close (see Open rows in Mutants), and the README lists the row as a
+       known issue.
    * - ``gate``
      - M57
      - killed by ``top/edge_gate``, which must see the gate scheduler enable

@@ -1818,9 +1818,13 @@ of its row (seed 1). Rows that left the table are listed as dropped.
      - M01, M02, M06
      - killed
    * - ``lookup``
-     - M03 to M05
-     - dropped, because their lines went when the stream table was rebuilt
-       around RAM
+     - M03, M05
+     - dropped after they were killed, because the free entry search they
+       faulted left the design when the stream table was rebuilt around RAM
+   * - ``lookup``
+     - M04
+     - dropped with them, and restored on the load of the command response
+       (``command_done_s5``), killed by ``lookup/stream``
    * - ``buffer``
      - M09, M12
      - killed. M07 and M08 are proved equivalent by k-induction on a
@@ -1891,27 +1895,33 @@ of its row (seed 1). Rows that left the table are listed as dropped.
        fourth entry of the first leading run
    * - ``gate``
      - M58
-     - survived ``gate/swap_held_quiet``, ``gate/enable_before_realign`` and
-       ``gate/rearm_before_realign`` (a separate copy of the gate bench with
-       the plain mutant). Since the realignment fix, every realignment load
-       follows a freeze. The reader part of the proof in ``eqy/M58.sby``
-       passes by k-induction at depth 2 in 48 s. The engine part does not
-       close (see Open rows in Mutants), and the README lists the row as a
-       known issue.
+     - waived, the only waived row. It survived ``gate/swap_held_quiet``,
+       ``gate/enable_before_realign`` and ``gate/rearm_before_realign`` (a
+       separate copy of the gate bench with the plain mutant). Since the
+       realignment fix, every realignment load follows a freeze. The reader
+       part of the proof in ``eqy/M58.sby`` passes by k-induction at depth 2
+       in 48 s. The engine part does not close (see Waived rows in Mutants),
+       and the README lists the waiver as a known issue.
    * - ``gate``
      - M57
      - killed by ``top/edge_gate``, which must see the gate scheduler enable
        fall. The comparator is instantiated only at the top level, and with
        the fault its wake output stays high.
    * - ``gate``
-     - M32, M33
-     - dropped, because their lines left ``pgt_gate_sched`` and
-       ``pgt_gate_engine`` when the gate scheduler was reworked. M56 to M58
-       replace them and M36.
+     - M32
+     - dropped after it was killed, because the serial port scan it faulted
+       left ``pgt_gate_sched`` when the gate scheduler was reworked. M56 to
+       M58 were drawn in place of M32, M33 and M36.
+   * - ``gate``
+     - M33
+     - dropped with M32, and restored on the reset of the engine's
+       ``event_ahead``. Proved equivalent by k-induction on a lockstep miter
+       of the scheduler's event path, the wake comparator and power control.
    * - ``gate``
      - M46
-     - dropped, because it was drawn over a reworked gate scheduler that
-       was reverted. M54 and M55 replace it and M47.
+     - drawn over a reworked gate scheduler that was reverted, and replaced
+       with M47 by M54 and M55. Restored on ``gsc_next_valid``, killed by
+       ``gate/silent_hold``.
    * - ``gate``
      - M36, M47
      - restored on the lines that now do the job of their old lines. In
@@ -1949,8 +1959,7 @@ in 7 minutes 20 seconds. M56 and M58 were last run in one shared gate build
 (``dv/mutants/run.sh --jobs 2 --update M56 M58``), which took 1 minute 36
 seconds. M57 and M43 were run in one shared top-level build
 (``dv/mutants/run.sh --jobs 2 --update M57 M43``), which took 6 minutes 36
-seconds, and both were killed. ``make mutants`` fails while M58 survives,
-unless the known issues of the README list it. M22 was drawn again on the
+seconds, and both were killed. M22 was drawn again on the
 projection update of the egress selection after that update was rewritten,
 and ``top/gate_random`` kills it on the shared top-level build (the row's
 switch set on that build, ``top/gate_quick`` and ``guard_close`` pass).

@@ -163,15 +163,13 @@ Failing checks:
 - The receive FIFO of a 10G port overflows only with the core clock below about 234 MHz, so
   `rx_overflow` exercises the truncation at 100 MHz, where the other timing figures of the
   specification do not hold. No 1G port truncates at 600 MHz.
-- Mutant M58: with `&` in place of `|` in the quiet flags that `pgt_gate_reader` gives a class
-  closed in entry 0 of a new list, the row survives `gate/swap_held_quiet`, as it survived every
-  other gate bench test before. That test swaps under a hold that the old list carries across
-  the base time, into an entry 0 that closes class 7 and whose own hold wraps in from the end of
-  the cycle, so the quiet and unheld quiet flags of entry 0 differ. By reading, the fault cannot
-  reach an output. The flags go only into entries read for an armed swap, which are in force
-  only while the swap is armed, and `pgt_gate_engine` flags every close while a swap is armed.
-  No eqy proof was made, because the argument spans the reader, the engine and the commit state
-  of `pgt_gate_sched`.
+- Mutant M58 is waived, the one waived row of the table. With `&` in place of `|` in the quiet
+  flags that `pgt_gate_reader` gives a class closed in entry 0 of a new list, the row survives
+  `gate/swap_held_quiet`, `gate/enable_before_realign` and `gate/rearm_before_realign`. The
+  reader half of `dv/mutants/eqy/M58.sby` proves by k-induction that the mutant changes only the
+  close flags of sets read for a swap, and the engine reads those flags only into a close mask
+  that is all ones while a swap is armed. The engine half, which must show that such a set is in
+  force only while its swap is armed, does not close, so that step rests on reading.
 
 Missed or unmeasured targets:
 

@@ -53,7 +53,7 @@ GATE_SOURCES := -f rtl/lib.f $(wildcard rtl/common/*.v rtl/gate/*.v) $(LIB_CHECK
 GATE_TESTS := annotate silent_hold lpi_runs swap_future swap_past step random disable swap_long \
   commit_fetch disable_realign hold_entry silent_commit time_add step_second base_lead lpi_lead \
   long_cycle step_in_commit swap_cut swap_minimum wrap_run swap_on_edge \
-  arm_endless leading_run swap_held_quiet step_held_swap enable_before_realign \
+  arm_endless leading_run swap_held_quiet step_held_swap enable_before_realign disable_in_fetch \
   rearm_before_realign
 
 TX_TOP := pgt_tx_bridge_tb

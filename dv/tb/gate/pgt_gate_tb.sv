@@ -161,6 +161,7 @@ module pgt_gate_tb;
   longint commit_time[8];
   longint expected_base[8];
   int pending_longest = 0;
+  longint unsigned disable_cycle[8];
 
   // A gate shown closed where the model has it open over this many ns either way fails, where
   // a test asks for it. Zero leaves the check to the guard band window of check_bit.
@@ -223,6 +224,7 @@ module pgt_gate_tb;
     @(negedge clk);
     cfg_gate_enable[port] = value;
     ports[port].enable(value, now_ns());
+    if (!value) disable_cycle[port] = cycle;
   endtask
 
   // Enable a port and commit its first list
@@ -400,7 +402,9 @@ module pgt_gate_tb;
                          late_open_guard, now % NS_PER_SECOND));
         end
       end
-      if (!stable || !open_now || !gsc_open[p*8+c]) continue;
+      // Skip the registered early flags and close times in the cycle a disable lands, because
+      // only the gates follow it in that cycle
+      if (!stable || !open_now || !gsc_open[p*8+c] || cycle == disable_cycle[p]) continue;
       check_bit("open_early", p, c, gsc_open_early[p*8+c], model.early(c, now),
                 model.early(c, now), model.early(c, now));
       if (model.early(c, now) && gsc_open_early[p*8+c]) begin
@@ -1493,6 +1497,129 @@ module pgt_gate_tb;
     run_ns(15_000);
   endtask
 
+  // Drop the enable of a port at a negedge, for one cycle or until it is set again, and tell
+  // whether the reader grants a fetch of the port in the cycle that sees the disable
+  task automatic disable_on_negedge(int port, bit pulse, output bit granted);
+    granted = u_dut.engine_request[port] && u_dut.reader_grant[port];
+    cfg_gate_enable[port] = 1'b0;
+    ports[port].enable(0, now_ns());
+    disable_cycle[port] = cycle;
+    if (pulse) begin
+      @(negedge clk);
+      cfg_gate_enable[port] = 1'b1;
+      ports[port].enable(1, now_ns());
+    end
+  endtask
+
+  // Wait at negedges for a number of granted fetches of a port
+  task automatic wait_grants(int port, int count);
+    int grants = 0;
+    int waited = 0;
+    while (grants < count && waited < 20_000) begin
+      @(negedge clk);
+      waited++;
+      if (u_dut.engine_request[port] && u_dut.reader_grant[port]) grants++;
+    end
+    if (grants < count) fail($sformatf("port %0d made only %0d fetches", port, grants));
+  endtask
+
+  // Enable a port again, commit a list 10 us ahead and check that it swaps at its base time.
+  // Swaps are counted from 30 cycles after the disable, since one may show in its cycle.
+  task automatic recommit_after_disable(int port, pgt_gate_list list, string round);
+    int swaps_before;
+    cycles(30);
+    swaps_before = swaps_seen[port];
+    enable(port, 1);
+    list.base = now_ns() + 10_000;
+    write_list(port, list);
+    commit(port);
+    while (now_ns() < expected_base[port] + 2 * list.cycle) @(posedge clk);
+    if (swaps_seen[port] != swaps_before + 1)
+      fail($sformatf("port %0d swapped %0d times after the disable of %s", port,
+                     swaps_seen[port] - swaps_before, round));
+    else if (swap_time[port] > expected_base[port] + 20 ||
+             swap_time[port] < expected_base[port] - 420)
+      fail($sformatf("port %0d swapped %0d ns from the base time after the disable of %s", port,
+                     swap_time[port] - expected_base[port], round));
+  endtask
+
+  // Clearing the enable of port 6 in each cycle of a window around its fetches, first from
+  // the first request of a list being armed and then at each grant after a commit over a
+  // running list, and last for one cycle only at those grants. The disable drops the list and
+  // any fetch in flight, so a later commit must swap at its base time.
+  task automatic test_disable_in_fetch();
+    int port = 6;
+    int granted_disables = 0;
+    int rounds = 0;
+    string round;
+    bit granted;
+    int waited;
+    pgt_gate_list list = new_list(0, 2, 0, 1000);
+    set_entry(list, 0, 8'h0F, 0, 1000);
+    set_entry(list, 1, 8'hF0, 0, 1500);
+    close_cycle(list);
+    min_sleep = 2000;
+
+    // Disable from 0 to 11 cycles after the first request of a list being armed
+    for (int offset = 0; offset < 12; offset++) begin
+      enable(port, 0);
+      cycles(20);
+      enable(port, 1);
+      list.base = now_ns() + 10_000;
+      write_list(port, list);
+      commit(port, 0);
+      waited = 0;
+      do begin
+        @(negedge clk);
+        waited++;
+      end while (!u_dut.engine_request[port] && waited < 4000);
+      if (!u_dut.engine_request[port]) fail($sformatf("port %0d never fetched its list", port));
+      repeat (offset) @(negedge clk);
+      disable_on_negedge(port, 0, granted);
+      granted_disables += granted;
+      rounds++;
+      note($sformatf("first list disabled %0d cycles after its first request, fetch granted %0b",
+                     offset, granted));
+      recommit_after_disable(port, list, $sformatf("first list offset %0d", offset));
+    end
+
+    // Disable at the grant of each of the first 12 fetches after a commit over a running list,
+    // until the next commit and then for one cycle
+    for (int pulse = 0; pulse < 2; pulse++) begin
+      for (int target = 1; target <= 12; target++) begin
+        list.base = now_ns() + 10_000;
+        write_list(port, list);
+        commit(port, 0);
+        wait_grants(port, target);
+        disable_on_negedge(port, pulse[0], granted);
+        granted_disables += granted;
+        rounds++;
+        round = pulse ? $sformatf("one cycle at fetch %0d", target) :
+            $sformatf("fetch %0d", target);
+        note($sformatf("swap disabled at %s after the commit, fetch granted %0b", round, granted));
+        recommit_after_disable(port, list, round);
+      end
+    end
+
+    // Disable for one cycle at the first fetch of a list being armed
+    enable(port, 0);
+    cycles(20);
+    enable(port, 1);
+    list.base = now_ns() + 10_000;
+    write_list(port, list);
+    commit(port, 0);
+    wait_grants(port, 1);
+    disable_on_negedge(port, 1, granted);
+    granted_disables += granted;
+    rounds++;
+    note($sformatf("first list disabled for one cycle at its first fetch, fetch granted %0b",
+                   granted));
+    recommit_after_disable(port, list, "one cycle at the first list");
+
+    note($sformatf("%0d of %0d disables landed on a granted fetch", granted_disables, rounds));
+    if (granted_disables == 0) fail("no disable landed on a granted fetch");
+  endtask
+
   // A step while port 7 runs an all-silent list in low-power idle with a wake lead of
   // 2^32 - 1 ns, so that its realignment would take an armed swap whose base time lies up to
   // that much further ahead. Port 7 is disabled, enabled and committed again before its turn,
@@ -1645,6 +1772,7 @@ module pgt_gate_tb;
       "swap_held_quiet": test_swap_held_quiet();
       "step_held_swap": test_step_held_swap();
       "enable_before_realign": test_enable_before_realign();
+      "disable_in_fetch": test_disable_in_fetch();
       "rearm_before_realign": test_rearm_before_realign();
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -146,6 +146,12 @@ module pgt_gate_chk #(
           g_engine[p].u_engine.enable;
     end
 
+    // Register a cycle of stop, from a disable or a realignment
+    logic stopped_before;
+    always @(posedge clk) begin
+      stopped_before <= rst_n && g_engine[p].u_engine.stop;
+    end
+
     // A realignment loads only a port frozen up to that cycle
     a_load_frozen :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
@@ -242,6 +248,14 @@ module pgt_gate_chk #(
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
         !(g_engine[p].u_engine.waiting_held && g_engine[p].u_engine.waiting_cur))
     else $error("port %0d fetches the held entry and the current entry together", p);
+
+    // A stop drops every fetch, so no set is awaited after it, also when the reader granted a
+    // fetch in that cycle
+    a_stop_clears_wait :
+    assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
+        stopped_before |-> !g_engine[p].u_engine.waiting_cur && !g_engine[p].u_engine.waiting_held)
+    else $error("port %0d awaits a set after a stop, current %b held %b", p,
+                g_engine[p].u_engine.waiting_cur, g_engine[p].u_engine.waiting_held);
 
     // The swap pulse lasts one cycle
     a_swap_pulse :

@@ -572,10 +572,12 @@ module pgt_gate_engine (
         request_pseudo <= 1'b0;
       end
 
-      if (want && want_cur && request && grant) begin
+      // Leave the wait flags clear in a stop, because the set that the reader grants in that
+      // cycle is discarded and would never end the wait
+      if (want && want_cur && request && grant && !stop) begin
         waiting_cur <= 1'b1;
       end
-      if (want && want_held && request && grant && !held_to_pend) begin
+      if (want && want_held && request && grant && !held_to_pend && !stop) begin
         want_held <= 1'b0;
         waiting_held <= 1'b1;
       end

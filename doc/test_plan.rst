@@ -1408,6 +1408,11 @@ Test                       Stimulus
 ``enable_before_realign``  Port 7 disabled 4 cycles after a step and enabled 4 cycles later,
                            before its turn to realign. It must keep every gate open and never
                            show a realignment.
+``disable_in_fetch``       Port 6 disabled in each of 12 cycles from the first request of a
+                           list being armed, and at each of the first 12 granted fetches after
+                           a commit over a running list, until it is enabled again and, in a
+                           second sweep, for one cycle only. After every disable a list is
+                           committed 10 µs ahead and must swap at its base time.
 ``rearm_before_realign``   Port 7, in LPI on an all-silent list with a wake lead of
                            2^32 - 1 ns, disabled, enabled and committed again after a step
                            with a base time about 2^32 ns ahead. The swap must stay armed.
@@ -1423,6 +1428,16 @@ port 7 showed a realignment with every gate closed for 13 cycles. In the
 second, port 7 swapped at its realignment, about 4.3 s before its base time.
 Both now pass, and on the design before the fix the checker's assertion that a
 realignment loads only a frozen port stops both.
+
+A disable in the cycle that the reader grants a fetch used to leave the
+engine waiting for a set that is discarded. A disable that lasts two cycles or
+more clears the wait in its second cycle, so only the one-cycle disables of
+``disable_in_fetch`` failed on the design before the fix. After a one-cycle
+disable at the first fetch of a list being armed, or at the fetch that takes
+the new list's closes into the running entry, port 6 never took the next list,
+and the test reported no swap at its base time. The checker asserts that no
+set is awaited after a cycle of stop. Before the fix that assertion also fired
+for the longer disables, where the wait lasted one cycle without effect.
 
 FRER unit testbench
 -------------------

@@ -371,3 +371,14 @@ such, and it is listed among the known issues of the README.
      - Gate bench tests enable_before_realign and rearm_before_realign, with
        the gate checker's assertion that a realignment loads only a frozen
        port.
+   * - R37
+     - A port is disabled for one cycle in the cycle that the list reader
+       grants one of its fetches. The engine discards the granted set but
+       keeps waiting for it, so after the enable a new commit never swaps
+       until a time step or another disable.
+     - medium
+     - A stop leaves the engine's wait flags clear, also when a fetch is
+       granted in the same cycle.
+     - Gate bench test disable_in_fetch, with the gate checker's assertion
+       that no wait flag is set in the cycle after a stop. Whether a one-cycle
+       disable can arise from the register file was not checked.

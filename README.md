@@ -81,7 +81,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 | `make test-seconds` | rewrites `dv/scripts/test_seconds.txt` from the times in `build/results.txt` of the last `make test`, so that the next run starts the longest tests first |
 | `make formal` | 34 SymbiYosys tasks over 11 harnesses, `JOBS` at a time, and the same properties as concurrent SVA in two Verilator simulations. Every proof is unbounded: `abc pdr` for the FIFO, arbiter, commit order and reference counts, and k-induction for the FRER recovery step and pipeline, cell allocator, free walker, read grant bound, start handshake and egress guard band. The guard band proof is split into fourteen tasks, each proving one group of its assertions, and every harness but the arbiter's has a cover task |
 | `make coverage` | line, branch and cover-point totals of the RTL from the data `make test` leaves |
-| `make mutants` | the deliberate test bugs of `dv/mutants/mutants.tsv`, each on a copy of the RTL, for every unit |
+| `make mutants` | every row of `dv/mutants/mutants.tsv`, a deliberate test bug on a copy of the RTL. A row runs its catching test, or its equivalence proof where it is marked equivalent, and the run ends with one line of counts |
 | `make model` | the Murphi models of 802.1CB recovery and the FRER pipeline (outside CI) |
 | `make synth` | synthesis with the OpenROAD flow in `$FLOW_HOME` and timing at both ASAP7 corners (outside CI, `SYNTH_UNIT` picks one unit, such as `pgt_gate_sched`) |
 | `make pnr` | place and route of each unit with the OpenROAD flow, checked for routing, DRC and slack at both corners (outside CI, `PNR_UNITS` picks units) |

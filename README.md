@@ -392,3 +392,17 @@ Weaknesses:
 - The switched form of mutant M46 was not checked against its plain mutant, because the check
   ran out of a 10 GiB limit. The plain mutant was run on its own and fails the same test at the
   same cycle.
+- The top-level tests of long gate times (`far_close`, `far_base`, `far_lpi_commit`) check
+  that nothing happens early within windows of 30 to 60 µs and that events come on time after
+  a step, so a fault that shows only between those points is missed. The distances are one top
+  bit plus a small remainder (2^23 to 2^40 ns), picked without the field widths of the design.
+  The schedule model ignores `BASE_SEC_HI`, so no base time beyond 2^32 s is tested, and the
+  client monitors keep PTP time below about 2^41 ns.
+- The gate model has no realignment state and does not follow CTRL bits 1 and 3, so the
+  expectations of `realign_stop_start` and `realign_stop_commit` for them come from the
+  specification alone. Those tests give `hold` and `lpi_req` 100 ns to fall after a stop, an
+  allowance of the bench.
+- Yosys's `read_slang` turns `case` tables into ROMs, whose contents an induction proof takes
+  as free state. The proofs of M47 and M58 read with `--no-proc` and `proc -norom` to avoid it.
+  Whether the other proofs that hold the gate time adder or difference units are affected was
+  not checked.

@@ -122,9 +122,11 @@ Each row names the make target that measured it.
 | Layout of a 1G receive bridge, on the design before the receive reset change | 13,221 cells in 2,025.2 µm² of 4,788.8 µm², every net routed, no DRC violation, setup +572.2 ps (WC) and +941.5 ps (BC), hold +18.9 ps (WC and BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=rx_bridge_ge` |
 | Layout of a 1G transmit bridge, on the design before the record order change | 24,353 cells in 3,474.9 µm² of 7,962.9 µm², every net routed, no DRC violation, setup +337.4 ps (WC) and +745.5 ps (BC), hold +27.3 ps (WC) and +20.1 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=tx_bridge_ge` |
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control (an earlier design) and the 1G egress selection (this design) | every control output known | `make netlist-check` |
-| Line and branch coverage of the RTL | 98.1% of lines, 98.6% of branches, 43 of 43 cover points | 90%, every cover point | `make coverage` |
-| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 34 proof and cover tasks and the 2 simulations passed, 0 failed, in 1,642 s | | `make formal` |
-| CI run from a clean clone, eight cores | 30 minutes 42 seconds. The top-level build took 157 s and the top-level tests 1,394 s after it, with the unit benches (1,660 s), formal (1,642 s) and the mutants (1,843 s) beside them | under 30 minutes | `.ci/run` |
+| Line and branch coverage of the RTL | 98.4% of lines, 98.6% of branches, 43 of 43 cover points | 90%, every cover point | `make coverage` |
+| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 34 proof and cover tasks and the 2 simulations passed, 0 failed, in 1,491 s | | `make formal` |
+| Tests in the `.ci/run` of this design | 225 passed and 1 failed, `top/guard_side_hold`, which the known issues list | every test passes | `make test` |
+| Mutant table in the same run | 55 rows: 42 killed, 12 proved equivalent by their proofs, 1 waived (M58, see the known issues), none surviving or failed, in 1,543 s | every row killed or proved, at most two waived | `make mutants` |
+| CI run from a clean clone, eight cores | 25 minutes 44 seconds. The top-level build took 178 s and the top-level tests 760 s after it, with the unit benches (1,205 s), formal (1,491 s, of which the egress guard band task `prove_guard` took 1,122 s) and the mutants (1,543 s) beside them | under 30 minutes | `.ci/run` |
 
 `gate_random` and `mix_random_1` print worst openings of 1,461.6 ns and 340.3 ns, from
 openings at which a frame of another class was still on the wire. `commit_lead_past` and
@@ -173,11 +175,6 @@ Failing checks:
 
 Missed or unmeasured targets:
 
-- `.ci/run` takes 30 minutes 42 seconds on eight cores, against its target of 30 minutes. The
-  mutants are the longest step (1,843 s), and the unit benches (1,660 s), formal (1,642 s, of
-  which the egress guard band task `prove_guard` takes 834 s) and the top-level tests run
-  beside them, and the whole run takes 235 minutes of processor time. No step was cut to meet
-  the figure.
 - The gate scheduler misses its budgets after three attempts. It holds 47,820 flops (15,000
   budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth`. The third attempt goes
   in steps. Its first step (whole-word field names, named port widths) is in this design. Its

@@ -370,7 +370,10 @@ it, so a FIFO never overflows. A frame is presented on its client only after
 its first ``P`` data words have reached the port side, or the whole frame if it
 is shorter. This preload covers the worst read wait in the core, so a started
 frame never runs dry. A frame started for a gate opening is in addition held
-until the opening (see `Gate scheduler`_). The opening is compared with the
+until the opening (see `Gate scheduler`_). A preemptable frame is held until
+every express frame of its port whose start was taken before its own has
+presented its first beat, and is presented one port cycle later at the
+earliest (see `Guard bands`_). The opening is compared with the
 port's follower in full, seconds included, so a time step of any size, a
 multiple of two seconds among them, lets a held frame go at once when its
 opening has passed or lies more than 4,096 ns ahead.
@@ -1092,13 +1095,18 @@ passes in time to start as soon as the wire is free. The selector keeps two
 projections per port:
 
 * ``Ex``, the projected end of the last express frame started.
-* ``Pp``, the projected end of the preemptable frames started. It stands
-  still while hold is high, because a paused frame keeps its unsent rest then.
-  An express start adds its wire time to a ``Pp`` that lies in the future,
-  because the MAC may send the express frame first. When preemption is active
-  it also adds ``Nc = 24 * bt``, the mCRC, inter-frame gap and fragment
-  preamble by which a cut lengthens the preemptable frame it cuts.
+* ``Pp``, the projected end of the preemptable frames started.
   ``Rp(t) = max(Pp - t, 0)`` is the preemptable wire time still unsent.
+  While hold is low, an express start adds its wire time to a ``Pp`` that
+  lies in the future, because the MAC may send the express frame first. When
+  preemption is active it also adds ``Nc = 24 * bt``, the mCRC, inter-frame
+  gap and fragment preamble by which a cut lengthens the preemptable frame it
+  cuts. While hold is high, ``Rp`` stands still (``Pp`` moves with ``t``),
+  because a paused frame keeps its unsent rest, and an express start leaves
+  ``Pp`` as it is, because the rest waits for the fall of hold in any case.
+  When hold falls with ``Rp > 0``, the rest resumes only after the express
+  frames started before the fall, so ``Pp`` becomes ``Ex + Rp`` where ``Ex``
+  lies in the future.
 * For each preemptable frame ``f`` it starts, the limit ``K(f) = t + min(Uc,
   Uh)`` that ``f`` was admitted against, and its guarded wire time ``g(f)``:
   ``min(D, Np)`` under the relaxed rule and ``D`` under the whole-frame rule
@@ -1109,7 +1117,7 @@ projections per port:
   still unsent up to the end of the guarded part of ``f``. The frame is
   pending from its start until ``Rg(f, t)`` first reaches zero, and a later
   rise of ``Rp`` does not make it pending again. The time that an express
-  start adds to ``Pp`` is not part of any ``A(f)``.
+  start or the fall of hold adds to ``Pp`` is not part of any ``A(f)``.
 
 An express frame of class ``c`` passes when::
 
@@ -1173,7 +1181,12 @@ otherwise::
     relaxed:     Wp + min(D, Np) + G <= t + min(Uc, Uh)
     whole frame: Wp + D + G          <= t + min(Uc, Uh)
 
-It then sets ``Pp = Wp + D``. Counting a preemptable candidate from ``Pp``
+It then sets ``Pp = Wp + D``. A preemptable frame is presented on its client
+only after every express frame of its port whose start was taken before its
+own has been presented, so a preemptable frame admitted behind an express
+frame that waits for its opening (``Wp = Ex``) also waits at the client, and
+cannot reach the wire first and push that express frame past its close.
+Counting a preemptable candidate from ``Pp``
 rather than from the unsent part of the frame on the wire is conservative,
 because a short preemptable frame released just before it can still be ahead
 of it at the MAC. The scheduler flags a close for

@@ -99,7 +99,8 @@ TOP_TESTS_PORTS := apb_first_cycle rx_reset_after_first_beat ets_full_order disa
 TOP_TESTS_PREEMPT := preempt_burst guard_join
 TOP_TESTS_LOAD := preempt_load preempt_load_step preempt_tx_reset
 TOP_TESTS_FAR := far_close far_base far_lpi_commit
-TOP_TESTS_REALIGN := realign_stop_start realign_stop_commit
+TOP_TESTS_REALIGN := realign_stop_start realign_stop_commit realign_after_commit_0 \
+  realign_after_commit_1
 TOP_TESTS := $(TOP_TESTS_BASE) $(TOP_TESTS_GATE) $(TOP_TESTS_FRER) $(TOP_TESTS_POWER) \
   $(TOP_TESTS_EDGES) $(TOP_TESTS_STREAM) $(TOP_TESTS_SCHEDULE) $(TOP_TESTS_PORTS) \
   $(TOP_TESTS_PREEMPT) $(TOP_TESTS_LOAD) $(TOP_TESTS_FAR) $(TOP_TESTS_REALIGN)

@@ -1303,6 +1303,19 @@ specification requires.
        base time, and CTRL then reads 1. Every waiting class 7 frame
        presented between the clear and the base time. ``hold`` and
        ``lpi_req`` as in ``realign_stop_start``.
+   * - ``realign_after_commit_0``
+     - 10G port 0 runs entries of 20 µs with gates 0xFF and 0x0F. A list of
+       20 entries of 600 to 2,600 ns with random gates, its base time 300 µs
+       ahead, is committed 2 to 4 µs into an entry, and the time steps 50 µs
+       past that base time 2 core cycles after the commit write. A second
+       round commits 23 entries and steps 80 µs past 5 cycles after the write.
+     - CTRL bit 1 set at the first read after the strobe. CTRL bit 3 clear in
+       every read that starts more than 100 cycles after the first read that
+       shows bit 1 clear, then CTRL 1, the operating bank flipped and STATUS
+       entry as the model says. The gate checker's realignment bound holds.
+   * - ``realign_after_commit_1``
+     - As ``realign_after_commit_0`` on 10G port 1
+     - As ``realign_after_commit_0`` with a bound of 200 cycles
 
 The gate close checker (``dv/checkers/pgt_gate_close_chk.sv``) is bound to
 the switch in the top-level bench only. In every core cycle it takes the

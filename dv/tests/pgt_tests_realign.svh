@@ -199,6 +199,123 @@ task automatic realign_swap_check(int round, int port, longint base, longint low
     fail($sformatf("round %0d port %0d: CTRL reads %h after the base time", round, port, value));
 endtask
 
+// Commit a list of about 20 entries on a port running two entries of 20 us, step past its base
+// time a few core cycles after the commit write, and poll CTRL until the realignment bound
+// after the end of the commit has passed
+task automatic realign_after_commit(int port);
+  int delays[2] = '{2, 5};
+  int counts[2] = '{20, 23};
+  int source = port + 1;
+  int bound = 100 * (port + 1);
+  longint list_base;
+  longint last_target = 0;
+  real realign_ns = (bound + pgt_gate_model_pkg::COMMIT_CYCLES) * 5.0 / 3.0 + 500.0;
+  learn_gate_stations();
+  port_paths(port, 8'h01, 1);
+  list_base = ptp_now() + 20_000;
+  gate_list(port, list_base, 40_000, '{8'hFF, 8'h0F}, '{0, 0}, '{20_000, 20_000});
+  foreach (delays[round]) begin
+    bit [7:0] gates[$];
+    int ops[$];
+    longint intervals[$];
+    longint cycle = 0;
+    longint base;
+    longint target;
+    longint prior;
+    longint write_cycle;
+    longint strobe;
+    longint ended = -1;
+    longint last_high = -1;
+    longint deadline = 0;
+    int reads = 0;
+    bit late = 0;
+    logic [31:0] value;
+    logic bank;
+    if (round > 0) begin
+      list_base = ptp_now() + 12_000;
+      gate_list(port, list_base, 40_000, '{8'hFF, 8'h0F}, '{0, 0}, '{20_000, 20_000});
+    end
+    wait_until(list_base + 1000);
+
+    // Write the new list with random gates
+    for (int k = 0; k < counts[round]; k++) begin
+      gates.push_back(8'($urandom));
+      ops.push_back(0);
+      intervals.push_back(600 + $urandom_range(0, 2000));
+      cycle += intervals[k];
+    end
+    gate_entries(port, cycle, gates, ops, intervals, 0, 2000);
+    reg_read(gate_address(port, PGT_REG_GATE_STATUS), value);
+    bank = value[8];
+
+    // Commit 2 to 4 us into an entry, then step past the new base time
+    wait_until(next_start(list_base, 20_000, 1000) + 2000 + $urandom_range(0, 2000));
+    base = ptp_now() + 300_000;
+    gate_write(port, PGT_REG_GATE_BASE_NS, 32'(base % SCHEDULE_SECOND));
+    gate_write(port, PGT_REG_GATE_BASE_SEC_LO, 32'(base / SCHEDULE_SECOND));
+    gate_write(port, PGT_REG_GATE_CTRL, 32'h3);
+    write_cycle = u_tsu.cycle;
+    strobe = write_cycle + delays[round];
+    target = base + 50_000 + 30_000 * round;
+    prior = ptp_now();
+    gate_stepped(realign_ns);
+    u_tsu.step_on_cycle(strobe, target - prior - longint'(delays[round] * 5.0 / 3.0));
+    pgt_gate_model_pkg::step_all(prior, ptp_now());
+    rules_offset_mark();
+    last_target = ptp_now();
+    $display("[%0t] %s: round %0d, %0d-entry commit on port %0d, time stepped %0d ns past its base time %0d core cycles after the write",
+             $time, test_name, round, counts[round], port, ptp_now() - base, delays[round]);
+
+    // Poll CTRL until 20 cycles past the bound after the first read that shows the commit ended
+    while (ended < 0 || u_tsu.cycle < deadline + 20) begin
+      longint started = u_tsu.cycle;
+      reg_read(gate_address(port, PGT_REG_GATE_CTRL), value);
+      reads++;
+      if (reads == 1 && !value[1]) begin
+        fail($sformatf("round %0d: the commit had ended by the first read after the strobe",
+                       round));
+        break;
+      end
+      if (ended < 0 && !value[1]) begin
+        ended = u_tsu.cycle;
+        deadline = ended + bound;
+      end
+      if (value[3]) last_high = u_tsu.cycle;
+      if (ended >= 0 && started > deadline && value[3] && !late) begin
+        fail($sformatf("round %0d: CTRL reads %h %0d core cycles after the commit ended", round,
+                       value, started - ended));
+        late = 1;
+      end
+      if (ended < 0 && u_tsu.cycle > strobe + pgt_gate_model_pkg::COMMIT_CYCLES) begin
+        fail($sformatf("round %0d: commit still pending %0d core cycles after the strobe",
+                       round, pgt_gate_model_pkg::COMMIT_CYCLES));
+        break;
+      end
+    end
+    $display("[%0t] %s: round %0d, %0d reads of CTRL, commit ended by %0d and realignment seen last %0d core cycles after the strobe, last %h",
+             $time, test_name, round, reads, ended - strobe, last_high - strobe, value);
+    if (ended >= 0 && last_high >= 0 && last_high > ended)
+      $display("[%0t] %s: round %0d, realignment seen %0d core cycles after the commit ended, bound %0d",
+               $time, test_name, round, last_high - ended, bound);
+
+    // Check the swap at the realignment
+    schedule_exempt(port, prior, $realtime);
+    if (value[3:0] != 4'h1) begin
+      fail($sformatf("round %0d: CTRL reads %h after the bound", round, value));
+      gate_write(port, PGT_REG_GATE_CTRL, 32'h0);
+      continue;
+    end
+    reg_read(gate_address(port, PGT_REG_GATE_STATUS), value);
+    if (value[8] == bank) fail($sformatf("round %0d: operating bank not flipped", round));
+    entry_check(port, 0, $sformatf("round %0d after the realignment", round));
+    rx_send(source, gate_frame(port, source, 64, 7));
+    wait_until(ptp_now() + 10_000);
+  end
+  wait_until(ptp_now() + 20_000);
+  drain(100_000);
+  check_gate_edges(8'(1 << port), last_target + 6000);
+endtask
+
 // Tests
 
 // Lists of 64 entries on every port, and a step into the silent entry 63 with class 7 frames
@@ -387,6 +504,15 @@ task automatic test_realign_stop_commit();
   check_gate_edges(8'hFF, landing + 3000);
 endtask
 
+// A step 2 and 5 core cycles into a commit of 20 and 23 entries on 10G ports 0 and 1
+task automatic test_realign_after_commit_0();
+  realign_after_commit(0);
+endtask
+
+task automatic test_realign_after_commit_1();
+  realign_after_commit(1);
+endtask
+
 // One process per test
 
 initial begin
@@ -403,6 +529,24 @@ initial begin
   if (test_name == "realign_stop_commit") begin
     test_found = 1;
     test_realign_stop_commit();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "realign_after_commit_0") begin
+    test_found = 1;
+    test_realign_after_commit_0();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "realign_after_commit_1") begin
+    test_found = 1;
+    test_realign_after_commit_1();
     test_finished = 1;
   end
 end

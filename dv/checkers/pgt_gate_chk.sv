@@ -34,13 +34,6 @@ module pgt_gate_chk #(
       .reset_seen(rst_n_seen)
   );
 
-  // Cycles since the last time step
-  int unsigned since_step;
-  always @(posedge clk) begin
-    if (!rst_n || ptp_step) since_step <= 0;
-    else if (since_step < 100_000) since_step <= since_step + 1;
-  end
-
   // Idle cycles in a row, and busy cycles since a queue filled after a long idle run
   localparam int unsigned STOP_IDLE = 8;
   localparam int unsigned REFILL_CYCLES = 8;
@@ -146,6 +139,18 @@ module pgt_gate_chk #(
           g_engine[p].u_engine.enable;
     end
 
+    // Count cycles from the step, or from the end of a commit that was running at the step. A
+    // commit started after the step leaves the count running.
+    logic commit_at_step;
+    int unsigned since_step;
+    always @(posedge clk) begin
+      if (!rst_n) commit_at_step <= 1'b0;
+      else if (ptp_step) commit_at_step <= gsc_commit_pending[p];
+      else commit_at_step <= commit_at_step && gsc_commit_pending[p];
+      if (!rst_n || ptp_step || commit_at_step) since_step <= 0;
+      else if (since_step < 100_000) since_step <= since_step + 1;
+    end
+
     // Register a cycle of stop, from a disable or a realignment
     logic stopped_before;
     always @(posedge clk) begin
@@ -180,7 +185,8 @@ module pgt_gate_chk #(
     a_realign_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
         gsc_realigning[p] |-> since_step <= 100 * (p + 1))
-    else $error("port %0d still realigning %0d cycles after the step", p, since_step);
+    else $error("port %0d still realigning %0d cycles after the step or its commit", p,
+                since_step);
 
     // An early opening is one of the open gates
     a_early_open :

@@ -342,12 +342,16 @@ wider of a scaled close time and a wire time. ``Ex`` and the ``Pp`` of a
 preemptable start pass the largest close time by at most one frame, its tail
 and ``L_max``. With preemption active, the express starts that follow can
 take ``Pp`` up to about one more close time ahead of ``Ex``, which the second
-bit covers. Only while hold is high can ``Pp`` grow further, because every
-express start adds to it then and nothing counts it down. An express start
-therefore adds nothing to a ``Pp`` in the upper half of its range (2^29
-units, 35.8 ms), so that the projection cannot wrap. This is the one place
-where ``Pp`` can lie below the value of the specification, and it needs more
-than 35 ms of express traffic within one hold. A close time that
+bit covers. ``Pp`` grows further only when no preemptable frame is pending,
+because no limit then holds the express frames back. Every express start adds
+``Nc`` more than the time it takes on the wire, so a long run of express
+frames over the unguarded rest of a preemptable frame raises ``Pp`` by about
+``Nc`` per frame. Neither an express start nor the fall of hold therefore adds
+anything to a ``Pp`` in the upper half of its range (2^29 units, 35.8 ms), so
+that the projection cannot wrap. This is the one place where ``Pp`` can lie
+below the value of the specification. It takes more than 35 ms of projected
+preemptable time, and any ``Rp`` that large already fails every test in which
+it appears, because it exceeds the largest close time. A close time that
 the scheduler forces to 0 while an offer stands makes that offer lapse,
 because of the check in the offer cycle.
 
@@ -366,8 +370,22 @@ ns (10G) or 19 ns (1G) ahead of the schedule, to cover the synchronizer to the
 client, where a paused frame resumes. ``Pp`` therefore keeps standing still for
 10 (10G) or 12 (1G) cycles after ``gsc_hold`` falls, which can leave it up to a
 cycle above the value of the specification. The early rise only keeps ``Pp``
-higher. An express start adds its wire time to a ``Pp`` that lies in the
-future, and with preemption active also ``Nc`` (288 units at 10G, 2,880 at 1G).
+higher. While hold is low at the client, an express start adds its wire time
+to a ``Pp`` that lies in the future, and with preemption active also ``Nc``
+(288 units at 10G, 2,880 at 1G). While it is high, an express start leaves
+``Pp`` as it is.
+
+The stand of ``Pp`` ends in the first cycle after hold has fallen at the
+client in which no start is in the update pipeline. In that cycle a nonzero
+``Pp`` takes the express projection ahead of it (``Pp = Ex + Rp``). Waiting for
+the starts in flight puts every express frame started before the fall into
+``Ex`` first, and it keeps ``Pp`` standing for up to 4 cycles longer than the
+specification, which only holds starts back. No offer is made from the cycle
+before hold falls at the client to the cycle in which the stand ends, because
+the pipeline still holds values from before the add, and an add resets the
+count of cycles before the next decision as a start does. An express start
+taken just before the fall, while hold is still high, therefore lands in
+``Ex`` before the add, as the specification gives.
 
 A start changes the projections three cycles after it is taken, at the end of
 the update pipeline. The pipeline forms the new projection from values of the
@@ -425,10 +443,10 @@ at 1G) and the one on the wire unsent. ``Pp`` runs ahead of the wire by at
 most ``L_max - L_min`` (355 ns at 10G, 373 ns at 1G), which with the shortest
 wire time (67.2 ns at 10G, 672 ns at 1G) covers at most 6 more frames at 10G
 and 1 at 1G. With the new frame, 14 and 6 can then be pending. ``Pp`` runs
-further ahead in two cases: by the wire time of the express frames sent while
-hold is high, and by ``Nc`` for each express frame that goes between two
-preemptable frames instead of cutting one while the preemptable path stays
-busy. Short preemptable frames, which cannot be cut, make the second case
+further ahead in two cases: by the express frames that the fall of hold puts
+ahead of a paused rest, and by ``Nc`` for each express frame that goes
+between two preemptable frames instead of cutting one while the preemptable
+path stays busy. Short preemptable frames, which cannot be cut, make the second case
 common. The queue can then fill.
 
 A preemptable start never waits for room in the queue. A push that finds
@@ -439,15 +457,17 @@ This is the joined test of the specification. It can hold an express frame
 back for longer than the two limits would apart, by at most the time until
 the new frame's guarded part drains, but it never lets one through earlier.
 The egress checker keeps the limits and joins of the rule in a list of its
-own and asserts, in every cycle from the third after a start has landed, that
-the room the selector registers is no larger than the rule's.
+own and asserts, in every cycle from the third after a start has landed and
+from the sixth after hold has fallen at the client, that the room the selector
+registers is no larger than the rule's.
 
 An offer stands for one core cycle. Its valid is masked in that cycle if its
 gate has closed, or hold has risen over a preemptable offer, since the
 decision, so no preemptable start is ever taken while ``gsc_hold`` is high. It
 is also masked if the frame no longer fits the close or hold time of that
-cycle. A
-masked offer lapses, and the class is decided again. When the offered class is
+cycle. A masked offer lapses, and the class is decided again.
+
+When the offered class is
 open only early (``gsc_open_early``), the offer carries ``gsc_open_time`` as
 its release time, placed in whole seconds. The scheduler gives only bit 0 of
 the opening's seconds. An opening lies within a second of the core time at the

@@ -46,8 +46,8 @@ module pgt_egress_chk #(
   localparam longint EDGE = 2 * PORT_CYCLE;
   localparam longint CUT = 24 * BYTE_TIME;
 
-  // An express start adds nothing to a preemptable projection in the upper
-  // half of the selector's range
+  // An express start or the fall of hold adds nothing to a preemptable
+  // projection in the upper half of the selector's range
   localparam longint SIDE_CEILING = longint'(1) << (TIME_WIDTH - 1);
   localparam logic [TIME_WIDTH-1:0] ROOM_FAR = '1;
 
@@ -114,10 +114,24 @@ module pgt_egress_chk #(
   logic   rule_found;
   logic   guard_join;
 
+  // When hold falls at the client, the paused rest resumes behind the express
+  // frames started before, which puts Ex ahead of Rp
+  int     hold_tail;
+  logic   hold_client_q;
+  wire    hold_client = gsc_hold || hold_tail != 0;
+  wire    hold_fall = hold_client_q && !hold_client;
+  longint preempt_now;
+
+  always_comb begin
+    preempt_now = preempt_left;
+    if (hold_fall && preempt_left > 0 && preempt_left < SIDE_CEILING)
+      preempt_now = preempt_left + express_left;
+  end
+
   always_comb begin
     frame_time = wire_time(start_class);
-    free_preempt = max2(max2(LMAX, express_left), preempt_left);
-    free_express = preempt_active ? max2(LMAX + min2(preempt_left, TAIL), express_left) :
+    free_preempt = max2(max2(LMAX, express_left), preempt_now);
+    free_express = preempt_active ? max2(LMAX + min2(preempt_now, TAIL), express_left) :
         free_preempt;
     free_keep = preempt_active ? free_express : max2(LMAX, express_left);
     frame_deadline = to_units(gsc_until_close[start_class*UNTIL_WIDTH+:UNTIL_WIDTH]);
@@ -129,9 +143,9 @@ module pgt_egress_chk #(
 
       // Keep the guarded part of every pending frame before its limit
       foreach (pending_limit[index]) begin
-        if (preempt_left > pending_drain[index] && (!room_found ||
-            pending_limit[index] - preempt_left + pending_after[index] < room_least)) begin
-          room_least = pending_limit[index] - preempt_left + pending_after[index];
+        if (preempt_now > pending_drain[index] && (!room_found ||
+            pending_limit[index] - preempt_now + pending_after[index] < room_least)) begin
+          room_least = pending_limit[index] - preempt_now + pending_after[index];
           room_found = 1'b1;
         end
       end
@@ -148,11 +162,11 @@ module pgt_egress_chk #(
   // the selector takes the earlier of Pp and max(L_max, Ex) off the limits
   // and tests an end from the later of the two, which is the same test.
   always_comb begin
-    room_less = preempt_active ? preempt_left : min2(preempt_left, max2(LMAX, express_left));
+    room_less = preempt_active ? preempt_now : min2(preempt_now, max2(LMAX, express_left));
     rule_room = 0;
     rule_found = 1'b0;
     foreach (pending_limit[index]) begin
-      if (preempt_left > pending_drain[index] && (!rule_found ||
+      if (preempt_now > pending_drain[index] && (!rule_found ||
           pending_limit[index] + pending_after[index] - room_less < rule_room)) begin
         rule_room = pending_limit[index] + pending_after[index] - room_less;
         rule_found = 1'b1;
@@ -161,13 +175,15 @@ module pgt_egress_chk #(
     if (rule_room < 0) rule_room = 0;
   end
 
-  int  hold_tail;
-  wire hold_client = gsc_hold || hold_tail != 0;
-
   always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) hold_tail <= 0;
-    else if (gsc_hold) hold_tail <= HOLD_TAIL_CYCLES;
-    else if (hold_tail != 0) hold_tail <= hold_tail - 1;
+    if (!rst_n) begin
+      hold_tail <= 0;
+      hold_client_q <= 1'b0;
+    end else begin
+      if (gsc_hold) hold_tail <= HOLD_TAIL_CYCLES;
+      else if (hold_tail != 0) hold_tail <= hold_tail - 1;
+      hold_client_q <= hold_client;
+    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -183,19 +199,21 @@ module pgt_egress_chk #(
       longint preempt_next;
       guard_join <= 1'b0;
       express_next = max2(express_left - CYCLE, 0);
-      if (hold_client) preempt_next = preempt_left;
-      else preempt_next = max2(preempt_left - CYCLE, 0);
+      if (hold_client) preempt_next = preempt_now;
+      else preempt_next = max2(preempt_now - CYCLE, 0);
+
+      // An express start extends a preemptable projection that lies ahead
+      // only while hold is low
       if (accept_express) begin
         express_next = free_express + frame_time - CYCLE;
-        if (preempt_left > 0 && preempt_left < SIDE_CEILING)
-          preempt_next = preempt_left + frame_time + (preempt_active ? CUT : 0) -
-              (hold_client ? 0 : CYCLE);
+        if (!hold_client && preempt_now > 0 && preempt_now < SIDE_CEILING)
+          preempt_next = preempt_now + frame_time + (preempt_active ? CUT : 0) - CYCLE;
       end
       if (accept && start_path == PATH_PREEMPT) preempt_next = free_preempt + frame_time - CYCLE;
 
       // Drop the entries whose last guarded part has gone and count the limits
       // down
-      while (pending_drain.size() > 0 && preempt_left <= pending_drain[0]) begin
+      while (pending_drain.size() > 0 && preempt_now <= pending_drain[0]) begin
         void'(pending_limit.pop_front());
         void'(pending_after.pop_front());
         void'(pending_drain.pop_front());
@@ -326,8 +344,8 @@ module pgt_egress_chk #(
     );
 
   // Check the selector's room against the rule's in every cycle once the
-  // last start has landed. The room is registered, so it is compared with
-  // the rule of the cycle before.
+  // last start and the last fall of hold have landed. The room is
+  // registered, so it is compared with the rule of the cycle before.
   int     room_age;
   longint rule_room_q;
   logic   rule_found_q;
@@ -340,7 +358,7 @@ module pgt_egress_chk #(
       rule_found_q <= 1'b0;
       rule_mode_q  <= 1'b0;
     end else begin
-      if (accept) room_age <= 0;
+      if (accept || hold_fall) room_age <= 0;
       else if (room_age < ROOM_SETTLE) room_age <= room_age + 1;
       rule_room_q  <= rule_room;
       rule_found_q <= rule_found;

@@ -184,10 +184,12 @@ module pgt_egress_guard_formal (
   wire [W-1:0] wire_bytes = {9'd0, (edited < 11'd60) ? 11'd60 : edited} + 20'd24;
   wire [W-1:0] wire_time = (wire_bytes << 3) + (wire_bytes << 2);
 
-  // Shadow projections, as times left from the present cycle. An express
-  // start pushes a preemptable projection that lies ahead by its wire time,
-  // and by the cut with preemption, up to the ceiling below which the
-  // selector adds.
+  // Shadow projections, as times left from the present cycle. While hold is
+  // low at the client, an express start pushes a preemptable projection that
+  // lies ahead by its wire time, and by the cut with preemption. When the
+  // selector's stand ends after hold has fallen, a preemptable projection
+  // that lies ahead is put behind the express one. Both adds stop at the
+  // ceiling below which the selector adds.
   localparam [W-1:0] UNSET = {W{1'b1}};
   localparam [W-1:0] SIDE_CEILING = 20'h80000;
 
@@ -242,6 +244,10 @@ module pgt_egress_guard_formal (
   wire [W-1:0] pending_end = (express ? express_from : preempt_from) + wire_time;
   wire [W-1:0] side_end = later(preempt_left,
       earlier(preempt_left + wire_time + (preempt ? CUT : {W{1'b0}}), SIDE_CEILING));
+  wire hold_client = u_select.egr_hold_client;
+  wire stand_end = u_select.egr_stand_end;
+  wire [W-1:0] fall_end = (stand_end && (preempt_left != {W{1'b0}})) ?
+      later(preempt_left, earlier(preempt_left + express_left, SIDE_CEILING)) : preempt_left;
 
   always @(posedge clk) begin
     if (!rst_n) express_left <= {W{1'b0}};
@@ -274,12 +280,12 @@ module pgt_egress_guard_formal (
       preempt_left <= {W{1'b0}};
     end else if (accept && !express) begin
       preempt_left <= step(pending_end);
-    end else if (accept && preempt_left != {W{1'b0}}) begin
-      preempt_left <= hold ? side_end : step(side_end);
+    end else if (accept && !hold_client && preempt_left != {W{1'b0}}) begin
+      preempt_left <= step(side_end);
     end else if (hold) begin
       preempt_left <= preempt_left;
     end else begin
-      preempt_left <= step(preempt_left);
+      preempt_left <= step(fall_end);
     end
   end
 
@@ -291,7 +297,7 @@ module pgt_egress_guard_formal (
   // projection less the count-down of the cycles since the start, which the
   // selector records as standing still or not.
   localparam [W-1:0] EXPRESS_FAR = 20'h08000;
-  localparam [W-1:0] PREEMPT_FAR = 20'h86000;
+  localparam [W-1:0] PREEMPT_FAR = 20'h8C000;
 
   wire flight_s1 = u_select.egr_upd_valid_s1;
   wire flight_s2 = u_select.egr_upd_valid_s2;
@@ -349,6 +355,7 @@ module pgt_egress_guard_formal (
       (u_select.egr_upd_valid_s3 ? (u_select.egr_settle == 3'd2) : 1'b1) &&
       (!start_valid || (u_select.egr_settle >= 3'd7)) &&
       (!flight_s1 || (u_select.egr_upd_cut_s1 == (express_s1 && preempt))) &&
+      !(u_select.egr_stand_q && !hold_client && u_select.egr_offer_valid) &&
       (!u_select.egr_upd_side_s1 || express_s1) &&
       (!u_select.egr_upd_side_s2 || express_s2) &&
       (!u_select.egr_upd_side_s3 || express_s3);

@@ -211,6 +211,7 @@ module pgt_egress_select (
   reg                             egr_still_preempt_s5;
   reg     [     STILL_CYCLES-1:0] egr_preempt_still;
   reg     [  HOLD_TAIL_WIDTH-1:0] egr_hold_tail;
+  reg                             egr_stand_q;
 
   // Projected wire-free times
   reg     [       TIME_WIDTH-1:0] egr_express_left;
@@ -290,6 +291,11 @@ module pgt_egress_select (
   wire                            egr_preempt_max_s3;
   wire                            egr_preempt_stands;
   wire                            egr_hold_client;
+  wire                            egr_update_flight;
+  wire    [       TIME_WIDTH-1:0] egr_express_step;
+  wire                            egr_stand_end;
+  wire                            egr_stand_add;
+  wire                            egr_fall_near;
   wire    [         TIME_WIDTH:0] egr_offer_lag;
   wire    [         TIME_WIDTH:0] egr_offer_late;
   wire    [       TIME_WIDTH-1:0] egr_tail_lmax_now;
@@ -556,10 +562,10 @@ module pgt_egress_select (
   // Start update, first the two sides of the wire-free time of the start
   // (under preemption, Ex and the floor of an express start with its
   // preemptable tail), the preemptable projection that an express start
-  // extends, and the wire time. An express start adds nothing to a
-  // preemptable projection in the upper half of its range, so that it cannot
-  // wrap. Only express traffic through a long hold with preemption active
-  // takes it there.
+  // extends, and the wire time. An express start extends it only while hold
+  // is low at the client, and never in the upper half of its range, so that
+  // it cannot wrap. A long run of express frames over the unguarded rest of a
+  // preemptable frame takes it there.
   assign egr_upd_wire_now = egr_wire_s3_all[egr_offer_class*WIRE_WIDTH+:WIRE_WIDTH];
   assign egr_upd_tail_now = (egr_offer_path == PATH_EXPRESS) & preempt_active;
 
@@ -581,7 +587,7 @@ module pgt_egress_select (
       egr_upd_limit_s1 <= (egr_offer_close_ns < gsc_until_hold) ? egr_offer_close_ns :
           gsc_until_hold;
       egr_upd_path_s1 <= egr_offer_path;
-      egr_upd_side_s1  <= egr_accept & (egr_offer_path == PATH_EXPRESS) &
+      egr_upd_side_s1  <= egr_accept & (egr_offer_path == PATH_EXPRESS) & ~egr_hold_client &
           (egr_preempt_left != 0) & ~egr_preempt_left[TIME_WIDTH-1];
       egr_upd_free_s1 <= egr_upd_tail_now ? egr_lmax_express_now : egr_all_free_now;
       egr_upd_left_s1 <= egr_preempt_left;
@@ -681,13 +687,40 @@ module pgt_egress_select (
     end
   end
 
+  assign egr_express_step = (egr_express_left > CYCLE) ? egr_express_left - CYCLE :
+      {TIME_WIDTH{1'b0}};
+
   assign egr_express_busy = (egr_express_left != 0) |
       (egr_upd_valid_s1 & (egr_upd_path_s1 == PATH_EXPRESS)) |
       (egr_upd_valid_s2 & (egr_upd_path_s2 == PATH_EXPRESS)) | egr_upd_express_s3;
 
   // Count the preemptable projection down except while hold is raised at the
-  // client, when a paused frame keeps its rest
-  assign egr_preempt_stands = egr_hold_client;
+  // client, when a paused frame keeps its rest. The stand lasts until the
+  // starts in flight have landed, so that the rest resumes behind every
+  // express frame started before the fall.
+  assign egr_update_flight = egr_upd_valid_s1 | egr_upd_valid_s2 | egr_upd_valid_s3;
+  assign egr_preempt_stands = egr_hold_client | (egr_stand_q & egr_update_flight);
+  assign egr_stand_end = egr_stand_q & ~egr_preempt_stands;
+
+  // Put the express projection ahead of the paused rest when the stand ends.
+  // A projection in the upper half of its range takes no add, so that it
+  // cannot wrap.
+  assign egr_stand_add = egr_stand_end & (egr_preempt_left != 0) & (egr_express_left != 0) &
+      ~egr_preempt_left[TIME_WIDTH-1];
+
+  // Offer nothing from the cycle before hold falls at the client to the cycle
+  // in which the stand ends. An offer of those cycles would stand on the
+  // projection before its add.
+  assign egr_fall_near = (egr_preempt_stands | egr_stand_q) & ~gsc_hold &
+      (egr_hold_tail <= {{(HOLD_TAIL_WIDTH - 1) {1'b0}}, 1'b1});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_stand_q <= 1'b0;
+    end else begin
+      egr_stand_q <= egr_preempt_stands;
+    end
+  end
 
   // Keep hold raised for the projection until it has fallen at the client
   always @(posedge clk or negedge rst_n) begin
@@ -711,6 +744,8 @@ module pgt_egress_select (
       egr_preempt_left <= egr_upd_land_s3 - CYCLE;
     end else if (egr_preempt_stands) begin
       egr_preempt_left <= egr_preempt_left;
+    end else if (egr_stand_add) begin
+      egr_preempt_left <= egr_preempt_left + egr_express_step;
     end else if (egr_preempt_left > CYCLE) begin
       egr_preempt_left <= egr_preempt_left - CYCLE;
     end else begin
@@ -787,7 +822,7 @@ module pgt_egress_select (
       egr_path_map_q       <= cfg_path_map;
       egr_preempt_active_q <= preempt_active;
       egr_close_lpi_q      <= gsc_close_lpi;
-      if (egr_accept || egr_config_changed) begin
+      if (egr_accept || egr_config_changed || egr_stand_add) begin
         egr_settle <= {AGE_WIDTH{1'b0}};
       end else if (egr_settle != {AGE_WIDTH{1'b1}}) begin
         egr_settle <= egr_settle + 1'b1;
@@ -807,7 +842,7 @@ module pgt_egress_select (
 
   // Pick the highest eligible class on each path
   assign egr_can_offer = ~egr_offer_valid & cfg_port_enable & ~egr_abort_q &
-      (egr_settle >= START_SETTLE);
+      (egr_settle >= START_SETTLE) & ~egr_fall_near;
 
   always @(*) begin
     egr_express_found = 1'b0;
@@ -991,6 +1026,6 @@ module pgt_egress_select (
   // projection counts down in core cycles, so it must keep its clock.
   assign busy = egr_offer_valid | egr_express_busy | (egr_preempt_left != {TIME_WIDTH{1'b0}}) |
       egr_upd_valid_s1 | egr_upd_valid_s2 | egr_upd_valid_s3 | egr_guard_held |
-      (egr_hold_tail != {HOLD_TAIL_WIDTH{1'b0}});
+      (egr_hold_tail != {HOLD_TAIL_WIDTH{1'b0}}) | egr_stand_q;
 
 endmodule

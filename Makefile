@@ -59,7 +59,7 @@ GATE_TESTS := annotate silent_hold lpi_runs swap_future swap_past step random di
 TX_TOP := pgt_tx_bridge_tb
 TX_SOURCES := -f rtl/lib.f rtl/common/pgt_time_follower.v $(wildcard rtl/tx/*.v) $(LIB_CHECKERS) \
   dv/checkers/pgt_tx_bridge_chk.sv dv/checkers/pgt_time_follower_chk.sv dv/tb/tx/pgt_tx_bridge_tb.sv
-TX_TESTS := record_order frame_count step_release clock_stop step_after_post
+TX_TESTS := record_order frame_count step_release clock_stop step_after_post preempt_order order_reset
 
 TOP_TOP := pgt_tb_top
 # Optimize the per-cycle code only. The one-time set-up code holds every coverage point in one

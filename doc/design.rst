@@ -568,6 +568,69 @@ after the last preload word is read. If the FIFO runs dry, or the core is
 reset or the port disabled in mid-frame, the next beat carries ``last`` and
 ``error``, and the rest of that frame is discarded.
 
+A preemptable frame is presented only after every express frame of the port
+whose start was taken before its own has presented its first beat, so that a
+preemptable frame admitted behind an express frame that waits for its opening
+cannot reach the wire first. The read engine fetches the two paths
+independently, so a header can reach the bridge before the header of an
+earlier start of the other path. The order is therefore taken from the starts
+themselves (``egr_start_taken`` and ``egr_start_path``, the selector's accept).
+The core side counts the preemptable starts, and the express starts since the
+last preemptable start. An express start takes the first count, a preemptable
+start the second, and each count waits in a register of its path until the
+frame's header writes its descriptor, which carries it across with the other
+fields. The read engine holds one frame per path, so the header always comes
+before the next start of its path, and the bridge checker asserts it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Register
+     - Domain
+     - Meaning
+   * - ``txb_preempt_starts``
+     - Core
+     - Preemptable starts taken
+   * - ``txb_express_since``
+     - Core
+     - Express starts taken since the last preemptable start
+   * - ``txb_start_order``
+     - Core
+     - Per path, the count of the last start, until its descriptor is written
+   * - ``txb_preempt_index``
+     - Port
+     - Preemptable frames presented
+   * - ``txb_express_order``, ``txb_express_seen``
+     - Port
+     - Preemptable count of the last express frame presented, valid while it
+       is at or above the preemptable frame at the head
+   * - ``txb_express_run``
+     - Port
+     - Express frames presented with that count
+
+Express frames are presented in start order, so when the preemptable frame
+with index ``h`` is at the head, every express frame that counted fewer than
+``h`` preemptable starts has been presented, because the frame before it
+waited for them. The head waits only for the express frames that counted
+exactly ``h``, and its descriptor holds how many were started. It may go once
+an express frame with a higher count has been presented, or once the run of
+express frames with count ``h`` has reached its own number. A frame that waits
+blocks its start in ``pgt_tx_port`` like a release. The counts are
+``TXD_DEPTH_LOG2 + 1`` bits wide (4 at 10G, 3 at 1G) and wrap. At most a
+descriptor FIFO of frames and one more in the core are started and not yet
+presented on each path, so the distances compared stay below the wrap.
+Because the last express count is dropped when the head moves past it, the
+compare never reaches back to an old count, however long a preemptable frame
+waits behind a paused one. The port side updates its counts at the edge that
+takes the express frame's first beat, so the preemptable frame follows one
+port cycle later at the earliest. A disable, a port transmit reset or a core
+reset clears the counts on both sides together with the FIFOs, and the core
+side leaves reset last, so no start is counted before the port side is ready.
+The frames cut by the reset are lost with their counts. The bridge checker
+asserts the order at every first beat of a preemptable frame against its own
+count of the starts.
+
 A frame is counted in TX_EXPRESS or TX_PREEMPT when its last beat transfers
 without the error flag. The port side counts these per path and carries each
 one to the core through a pulse synchronizer, as it does for underruns. The

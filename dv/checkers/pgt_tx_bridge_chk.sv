@@ -6,6 +6,7 @@ module pgt_tx_bridge_chk #(
 ) (
     input logic                    clk,
     input logic                    rst_n,
+    input logic                    slice_clk,
     input logic                    tx_clk,
     input logic                    tx_rst_n,
     input logic                    txw_valid,
@@ -16,6 +17,8 @@ module pgt_tx_bridge_chk #(
     input logic [           127:0] txw_data,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic [             1:0] txw_credit,
+    input logic                    egr_start_taken,
+    input logic                    egr_start_path,
     input logic                    txb_abort,
     input logic                    cfg_port_enable,
     input logic                    tx_e_valid,
@@ -41,6 +44,7 @@ module pgt_tx_bridge_chk #(
     input logic [             1:0] txb_fifo_wr_ready,
     input logic [             1:0] txb_desc_wr_valid,
     input logic [             1:0] txb_desc_wr_ready,
+    input logic [             1:0] txb_desc_rd_valid,
     input logic [             1:0] txb_desc_rd_ready,
     // Only the release fields of the descriptors are checked here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -295,6 +299,81 @@ module pgt_tx_bridge_chk #(
     cover property (@(posedge tx_clk) disable iff (!txb_port_rst_n)
         txb_desc_rd_ready[path] && timed && txb_port_time_valid);
   end
+
+  // Note each start in the core, and for a preemptable start the number of
+  // express starts taken before it. The start order of a frame waits in one
+  // register of its path until its header writes the descriptor, so the next
+  // start of that path must not come first.
+  localparam int PATH_EXPRESS = PGT_PATH_EXPRESS;
+  localparam int PATH_PREEMPT = PGT_PATH_PREEMPT;
+
+  // Preemptable frames in flight are far fewer than the ring holds
+  localparam int RING = 64;
+
+  int express_started;
+  int preempt_started;
+  int express_before[RING];
+  bit header_due[2];
+
+  always_ff @(posedge slice_clk or negedge txb_core_rst_n) begin
+    if (!txb_core_rst_n) begin
+      express_started <= 0;
+      preempt_started <= 0;
+      header_due <= '{1'b0, 1'b0};
+    end else begin
+      if (txb_core_rst_n_seen && egr_start_taken) begin
+        a_header_before_start :
+        assert (!header_due[egr_start_path] || txb_desc_wr_valid[egr_start_path])
+        else
+          $error("port %0d path %0d: frame started before the header of the one before", PORT,
+                 egr_start_path);
+      end
+      for (int path = 0; path < 2; path++) begin
+        if (txb_desc_wr_valid[path]) header_due[path] <= 1'b0;
+      end
+      if (egr_start_taken) begin
+        header_due[egr_start_path] <= 1'b1;
+        if (int'(egr_start_path) == PATH_EXPRESS) begin
+          express_started <= express_started + 1;
+        end else begin
+          express_before[preempt_started%RING] <= express_started;
+          preempt_started <= preempt_started + 1;
+        end
+      end
+    end
+  end
+
+  // Check at each first beat of a preemptable frame that every express frame
+  // started before it presented its first beat in an earlier port cycle
+  int express_presented;
+  int preempt_presented;
+
+  always_ff @(posedge tx_clk or negedge txb_port_rst_n) begin
+    if (!txb_port_rst_n) begin
+      express_presented <= 0;
+      preempt_presented <= 0;
+    end else begin
+      if (tx_rst_n_seen && txb_desc_rd_ready[PATH_PREEMPT]) begin
+        a_preempt_behind_express :
+        assert (express_presented >= express_before[preempt_presented%RING])
+        else
+          $error(
+              "port %0d: preemptable frame %0d presented with %0d of the %0d express frames started before it",
+              PORT,
+              preempt_presented,
+              express_presented,
+              express_before[preempt_presented%RING]
+          );
+      end
+      if (txb_desc_rd_ready[PATH_EXPRESS]) express_presented <= express_presented + 1;
+      if (txb_desc_rd_ready[PATH_PREEMPT]) preempt_presented <= preempt_presented + 1;
+    end
+  end
+
+  c_preempt_held :
+  cover property (@(posedge tx_clk) disable iff (!txb_port_rst_n)
+      txb_desc_rd_valid[PATH_PREEMPT] &&
+      express_presented < express_before[preempt_presented%RING]);
 
   a_levels_low_in_reset :
   assert property (@(posedge tx_clk) disable iff (!tx_rst_n_seen || !tx_edge_seen)

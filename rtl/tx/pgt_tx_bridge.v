@@ -15,6 +15,8 @@ module pgt_tx_bridge (
     txw_timed,
     txw_release,
     txw_credit,
+    egr_start_taken,
+    egr_start_path,
     ctx_busy,
     ctx_timed,
     txb_abort,
@@ -79,6 +81,13 @@ module pgt_tx_bridge (
   localparam integer ETS_DEPTH_LOG2 = 2;
   localparam integer COUNT_WIDTH = PGT_TXF_CREDIT_WIDTH;
 
+  // Start order counts. Each path holds at most a descriptor FIFO of frames
+  // and one more in the core that are started and not yet presented, and the
+  // counts wrap at a larger value.
+  localparam integer ORDER_WIDTH = TXD_DEPTH_LOG2 + 1;
+  localparam integer DESC_WIDTH = PGT_TXD_WIDTH + ORDER_WIDTH;
+  localparam [ORDER_WIDTH-1:0] ORDER_ONE = {{(ORDER_WIDTH - 1) {1'b0}}, 1'b1};
+
   // Core cycles that a finished read keeps the port busy for low-power idle,
   // so that the level covers the frame until its descriptor has crossed
   localparam integer SENDING_WIDTH = 4;
@@ -98,6 +107,8 @@ module pgt_tx_bridge (
   input wire txw_timed;
   input wire [PGT_RELEASE_FULL_WIDTH-1:0] txw_release;
   output wire [PGT_PATHS-1:0] txw_credit;
+  input wire egr_start_taken;
+  input wire egr_start_path;
   input wire [PGT_PATHS-1:0] ctx_busy;
   input wire [PGT_PATHS-1:0] ctx_timed;
   output wire txb_abort;
@@ -172,6 +183,8 @@ module pgt_tx_bridge (
   wire [                       1:0] txb_desc_rd_valid;
   wire [                       1:0] txb_desc_rd_ready;
   wire [       2*PGT_TXD_WIDTH-1:0] txb_desc_rd_data;
+  wire [         2*ORDER_WIDTH-1:0] txb_desc_rd_order;
+  wire [                       1:0] txb_order_wait;
   wire [         2*COUNT_WIDTH-1:0] txb_read_count_gray;
   wire [                       1:0] txb_client_valid;
   wire [          2*DATA_WIDTH-1:0] txb_client_data;
@@ -197,6 +210,21 @@ module pgt_tx_bridge (
   wire                              txb_ets_wr_valid;
   wire                              txb_ets_wr_ready;
   wire [         PGT_ETS_WIDTH-1:0] txb_ets_wr_data;
+
+  // Start order. An express frame carries the number of preemptable starts
+  // taken before it, and a preemptable frame the number of express starts
+  // taken since the preemptable start before it.
+  reg  [           ORDER_WIDTH-1:0] txb_preempt_starts;
+  reg  [           ORDER_WIDTH-1:0] txb_express_since;
+  reg  [         2*ORDER_WIDTH-1:0] txb_start_order;
+  reg                               txb_express_seen;
+  reg  [           ORDER_WIDTH-1:0] txb_express_order;
+  reg  [           ORDER_WIDTH-1:0] txb_express_run;
+  reg  [           ORDER_WIDTH-1:0] txb_preempt_index;
+  wire [           ORDER_WIDTH-1:0] txb_presented_order;
+  wire [           ORDER_WIDTH-1:0] txb_head_order;
+  wire                              txb_express_behind;
+  wire                              txb_seen_kept;
 
   // Levels
   wire                              txb_hold_sync;
@@ -320,22 +348,28 @@ module pgt_tx_bridge (
           .rd_used (txb_fifo_rd_used[path*TXF_USED_WIDTH+:TXF_USED_WIDTH])
       );
 
-      // Cross the descriptors
+      // Cross the descriptors with the start order of their frames
       pgt_async_fifo #(
-          .WIDTH     (PGT_TXD_WIDTH),
+          .WIDTH     (DESC_WIDTH),
           .DEPTH_LOG2(TXD_DEPTH_LOG2)
       ) u_desc_fifo (
           .wr_clk  (clk),
           .wr_rst_n(txb_core_rst_n),
           .wr_valid(txb_desc_wr_valid[path] & slice_en),
           .wr_ready(txb_desc_wr_ready[path]),
-          .wr_data (txb_desc_wr_data[path*PGT_TXD_WIDTH+:PGT_TXD_WIDTH]),
+          .wr_data ({
+            txb_start_order[path*ORDER_WIDTH+:ORDER_WIDTH],
+            txb_desc_wr_data[path*PGT_TXD_WIDTH+:PGT_TXD_WIDTH]
+          }),
           .wr_used (txb_desc_wr_used[path*TXD_USED_WIDTH+:TXD_USED_WIDTH]),
           .rd_clk  (tx_clk),
           .rd_rst_n(txb_port_rst_n),
           .rd_valid(txb_desc_rd_valid[path]),
           .rd_ready(txb_desc_rd_ready[path]),
-          .rd_data (txb_desc_rd_data[path*PGT_TXD_WIDTH+:PGT_TXD_WIDTH]),
+          .rd_data ({
+            txb_desc_rd_order[path*ORDER_WIDTH+:ORDER_WIDTH],
+            txb_desc_rd_data[path*PGT_TXD_WIDTH+:PGT_TXD_WIDTH]
+          }),
           .rd_used (txb_desc_rd_used[path*TXD_USED_WIDTH+:TXD_USED_WIDTH])
       );
 
@@ -355,6 +389,7 @@ module pgt_tx_bridge (
           .desc_rd_valid(txb_desc_rd_valid[path]),
           .desc_rd_ready(txb_desc_rd_ready[path]),
           .desc_rd_data(txb_desc_rd_data[path*PGT_TXD_WIDTH+:PGT_TXD_WIDTH]),
+          .order_wait(txb_order_wait[path]),
           .read_count_gray(txb_read_count_gray[path*COUNT_WIDTH+:COUNT_WIDTH]),
           .port_time({
             txb_port_time[PGT_NS_WIDTH+:PGT_SEC_WIDTH], txb_port_time[PGT_RELEASE_NS_WIDTH-1:0]
@@ -399,6 +434,67 @@ module pgt_tx_bridge (
       assign txb_records[path*PGT_ETS_WIDTH+:PGT_ETS_WIDTH] = txb_record;
     end
   endgenerate
+
+  // Count the starts in the core. The count of a frame waits in its path's
+  // register until the header writes its descriptor, which comes before the
+  // next start of that path because the buffer reads one frame per path.
+  always @(posedge slice_clk or negedge txb_core_rst_n) begin
+    if (!txb_core_rst_n) begin
+      txb_preempt_starts <= {ORDER_WIDTH{1'b0}};
+      txb_express_since  <= {ORDER_WIDTH{1'b0}};
+      txb_start_order    <= {(2 * ORDER_WIDTH) {1'b0}};
+    end else if (egr_start_taken && (egr_start_path == PGT_PATH_EXPRESS[0])) begin
+      txb_start_order[PGT_PATH_EXPRESS*ORDER_WIDTH+:ORDER_WIDTH] <= txb_preempt_starts;
+      txb_express_since <= txb_express_since + ORDER_ONE;
+    end else if (egr_start_taken) begin
+      txb_start_order[PGT_PATH_PREEMPT*ORDER_WIDTH+:ORDER_WIDTH] <= txb_express_since;
+      txb_express_since  <= {ORDER_WIDTH{1'b0}};
+      txb_preempt_starts <= txb_preempt_starts + ORDER_ONE;
+    end
+  end
+
+  // Follow the express frames presented at the port. They come in start
+  // order, so every express frame started before the preemptable frame at
+  // the head has been presented once an express frame counted after that
+  // frame's start has been, or once all those counted since the preemptable
+  // start before it have been. The last express order seen is dropped when
+  // the head moves past it, which keeps the compare within the count range.
+  assign txb_presented_order = txb_desc_rd_order[PGT_PATH_EXPRESS*ORDER_WIDTH+:ORDER_WIDTH];
+  assign txb_head_order = txb_desc_rd_order[PGT_PATH_PREEMPT*ORDER_WIDTH+:ORDER_WIDTH];
+  assign txb_seen_kept = txb_express_seen & ~(txb_desc_rd_ready[PGT_PATH_PREEMPT] &
+      (txb_express_order == txb_preempt_index));
+
+  always @(posedge tx_clk or negedge txb_port_rst_n) begin
+    if (!txb_port_rst_n) begin
+      txb_express_seen  <= 1'b0;
+      txb_express_order <= {ORDER_WIDTH{1'b0}};
+      txb_express_run   <= {ORDER_WIDTH{1'b0}};
+      txb_preempt_index <= {ORDER_WIDTH{1'b0}};
+    end else begin
+      if (txb_desc_rd_ready[PGT_PATH_EXPRESS]) begin
+        txb_express_seen <= 1'b1;
+        if (txb_seen_kept && (txb_presented_order == txb_express_order)) begin
+          txb_express_run <= txb_express_run + ORDER_ONE;
+        end else begin
+          txb_express_order <= txb_presented_order;
+          txb_express_run   <= ORDER_ONE;
+        end
+      end else begin
+        txb_express_seen <= txb_seen_kept;
+      end
+      if (txb_desc_rd_ready[PGT_PATH_PREEMPT]) begin
+        txb_preempt_index <= txb_preempt_index + ORDER_ONE;
+      end
+    end
+  end
+
+  // Hold the preemptable head until the express frames started before it
+  // have presented their first beats, from the port cycle after the last
+  assign txb_express_behind = txb_express_seen ?
+      ((txb_express_order == txb_preempt_index) && (txb_express_run != txb_head_order)) :
+      (txb_head_order != {ORDER_WIDTH{1'b0}});
+  assign txb_order_wait[PGT_PATH_EXPRESS] = 1'b0;
+  assign txb_order_wait[PGT_PATH_PREEMPT] = txb_express_behind;
 
   assign tx_e_valid = txb_client_valid[PGT_PATH_EXPRESS];
   assign tx_e_data  = txb_client_data[PGT_PATH_EXPRESS*DATA_WIDTH+:DATA_WIDTH];

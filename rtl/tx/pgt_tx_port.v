@@ -11,6 +11,7 @@ module pgt_tx_port (
     desc_rd_valid,
     desc_rd_ready,
     desc_rd_data,
+    order_wait,
     read_count_gray,
     port_time,
     port_time_valid,
@@ -45,6 +46,7 @@ module pgt_tx_port (
   input wire desc_rd_valid;
   output wire desc_rd_ready;
   input wire [PGT_TXD_WIDTH-1:0] desc_rd_data;
+  input wire order_wait;
   output wire [PGT_TXF_CREDIT_WIDTH-1:0] read_count_gray;
   input wire [PGT_RELEASE_FULL_WIDTH-1:0] port_time;
   input wire port_time_valid;
@@ -229,10 +231,12 @@ module pgt_tx_port (
   // frame goes at once.
   assign release_wait = desc_timed & port_time_valid & ~((txp_gap_age == GAP_SETTLED) & txp_due_s3);
 
-  // Start once the whole frame, or its preload, is here
+  // Start once the whole frame, or its preload, is here and no frame it
+  // must follow is still to come on the other client
   assign start_need = (desc_words < START_THRESHOLD) ? desc_words : START_THRESHOLD;
   assign start_ok = ~txp_active & ~txp_drain & ~txp_open & desc_rd_valid & fifo_rd_valid &
-      ~release_wait & ({{(PGT_TXD_WORDS_WIDTH - FIFO_USED_WIDTH) {1'b0}}, fifo_rd_used} >= start_need);
+      ~release_wait & ~order_wait &
+      ({{(PGT_TXD_WORDS_WIDTH - FIFO_USED_WIDTH) {1'b0}}, fifo_rd_used} >= start_need);
 
   // Cut the head word into beats
   assign beat_final = head_last ? head_count_m1[3:KEEP_LOG2] : BEAT_FINAL;

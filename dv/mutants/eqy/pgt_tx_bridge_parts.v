@@ -19,6 +19,7 @@ module pgt_tx_port #(
     input  wire                       desc_rd_valid,
     output wire                       desc_rd_ready,
     input  wire [              120:0] desc_rd_data,
+    input  wire                       order_wait,
     output wire [                4:0] read_count_gray,
     input  wire [               77:0] port_time,
     input  wire                       port_time_valid,

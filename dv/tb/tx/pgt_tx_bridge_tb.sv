@@ -40,6 +40,10 @@ module pgt_tx_bridge_tb;
   localparam real STEP_LOAD_NS = 6 * 2 * PORT_HALF_PERIOD + 4 * 2 * CORE_HALF_PERIOD;
   localparam real DUE_AT_ONCE_NS = STEP_LOAD_NS + 4 * 2 * PORT_HALF_PERIOD;
 
+  // Order rounds: express frames held for a release up to this far ahead
+  localparam int RELEASE_AHEAD_MIN_NS = 200;
+  localparam int RELEASE_AHEAD_MAX_NS = 3000;
+
   typedef struct {
     int id;
     int path;
@@ -61,6 +65,8 @@ module pgt_tx_bridge_tb;
   logic txw_timed;
   logic [PGT_RELEASE_FULL_WIDTH-1:0] txw_release;
   wire [PGT_PATHS-1:0] txw_credit;
+  logic egr_start_taken;
+  logic egr_start_path;
   wire txb_abort;
   logic [PGT_TIME_WIDTH-1:0] ptp_time;
   logic ptp_step;
@@ -116,6 +122,21 @@ module pgt_tx_bridge_tb;
   real first_beat_at[int];
   longint first_beat_ptp[int];
 
+  // Start order: the frames of each path started ahead of their headers, the
+  // express starts taken before each preemptable start, and the port edge at
+  // which each frame presented its first beat
+  int start_percent;
+  int started[PGT_PATHS];
+  int express_starts;
+  int express_before[int];
+  bit behind_express[int];
+  bit was_started[int];
+  bit shown[PGT_PATHS];
+  int express_shown;
+  longint port_edges;
+  longint shown_edge[int];
+  int preempt_held;
+
   pgt_tx_bridge #(
       .PORT      (PGT_XG_PORTS),
       .DATA_WIDTH(DATA_WIDTH)
@@ -134,6 +155,8 @@ module pgt_tx_bridge_tb;
       .txw_timed        (txw_timed),
       .txw_release      (txw_release),
       .txw_credit       (txw_credit),
+      .egr_start_taken  (egr_start_taken),
+      .egr_start_path   (egr_start_path),
       .ctx_busy         (2'b00),
       .ctx_timed        (2'b00),
       .txb_abort        (txb_abort),
@@ -225,7 +248,10 @@ module pgt_tx_bridge_tb;
   always @(posedge clk) begin
     int path;
     int choices[$];
+    int startable[$];
     choices.delete();
+    startable.delete();
+    egr_start_taken <= 1'b0;
     if (!rst_n || txb_abort) begin
       credits = '{CREDITS, CREDITS};
       txw_valid <= 1'b0;
@@ -234,7 +260,30 @@ module pgt_tx_bridge_tb;
         credits[p] += int'(txw_credit[p]);
         if (credits[p] > CREDITS) fail($sformatf("path %0d returned %0d credits too many", p,
                                                  credits[p] - CREDITS));
-        if (to_send[p].size() != 0 && credits[p] > 0) choices.push_back(p);
+        if (to_send[p].size() != 0 && credits[p] > 0 && (word_index[p] != 0 || started[p] != 0))
+          choices.push_back(p);
+
+        // A path starts its next frame once the header of the one before has
+        // gone, as the read engine holds one frame per path
+        if (started[p] < to_send[p].size() && (started[p] == 0 || (started[p] == 1 && word_index[p] != 0)))
+          startable.push_back(p);
+      end
+
+      // Start a frame, counting the express starts ahead of a preemptable one
+      if (startable.size() != 0 && $urandom_range(99) < start_percent) begin
+        int start_path;
+        frame_t frame;
+        start_path = startable[$urandom_range(startable.size() - 1)];
+        frame = to_send[start_path][started[start_path]];
+        egr_start_taken <= 1'b1;
+        egr_start_path <= 1'(start_path);
+        if (start_path == PGT_PATH_EXPRESS) express_starts++;
+        else begin
+          express_before[frame.id] = express_starts;
+          behind_express[frame.id] = express_starts > express_shown;
+        end
+        started[start_path]++;
+        was_started[frame.id] = 1'b1;
       end
       if (choices.size() != 0 && $urandom_range(99) < send_percent) begin
         path = choices[$urandom_range(choices.size() - 1)];
@@ -255,6 +304,7 @@ module pgt_tx_bridge_tb;
         if (word_index[path] == frame_words(to_send[path][0])) begin
           void'(to_send[path].pop_front());
           word_index[path] = 0;
+          started[path]--;
         end
       end else begin
         txw_valid <= 1'b0;
@@ -273,7 +323,27 @@ module pgt_tx_bridge_tb;
     ready = {tx_p_ready, tx_e_ready};
     last  = {tx_p_last, tx_e_last};
     error = {tx_p_error, tx_e_error};
+    port_edges++;
     if (tx_rst_n) begin
+      // Check that a preemptable frame presents its first beat only after
+      // every express frame started before it has, in an earlier cycle
+      if (valid[PGT_PATH_PREEMPT] && !client_open[PGT_PATH_PREEMPT] && !shown[PGT_PATH_PREEMPT] &&
+          at_client[PGT_PATH_PREEMPT].size() != 0) begin
+        int id;
+        id = at_client[PGT_PATH_PREEMPT][0].id;
+        shown[PGT_PATH_PREEMPT] = 1'b1;
+        shown_edge[id] = port_edges;
+        if (express_shown < express_before[id])
+          fail($sformatf("frame %0d presented after %0d of the %0d express frames started before it",
+                         id, express_shown, express_before[id]));
+        if (behind_express[id]) preempt_held++;
+      end
+      if (valid[PGT_PATH_EXPRESS] && !client_open[PGT_PATH_EXPRESS] && !shown[PGT_PATH_EXPRESS] &&
+          at_client[PGT_PATH_EXPRESS].size() != 0) begin
+        shown[PGT_PATH_EXPRESS] = 1'b1;
+        shown_edge[at_client[PGT_PATH_EXPRESS][0].id] = port_edges;
+        express_shown++;
+      end
       for (int p = 0; p < PGT_PATHS; p++) begin
         if (valid[p] && ready[p]) begin
           if (at_client[p].size() == 0) fail($sformatf("path %0d started a frame never read", p));
@@ -291,6 +361,7 @@ module pgt_tx_bridge_tb;
                              at_client[p][0].length, client_beats[p]));
             void'(at_client[p].pop_front());
             client_beats[p] = 0;
+            shown[p] = 1'b0;
             frames_ended++;
             ended[p]++;
           end
@@ -357,6 +428,7 @@ module pgt_tx_bridge_tb;
     ready_percent[PGT_PATH_EXPRESS] = $urandom_range(100, 20);
     ready_percent[PGT_PATH_PREEMPT] = $urandom_range(100, 20);
     send_percent = $urandom_range(100, 30);
+    start_percent = $urandom_range(100, 30);
     stamped.delete();
     records.delete();
     frames_ended = 0;
@@ -585,6 +657,152 @@ module pgt_tx_bridge_tb;
     for (int round = 0; round < ROUNDS; round++) clock_stop_round(round);
   endtask
 
+  // Queue one frame, held for a release that many nanoseconds ahead unless
+  // that is zero
+  task automatic queue_frame(int path, int length, longint ahead_ns, output frame_t frame);
+    frame.id = next_id++;
+    frame.path = path;
+    frame.length = length;
+    frame.class_number = $urandom_range(7);
+    frame.timed = ahead_ns != 0;
+    frame.release_ns = ahead_ns != 0 ? now_ns() + ahead_ns : 0;
+    by_id[frame.id] = frame;
+    to_send[path].push_back(frame);
+  endtask
+
+  // Send a round of frames on both paths in a random start order, with some
+  // express frames held for a later release
+  task automatic order_round(int round);
+    int frames = $urandom_range(FRAMES_MAX, FRAMES_MIN);
+    int held_before = preempt_held;
+    int timed_count = 0;
+    ready_percent[PGT_PATH_EXPRESS] = $urandom_range(100, 20);
+    ready_percent[PGT_PATH_PREEMPT] = $urandom_range(100, 20);
+    send_percent = $urandom_range(100, 30);
+    start_percent = $urandom_range(100, 10);
+    frames_ended = 0;
+    for (int i = 0; i < frames; i++) begin
+      frame_t frame;
+      int path = $urandom_range(1);
+      longint ahead = 0;
+      if (path == PGT_PATH_EXPRESS && $urandom_range(2) == 0) begin
+        ahead = $urandom_range(RELEASE_AHEAD_MAX_NS, RELEASE_AHEAD_MIN_NS);
+        timed_count++;
+      end
+      queue_frame(path, $urandom_range(LENGTH_MAX, LENGTH_MIN), ahead, frame);
+    end
+    while (frames_ended < frames) @(posedge tx_clk);
+    repeat (SETTLE_PORT_CYCLES) @(posedge tx_clk);
+    $display("[%0t] round %0d: %0d frames in start order, %0d express held for a release, %0d preemptable behind an express frame",
+             $realtime, round, frames, timed_count, preempt_held - held_before);
+  endtask
+
+  // Start one frame on a path and wait until the bridge has it
+  task automatic start_one(int path, longint ahead_ns, output frame_t frame);
+    queue_frame(path, LENGTH_MIN, ahead_ns, frame);
+    while (!was_started.exists(frame.id)) @(posedge clk);
+    repeat (4) @(posedge clk);
+  endtask
+
+  task automatic wait_all_ended(int frames);
+    while (frames_ended < frames) @(posedge tx_clk);
+    repeat (SETTLE_PORT_CYCLES) @(posedge tx_clk);
+  endtask
+
+  task automatic test_preempt_order();
+    frame_t early;
+    frame_t late;
+    frame_t express[3];
+    ready_percent = '{100, 100};
+    send_percent = 100;
+    start_percent = 100;
+    ets_ready <= 1'b1;
+    repeat (SETTLE_PORT_CYCLES) @(posedge tx_clk);
+
+    // A preemptable frame started before a held express frame does not wait
+    // for it
+    frames_ended = 0;
+    start_one(PGT_PATH_PREEMPT, 0, early);
+    start_one(PGT_PATH_EXPRESS, 2000, late);
+    wait_all_ended(2);
+    if (first_beat_at[early.id] > first_beat_at[late.id] - 1500.0)
+      fail($sformatf("frame %0d started first went %.1f ns before the held express frame",
+                     early.id, first_beat_at[late.id] - first_beat_at[early.id]));
+    $display("[%0t] preemptable frame started first went %.1f ns ahead of the held express frame",
+             $realtime, first_beat_at[late.id] - first_beat_at[early.id]);
+
+    // A preemptable frame started after held express frames follows the last
+    // of them by one port cycle
+    frames_ended = 0;
+    start_one(PGT_PATH_EXPRESS, 1500, express[0]);
+    start_one(PGT_PATH_EXPRESS, 0, express[1]);
+    start_one(PGT_PATH_EXPRESS, 400, express[2]);
+    start_one(PGT_PATH_PREEMPT, 0, late);
+    wait_all_ended(4);
+    if (shown_edge[late.id] != shown_edge[express[2].id] + 1)
+      fail($sformatf("frame %0d presented %0d port cycles after the express frame started before it",
+                     late.id, shown_edge[late.id] - shown_edge[express[2].id]));
+    $display("[%0t] preemptable frame presented %0d port cycle after three held express frames",
+             $realtime, shown_edge[late.id] - shown_edge[express[2].id]);
+
+    // Random start orders, releases and ready levels
+    for (int round = 0; round < ROUNDS; round++) order_round(round);
+    if (preempt_held == 0) fail("no preemptable frame waited for an express frame");
+    $display("[%0t] %0d preemptable frames waited for express frames started before them", $realtime,
+             preempt_held);
+  endtask
+
+  // Cut a held express frame and the preemptable frame behind it with a
+  // disable or a transmit reset, and check that the start counts restart
+  // together
+  task automatic order_reset_round(int round, bit tx_reset);
+    frame_t express;
+    frame_t preempt;
+    ready_percent = '{100, 100};
+    send_percent = 100;
+    start_percent = 100;
+    start_one(PGT_PATH_EXPRESS, 3000, express);
+    start_one(PGT_PATH_PREEMPT, 0, preempt);
+    repeat ($urandom_range(200, 20)) @(posedge clk);
+    if (shown[PGT_PATH_PREEMPT]) fail($sformatf("frame %0d did not wait for the held express frame",
+                                                preempt.id));
+    if (tx_reset) begin
+      @(posedge tx_clk);
+      tx_rst_n <= 1'b0;
+      repeat (8) @(posedge tx_clk);
+      tx_rst_n <= 1'b1;
+    end else begin
+      @(posedge clk);
+      port_enable <= 1'b0;
+      repeat (40) @(posedge clk);
+      port_enable <= 1'b1;
+    end
+    while (txb_abort !== 1'b1) @(posedge clk);
+
+    // Forget the frames that were cut
+    for (int p = 0; p < PGT_PATHS; p++) begin
+      to_send[p].delete();
+      at_client[p].delete();
+      started[p] = 0;
+      word_index[p] = 0;
+      shown[p] = 1'b0;
+      client_open[p] = 1'b0;
+      client_beats[p] = 0;
+    end
+    express_shown = express_starts;
+    while (txb_abort !== 1'b0) @(posedge clk);
+    repeat (SETTLE_PORT_CYCLES) @(posedge tx_clk);
+    $display("[%0t] round %0d: %s cut a held express frame and the preemptable frame behind it",
+             $realtime, round, tx_reset ? "transmit reset" : "disable");
+    order_round(round);
+  endtask
+
+  task automatic test_order_reset();
+    ets_ready <= 1'b1;
+    repeat (SETTLE_PORT_CYCLES) @(posedge tx_clk);
+    for (int round = 0; round < ROUNDS / 2; round++) order_reset_round(round, round % 2);
+  endtask
+
   // Reset both domains, then run the test
   initial begin
     $timeformat(-9, 3, " ns", 0);
@@ -598,6 +816,9 @@ module pgt_tx_bridge_tb;
     txw_data = '0;
     txw_timed = 1'b0;
     txw_release = '0;
+    egr_start_taken = 1'b0;
+    egr_start_path = 1'b0;
+    start_percent = 100;
     time_offset = 0;
     step_request = 0;
     ptp_step = 1'b0;
@@ -623,6 +844,8 @@ module pgt_tx_bridge_tb;
       "step_release": test_step_release();
       "clock_stop": test_clock_stop();
       "step_after_post": test_step_after_post();
+      "preempt_order": test_preempt_order();
+      "order_reset": test_order_reset();
       default: fail("unknown test");
     endcase
     $display("PASS %s", test_name);

@@ -467,6 +467,18 @@ decision, so no preemptable start is ever taken while ``gsc_hold`` is high. It
 is also masked if the frame no longer fits the close or hold time of that
 cycle. A masked offer lapses, and the class is decided again.
 
+The gate times enter the offer cycle late (500 ps input and output delays
+leave 667 ps to ``start_valid``), so that check is kept shallow. The close
+time of the offered class is picked by the one-hot class select of the offer
+register, not by the class index. A gate time ``u`` passes when ``15 u + a -
+late`` is not negative, where ``a`` is the 3 cycles of age (75 units) and
+``late`` the offered end with its lag. The selector forms it as ``16 u + ~u +
+~end + base``, where ``end`` is the offered end and ``base`` is ``a + 2`` less
+the lag, both from registers. Two carry-save steps take the four terms, the
+terms from registers in the first, and one carry chain gives the sign. This is
+the same test as ``late <= 15 u + a``, with no adder between a gate time and
+the carry chain.
+
 When the offered class is
 open only early (``gsc_open_early``), the offer carries ``gsc_open_time`` as
 its release time, placed in whole seconds. The scheduler gives only bit 0 of

@@ -23,10 +23,10 @@ cover
 # This is sound because each group so taken is proved from the cycle before
 # alone, so the order has no loop. The opening time and ptp_time are tied to
 # zero, which leaves every early opening due, because the opening compare can
-# only withhold an offer. With two tasks at a time on a loaded machine, the
-# fourteen prove tasks took 1,563 s in all, the longest (prove_guard) 759 s.
-# The cover task reaches a join of the guard queue, which takes four
-# preemptable starts, at step 41.
+# only withhold an offer. With two tasks at a time on a machine loaded well
+# past its cores, the fourteen prove tasks took 4,644 s in all, the longest
+# (prove_guard) 2,968 s. The cover task reaches a join of the guard queue,
+# which takes four preemptable starts, at step 41, in 2,028 s.
 prove: mode prove
 prove: depth 1
 cover: mode cover

@@ -723,8 +723,9 @@ module pgt_egress_guard_formal (
 
   // The configuration stays as taken in reset, and an offer follows a settled decision
   wire offer_whole_kept = !u_select.egr_offer_valid ||
-      (u_select.egr_offer_whole == ((u_select.egr_offer_path == PGT_PATH_PREEMPT[0]) &&
-       !(preempt && !close_lpi[u_select.egr_offer_class])));
+      ((u_select.egr_offer_whole == ((u_select.egr_offer_path == PGT_PATH_PREEMPT[0]) &&
+        !(preempt && !close_lpi[u_select.egr_offer_class]))) &&
+       (u_select.egr_offer_select == (8'd1 << u_select.egr_offer_class)));
   wire config_kept = offer_whole_kept && (!warm || (u_select.egr_backbone_q == backbone) &&
       (u_select.egr_path_map_q == path_map) && (u_select.egr_preempt_active_q == preempt) &&
       (u_select.egr_close_lpi_q == close_lpi) && (!u_select.egr_offer_valid || (settle == 3'd7)));

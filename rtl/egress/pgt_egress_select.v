@@ -163,7 +163,6 @@ module pgt_egress_select (
   localparam [WIRE_WIDTH-1:0] WIRE_TAIL = TAIL_UNITS[WIRE_WIDTH-1:0];
   localparam [WIRE_WIDTH-1:0] WIRE_MARGIN = MARGIN_UNITS[WIRE_WIDTH-1:0];
   localparam [WIRE_WIDTH-1:0] WIRE_CUT = CUT_UNITS[WIRE_WIDTH-1:0];
-  localparam [TIME_WIDTH:0] STALE = STALE_UNITS[TIME_WIDTH:0];
   localparam [TIME_WIDTH:0] ROOM_AGE = {1'b0, TWO_CYCLES};
   localparam integer KEY_WIDTH = TIME_WIDTH + 1;
   localparam integer KEY_AGE_UNITS = 3 * CYCLE_UNITS;
@@ -173,6 +172,10 @@ module pgt_egress_select (
   localparam [PGT_LENGTH_WIDTH-1:0] OVERHEAD_BYTES = PGT_WIRE_OVERHEAD_BYTES[PGT_LENGTH_WIDTH-1:0];
   localparam integer MIN_WIRE_TOTAL = PGT_FRAME_MIN + PGT_WIRE_OVERHEAD_BYTES;
   localparam [PGT_LENGTH_WIDTH-1:0] MIN_WIRE_BYTES = MIN_WIRE_TOTAL[PGT_LENGTH_WIDTH-1:0];
+
+  // Offer check, signed to hold 15 times a gate time less the offered end
+  localparam integer CHECK_WIDTH = TIME_WIDTH + 2;
+  localparam [CHECK_WIDTH-1:0] CHECK_BASE = STALE_UNITS + 2;
 
   // Release of an offer, the seconds in two halves with a carry and a borrow
   localparam integer RELEASE_HALF = PGT_SEC_WIDTH / 2;
@@ -278,9 +281,9 @@ module pgt_egress_select (
 
   wire                            egr_accept;
   wire                            egr_offer_allowed;
-  wire    [      UNTIL_WIDTH-1:0] egr_offer_close_ns;
-  wire    [         TIME_WIDTH:0] egr_offer_close;
-  wire    [         TIME_WIDTH:0] egr_offer_hold;
+  reg     [      UNTIL_WIDTH-1:0] egr_offer_close_ns;
+  wire    [      CHECK_WIDTH-1:0] egr_offer_end_inverse;
+  wire    [      CHECK_WIDTH-1:0] egr_offer_base;
   wire    [         TIME_WIDTH:0] egr_offer_room;
   wire                            egr_offer_fits;
   wire                            egr_config_changed;
@@ -942,19 +945,59 @@ module pgt_egress_select (
   assign egr_offer_lag = lag_units(egr_offer_above, egr_offer_still, egr_preempt_still);
   assign egr_offer_late = {1'b0, egr_offer_end} + egr_offer_lag;
 
-  // Check the offered end against the close and hold times of the offer cycle,
-  // and an express end against the room. The room was registered a cycle
-  // before, and since then its limit has fallen by a cycle while its operand
-  // has not grown. Adding two cycles therefore keeps it at or below the room
-  // of the offer cycle with the three cycles that the offered end carries.
-  assign egr_offer_close_ns = gsc_until_close[egr_offer_class*UNTIL_WIDTH+:UNTIL_WIDTH];
-  assign egr_offer_close = {{(TIME_WIDTH - UNTIL_WIDTH - 3) {1'b0}}, egr_offer_close_ns, 4'd0} -
-      {{(TIME_WIDTH + 1 - UNTIL_WIDTH) {1'b0}}, egr_offer_close_ns} + STALE;
-  assign egr_offer_hold = {{(TIME_WIDTH - UNTIL_WIDTH - 3) {1'b0}}, gsc_until_hold, 4'd0} -
-      {{(TIME_WIDTH + 1 - UNTIL_WIDTH) {1'b0}}, gsc_until_hold} + STALE;
+  // Tell whether a gate time in whole nanoseconds, scaled by 15, reaches the
+  // offered end. The sum 16 u - u - 1 - end - 1 + base is formed in two
+  // carry-save steps and one carry chain, and its sign is the answer. The
+  // two terms from registers enter the first step, so a gate time passes
+  // through no adder of its own on its way to start_valid.
+  function automatic gate_reaches;
+    input [UNTIL_WIDTH-1:0] until_ns;
+    input [CHECK_WIDTH-1:0] end_inverse;
+    input [CHECK_WIDTH-1:0] base;
+    reg [CHECK_WIDTH-1:0] sixteen;
+    reg [CHECK_WIDTH-1:0] inverse;
+    reg [CHECK_WIDTH-1:0] first_sum;
+    reg [CHECK_WIDTH-1:0] first_carry;
+    reg [CHECK_WIDTH-1:0] second_sum;
+    reg [CHECK_WIDTH-1:0] second_carry;
+    reg [CHECK_WIDTH-1:0] total;
+    begin
+      sixteen = {{(CHECK_WIDTH - UNTIL_WIDTH - 4) {1'b0}}, until_ns, 4'd0};
+      inverse = ~{{(CHECK_WIDTH - UNTIL_WIDTH) {1'b0}}, until_ns};
+      first_sum = end_inverse ^ base ^ inverse;
+      first_carry = ((end_inverse & base) | (end_inverse & inverse) | (base & inverse)) << 1;
+      second_sum = first_sum ^ first_carry ^ sixteen;
+      second_carry = ((first_sum & first_carry) | (first_sum & sixteen) |
+                      (first_carry & sixteen)) << 1;
+      total = second_sum + second_carry;
+      gate_reaches = ~total[CHECK_WIDTH-1];
+    end
+  endfunction
+
+  // Select the close time of the offered class by the one-hot select, which
+  // keeps the class index off the path to start_valid
+  always @(*) begin
+    egr_offer_close_ns = {UNTIL_WIDTH{1'b0}};
+    for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
+      egr_offer_close_ns = egr_offer_close_ns |
+          (gsc_until_close[class_index*UNTIL_WIDTH+:UNTIL_WIDTH] &
+           {UNTIL_WIDTH{egr_offer_select[class_index]}});
+    end
+  end
+
+  // Check the offered end with its lag against the close and hold times of
+  // the offer cycle plus the 3 cycles that it still carries, and an express
+  // end against the room. The room was registered a cycle before, and since
+  // then its limit has fallen by a cycle while its operand has not grown.
+  // Adding two cycles therefore keeps it at or below the room of the offer
+  // cycle with the three cycles that the offered end carries.
+  assign egr_offer_end_inverse = ~{2'b00, egr_offer_end};
+  assign egr_offer_base = CHECK_BASE - {{(CHECK_WIDTH - TIME_WIDTH - 1) {1'b0}}, egr_offer_lag};
   assign egr_offer_room = {1'b0, egr_room_s3} + ROOM_AGE;
-  assign egr_offer_fits = (egr_offer_late <= egr_offer_close) &
-      ((egr_offer_path == PATH_EXPRESS) | (egr_offer_late <= egr_offer_hold)) &
+  assign egr_offer_fits =
+      gate_reaches(egr_offer_close_ns, egr_offer_end_inverse, egr_offer_base) &
+      ((egr_offer_path == PATH_EXPRESS) |
+       gate_reaches(gsc_until_hold, egr_offer_end_inverse, egr_offer_base)) &
       ((egr_offer_path == PATH_PREEMPT) | (egr_offer_late <= egr_offer_room));
 
   // Offer one start for one cycle, express first. The buffer takes every

@@ -342,12 +342,16 @@ wider of a scaled close time and a wire time. ``Ex`` and the ``Pp`` of a
 preemptable start pass the largest close time by at most one frame, its tail
 and ``L_max``. With preemption active, the express starts that follow can
 take ``Pp`` up to about one more close time ahead of ``Ex``, which the second
-bit covers. Only while hold is high can ``Pp`` grow further, because every
-express start adds to it then and nothing counts it down. An express start
-therefore adds nothing to a ``Pp`` in the upper half of its range (2^29
-units, 35.8 ms), so that the projection cannot wrap. This is the one place
-where ``Pp`` can lie below the value of the specification, and it needs more
-than 35 ms of express traffic within one hold. A close time that
+bit covers. ``Pp`` grows further only when no preemptable frame is pending,
+because no limit then holds the express frames back. Every express start adds
+``Nc`` more than the time it takes on the wire, so a long run of express
+frames over the unguarded rest of a preemptable frame raises ``Pp`` by about
+``Nc`` per frame. Neither an express start nor the fall of hold therefore adds
+anything to a ``Pp`` in the upper half of its range (2^29 units, 35.8 ms), so
+that the projection cannot wrap. This is the one place where ``Pp`` can lie
+below the value of the specification. It takes more than 35 ms of projected
+preemptable time, and any ``Rp`` that large already fails every test in which
+it appears, because it exceeds the largest close time. A close time that
 the scheduler forces to 0 while an offer stands makes that offer lapse,
 because of the check in the offer cycle.
 
@@ -366,8 +370,22 @@ ns (10G) or 19 ns (1G) ahead of the schedule, to cover the synchronizer to the
 client, where a paused frame resumes. ``Pp`` therefore keeps standing still for
 10 (10G) or 12 (1G) cycles after ``gsc_hold`` falls, which can leave it up to a
 cycle above the value of the specification. The early rise only keeps ``Pp``
-higher. An express start adds its wire time to a ``Pp`` that lies in the
-future, and with preemption active also ``Nc`` (288 units at 10G, 2,880 at 1G).
+higher. While hold is low at the client, an express start adds its wire time
+to a ``Pp`` that lies in the future, and with preemption active also ``Nc``
+(288 units at 10G, 2,880 at 1G). While it is high, an express start leaves
+``Pp`` as it is.
+
+The stand of ``Pp`` ends in the first cycle after hold has fallen at the
+client in which no start is in the update pipeline. In that cycle a nonzero
+``Pp`` takes the express projection ahead of it (``Pp = Ex + Rp``). Waiting for
+the starts in flight puts every express frame started before the fall into
+``Ex`` first, and it keeps ``Pp`` standing for up to 4 cycles longer than the
+specification, which only holds starts back. No offer is made from the cycle
+before hold falls at the client to the cycle in which the stand ends, because
+the pipeline still holds values from before the add, and an add resets the
+count of cycles before the next decision as a start does. An express start
+taken just before the fall, while hold is still high, therefore lands in
+``Ex`` before the add, as the specification gives.
 
 A start changes the projections three cycles after it is taken, at the end of
 the update pipeline. The pipeline forms the new projection from values of the
@@ -425,10 +443,10 @@ at 1G) and the one on the wire unsent. ``Pp`` runs ahead of the wire by at
 most ``L_max - L_min`` (355 ns at 10G, 373 ns at 1G), which with the shortest
 wire time (67.2 ns at 10G, 672 ns at 1G) covers at most 6 more frames at 10G
 and 1 at 1G. With the new frame, 14 and 6 can then be pending. ``Pp`` runs
-further ahead in two cases: by the wire time of the express frames sent while
-hold is high, and by ``Nc`` for each express frame that goes between two
-preemptable frames instead of cutting one while the preemptable path stays
-busy. Short preemptable frames, which cannot be cut, make the second case
+further ahead in two cases: by the express frames that the fall of hold puts
+ahead of a paused rest, and by ``Nc`` for each express frame that goes
+between two preemptable frames instead of cutting one while the preemptable
+path stays busy. Short preemptable frames, which cannot be cut, make the second case
 common. The queue can then fill.
 
 A preemptable start never waits for room in the queue. A push that finds
@@ -439,15 +457,29 @@ This is the joined test of the specification. It can hold an express frame
 back for longer than the two limits would apart, by at most the time until
 the new frame's guarded part drains, but it never lets one through earlier.
 The egress checker keeps the limits and joins of the rule in a list of its
-own and asserts, in every cycle from the third after a start has landed, that
-the room the selector registers is no larger than the rule's.
+own and asserts, in every cycle from the third after a start has landed and
+from the sixth after hold has fallen at the client, that the room the selector
+registers is no larger than the rule's.
 
 An offer stands for one core cycle. Its valid is masked in that cycle if its
 gate has closed, or hold has risen over a preemptable offer, since the
 decision, so no preemptable start is ever taken while ``gsc_hold`` is high. It
 is also masked if the frame no longer fits the close or hold time of that
-cycle. A
-masked offer lapses, and the class is decided again. When the offered class is
+cycle. A masked offer lapses, and the class is decided again.
+
+The gate times enter the offer cycle late (500 ps input and output delays
+leave 667 ps to ``start_valid``), so that check is kept shallow. The close
+time of the offered class is picked by the one-hot class select of the offer
+register, not by the class index. A gate time ``u`` passes when ``15 u + a -
+late`` is not negative, where ``a`` is the 3 cycles of age (75 units) and
+``late`` the offered end with its lag. The selector forms it as ``16 u + ~u +
+~end + base``, where ``end`` is the offered end and ``base`` is ``a + 2`` less
+the lag, both from registers. Two carry-save steps take the four terms, the
+terms from registers in the first, and one carry chain gives the sign. This is
+the same test as ``late <= 15 u + a``, with no adder between a gate time and
+the carry chain.
+
+When the offered class is
 open only early (``gsc_open_early``), the offer carries ``gsc_open_time`` as
 its release time, placed in whole seconds. The scheduler gives only bit 0 of
 the opening's seconds. An opening lies within a second of the core time at the
@@ -547,6 +579,69 @@ register, so the first beat appears 2 core cycles plus 2 to 3 port cycles
 after the last preload word is read. If the FIFO runs dry, or the core is
 reset or the port disabled in mid-frame, the next beat carries ``last`` and
 ``error``, and the rest of that frame is discarded.
+
+A preemptable frame is presented only after every express frame of the port
+whose start was taken before its own has presented its first beat, so that a
+preemptable frame admitted behind an express frame that waits for its opening
+cannot reach the wire first. The read engine fetches the two paths
+independently, so a header can reach the bridge before the header of an
+earlier start of the other path. The order is therefore taken from the starts
+themselves (``egr_start_taken`` and ``egr_start_path``, the selector's accept).
+The core side counts the preemptable starts, and the express starts since the
+last preemptable start. An express start takes the first count, a preemptable
+start the second, and each count waits in a register of its path until the
+frame's header writes its descriptor, which carries it across with the other
+fields. The read engine holds one frame per path, so the header always comes
+before the next start of its path, and the bridge checker asserts it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Register
+     - Domain
+     - Meaning
+   * - ``txb_preempt_starts``
+     - Core
+     - Preemptable starts taken
+   * - ``txb_express_since``
+     - Core
+     - Express starts taken since the last preemptable start
+   * - ``txb_start_order``
+     - Core
+     - Per path, the count of the last start, until its descriptor is written
+   * - ``txb_preempt_index``
+     - Port
+     - Preemptable frames presented
+   * - ``txb_express_order``, ``txb_express_seen``
+     - Port
+     - Preemptable count of the last express frame presented, valid while it
+       is at or above the preemptable frame at the head
+   * - ``txb_express_run``
+     - Port
+     - Express frames presented with that count
+
+Express frames are presented in start order, so when the preemptable frame
+with index ``h`` is at the head, every express frame that counted fewer than
+``h`` preemptable starts has been presented, because the frame before it
+waited for them. The head waits only for the express frames that counted
+exactly ``h``, and its descriptor holds how many were started. It may go once
+an express frame with a higher count has been presented, or once the run of
+express frames with count ``h`` has reached its own number. A frame that waits
+blocks its start in ``pgt_tx_port`` like a release. The counts are
+``TXD_DEPTH_LOG2 + 1`` bits wide (4 at 10G, 3 at 1G) and wrap. At most a
+descriptor FIFO of frames and one more in the core are started and not yet
+presented on each path, so the distances compared stay below the wrap.
+Because the last express count is dropped when the head moves past it, the
+compare never reaches back to an old count, however long a preemptable frame
+waits behind a paused one. The port side updates its counts at the edge that
+takes the express frame's first beat, so the preemptable frame follows one
+port cycle later at the earliest. A disable, a port transmit reset or a core
+reset clears the counts on both sides together with the FIFOs, and the core
+side leaves reset last, so no start is counted before the port side is ready.
+The frames cut by the reset are lost with their counts. The bridge checker
+asserts the order at every first beat of a preemptable frame against its own
+count of the starts.
 
 A frame is counted in TX_EXPRESS or TX_PREEMPT when its last beat transfers
 without the error flag. The port side counts these per path and carries each

@@ -163,7 +163,6 @@ module pgt_egress_select (
   localparam [WIRE_WIDTH-1:0] WIRE_TAIL = TAIL_UNITS[WIRE_WIDTH-1:0];
   localparam [WIRE_WIDTH-1:0] WIRE_MARGIN = MARGIN_UNITS[WIRE_WIDTH-1:0];
   localparam [WIRE_WIDTH-1:0] WIRE_CUT = CUT_UNITS[WIRE_WIDTH-1:0];
-  localparam [TIME_WIDTH:0] STALE = STALE_UNITS[TIME_WIDTH:0];
   localparam [TIME_WIDTH:0] ROOM_AGE = {1'b0, TWO_CYCLES};
   localparam integer KEY_WIDTH = TIME_WIDTH + 1;
   localparam integer KEY_AGE_UNITS = 3 * CYCLE_UNITS;
@@ -173,6 +172,10 @@ module pgt_egress_select (
   localparam [PGT_LENGTH_WIDTH-1:0] OVERHEAD_BYTES = PGT_WIRE_OVERHEAD_BYTES[PGT_LENGTH_WIDTH-1:0];
   localparam integer MIN_WIRE_TOTAL = PGT_FRAME_MIN + PGT_WIRE_OVERHEAD_BYTES;
   localparam [PGT_LENGTH_WIDTH-1:0] MIN_WIRE_BYTES = MIN_WIRE_TOTAL[PGT_LENGTH_WIDTH-1:0];
+
+  // Offer check, signed to hold 15 times a gate time less the offered end
+  localparam integer CHECK_WIDTH = TIME_WIDTH + 2;
+  localparam [CHECK_WIDTH-1:0] CHECK_BASE = STALE_UNITS + 2;
 
   // Release of an offer, the seconds in two halves with a carry and a borrow
   localparam integer RELEASE_HALF = PGT_SEC_WIDTH / 2;
@@ -211,6 +214,7 @@ module pgt_egress_select (
   reg                             egr_still_preempt_s5;
   reg     [     STILL_CYCLES-1:0] egr_preempt_still;
   reg     [  HOLD_TAIL_WIDTH-1:0] egr_hold_tail;
+  reg                             egr_stand_q;
 
   // Projected wire-free times
   reg     [       TIME_WIDTH-1:0] egr_express_left;
@@ -277,9 +281,9 @@ module pgt_egress_select (
 
   wire                            egr_accept;
   wire                            egr_offer_allowed;
-  wire    [      UNTIL_WIDTH-1:0] egr_offer_close_ns;
-  wire    [         TIME_WIDTH:0] egr_offer_close;
-  wire    [         TIME_WIDTH:0] egr_offer_hold;
+  reg     [      UNTIL_WIDTH-1:0] egr_offer_close_ns;
+  wire    [      CHECK_WIDTH-1:0] egr_offer_end_inverse;
+  wire    [      CHECK_WIDTH-1:0] egr_offer_base;
   wire    [         TIME_WIDTH:0] egr_offer_room;
   wire                            egr_offer_fits;
   wire                            egr_config_changed;
@@ -290,6 +294,11 @@ module pgt_egress_select (
   wire                            egr_preempt_max_s3;
   wire                            egr_preempt_stands;
   wire                            egr_hold_client;
+  wire                            egr_update_flight;
+  wire    [       TIME_WIDTH-1:0] egr_express_step;
+  wire                            egr_stand_end;
+  wire                            egr_stand_add;
+  wire                            egr_fall_near;
   wire    [         TIME_WIDTH:0] egr_offer_lag;
   wire    [         TIME_WIDTH:0] egr_offer_late;
   wire    [       TIME_WIDTH-1:0] egr_tail_lmax_now;
@@ -556,10 +565,10 @@ module pgt_egress_select (
   // Start update, first the two sides of the wire-free time of the start
   // (under preemption, Ex and the floor of an express start with its
   // preemptable tail), the preemptable projection that an express start
-  // extends, and the wire time. An express start adds nothing to a
-  // preemptable projection in the upper half of its range, so that it cannot
-  // wrap. Only express traffic through a long hold with preemption active
-  // takes it there.
+  // extends, and the wire time. An express start extends it only while hold
+  // is low at the client, and never in the upper half of its range, so that
+  // it cannot wrap. A long run of express frames over the unguarded rest of a
+  // preemptable frame takes it there.
   assign egr_upd_wire_now = egr_wire_s3_all[egr_offer_class*WIRE_WIDTH+:WIRE_WIDTH];
   assign egr_upd_tail_now = (egr_offer_path == PATH_EXPRESS) & preempt_active;
 
@@ -581,7 +590,7 @@ module pgt_egress_select (
       egr_upd_limit_s1 <= (egr_offer_close_ns < gsc_until_hold) ? egr_offer_close_ns :
           gsc_until_hold;
       egr_upd_path_s1 <= egr_offer_path;
-      egr_upd_side_s1  <= egr_accept & (egr_offer_path == PATH_EXPRESS) &
+      egr_upd_side_s1  <= egr_accept & (egr_offer_path == PATH_EXPRESS) & ~egr_hold_client &
           (egr_preempt_left != 0) & ~egr_preempt_left[TIME_WIDTH-1];
       egr_upd_free_s1 <= egr_upd_tail_now ? egr_lmax_express_now : egr_all_free_now;
       egr_upd_left_s1 <= egr_preempt_left;
@@ -681,13 +690,40 @@ module pgt_egress_select (
     end
   end
 
+  assign egr_express_step = (egr_express_left > CYCLE) ? egr_express_left - CYCLE :
+      {TIME_WIDTH{1'b0}};
+
   assign egr_express_busy = (egr_express_left != 0) |
       (egr_upd_valid_s1 & (egr_upd_path_s1 == PATH_EXPRESS)) |
       (egr_upd_valid_s2 & (egr_upd_path_s2 == PATH_EXPRESS)) | egr_upd_express_s3;
 
   // Count the preemptable projection down except while hold is raised at the
-  // client, when a paused frame keeps its rest
-  assign egr_preempt_stands = egr_hold_client;
+  // client, when a paused frame keeps its rest. The stand lasts until the
+  // starts in flight have landed, so that the rest resumes behind every
+  // express frame started before the fall.
+  assign egr_update_flight = egr_upd_valid_s1 | egr_upd_valid_s2 | egr_upd_valid_s3;
+  assign egr_preempt_stands = egr_hold_client | (egr_stand_q & egr_update_flight);
+  assign egr_stand_end = egr_stand_q & ~egr_preempt_stands;
+
+  // Put the express projection ahead of the paused rest when the stand ends.
+  // A projection in the upper half of its range takes no add, so that it
+  // cannot wrap.
+  assign egr_stand_add = egr_stand_end & (egr_preempt_left != 0) & (egr_express_left != 0) &
+      ~egr_preempt_left[TIME_WIDTH-1];
+
+  // Offer nothing from the cycle before hold falls at the client to the cycle
+  // in which the stand ends. An offer of those cycles would stand on the
+  // projection before its add.
+  assign egr_fall_near = (egr_preempt_stands | egr_stand_q) & ~gsc_hold &
+      (egr_hold_tail <= {{(HOLD_TAIL_WIDTH - 1) {1'b0}}, 1'b1});
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_stand_q <= 1'b0;
+    end else begin
+      egr_stand_q <= egr_preempt_stands;
+    end
+  end
 
   // Keep hold raised for the projection until it has fallen at the client
   always @(posedge clk or negedge rst_n) begin
@@ -711,6 +747,8 @@ module pgt_egress_select (
       egr_preempt_left <= egr_upd_land_s3 - CYCLE;
     end else if (egr_preempt_stands) begin
       egr_preempt_left <= egr_preempt_left;
+    end else if (egr_stand_add) begin
+      egr_preempt_left <= egr_preempt_left + egr_express_step;
     end else if (egr_preempt_left > CYCLE) begin
       egr_preempt_left <= egr_preempt_left - CYCLE;
     end else begin
@@ -787,7 +825,7 @@ module pgt_egress_select (
       egr_path_map_q       <= cfg_path_map;
       egr_preempt_active_q <= preempt_active;
       egr_close_lpi_q      <= gsc_close_lpi;
-      if (egr_accept || egr_config_changed) begin
+      if (egr_accept || egr_config_changed || egr_stand_add) begin
         egr_settle <= {AGE_WIDTH{1'b0}};
       end else if (egr_settle != {AGE_WIDTH{1'b1}}) begin
         egr_settle <= egr_settle + 1'b1;
@@ -807,7 +845,7 @@ module pgt_egress_select (
 
   // Pick the highest eligible class on each path
   assign egr_can_offer = ~egr_offer_valid & cfg_port_enable & ~egr_abort_q &
-      (egr_settle >= START_SETTLE);
+      (egr_settle >= START_SETTLE) & ~egr_fall_near;
 
   always @(*) begin
     egr_express_found = 1'b0;
@@ -907,19 +945,59 @@ module pgt_egress_select (
   assign egr_offer_lag = lag_units(egr_offer_above, egr_offer_still, egr_preempt_still);
   assign egr_offer_late = {1'b0, egr_offer_end} + egr_offer_lag;
 
-  // Check the offered end against the close and hold times of the offer cycle,
-  // and an express end against the room. The room was registered a cycle
-  // before, and since then its limit has fallen by a cycle while its operand
-  // has not grown. Adding two cycles therefore keeps it at or below the room
-  // of the offer cycle with the three cycles that the offered end carries.
-  assign egr_offer_close_ns = gsc_until_close[egr_offer_class*UNTIL_WIDTH+:UNTIL_WIDTH];
-  assign egr_offer_close = {{(TIME_WIDTH - UNTIL_WIDTH - 3) {1'b0}}, egr_offer_close_ns, 4'd0} -
-      {{(TIME_WIDTH + 1 - UNTIL_WIDTH) {1'b0}}, egr_offer_close_ns} + STALE;
-  assign egr_offer_hold = {{(TIME_WIDTH - UNTIL_WIDTH - 3) {1'b0}}, gsc_until_hold, 4'd0} -
-      {{(TIME_WIDTH + 1 - UNTIL_WIDTH) {1'b0}}, gsc_until_hold} + STALE;
+  // Tell whether a gate time in whole nanoseconds, scaled by 15, reaches the
+  // offered end. The sum 16 u - u - 1 - end - 1 + base is formed in two
+  // carry-save steps and one carry chain, and its sign is the answer. The
+  // two terms from registers enter the first step, so a gate time passes
+  // through no adder of its own on its way to start_valid.
+  function automatic gate_reaches;
+    input [UNTIL_WIDTH-1:0] until_ns;
+    input [CHECK_WIDTH-1:0] end_inverse;
+    input [CHECK_WIDTH-1:0] base;
+    reg [CHECK_WIDTH-1:0] sixteen;
+    reg [CHECK_WIDTH-1:0] inverse;
+    reg [CHECK_WIDTH-1:0] first_sum;
+    reg [CHECK_WIDTH-1:0] first_carry;
+    reg [CHECK_WIDTH-1:0] second_sum;
+    reg [CHECK_WIDTH-1:0] second_carry;
+    reg [CHECK_WIDTH-1:0] total;
+    begin
+      sixteen = {{(CHECK_WIDTH - UNTIL_WIDTH - 4) {1'b0}}, until_ns, 4'd0};
+      inverse = ~{{(CHECK_WIDTH - UNTIL_WIDTH) {1'b0}}, until_ns};
+      first_sum = end_inverse ^ base ^ inverse;
+      first_carry = ((end_inverse & base) | (end_inverse & inverse) | (base & inverse)) << 1;
+      second_sum = first_sum ^ first_carry ^ sixteen;
+      second_carry = ((first_sum & first_carry) | (first_sum & sixteen) |
+                      (first_carry & sixteen)) << 1;
+      total = second_sum + second_carry;
+      gate_reaches = ~total[CHECK_WIDTH-1];
+    end
+  endfunction
+
+  // Select the close time of the offered class by the one-hot select, which
+  // keeps the class index off the path to start_valid
+  always @(*) begin
+    egr_offer_close_ns = {UNTIL_WIDTH{1'b0}};
+    for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
+      egr_offer_close_ns = egr_offer_close_ns |
+          (gsc_until_close[class_index*UNTIL_WIDTH+:UNTIL_WIDTH] &
+           {UNTIL_WIDTH{egr_offer_select[class_index]}});
+    end
+  end
+
+  // Check the offered end with its lag against the close and hold times of
+  // the offer cycle plus the 3 cycles that it still carries, and an express
+  // end against the room. The room was registered a cycle before, and since
+  // then its limit has fallen by a cycle while its operand has not grown.
+  // Adding two cycles therefore keeps it at or below the room of the offer
+  // cycle with the three cycles that the offered end carries.
+  assign egr_offer_end_inverse = ~{2'b00, egr_offer_end};
+  assign egr_offer_base = CHECK_BASE - {{(CHECK_WIDTH - TIME_WIDTH - 1) {1'b0}}, egr_offer_lag};
   assign egr_offer_room = {1'b0, egr_room_s3} + ROOM_AGE;
-  assign egr_offer_fits = (egr_offer_late <= egr_offer_close) &
-      ((egr_offer_path == PATH_EXPRESS) | (egr_offer_late <= egr_offer_hold)) &
+  assign egr_offer_fits =
+      gate_reaches(egr_offer_close_ns, egr_offer_end_inverse, egr_offer_base) &
+      ((egr_offer_path == PATH_EXPRESS) |
+       gate_reaches(gsc_until_hold, egr_offer_end_inverse, egr_offer_base)) &
       ((egr_offer_path == PATH_PREEMPT) | (egr_offer_late <= egr_offer_room));
 
   // Offer one start for one cycle, express first. The buffer takes every
@@ -991,6 +1069,6 @@ module pgt_egress_select (
   // projection counts down in core cycles, so it must keep its clock.
   assign busy = egr_offer_valid | egr_express_busy | (egr_preempt_left != {TIME_WIDTH{1'b0}}) |
       egr_upd_valid_s1 | egr_upd_valid_s2 | egr_upd_valid_s3 | egr_guard_held |
-      (egr_hold_tail != {HOLD_TAIL_WIDTH{1'b0}});
+      (egr_hold_tail != {HOLD_TAIL_WIDTH{1'b0}}) | egr_stand_q;
 
 endmodule

@@ -200,6 +200,13 @@ package pgt_gate_model_pkg;
       return list.base;
     endfunction
 
+    // Clearing CTRL bit 0, with the timeline before it kept for later queries: from now on every
+    // gate is open and hold is low
+    function void stop(longint now);
+      phases.push_back(none_phase(now));
+      window_stop = -1;
+    endfunction
+
     // Move an armed swap to the base time that the block chose
     function void rebase(longint base);
       pgt_gate_phase phase = phases[phases.size()-1];
@@ -363,6 +370,10 @@ package pgt_gate_model_pkg;
         bit crossing = i > 0 && slots[i-1].phase != slot.phase;
         if (crossing && open_rise == NEVER && phases[slots[i-1].phase].list != null)
           open_rise = rise_before(phases[slots[i-1].phase].list, slot.start);
+        if (crossing && open_rise != NEVER && phases[slot.phase].list == null) begin
+          programmed.push_back('{open_rise, slot.start});
+          open_rise = NEVER;
+        end
         if (crossing && open_rise != NEVER) carried = 1;
         if (carried && open_rise != NEVER && slots[i-1].gates == 0 && slot.gates != 0) begin
           programmed.push_back('{open_rise, slot.start});
@@ -790,6 +801,9 @@ package pgt_gate_model_pkg;
   edge_span_t express_wire[8][$];
   real worst_close_margin = 1.0e9;
 
+  // First-beat presentations at the clients, by port and path, in simulation time
+  real presented[8][2][$];
+
   function automatic real ptp_at(real sim_ns);
     return sim_ns + ptp_offset_ns;
   endfunction
@@ -893,6 +907,71 @@ package pgt_gate_model_pkg;
     if (model.hold(longint'(at - guard)) && model.hold(longint'(at + guard)))
       return "preemptable fragment resumes while hold is high";
     return "";
+  endfunction
+
+  // A frame's first beat is presented on a client
+  function automatic void present(int port, int path, real at_sim);
+    presented[port][path].push_back(at_sim);
+  endfunction
+
+  // Port of an egress selector from the start offer monitor's instance path
+  function automatic int offer_port(string where);
+    for (int i = 0; i + 5 < where.len(); i++)
+      if (where.substr(i, i + 4) == "g_tx[") return int'(where[i+5]) - 48;
+    return -1;
+  endfunction
+
+  // A preemptable frame is presented only after every express frame of its port whose start was
+  // taken in an earlier core cycle has presented its first beat, and one port cycle later at the
+  // earliest. Starts and presentations are paired in order from a time at which both paths of
+  // the port were idle, with no frame of the port aborted since. Returns the first violation,
+  // the number of preemptable frames judged and the smallest lead of the express presentation
+  // over the preemptable one, in ns (1.0e9 when no preemptable frame had an express start
+  // before it).
+  function automatic string check_order(int port, real from_sim, output int judged,
+                                        output real least_lead);
+    real express_taken[$];
+    real preempt_taken[$];
+    real express_seen[$];
+    real preempt_seen[$];
+    real period = port < 2 ? 6.4 : 8.0;
+    int earlier = 0;
+    string problem = "";
+    judged = 0;
+    least_lead = 1.0e9;
+    foreach (pgt_tb_pkg::offers_taken[i]) begin
+      pgt_tb_pkg::offer_event_t offer = pgt_tb_pkg::offers_taken[i];
+      if (offer.at < from_sim || offer_port(offer.where) != port) continue;
+      if (offer.path == 0) express_taken.push_back(offer.at);
+      else preempt_taken.push_back(offer.at);
+    end
+    foreach (presented[port][0][i]) if (presented[port][0][i] >= from_sim)
+      express_seen.push_back(presented[port][0][i]);
+    foreach (presented[port][1][i]) if (presented[port][1][i] >= from_sim)
+      preempt_seen.push_back(presented[port][1][i]);
+    if (preempt_seen.size() > preempt_taken.size())
+      return $sformatf("%0d preemptable frames presented for %0d starts", preempt_seen.size(),
+                       preempt_taken.size());
+    foreach (preempt_seen[k]) begin
+      real lead;
+      while (earlier < express_taken.size() && express_taken[earlier] < preempt_taken[k])
+        earlier++;
+      judged++;
+      if (earlier == 0) continue;
+      if (earlier > express_seen.size()) begin
+        if (problem == "")
+          problem = $sformatf("preemptable frame %0d presented at %0.1f ns before the express frame started at %0.1f ns, whose first beat never came",
+                              k, ptp_at(preempt_seen[k]), ptp_at(express_taken[earlier-1]));
+        continue;
+      end
+      lead = preempt_seen[k] - express_seen[earlier-1];
+      if (lead < least_lead) least_lead = lead;
+      if (lead < period - 0.5 && problem == "")
+        problem = $sformatf("preemptable frame %0d presented at %0.1f ns, %0.1f ns after the first beat of express frame %0d at %0.1f ns, whose start was taken before its own",
+                            k, ptp_at(preempt_seen[k]), lead, earlier - 1,
+                            ptp_at(express_seen[earlier-1]));
+    end
+    return problem;
   endfunction
 
   // Absolute nanoseconds of an 80-bit PTP time

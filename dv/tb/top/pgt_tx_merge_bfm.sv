@@ -76,6 +76,7 @@ module pgt_tx_merge_bfm #(
   int p_fragment = 0;
   int p_length = 0;
   real e_offered = -1.0;
+  real p_offered = -1.0;
   real e_first = -1.0;
   real p_first = -1.0;
   bit p_paused = 0;
@@ -222,6 +223,7 @@ module pgt_tx_merge_bfm #(
       p_length = 0;
       p_paused = 0;
       e_offered = -1.0;
+      p_offered = -1.0;
       phy_state = PHY_AWAKE;
       buffer[0].delete();
       buffer[1].delete();
@@ -266,7 +268,14 @@ module pgt_tx_merge_bfm #(
       if (!hold && hold_q && pgt_gate_model_pkg::hold_seen[PORT].size() != 0)
         pgt_gate_model_pkg::hold_seen[PORT][pgt_gate_model_pkg::hold_seen[PORT].size()-1].stop =
             pgt_gate_model_pkg::ptp_at($realtime);
-      if (e_valid && !e_open && e_offered < 0) e_offered = $realtime;
+      if (e_valid && !e_open && e_offered < 0) begin
+        e_offered = $realtime;
+        pgt_gate_model_pkg::present(PORT, 0, $realtime);
+      end
+      if (p_valid && !p_open && p_offered < 0) begin
+        p_offered = $realtime;
+        pgt_gate_model_pkg::present(PORT, 1, $realtime);
+      end
       if (e_open && !e_valid) begin
         idle_beats++;
         $display("ERROR port %0d: express valid low inside a frame at %0t", PORT, $time);
@@ -312,6 +321,7 @@ module pgt_tx_merge_bfm #(
           next_gap = frame_gap(buffer[1].size());
           finish(1);
           p_open = 0;
+          p_offered = -1.0;
           p_active = 0;
           p_bytes = 0;
           p_fragment = 0;

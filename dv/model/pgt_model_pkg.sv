@@ -1191,6 +1191,7 @@ package pgt_model_pkg;
     longint preempt_left = 0;
     guard_frame_t frames[$];
     int joins = 0;
+    bit held = 0;
 
     function new(int index);
       port = index;
@@ -1202,6 +1203,7 @@ package pgt_model_pkg;
       other.preempt_left = preempt_left;
       other.frames = frames;
       other.joins = joins;
+      other.held = held;
       return other;
     endfunction
 
@@ -1307,15 +1309,24 @@ package pgt_model_pkg;
       return need(express, length, preemption, whole) <= 15 * until_ns;
     endfunction
 
-    // A start taken in the current cycle. An express start pushes a preemptable projection that
-    // lies ahead by its wire time, and by Nc with preemption. A preemptable start keeps its
-    // limit, min(Uc, Uh) in ns from the decision, drops every kept limit that its own makes
-    // redundant, and joins the newest kept entry when Qg are already kept.
+    // Hold as the selector sees it in the current cycle, given before the starts of the cycle.
+    // When hold falls, the unsent preemptable rest follows the express frames started before the
+    // fall, so Pp becomes Ex + Rp. That time is not part of any A(f).
+    function void hold_level(bit hold);
+      if (held && !hold && preempt_left > 0) preempt_left += express_left;
+      held = hold;
+    endfunction
+
+    // A start taken in the current cycle. With hold low, an express start pushes a preemptable
+    // projection that lies ahead by its wire time, and by Nc with preemption. With hold high it
+    // leaves the projection alone. A preemptable start keeps its limit, min(Uc, Uh) in ns from
+    // the decision, drops every kept limit that its own makes redundant, and joins the newest
+    // kept entry when Qg are already kept.
     function void start(bit express, int length, bit preemption, bit whole = 0,
                         longint limit_ns = GUARD_UNTIL_LIMIT);
       longint from = free_time(express, preemption);
       if (express) begin
-        if (preempt_left > 0)
+        if (preempt_left > 0 && !held)
           preempt_left += wire_time(length) + (preemption ? cut_overhead() : 0);
         express_left = from + wire_time(length);
       end else begin
@@ -1347,10 +1358,13 @@ package pgt_model_pkg;
     // An entry leaves the list once the projection has drained to its drain point, and a later
     // rise of the projection does not bring it back.
     //
-    // Pass the PTP time that the core sees pass in the cycle (elapsed, in 1/15 ns). The
-    // projections are PTP times and ptp_time moves in whole nanoseconds, so stepping a fixed
+    // Pass the hold of the cycle and the PTP time that the core sees pass in it (elapsed, in
+    // 1/15 ns). A caller that does not give hold_level before the starts of each cycle has a
+    // fall of hold applied here, one cycle late for the starts of the first cycle with hold low.
+    // The projections are PTP times and ptp_time moves in whole nanoseconds, so stepping a fixed
     // 5/3 ns a cycle drifts by up to 1 ns from the decision times of the Guard bands section.
     function void advance(bit hold, bit preemption, longint elapsed = GUARD_CYCLE);
+      hold_level(hold);
       if (!hold) preempt_left = preempt_left > elapsed ? preempt_left - elapsed : 0;
       express_left = express_left > elapsed ? express_left - elapsed : 0;
       foreach (frames[i]) frames[i].limit_left -= elapsed;

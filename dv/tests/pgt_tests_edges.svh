@@ -137,6 +137,7 @@ function automatic pgt_model_pkg::pgt_guard edges_guard_run(int port, edges_star
   for (longint unsigned cycle = cycles[0]; cycle < stop; cycle++) begin
     longint now = edges_ptp_in(cycle);
     bit hold = now >= hold_from && now < hold_to;
+    guard.hold_level(hold);
     for (int i = 0; i + 1 < starts.size(); i++) begin
       if (cycles[i] != cycle) continue;
       if (!guard.passes(starts[i].express, starts[i].length, preemption, starts[i].whole,
@@ -991,6 +992,7 @@ task automatic armed_replay(armed_port plan);
   for (int c = 0; c + 1 < armed_ptp.size(); c++) begin
     longint unsigned cycle = armed_first_cycle + longint'(c);
     longint now = armed_ptp[c];
+    guard.hold_level(model.hold(now));
     if (next_opening < decisions.size() && decisions[next_opening] == cycle) begin
       if (guard.pending() != 0) pending_openings++;
       waiting = next_opening;

@@ -180,6 +180,7 @@ task automatic burst_replay(bit preemption, output int joins, output int joined_
   longint worst_express = 64'sd1 << 40;
   longint worst_preempt = 64'sd1 << 40;
   bit trace = $test$plusargs("BURST_TRACE");
+  longint early = longint'($ceil(tolerance(burst_port)));
   joined_decisions = 0;
 
   // Starts of the port in decision order, express first within a cycle
@@ -190,10 +191,14 @@ task automatic burst_replay(bit preemption, output int joins, output int joined_
   end
   starts.sort(offer) with (2 * offer.cycle + longint'(offer.path));
 
-  // Step the model one core cycle at a time
+  // Step the model one core cycle at a time. The scheduler evaluates hold edges early by their
+  // synchronizer latency so that they reach the client within G, so hold counts as low from up
+  // to G before the schedule's fall.
   for (int c = 0; c + 1 < burst_ptp.size(); c++) begin
     longint unsigned cycle = burst_first_cycle + longint'(c);
     longint now = burst_ptp[c];
+    bit hold = model.hold(now) && model.hold(now + early);
+    guard.hold_level(hold);
     while (next_start < starts.size() && starts[next_start].cycle <= cycle) begin
       pgt_tb_pkg::offer_event_t offer = starts[next_start];
       int length;
@@ -219,16 +224,21 @@ task automatic burst_replay(bit preemption, output int joins, output int joined_
         guard.start(1, length, preemption);
       end else begin
         longint limit = model.until_close(offer.klass, now);
+        longint hold_limit = model.until_hold(now);
         bit whole = !preemption || model.close_lpi(offer.klass, now);
         longint room;
-        if (model.until_hold(now) < limit) limit = model.until_hold(now);
+        if (model.hold(now) && !hold) begin
+          hold_limit = model.until_hold(now + early) + early;
+          if (hold_limit > pgt_gate_model_pkg::UNTIL_LIMIT) hold_limit = pgt_gate_model_pkg::UNTIL_LIMIT;
+        end
+        if (hold_limit < limit) limit = hold_limit;
         room = 15 * limit - guard.need(0, length, preemption, whole);
         if (room < worst_preempt) worst_preempt = room;
         preempt_checked++;
-        if (model.hold(now) || room < 0)
+        if (hold || room < 0)
           fail($sformatf("port %0d: class %0d preemptable start in cycle %0d (%0d ns) fails the guard model by %0.2f ns%s",
                          burst_port, offer.klass, cycle, now, -real'(room) / 15.0,
-                         model.hold(now) ? " with hold high" : ""));
+                         hold ? " with hold high" : ""));
         guard.start(0, length, preemption, whole, limit);
       end
       if (guard.pending() > most_kept) most_kept = guard.pending();
@@ -238,7 +248,7 @@ task automatic burst_replay(bit preemption, output int joins, output int joined_
                  length, real'(guard.preempt_left) / 15.0, real'(guard.express_left) / 15.0,
                  guard.pending(), guard.joined(), guard.joins);
     end
-    guard.advance(model.hold(now), preemption, 15 * (burst_ptp[c+1] - now));
+    guard.advance(hold, preemption, 15 * (burst_ptp[c+1] - now));
   end
   joins = guard.joins;
   $display("[%0t] %s: port %0d, guard model replayed over %0d express and %0d preemptable starts, least slack %0.2f ns and %0.2f ns",

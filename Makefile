@@ -96,7 +96,8 @@ TOP_TESTS_SCHEDULE := step_second_silent step_second_open step_second_swap commi
   stop_in_realign preempt_lpi_run swap_cycle_start arm_endless_run
 TOP_TESTS_PORTS := apb_first_cycle rx_reset_after_first_beat ets_full_order disable_paused_frame \
   clock_stop_restart clock_stop_short rx_reset_between_edges disable_at_start rx_reset_pulse_count
-TOP_TESTS_PREEMPT := preempt_burst guard_join
+TOP_TESTS_PREEMPT := preempt_burst guard_join guard_hold_resume guard_hold_resume_xg guard_hold_load_xg \
+  guard_express_order
 TOP_TESTS_LOAD := preempt_load preempt_load_step preempt_tx_reset
 TOP_TESTS_FAR := far_close far_base far_lpi_commit
 TOP_TESTS_REALIGN := realign_stop_start realign_stop_commit

@@ -1063,6 +1063,65 @@ specification requires.
        entry binds, and the test prints its join count. The wire of port 3
        is never idle for more than ``G`` while a frame that could have
        started has not ended. Wire intervals, no frame lost.
+   * - ``guard_hold_resume``
+     - 1G port 3 with preemption active, classes 0 to 6 preemptable and 7
+       express, a class 0 threshold of 0x7FF, and a static entry that sends
+       the destination to port 3 alone. The list opens classes 0 and 7 with
+       set-and-hold for 10 µs and class 0 with set-and-release for 30 µs,
+       in a 40 µs cycle with ``HOLD_ADVANCE`` 1,200 ns, so hold is low for
+       28.8 µs of each cycle. 3 µs before each cycle start 10G port 0 sends
+       12 class 7 frames of 64 bytes, which wait for the opening and go in
+       the held window. 1 µs after it 10G port 1 tops up the class 0
+       backlog with frames of 64 to 263 bytes (one in three) or 700 to 1,518
+       bytes until it holds more than the 28.8 µs plus one 1,518-byte frame
+       of wire time, so a class 0 frame is paused at every hold rise.
+       14 cycles (``+CYCLES``), then the list is stopped and the port drains.
+     - After each held window the paused rest and the class 0 backlog go out
+       until the last start that passes before the next hold rise. While
+       the schedule has hold low and a class 0 frame could start, the wire
+       is idle for no more than ``L_max + min(D, Np) + G`` of that frame
+       plus the 1 ns by which ``Uh`` may fall short, the longest time by
+       which a frame that fails its guard test can precede the hold rise.
+       Every frame sent, ``DROP_QUEUE`` and ``DROP_DESC`` zero, every start
+       against the guard model replayed over the starts seen, the start
+       order at the clients, wire intervals and hold edges. The test prints
+       the longest idle time with its bound, the drops and the worst express
+       margin to its close.
+   * - ``guard_hold_resume_xg``
+     - As ``guard_hold_resume`` at 10G port 0, with a held entry of 30 µs in
+       a 60 µs cycle and 100 express frames of 64 bytes before each cycle
+       start. Express and class 0 frames both come from 10G port 1.
+     - As for ``guard_hold_resume``
+   * - ``guard_hold_load_xg``
+     - 10G port 0 under the list of ``guard_hold_resume_xg``, with the class
+       0 queue at its reset threshold. 40 µs before each held window 1G
+       ports 2 to 5 each send 25 class 7 frames of 64 bytes. Class 0 frames
+       of 700 to 1,518 bytes arrive evenly in time from 10G port 1 and fill
+       80% of the 28.8 µs of wire time with hold low in each 60 µs cycle.
+       20 cycles (``+CYCLES``).
+     - Every frame sent and nothing dropped (``DROP_QUEUE`` 0). The idle
+       wire bound, the guard model replay and the start order as in
+       ``guard_hold_resume``.
+   * - ``guard_express_order``
+     - 1G port 3 with preemption active, classes 0 to 6 preemptable and 7
+       express, under the set-gates list [0x01, 4,000 ns][0x81, 730 ns]
+       [0x01, 3,270 ns] in an 8 µs cycle. Class 7 is open at the opening
+       ``O`` for 730 ns, which is ``D + G`` of a 64-byte frame plus 10 ns.
+       About 3 µs before ``O`` 10G port 0 sends a 64-byte class 7 frame,
+       which waits for the opening. 10G port 1 sends a 120-byte class 0
+       frame with its first byte at ``O`` - 740 ns in the first cycle and
+       10 ns later in each later cycle, so that its decision sweeps across
+       the decision of the express frame. 46 cycles, the last at ``O`` -
+       290 ns, then the list is stopped.
+     - Every express frame occupies the wire only while class 7 is open
+       (within ``G``). At the decision of each opening, an express frame
+       that the guard model passes is offered in that cycle. A preemptable
+       frame is presented only one port cycle or more after the first beat
+       of every express frame whose start was taken in an earlier core
+       cycle, with starts from the offer monitor and presentations from the
+       clients. Every frame sent. The test prints the worst express margin
+       to its close and the least lead of an express first beat over a
+       preemptable one.
    * - ``release_step_second``
      - Ports 1 and 3 open class 7 halfway through a 10 µs cycle, the 1G list
        5 ns later so that both frames are decided in one core cycle. The time

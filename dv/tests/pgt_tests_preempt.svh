@@ -65,6 +65,7 @@ task automatic burst_start(int port);
   burst_sent.delete();
   burst_idle.delete();
   burst_ptp.delete();
+  burst_openings.delete();
   foreach (burst_lengths[c]) burst_lengths[c].delete();
   pgt_model_pkg::egress_log_enable = 1;
   burst_watch = 1;
@@ -164,6 +165,10 @@ task automatic test_preempt_burst();
   burst_check_idle(XG_PERIOD);
 endtask
 
+// Class 7 openings of the watched port at whose decision the express frame at the head must be
+// offered whenever the guard model passes it
+longint burst_openings[$];
+
 // Replay the guard model over the starts of the watched port that the offer monitor logged,
 // with the limits and hold of the schedule model, and check every start against it. An express
 // and a preemptable start in one cycle are taken express first, which only makes the model's
@@ -172,15 +177,20 @@ task automatic burst_replay(bit preemption, output int joins, output int joined_
   pgt_gate_model_pkg::pgt_gate_port model = pgt_gate_model_pkg::port_model(burst_port);
   pgt_model_pkg::pgt_guard guard = new(burst_port);
   pgt_tb_pkg::offer_event_t starts[$];
+  longint unsigned decisions[$];
+  longint lead = burst_port < PGT_XG_PORTS ? 406 : 411;
+  longint early = longint'($ceil(tolerance(burst_port)));
   int taken[8] = '{default: 0};
   int next_start = 0;
+  int next_opening = 0;
+  int openings_passed = 0;
+  int openings_offered = 0;
   int express_checked = 0;
   int preempt_checked = 0;
   int most_kept = 0;
   longint worst_express = 64'sd1 << 40;
   longint worst_preempt = 64'sd1 << 40;
   bit trace = $test$plusargs("BURST_TRACE");
-  longint early = longint'($ceil(tolerance(burst_port)));
   joined_decisions = 0;
 
   // Starts of the port in decision order, express first within a cycle
@@ -191,6 +201,17 @@ task automatic burst_replay(bit preemption, output int joins, output int joined_
   end
   starts.sort(offer) with (2 * offer.cycle + longint'(offer.path));
 
+  // Decision cycle of each opening, three cycles after the gate counts as open
+  foreach (burst_openings[k]) begin
+    longint unsigned found = 0;
+    foreach (burst_ptp[c])
+      if (burst_ptp[c] >= burst_openings[k] - lead) begin
+        found = burst_first_cycle + longint'(c) + 3;
+        break;
+      end
+    decisions.push_back(found);
+  end
+
   // Step the model one core cycle at a time. The scheduler evaluates hold edges early by their
   // synchronizer latency so that they reach the client within G, so hold counts as low from up
   // to G before the schedule's fall.
@@ -199,6 +220,28 @@ task automatic burst_replay(bit preemption, output int joins, output int joined_
     longint now = burst_ptp[c];
     bit hold = model.hold(now) && model.hold(now + early);
     guard.hold_level(hold);
+
+    // An express frame that the model passes at the decision of its opening is offered in it
+    while (next_opening < decisions.size() && decisions[next_opening] <= cycle) begin
+      bit offered = 0;
+      bit passes;
+      if (decisions[next_opening] < cycle || taken[7] >= burst_lengths[7].size()) begin
+        fail($sformatf("opening %0d at %0d ns has no decision cycle or no express frame left",
+                       next_opening, burst_openings[next_opening]));
+        next_opening++;
+        continue;
+      end
+      passes = guard.passes(1, burst_lengths[7][taken[7]], preemption, 0,
+                            model.until_close(7, now));
+      for (int i = next_start; i < starts.size() && starts[i].cycle <= cycle; i++)
+        if (starts[i].path == 0 && starts[i].klass == 7) offered = 1;
+      if (passes) openings_passed++;
+      if (passes && offered) openings_offered++;
+      if (passes && !offered)
+        fail($sformatf("port %0d: the express frame at the opening at %0d ns passes the guard model in its decision cycle %0d but is not offered",
+                       burst_port, burst_openings[next_opening], cycle));
+      next_opening++;
+    end
     while (next_start < starts.size() && starts[next_start].cycle <= cycle) begin
       pgt_tb_pkg::offer_event_t offer = starts[next_start];
       int length;
@@ -256,6 +299,9 @@ task automatic burst_replay(bit preemption, output int joins, output int joined_
            real'(worst_express) / 15.0, real'(worst_preempt) / 15.0);
   $display("[%0t] %s: port %0d, at most %0d limits kept, %0d joins, %0d express decisions while a joined entry binds",
            $time, test_name, burst_port, most_kept, joins, joined_decisions);
+  if (decisions.size() != 0)
+    $display("[%0t] %s: port %0d, %0d openings, the guard model passes the express frame at %0d of their decisions, %0d of them offered there",
+             $time, test_name, burst_port, decisions.size(), openings_passed, openings_offered);
   if (express_checked + preempt_checked != burst_sent.size())
     fail($sformatf("port %0d: %0d starts logged for %0d frames", burst_port,
                    express_checked + preempt_checked, burst_sent.size()));
@@ -330,6 +376,387 @@ initial begin
   if (test_name == "guard_join") begin
     test_found = 1;
     test_guard_join();
+    test_finished = 1;
+  end
+end
+
+// Idle wire of the watched port while the schedule has hold low and a class 0 frame could start.
+// Each run is kept with its bound, L_max + min(D, Np) + G of the frame at the head plus the 1 ns
+// by which Uh may fall short: a frame that fails its guard test at the first decision after the
+// path frees has hold rise within that time of the wire's end.
+typedef struct {
+  real start;
+  real stop;
+  real bound;
+} resume_idle_t;
+
+int resume_port = -1;
+bit resume_watch = 0;
+resume_idle_t resume_idle[$];
+real resume_from = -1.0;
+real resume_bound = 0.0;
+real resume_rise = 1.0e30;
+
+// Class 0 frames sent to the watched port, by length in queue order
+int resume_lengths[$];
+
+// The class 0 frame that could start: the first behind the one open on the preemptable client,
+// once L_max and the commit bound have passed since the port sampled its last receive beat
+function automatic bit resume_waiting(int port, bit preempt_open, output int length);
+  int skip = int'(preempt_open);
+  length = 0;
+  foreach (pgt_model_pkg::expected[port][0][i]) begin
+    pgt_frame frame = pgt_model_pkg::expected[port][0][i];
+    real due;
+    if (frame.optional) continue;
+    if (skip > 0) begin
+      skip--;
+      continue;
+    end
+    due = real'(frame.end_ns) + rx_period[frame.source] +
+        real'(pgt_model_pkg::COMMIT_SPREAD_NS) + load_lead(port);
+    length = frame.data.size();
+    return due <= $realtime;
+  end
+  return 0;
+endfunction
+
+// Bound of an idle run in ns, from the guard model's constants
+function automatic real resume_limit(int port, int length);
+  pgt_model_pkg::pgt_guard guard = new(port);
+  return real'(guard.latency() + guard.amount(0, length, 0) + guard.edge_units()) / 15.0 + 1.0;
+endfunction
+
+// One port cycle, sampled between edges for the wire slot that starts at the next edge
+function automatic void resume_sample(int port, bit busy, bit preempt_open);
+  pgt_gate_model_pkg::pgt_gate_port model = pgt_gate_model_pkg::port_model(port);
+  real slot = $realtime + tx_period[port] / 2.0;
+  longint now = longint'(pgt_gate_model_pkg::ptp_at($realtime));
+  bit hold = model.hold(now);
+  int length;
+  bit waiting = !hold && resume_waiting(port, preempt_open, length);
+  if (!busy && waiting) begin
+    longint hold_in = model.until_hold(now);
+    if (resume_from < 0) begin
+      resume_from = slot;
+      resume_bound = resume_limit(port, length);
+    end
+    resume_rise = hold_in < pgt_gate_model_pkg::UNTIL_LIMIT ?
+        real'(now + hold_in) - pgt_gate_model_pkg::ptp_offset_ns : 1.0e30;
+  end else if (resume_from >= 0) begin
+    real stop = hold && resume_rise < slot ? resume_rise : slot;
+    resume_idle.push_back('{resume_from, stop, resume_bound});
+    resume_from = -1.0;
+    resume_rise = 1.0e30;
+  end
+endfunction
+
+for (genvar port = 0; port < 8; port++) begin : g_resume_wire
+  if (port < PGT_XG_PORTS) begin : g_port
+    always @(negedge tx_clk[port])
+      if (resume_watch && resume_port == port)
+        resume_sample(port, xg_tx_e_valid[port] && xg_tx_e_ready[port] ||
+                            xg_tx_p_valid[port] && xg_tx_p_ready[port] ||
+                            g_xg[port].u_tx.gap_q != 0 || g_xg[port].u_tx.preempt_now,
+                      g_xg[port].u_tx.p_open);
+  end else begin : g_port
+    always @(negedge tx_clk[port])
+      if (resume_watch && resume_port == port)
+        resume_sample(port, ge_tx_e_valid[port-PGT_XG_PORTS] && ge_tx_e_ready[port-PGT_XG_PORTS] ||
+                            ge_tx_p_valid[port-PGT_XG_PORTS] && ge_tx_p_ready[port-PGT_XG_PORTS] ||
+                            g_ge[port-PGT_XG_PORTS].u_tx.gap_q != 0 ||
+                            g_ge[port-PGT_XG_PORTS].u_tx.preempt_now,
+                      g_ge[port-PGT_XG_PORTS].u_tx.p_open);
+  end
+end
+
+// Destination of the watched port, placed by a static entry that sends it there alone
+function automatic bit [47:0] resume_station(int port);
+  return {8'h02, 8'h00, 8'h00, 8'h60, 8'(port), 8'h01};
+endfunction
+
+function automatic pgt_frame resume_frame(int port, int source, int pcp, int length);
+  pgt_frame frame = power_frame(resume_station(port), power_station(source, 2), length, pcp,
+                                source * 16 + pcp);
+  frame.data[18] = 8'(burst_sent.size() >> 8);
+  frame.data[19] = 8'(burst_sent.size());
+  return frame;
+endfunction
+
+task automatic resume_send(int port, int source, int pcp, int length);
+  if (pcp == 0) resume_lengths.push_back(length);
+  burst_send(source, resume_frame(port, source, pcp, length));
+endtask
+
+// Wire time in ns of the class 0 frames sent to the watched port and not yet sent by it. The
+// frame on the wire counts whole.
+function automatic real resume_backlog(int port);
+  pgt_model_pkg::pgt_guard guard = new(port);
+  int sent = 0;
+  real total = 0.0;
+  foreach (pgt_model_pkg::egress_log[i])
+    if (pgt_model_pkg::egress_log[i].port == port && pgt_model_pkg::egress_log[i].klass == 0) sent++;
+  for (int i = sent; i < resume_lengths.size(); i++)
+    total += real'(guard.wire_time(resume_lengths[i])) / 15.0;
+  return total;
+endfunction
+
+// Class 0 length: one frame in three of 64 to 263 bytes, the others of 700 to 1,518 bytes
+function automatic int resume_length(int serial);
+  return serial % 3 == 0 ? $urandom_range(64, 263) : $urandom_range(700, 1518);
+endfunction
+
+// Set up the watched port: classes 0 to 6 preemptable with preemption active, class 7 express
+task automatic resume_setup(int port, int threshold);
+  port_paths(port, 8'h7F, 1);
+  ports_static_station(resume_station(port), port, 0);
+  reg_write(PGT_REG_QUEUE_THRESHOLD + 16'(4 * (port * 8)), 32'(threshold));
+  resume_lengths.delete();
+  resume_idle.delete();
+  resume_from = -1.0;
+  resume_port = port;
+  burst_start(port);
+  resume_watch = 1;
+endtask
+
+// Check the gate edges, stop the list, drain, and check the figures of the watched port: every
+// frame sent and none dropped, the idle wire within its bound (when asked), every start against
+// the replayed guard model, and every preemptable frame presented behind the express frames
+// started before it
+task automatic resume_finish(bit check_idle, real watched_from, longint base);
+  int port = burst_port;
+  logic [31:0] drop_queue;
+  logic [31:0] drop_desc;
+  real longest = 0.0;
+  real longest_bound = 0.0;
+  real longest_at = 0.0;
+  real worst_excess = -1.0e30;
+  int over = 0;
+  int judged;
+  real least_lead;
+  string problem;
+  int joins;
+  int joined_decisions;
+  check_gate_edges(8'(1 << port), base);
+
+  // Stop the list, keeping the schedule model's past for the replay
+  pgt_gate_model_pkg::port_model(port).stop(ptp_now());
+  reg_write(gate_address(port, PGT_REG_GATE_CTRL), 0);
+  drain(1_000_000, 2000);
+  resume_watch = 0;
+  burst_watch = 0;
+  if (resume_from >= 0) begin
+    resume_idle.push_back('{resume_from, $realtime, resume_bound});
+    resume_from = -1.0;
+  end
+
+  // Idle wire with hold low while a class 0 frame waits
+  foreach (resume_idle[i]) begin
+    real run = resume_idle[i].stop - resume_idle[i].start;
+    if (run > longest) begin
+      longest = run;
+      longest_bound = resume_idle[i].bound;
+      longest_at = pgt_gate_model_pkg::ptp_at(resume_idle[i].start);
+    end
+    if (run - resume_idle[i].bound > worst_excess) worst_excess = run - resume_idle[i].bound;
+    if (run > resume_idle[i].bound) begin
+      over++;
+      if (check_idle && over <= 12)
+        fail($sformatf("port %0d wire idle for %0.1f ns from %0.1f ns with hold low and a class 0 frame waiting, bound %0.1f ns",
+                       port, run, pgt_gate_model_pkg::ptp_at(resume_idle[i].start),
+                       resume_idle[i].bound));
+    end
+  end
+  $display("[%0t] %s: port %0d, longest idle wire with hold low while a class 0 frame waits %0.1f ns at %0.1f ns (bound %0.1f ns), %0d of %0d idle runs over their bound%s",
+           $time, test_name, port, longest, longest_at, longest_bound, over, resume_idle.size(),
+           check_idle ? "" : ", not judged here");
+
+  // Drops counted by the switch and the worst express frame against its close
+  reg_read(counter_address(port, PGT_CNT_DROP_QUEUE), drop_queue);
+  reg_read(counter_address(port, PGT_CNT_DROP_DESC), drop_desc);
+  $display("[%0t] %s: port %0d, DROP_QUEUE %0d, DROP_DESC %0d, worst express margin to its close %0.1f ns (%0.1f ns over it, G = %0.1f ns)",
+           $time, test_name, port, drop_queue, drop_desc, pgt_gate_model_pkg::worst_close_margin,
+           pgt_gate_model_pkg::worst_close_margin < 0 ? -pgt_gate_model_pkg::worst_close_margin : 0.0,
+           tolerance(port));
+  if (drop_queue != 0 || drop_desc != 0)
+    fail($sformatf("port %0d dropped %0d frames at its queue threshold and %0d for descriptors",
+                   port, drop_queue, drop_desc));
+  burst_check_delivery();
+
+  // Start order at the clients and the guard model over the starts seen
+  problem = pgt_gate_model_pkg::check_order(port, watched_from, judged, least_lead);
+  $display("[%0t] %s: port %0d, %0d preemptable frames judged against the express frames started before them, least lead %0.1f ns",
+           $time, test_name, port, judged, least_lead);
+  if (problem != "") fail($sformatf("port %0d: %s", port, problem));
+  burst_replay(1, joins, joined_decisions);
+endtask
+
+// Hold windows at a port saturated with class 0 frames. Entry 0 opens classes 0 and 7 with hold
+// set for held ns and entry 1 opens class 0 and releases hold for 30 us, HOLD_ADVANCE 1,200 ns,
+// so hold is low for 28.8 us of each cycle. 3 us before each cycle start express_count class 7
+// frames of 64 bytes arrive from express_source and wait for the opening. 1 us after it, class 0
+// frames from source top up the port's class 0 backlog to more than the 28.8 us plus one
+// 1,518-byte frame, so that a class 0 frame is on the wire at every hold rise and is paused.
+task automatic resume_run(int port, int express_source, int source, longint held,
+                          int express_count);
+  pgt_model_pkg::pgt_guard guard = new(port);
+  longint cycle = held + 30_000;
+  longint low = 30_000 - 1200;
+  real target = real'(low) + real'(guard.wire_time(1518)) / 15.0;
+  int cycles = 14;
+  int serial = 0;
+  longint base;
+  real watched_from;
+  void'($value$plusargs("CYCLES=%d", cycles));
+  resume_setup(port, 'h7FF);
+  watched_from = $realtime;
+  base = ptp_now() + 20_000;
+  gate_list(port, base, cycle, '{8'h81, 8'h01}, '{1, 2}, '{held, 30_000}, 1200);
+  $display("[%0t] %s: port %0d, %0d cycles of %0d ns from %0d ns, hold low %0d ns a cycle, class 0 backlog topped up to %0.1f ns of wire time",
+           $time, test_name, port, cycles, cycle, base, low, target);
+  for (int k = 0; k < cycles; k++) begin
+    longint start = base + k * cycle;
+    real backlog;
+    int added = 0;
+    wait_until(start - 3000);
+    for (int i = 0; i < express_count; i++) resume_send(port, express_source, 7, 64);
+    wait_until(start + 1000);
+    backlog = resume_backlog(port);
+    while (resume_backlog(port) <= target) begin
+      resume_send(port, source, 0, resume_length(serial++));
+      added++;
+    end
+    $display("[%0t] %s: cycle %0d, %0d express frames queued, class 0 backlog %0.1f ns, %0d frames added",
+             $time, test_name, k, express_count, backlog, added);
+  end
+  wait_until(base + cycles * cycle);
+  resume_finish(1, watched_from, base);
+endtask
+
+// 1G port 3, 12 express frames in a 10 us held window of a 40 us cycle, from 10G ports 0 and 1
+task automatic test_guard_hold_resume();
+  resume_run(3, 0, 1, 10_000, 12);
+endtask
+
+// 10G port 0, 100 express frames in a 30 us held window of a 60 us cycle, all from 10G port 1
+task automatic test_guard_hold_resume_xg();
+  resume_run(0, 1, 1, 30_000, 100);
+endtask
+
+// 10G port 0 at half load under the list of guard_hold_resume_xg, with the class 0 queue at its
+// reset threshold. 40 us before each held window 25 class 7 frames of 64 bytes arrive from each
+// of 1G ports 2 to 5. Class 0 frames of 700 to 1,518 bytes arrive evenly in time from 10G port
+// 1, 80% of the 28.8 us of wire time with hold low in each cycle.
+task automatic test_guard_hold_load_xg();
+  int port = 0;
+  int source = 1;
+  int cycles = 20;
+  longint cycle = 60_000;
+  real share = 0.8 * 28_800.0 / 60_000.0;
+  longint base;
+  longint stop;
+  real watched_from;
+  void'($value$plusargs("CYCLES=%d", cycles));
+  resume_setup(port, 256);
+  watched_from = $realtime;
+  base = ptp_now() + 50_000;
+  stop = base + cycles * cycle;
+  gate_list(port, base, cycle, '{8'h81, 8'h01}, '{1, 2}, '{30_000, 30_000}, 1200);
+  $display("[%0t] %s: port %0d, %0d cycles of %0d ns from %0d ns, class 0 at %0.1f%% of the line",
+           $time, test_name, port, cycles, cycle, base, 100.0 * share);
+
+  // Class 0 stream, each frame followed by its wire time over the share
+  fork
+    begin
+      pgt_model_pkg::pgt_guard guard = new(port);
+      longint next = base - cycle;
+      while (next < stop) begin
+        int length = $urandom_range(700, 1518);
+        wait_until(next);
+        resume_send(port, source, 0, length);
+        next += longint'(real'(guard.wire_time(length)) / 15.0 / share);
+      end
+    end
+  join_none
+
+  // Express frames from the 1G ports
+  for (int k = 0; k < cycles; k++) begin
+    longint start = base + k * cycle;
+    wait_until(start - 40_000);
+    for (int source_port = 2; source_port <= 5; source_port++)
+      for (int i = 0; i < 25; i++) resume_send(port, source_port, 7, 64);
+    $display("[%0t] %s: cycle %0d, 100 express frames queued, class 0 backlog %0.1f ns",
+             $time, test_name, k, resume_backlog(port));
+  end
+  wait_until(stop);
+  resume_finish(1, watched_from, base);
+endtask
+
+// An express frame behind a later preemptable frame, at 1G port 3 under the set-gates list
+// [0x01, 4,000 ns][0x81, 730 ns][0x01, 3,270 ns]. Class 7 opens for D + G + 10 ns of a 64-byte
+// frame at O. About 3 us before O a 64-byte class 7 frame arrives from 10G port 0, and a
+// 120-byte class 0 frame arrives from 10G port 1 with its first byte at O - 740 ns in the first
+// cycle and 10 ns later in each later cycle, until it passes O - 300 ns. A class 0 frame started
+// after the express frame must wait at its client for the express frame's first beat.
+task automatic test_guard_express_order();
+  int port = 3;
+  int cycles = 46;
+  longint cycle = 8000;
+  longint base;
+  real watched_from;
+  resume_setup(port, 256);
+  watched_from = $realtime;
+  base = ptp_now() + 20_000;
+  gate_list(port, base, cycle, '{8'h01, 8'h81, 8'h01}, '{0, 0, 0}, '{4000, 730, 3270});
+  $display("[%0t] %s: port %0d, %0d cycles of %0d ns from %0d ns, class 7 open 730 ns at each opening",
+           $time, test_name, port, cycles, cycle, base);
+  for (int k = 0; k < cycles; k++) begin
+    longint opening = base + k * cycle + 4000;
+    burst_openings.push_back(opening);
+    wait_until(opening - 3000);
+    resume_send(port, 0, 7, 64);
+    wait_until(opening - 740 + 10 * k);
+    resume_send(port, 1, 0, 120);
+    if (k % 10 == 9)
+      $display("[%0t] %s: cycle %0d, class 0 first byte at O - %0d ns", $time, test_name, k,
+               740 - 10 * k);
+  end
+  wait_until(base + cycles * cycle);
+  resume_finish(0, watched_from, base);
+endtask
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_hold_resume") begin
+    test_found = 1;
+    test_guard_hold_resume();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_hold_resume_xg") begin
+    test_found = 1;
+    test_guard_hold_resume_xg();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_hold_load_xg") begin
+    test_found = 1;
+    test_guard_hold_load_xg();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_express_order") begin
+    test_found = 1;
+    test_guard_express_order();
     test_finished = 1;
   end
 end

@@ -1036,9 +1036,11 @@ specification requires.
        the first of them is on the preemptable client, 16 express frames of
        64 bytes and 12 more preemptable frames. Three rounds, each drained
        before the next.
-     - Every frame against the model, none dropped. The wire of port 3 is
-       never idle for more than ``G`` while a frame that could have started
-       has not ended. A frame can start ``L_max`` and the 100 ns commit bound
+     - Every frame against the model, none dropped. Every preemptable frame
+       presented one port cycle or more after the first beat of every
+       express frame whose start was taken in an earlier core cycle. The
+       wire of port 3 is never idle for more than ``G`` while a frame that
+       could have started has not ended. A frame can start ``L_max`` and the 100 ns commit bound
        after the port samples its last receive beat. The test prints the
        longest such idle time.
    * - ``guard_join``
@@ -1062,7 +1064,8 @@ specification requires.
        The model must join limits and decide express frames while a joined
        entry binds, and the test prints its join count. The wire of port 3
        is never idle for more than ``G`` while a frame that could have
-       started has not ended. Wire intervals, no frame lost.
+       started has not ended. The start order at the clients as in
+       ``preempt_burst``. Wire intervals, no frame lost.
    * - ``guard_hold_resume``
      - 1G port 3 with preemption active, classes 0 to 6 preemptable and 7
        express, a class 0 threshold of 0x7FF, and a static entry that sends

@@ -19,6 +19,9 @@ int burst_lengths[8][$];
 longint burst_ptp[$];
 longint unsigned burst_first_cycle = 0;
 
+// Simulation time at which the watch began, with both paths of the port idle
+real burst_from = 0.0;
+
 always @(negedge clk)
   if (burst_watch) begin
     if (burst_ptp.size() == 0) burst_first_cycle = u_tsu.cycle;
@@ -68,6 +71,7 @@ task automatic burst_start(int port);
   burst_openings.delete();
   foreach (burst_lengths[c]) burst_lengths[c].delete();
   pgt_model_pkg::egress_log_enable = 1;
+  burst_from = $realtime;
   burst_watch = 1;
 endtask
 
@@ -93,6 +97,17 @@ task automatic burst_check_delivery();
   if (pgt_model_pkg::counters[burst_port][PGT_CNT_DROP_QUEUE] != 0 ||
       pgt_model_pkg::counters[burst_port][PGT_CNT_DROP_DESC] != 0)
     fail($sformatf("frames dropped at port %0d", burst_port));
+endtask
+
+// Every preemptable frame of the watched port presented behind the express frames started
+// before it
+task automatic burst_check_order();
+  int judged;
+  real least_lead;
+  string problem = pgt_gate_model_pkg::check_order(burst_port, burst_from, judged, least_lead);
+  $display("[%0t] %s: port %0d, %0d preemptable frames judged against the express frames started before them, least lead %0.1f ns",
+           $time, test_name, burst_port, judged, least_lead);
+  if (problem != "") fail($sformatf("port %0d: %s", burst_port, problem));
 endtask
 
 // Longest idle wire time, in port cycles, while a frame that could start had not ended. A frame
@@ -161,6 +176,7 @@ task automatic test_preempt_burst();
   end
   burst_watch = 0;
   burst_check_delivery();
+  burst_check_order();
 
   burst_check_idle(XG_PERIOD);
 endtask
@@ -355,6 +371,7 @@ task automatic test_guard_join();
   drain(200_000, 500);
   burst_watch = 0;
   burst_check_delivery();
+  burst_check_order();
   burst_check_idle(XG_PERIOD);
   burst_replay(1, joins, joined_decisions);
   if (joins == 0) fail("the guard model joined no limits, so the case is not reached");
@@ -523,7 +540,7 @@ endtask
 // frame sent and none dropped, the idle wire within its bound (when asked), every start against
 // the replayed guard model, and every preemptable frame presented behind the express frames
 // started before it
-task automatic resume_finish(bit check_idle, real watched_from, longint base);
+task automatic resume_finish(bit check_idle, longint base);
   int port = burst_port;
   logic [31:0] drop_queue;
   logic [31:0] drop_desc;
@@ -532,9 +549,6 @@ task automatic resume_finish(bit check_idle, real watched_from, longint base);
   real longest_at = 0.0;
   real worst_excess = -1.0e30;
   int over = 0;
-  int judged;
-  real least_lead;
-  string problem;
   int joins;
   int joined_decisions;
   check_gate_edges(8'(1 << port), base);
@@ -584,10 +598,7 @@ task automatic resume_finish(bit check_idle, real watched_from, longint base);
   burst_check_delivery();
 
   // Start order at the clients and the guard model over the starts seen
-  problem = pgt_gate_model_pkg::check_order(port, watched_from, judged, least_lead);
-  $display("[%0t] %s: port %0d, %0d preemptable frames judged against the express frames started before them, least lead %0.1f ns",
-           $time, test_name, port, judged, least_lead);
-  if (problem != "") fail($sformatf("port %0d: %s", port, problem));
+  burst_check_order();
   burst_replay(1, joins, joined_decisions);
 endtask
 
@@ -606,10 +617,8 @@ task automatic resume_run(int port, int express_source, int source, longint held
   int cycles = 14;
   int serial = 0;
   longint base;
-  real watched_from;
   void'($value$plusargs("CYCLES=%d", cycles));
   resume_setup(port, 'h7FF);
-  watched_from = $realtime;
   base = ptp_now() + 20_000;
   gate_list(port, base, cycle, '{8'h81, 8'h01}, '{1, 2}, '{held, 30_000}, 1200);
   $display("[%0t] %s: port %0d, %0d cycles of %0d ns from %0d ns, hold low %0d ns a cycle, class 0 backlog topped up to %0.1f ns of wire time",
@@ -630,7 +639,7 @@ task automatic resume_run(int port, int express_source, int source, longint held
              $time, test_name, k, express_count, backlog, added);
   end
   wait_until(base + cycles * cycle);
-  resume_finish(1, watched_from, base);
+  resume_finish(1, base);
 endtask
 
 // 1G port 3, 12 express frames in a 10 us held window of a 40 us cycle, from 10G ports 0 and 1
@@ -655,10 +664,8 @@ task automatic test_guard_hold_load_xg();
   real share = 0.8 * 28_800.0 / 60_000.0;
   longint base;
   longint stop;
-  real watched_from;
   void'($value$plusargs("CYCLES=%d", cycles));
   resume_setup(port, 256);
-  watched_from = $realtime;
   base = ptp_now() + 50_000;
   stop = base + cycles * cycle;
   gate_list(port, base, cycle, '{8'h81, 8'h01}, '{1, 2}, '{30_000, 30_000}, 1200);
@@ -689,7 +696,7 @@ task automatic test_guard_hold_load_xg();
              $time, test_name, k, resume_backlog(port));
   end
   wait_until(stop);
-  resume_finish(1, watched_from, base);
+  resume_finish(1, base);
 endtask
 
 // An express frame behind a later preemptable frame, at 1G port 3 under the set-gates list
@@ -703,9 +710,7 @@ task automatic test_guard_express_order();
   int cycles = 46;
   longint cycle = 8000;
   longint base;
-  real watched_from;
   resume_setup(port, 256);
-  watched_from = $realtime;
   base = ptp_now() + 20_000;
   gate_list(port, base, cycle, '{8'h01, 8'h81, 8'h01}, '{0, 0, 0}, '{4000, 730, 3270});
   $display("[%0t] %s: port %0d, %0d cycles of %0d ns from %0d ns, class 7 open 730 ns at each opening",
@@ -722,7 +727,7 @@ task automatic test_guard_express_order();
                740 - 10 * k);
   end
   wait_until(base + cycles * cycle);
-  resume_finish(0, watched_from, base);
+  resume_finish(0, base);
 endtask
 
 initial begin

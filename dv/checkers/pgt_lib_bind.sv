@@ -22,7 +22,8 @@ bind pgt_clock_gate pgt_clock_gate_chk u_chk (.*);
 bind pgt_ram_sp pgt_ram_sp_chk #(
     .WIDTH     (WIDTH),
     .DEPTH     (DEPTH),
-    .ADDR_WIDTH(ADDR_WIDTH)
+    .ADDR_WIDTH(ADDR_WIDTH),
+    .HOLD      (HOLD)
 ) u_chk (.*);
 
 bind pgt_ram_1r1w pgt_ram_1r1w_chk #(

@@ -4,6 +4,7 @@ module pgt_ram_sp_chk #(
     parameter WIDTH = 128,
     parameter DEPTH = 1024,
     parameter ADDR_WIDTH = 10,
+    parameter HOLD = 1,
     parameter WAKE_CYCLES = 4
 ) (
     input                  clk,
@@ -72,7 +73,7 @@ module pgt_ram_sp_chk #(
   else $error("read did not return the word written in the cycle before");
 
   a_read_data_held :
-  assert property (@(posedge clk) !read |=> $stable(read_data))
+  assert property (@(posedge clk) HOLD != 0 && !read |=> $stable(read_data))
   else $error("read_data changed without a read");
 
   c_back_to_back_read :

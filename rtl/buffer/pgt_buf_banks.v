@@ -44,10 +44,13 @@ module pgt_buf_banks (
       assign buf_bank_write = buf_write_valid && (buf_write_bank == b);
       assign buf_bank_read  = buf_read_valid && (buf_read_bank == b);
 
+      // The read engine takes a word only in the cycle after its read, so the
+      // banks keep no copy of it
       pgt_ram_sp #(
           .WIDTH     (PGT_WORD_WIDTH),
           .DEPTH     (PGT_BANK_WORDS),
-          .ADDR_WIDTH(PGT_BANK_ADDR_WIDTH)
+          .ADDR_WIDTH(PGT_BANK_ADDR_WIDTH),
+          .HOLD      (0)
       ) u_ram (
           .clk       (clk),
           .enable    (buf_bank_write | buf_bank_read),

@@ -3,7 +3,8 @@
 module pgt_ram_sp #(
     parameter WIDTH = 128,
     parameter DEPTH = 1024,
-    parameter ADDR_WIDTH = 10
+    parameter ADDR_WIDTH = 10,
+    parameter HOLD = 1
 ) (
     input                   clk,
     input                   enable,
@@ -56,9 +57,7 @@ module pgt_ram_sp #(
 
       wire [ROW_BITS-1:0] row_select;
       wire [   WIDTH-1:0] row_data   [0:ROWS-1];
-      reg                 read_q;
       reg  [ROW_BITS-1:0] row_q;
-      reg  [   WIDTH-1:0] hold_q;
       genvar row;
 
       // Tile the array as rows of 256x128 macros
@@ -77,19 +76,29 @@ module pgt_ram_sp #(
         );
       end
 
-      // Keep the last word read, because a macro output is undefined after a
-      // cycle without a read
       always @(posedge clk) begin
-        read_q <= read;
         if (read) begin
           row_q <= row_select;
         end
-        if (read_q) begin
-          hold_q <= row_data[row_q];
-        end
       end
 
-      assign read_data = read_q ? row_data[row_q] : hold_q;
+      // Keep the last word read, because a macro output is undefined after a
+      // cycle without a read
+      if (HOLD != 0) begin : g_hold
+        reg             read_q;
+        reg [WIDTH-1:0] hold_q;
+
+        always @(posedge clk) begin
+          read_q <= read;
+          if (read_q) begin
+            hold_q <= row_data[row_q];
+          end
+        end
+
+        assign read_data = read_q ? row_data[row_q] : hold_q;
+      end else begin : g_direct
+        assign read_data = row_data[row_q];
+      end
     end else if (USE_WIDE) begin : g_wide
       localparam COLUMNS = (WIDTH + WIDE_WIDTH - 1) / WIDE_WIDTH;
       localparam WORD_WIDTH = COLUMNS * WIDE_WIDTH;
@@ -99,8 +108,6 @@ module pgt_ram_sp #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [WORD_WIDTH-1:0] wide_read_data;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg                   read_q;
-      reg  [     WIDTH-1:0] hold_q;
       genvar column;
 
       // Place 64x256 macros side by side, padding the last one with zeros
@@ -121,14 +128,21 @@ module pgt_ram_sp #(
       end
 
       // Keep the last word read, as for the deep macros
-      always @(posedge clk) begin
-        read_q <= read;
-        if (read_q) begin
-          hold_q <= wide_read_data[WIDTH-1:0];
-        end
-      end
+      if (HOLD != 0) begin : g_hold
+        reg             read_q;
+        reg [WIDTH-1:0] hold_q;
 
-      assign read_data = read_q ? wide_read_data[WIDTH-1:0] : hold_q;
+        always @(posedge clk) begin
+          read_q <= read;
+          if (read_q) begin
+            hold_q <= wide_read_data[WIDTH-1:0];
+          end
+        end
+
+        assign read_data = read_q ? wide_read_data[WIDTH-1:0] : hold_q;
+      end else begin : g_direct
+        assign read_data = wide_read_data[WIDTH-1:0];
+      end
     end else begin : g_array
       reg [WIDTH-1:0] memory      [0:DEPTH-1];
       reg [WIDTH-1:0] read_data_q;
@@ -143,7 +157,19 @@ module pgt_ram_sp #(
         end
       end
 
-      assign read_data = read_data_q;
+      // Return X after a cycle without a read when the word is not held, as
+      // the macros do, so that a reader that relies on it fails here
+      if (HOLD != 0) begin : g_hold
+        assign read_data = read_data_q;
+      end else begin : g_direct
+        reg read_q;
+
+        always @(posedge clk) begin
+          read_q <= read;
+        end
+
+        assign read_data = read_q ? read_data_q : {WIDTH{1'bx}};
+      end
     end
   endgenerate
 

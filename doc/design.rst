@@ -101,7 +101,8 @@ goes on with the next one.
 It is committed once its last word has been accepted, its lookup response has
 arrived and no cell request still names one of its cells. With the lookup
 answered, the commit record leaves about 10 core cycles after the last client
-beat.
+beat. The record and the header word carry only the nanoseconds of the
+start-of-frame time, because the egress timestamp record shows no more of it.
 
 The time follower of each port takes a core time snapshot 256 core cycles
 after the previous one through a multi-bit handshake, adds a fixed crossing

@@ -7,7 +7,7 @@ module pgt_commit_order_formal (
 );
 
   localparam integer PORTS = 8;
-  localparam integer RECORD_WIDTH = 162;
+  localparam integer RECORD_WIDTH = 114;
   localparam integer SEQ_WIDTH = 4;
 
   reg                           rst_n = 1'b0;

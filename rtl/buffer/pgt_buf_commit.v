@@ -162,7 +162,9 @@ module pgt_buf_commit (
   assign buf_in_mask = cmt_data[PGT_CMT_MASK_LSB+:PGT_PORTS];
 
   // Build the header word
-  assign buf_in_header[PGT_HDR_TS_LSB+:PGT_TIME_WIDTH] = cmt_data[PGT_CMT_TS_LSB+:PGT_TIME_WIDTH];
+  assign buf_in_header[PGT_HDR_TS_LSB+:PGT_TIME_WIDTH] = {
+    {(PGT_TIME_WIDTH - PGT_NS_WIDTH) {1'b0}}, cmt_data[PGT_CMT_NS_LSB+:PGT_NS_WIDTH]
+  };
   assign buf_in_header[PGT_HDR_LEN_LSB+:PGT_LENGTH_WIDTH] = buf_in_length;
   assign buf_in_header[PGT_HDR_SEQ_LSB+:PGT_SEQ_WIDTH] = cmt_data[PGT_CMT_SEQ_LSB+:PGT_SEQ_WIDTH];
   assign buf_in_header[PGT_HDR_SEQ_VALID] = cmt_data[PGT_CMT_SEQ_VALID];

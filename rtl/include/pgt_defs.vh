@@ -146,7 +146,9 @@ localparam [1:0] PGT_TBL_OP_WRITE = 2'd2;
 localparam [1:0] PGT_TBL_OP_FIND = 2'd3;
 localparam integer PGT_TBL_OP_WIDTH = 2;
 
-// Header word, word 0 of a frame's first cell
+// Header word, word 0 of a frame's first cell. Only the nanoseconds of the
+// ingress stamp are kept, in [31:0], because no output shows its seconds, and
+// [79:32] are zero.
 localparam integer PGT_HDR_TS_LSB = 0;
 localparam integer PGT_HDR_LEN_LSB = 80;
 localparam integer PGT_HDR_SEQ_LSB = 91;
@@ -165,17 +167,17 @@ localparam integer PGT_CMT_FIRST_LSB = 3;
 localparam integer PGT_CMT_CELLS_LSB = 13;
 localparam integer PGT_CMT_LEN_LSB = 17;
 localparam integer PGT_CMT_STATUS_LSB = 28;
-localparam integer PGT_CMT_TS_LSB = 31;
-localparam integer PGT_CMT_VID_LSB = 111;
-localparam integer PGT_CMT_CLASS_LSB = 123;
-localparam integer PGT_CMT_VLAN = 126;
-localparam integer PGT_CMT_RTAG = 127;
-localparam integer PGT_CMT_SEQ_LSB = 128;
-localparam integer PGT_CMT_MASK_LSB = 144;
-localparam integer PGT_CMT_STREAM_HIT = 152;
-localparam integer PGT_CMT_HANDLE_LSB = 153;
-localparam integer PGT_CMT_SEQ_VALID = 161;
-localparam integer PGT_CMT_WIDTH = 162;
+localparam integer PGT_CMT_NS_LSB = 31;
+localparam integer PGT_CMT_VID_LSB = 63;
+localparam integer PGT_CMT_CLASS_LSB = 75;
+localparam integer PGT_CMT_VLAN = 78;
+localparam integer PGT_CMT_RTAG = 79;
+localparam integer PGT_CMT_SEQ_LSB = 80;
+localparam integer PGT_CMT_MASK_LSB = 96;
+localparam integer PGT_CMT_STREAM_HIT = 104;
+localparam integer PGT_CMT_HANDLE_LSB = 105;
+localparam integer PGT_CMT_SEQ_VALID = 113;
+localparam integer PGT_CMT_WIDTH = 114;
 
 // Frame status
 localparam integer PGT_STATUS_WIDTH = 3;

@@ -185,7 +185,7 @@ module pgt_rx_bridge (
   wire [PGT_CELL_COUNT_WIDTH-1:0] end_cells;
   wire [    PGT_LENGTH_WIDTH-1:0] end_length;
   wire [    PGT_STATUS_WIDTH-1:0] end_status;
-  wire [      PGT_TIME_WIDTH-1:0] end_time;
+  wire [        PGT_NS_WIDTH-1:0] end_ns;
   wire [       PGT_VID_WIDTH-1:0] end_vid;
   wire [       PGT_PCP_WIDTH-1:0] end_pcp;
   wire                            end_vlan;
@@ -392,7 +392,7 @@ module pgt_rx_bridge (
       .end_cells        (end_cells),
       .end_length       (end_length),
       .end_status       (end_status),
-      .end_time         (end_time),
+      .end_ns           (end_ns),
       .end_vid          (end_vid),
       .end_pcp          (end_pcp),
       .end_vlan         (end_vlan),
@@ -424,7 +424,7 @@ module pgt_rx_bridge (
       .end_cells         (end_cells),
       .end_length        (end_length),
       .end_status        (end_status),
-      .end_time          (end_time),
+      .end_ns            (end_ns),
       .end_vid           (end_vid),
       .end_pcp           (end_pcp),
       .end_vlan          (end_vlan),

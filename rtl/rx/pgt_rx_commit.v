@@ -15,7 +15,7 @@ module pgt_rx_commit (
     end_cells,
     end_length,
     end_status,
-    end_time,
+    end_ns,
     end_vid,
     end_pcp,
     end_vlan,
@@ -64,8 +64,8 @@ module pgt_rx_commit (
   localparam integer REC_CELLS_LSB = REC_LAST_LSB + PGT_CELL_WIDTH;
   localparam integer REC_LEN_LSB = REC_CELLS_LSB + PGT_CELL_COUNT_WIDTH;
   localparam integer REC_STATUS_LSB = REC_LEN_LSB + PGT_LENGTH_WIDTH;
-  localparam integer REC_TS_LSB = REC_STATUS_LSB + PGT_STATUS_WIDTH;
-  localparam integer REC_VID_LSB = REC_TS_LSB + PGT_TIME_WIDTH;
+  localparam integer REC_NS_LSB = REC_STATUS_LSB + PGT_STATUS_WIDTH;
+  localparam integer REC_VID_LSB = REC_NS_LSB + PGT_NS_WIDTH;
   localparam integer REC_PCP_LSB = REC_VID_LSB + PGT_VID_WIDTH;
   localparam integer REC_VLAN = REC_PCP_LSB + PGT_PCP_WIDTH;
   localparam integer REC_RTAG = REC_VLAN + 1;
@@ -90,7 +90,7 @@ module pgt_rx_commit (
   input wire [PGT_CELL_COUNT_WIDTH-1:0] end_cells;
   input wire [PGT_LENGTH_WIDTH-1:0] end_length;
   input wire [PGT_STATUS_WIDTH-1:0] end_status;
-  input wire [PGT_TIME_WIDTH-1:0] end_time;
+  input wire [PGT_NS_WIDTH-1:0] end_ns;
   input wire [PGT_VID_WIDTH-1:0] end_vid;
   input wire [PGT_PCP_WIDTH-1:0] end_pcp;
   input wire end_vlan;
@@ -259,7 +259,7 @@ module pgt_rx_commit (
     end_vlan,
     end_pcp,
     end_vid,
-    end_time,
+    end_ns,
     end_status,
     end_length,
     end_cells,
@@ -324,7 +324,7 @@ module pgt_rx_commit (
     head[REC_VLAN],
     head[REC_PCP_LSB+:PGT_PCP_WIDTH],
     head[REC_VID_LSB+:PGT_VID_WIDTH],
-    head[REC_TS_LSB+:PGT_TIME_WIDTH],
+    head[REC_NS_LSB+:PGT_NS_WIDTH],
     head[REC_STATUS_LSB+:PGT_STATUS_WIDTH],
     head[REC_LEN_LSB+:PGT_LENGTH_WIDTH],
     head[REC_CELLS_LSB+:PGT_CELL_COUNT_WIDTH],

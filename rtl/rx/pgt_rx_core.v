@@ -37,7 +37,7 @@ module pgt_rx_core (
     end_cells,
     end_length,
     end_status,
-    end_time,
+    end_ns,
     end_vid,
     end_pcp,
     end_vlan,
@@ -104,7 +104,7 @@ module pgt_rx_core (
   output wire [PGT_CELL_COUNT_WIDTH-1:0] end_cells;
   output wire [PGT_LENGTH_WIDTH-1:0] end_length;
   output reg [PGT_STATUS_WIDTH-1:0] end_status;
-  output wire [PGT_TIME_WIDTH-1:0] end_time;
+  output wire [PGT_NS_WIDTH-1:0] end_ns;
   output wire [PGT_VID_WIDTH-1:0] end_vid;
   output wire [PGT_PCP_WIDTH-1:0] end_pcp;
   output wire end_vlan;
@@ -134,7 +134,7 @@ module pgt_rx_core (
 
   // Frame context
   reg                                        frame_active;
-  reg  [                 PGT_TIME_WIDTH-1:0] frame_time;
+  reg  [                   PGT_NS_WIDTH-1:0] frame_ns;
   reg  [                    INDEX_WIDTH-1:0] word_index;
   reg  [           PGT_CELL_COUNT_WIDTH-1:0] frame_cells;
   reg  [                 PGT_CELL_WIDTH-1:0] first_cell;
@@ -351,7 +351,7 @@ module pgt_rx_core (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       frame_active     <= 1'b0;
-      frame_time       <= {PGT_TIME_WIDTH{1'b0}};
+      frame_ns         <= {PGT_NS_WIDTH{1'b0}};
       word_index       <= {INDEX_WIDTH{1'b0}};
       frame_cells      <= {PGT_CELL_COUNT_WIDTH{1'b0}};
       first_cell       <= {PGT_CELL_WIDTH{1'b0}};
@@ -369,7 +369,7 @@ module pgt_rx_core (
     end else begin
       if (start_go) begin
         frame_active     <= ~entry_last;
-        frame_time       <= entry_data[PGT_TIME_WIDTH-1:0];
+        frame_ns         <= entry_data[PGT_NS_WIDTH-1:0];
         word_index       <= {INDEX_WIDTH{1'b0}};
         frame_cells      <= {PGT_CELL_COUNT_WIDTH{1'b0}};
         frame_no_cell    <= 1'b0;
@@ -560,7 +560,7 @@ module pgt_rx_core (
   assign end_cells = (empty_end ? {PGT_CELL_COUNT_WIDTH{1'b0}} : frame_cells) +
       {{(PGT_CELL_COUNT_WIDTH - 1) {1'b0}}, take_cell | spare_return};
   assign end_spare = spare_return;
-  assign end_time = empty_end ? entry_data[PGT_TIME_WIDTH-1:0] : frame_time;
+  assign end_ns = empty_end ? entry_data[PGT_NS_WIDTH-1:0] : frame_ns;
   assign end_vid = empty_end ? cfg_pvid : (parse_first ? parse_vid : frame_vid);
   assign end_pcp = empty_end ? cfg_pcp : (parse_first ? parse_pcp : frame_pcp);
   assign end_vlan = frame_vlan_now & ~empty_end;

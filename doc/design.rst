@@ -33,9 +33,10 @@ core through a gray-coded asynchronous FIFO of 136-bit entries. The entry is
 split over two FIFOs of 68 bits that move in step, so that each flop array
 stays within the 4,096 bits that the synthesis flow accepts outside the RAM
 wrappers. A half is offered a push only when both halves have room and a pop
-only when both hold a word. Each frame opens with a header entry that holds its
-start-of-frame time from the port's time follower. A frame is taken only while
-the FIFO has room for its header and a closing entry, and a word is written
+only when both hold a word. Each frame opens with a header entry that holds the
+nanoseconds of its start-of-frame time from the port's time follower. A frame
+is taken only while the FIFO has room for its header and a closing entry, and
+a word is written
 only if one slot stays free behind it, so a frame cut by a full FIFO always
 ends with an entry marked truncated.
 

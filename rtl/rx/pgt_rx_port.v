@@ -62,7 +62,11 @@ module pgt_rx_port (
   input wire rx_last;
   input wire rx_error;
   input wire port_enable;
+  // Waived: a header keeps the nanoseconds of the stamp alone, because the core
+  // carries no more of it
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [PGT_TIME_WIDTH-1:0] port_time;
+  /* verilator lint_on UNUSEDSIGNAL */
   output wire fifo_wr_valid;
   input wire fifo_wr_ready;
   input wire [DEPTH_LOG2:0] fifo_wr_used;
@@ -240,8 +244,8 @@ module pgt_rx_port (
     1'b0,
     1'b0,
     {PGT_WORD_BYTE_WIDTH{1'b0}},
-    {(PGT_WORD_WIDTH - PGT_TIME_WIDTH) {1'b0}},
-    port_time
+    {(PGT_WORD_WIDTH - PGT_NS_WIDTH) {1'b0}},
+    port_time[PGT_NS_WIDTH-1:0]
   };
   assign word_entry = {1'b0, rx_last, error_now, 1'b0, word_last_byte, word_next};
   assign cut_entry = {1'b0, 1'b1, 1'b0, 1'b1, {(PGT_WORD_BYTE_WIDTH + PGT_WORD_WIDTH) {1'b0}}};

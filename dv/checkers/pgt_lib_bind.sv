@@ -29,5 +29,6 @@ bind pgt_ram_sp pgt_ram_sp_chk #(
 bind pgt_ram_1r1w pgt_ram_1r1w_chk #(
     .WIDTH     (WIDTH),
     .DEPTH     (DEPTH),
-    .ADDR_WIDTH(ADDR_WIDTH)
+    .ADDR_WIDTH(ADDR_WIDTH),
+    .HOLD      (HOLD)
 ) u_chk (.*);

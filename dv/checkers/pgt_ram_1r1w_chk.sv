@@ -3,7 +3,8 @@
 module pgt_ram_1r1w_chk #(
     parameter WIDTH = 32,
     parameter DEPTH = 64,
-    parameter ADDR_WIDTH = 6
+    parameter ADDR_WIDTH = 6,
+    parameter HOLD = 1
 ) (
     input                  clk,
     input                  write_enable,
@@ -62,7 +63,7 @@ module pgt_ram_1r1w_chk #(
   else $error("read did not return the word written in the cycle before");
 
   a_read_data_held :
-  assert property (@(posedge clk) !read_enable |=> $stable(read_data))
+  assert property (@(posedge clk) HOLD != 0 && !read_enable |=> $stable(read_data))
   else $error("read_data changed without a read");
 
   c_both_ports :

@@ -57,10 +57,13 @@ module pgt_frer_forward_ram (
   // written copy one cycle later instead.
   assign read_enable = read_request && !(write_enable && (write_handle == read_handle));
 
+  // The word is taken only in the cycle after its read, or replaced by a
+  // forwarded one, so the RAM keeps no copy of it
   pgt_ram_1r1w #(
       .WIDTH     (WIDTH),
       .DEPTH     (PGT_STREAMS),
-      .ADDR_WIDTH(PGT_STREAM_WIDTH)
+      .ADDR_WIDTH(PGT_STREAM_WIDTH),
+      .HOLD      (0)
   ) u_ram (
       .clk          (clk),
       .write_enable (write_enable),

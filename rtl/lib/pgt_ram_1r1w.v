@@ -3,7 +3,8 @@
 module pgt_ram_1r1w #(
     parameter WIDTH = 32,
     parameter DEPTH = 64,
-    parameter ADDR_WIDTH = 6
+    parameter ADDR_WIDTH = 6,
+    parameter HOLD = 1
 ) (
     input                   clk,
     input                   write_enable,
@@ -37,9 +38,7 @@ module pgt_ram_1r1w #(
       wire [      ROW_BITS-1:0] read_row;
       reg  [     ROW_WIDTH-1:0] write_row_data;
       wire [ROWS*ROW_WIDTH-1:0] row_data;
-      reg                       read_q;
       reg  [      ROW_BITS-1:0] row_q;
-      reg  [         WIDTH-1:0] hold_q;
       genvar row;
       genvar column;
 
@@ -76,19 +75,29 @@ module pgt_ram_1r1w #(
         end
       end
 
-      // Keep the last word read, because a macro output is undefined after a
-      // cycle without a read
       always @(posedge clk) begin
-        read_q <= read_enable;
         if (read_enable) begin
           row_q <= read_row;
         end
-        if (read_q) begin
-          hold_q <= row_data[row_q*ROW_WIDTH+:WIDTH];
-        end
       end
 
-      assign read_data = read_q ? row_data[row_q*ROW_WIDTH+:WIDTH] : hold_q;
+      // Keep the last word read, because a macro output is undefined after a
+      // cycle without a read
+      if (HOLD != 0) begin : g_hold
+        reg             read_q;
+        reg [WIDTH-1:0] hold_q;
+
+        always @(posedge clk) begin
+          read_q <= read_enable;
+          if (read_q) begin
+            hold_q <= row_data[row_q*ROW_WIDTH+:WIDTH];
+          end
+        end
+
+        assign read_data = read_q ? row_data[row_q*ROW_WIDTH+:WIDTH] : hold_q;
+      end else begin : g_direct
+        assign read_data = row_data[row_q*ROW_WIDTH+:WIDTH];
+      end
     end else begin : g_array
       reg  [WIDTH-1:0] memory      [0:DEPTH-1];
       reg  [WIDTH-1:0] read_data_q;
@@ -108,7 +117,19 @@ module pgt_ram_1r1w #(
         end
       end
 
-      assign read_data = read_data_q;
+      // Return X after a cycle without a read when the word is not held, as
+      // the macros do, so that a reader that relies on it fails here
+      if (HOLD != 0) begin : g_hold
+        assign read_data = read_data_q;
+      end else begin : g_direct
+        reg read_q;
+
+        always @(posedge clk) begin
+          read_q <= read_enable;
+        end
+
+        assign read_data = read_q ? read_data_q : {WIDTH{1'bx}};
+      end
     end
   endgenerate
 

@@ -71,8 +71,7 @@ module pgt_tx_core (
   reg [1:0] txc_mode;
   reg txc_after_vlan;
   reg [1:0] txc_position;
-  reg [PGT_SEQ_WIDTH-1:0] txc_rtag;
-  wire [47:0] rtag;
+  reg [47:0] txc_rtag;
   reg [3:0] txc_last_m1;
   reg txc_spill;
   reg [3:0] txc_spill_m1;
@@ -133,7 +132,7 @@ module pgt_tx_core (
       txc_mode       <= MODE_NONE;
       txc_after_vlan <= 1'b0;
       txc_position   <= WORD_FIRST;
-      txc_rtag       <= {PGT_SEQ_WIDTH{1'b0}};
+      txc_rtag       <= 48'd0;
       txc_last_m1    <= 4'd0;
       txc_spill      <= 1'b0;
       txc_spill_m1   <= 4'd0;
@@ -141,7 +140,7 @@ module pgt_tx_core (
       txc_in_frame   <= 1'b1;
       txc_after_vlan <= word_data[PGT_HDR_VLAN];
       txc_position   <= WORD_FIRST;
-      txc_rtag       <= hdr_seq;
+      txc_rtag       <= {hdr_seq[7:0], hdr_seq[15:8], 16'd0, RTAG_ETYPE[7:0], RTAG_ETYPE[15:8]};
       if (hdr_insert) begin
         txc_mode     <= MODE_INSERT;
         txc_spill    <= hdr_insert_spill;
@@ -168,10 +167,6 @@ module pgt_tx_core (
     end
   end
 
-  // Build the R-tag in wire byte order, the sequence number above the
-  // reserved bytes and the EtherType
-  assign rtag = {txc_rtag[7:0], txc_rtag[15:8], 16'd0, RTAG_ETYPE[7:0], RTAG_ETYPE[15:8]};
-
   // Shift the data around the R-tag. Bytes 10 to 15 of the held word carry
   // into an insert, bytes 6 to 15 into a strip.
   always @(*) begin
@@ -183,7 +178,7 @@ module pgt_tx_core (
       MODE_INSERT: begin
         edit_write = 1'b1;
         if (txc_position == WORD_FIRST && !txc_after_vlan) begin
-          edit_data = {rtag[31:0], word_data[95:0]};
+          edit_data = {txc_rtag[31:0], word_data[95:0]};
         end else if (txc_position != WORD_FIRST) begin
           edit_data = {word_data[79:0], txc_held[127:80]};
         end
@@ -216,9 +211,9 @@ module pgt_tx_core (
     end else if (data_seen) begin
       if (txc_mode == MODE_INSERT && txc_position == WORD_FIRST) begin
         if (txc_after_vlan) begin
-          txc_held[127:80] <= rtag;
+          txc_held[127:80] <= txc_rtag;
         end else begin
-          txc_held[127:80] <= {word_data[127:96], rtag[47:32]};
+          txc_held[127:80] <= {word_data[127:96], txc_rtag[47:32]};
         end
       end else begin
         txc_held <= word_data;

@@ -682,7 +682,7 @@ always sees the visits of every tick that arrived before it. While it enters,
      - 256 x 320
      - ``pgt_ram_1r1w``, ten 128 x 64 register files in ASAP7
    * - Output queue
-     - 8 x 162
+     - 8 x 114
      - Flops
 
 The scan takes every tick into a counter of up to 15 waiting ticks and visits

@@ -33,9 +33,10 @@ core through a gray-coded asynchronous FIFO of 136-bit entries. The entry is
 split over two FIFOs of 68 bits that move in step, so that each flop array
 stays within the 4,096 bits that the synthesis flow accepts outside the RAM
 wrappers. A half is offered a push only when both halves have room and a pop
-only when both hold a word. Each frame opens with a header entry that holds its
-start-of-frame time from the port's time follower. A frame is taken only while
-the FIFO has room for its header and a closing entry, and a word is written
+only when both hold a word. Each frame opens with a header entry that holds the
+nanoseconds of its start-of-frame time from the port's time follower. A frame
+is taken only while the FIFO has room for its header and a closing entry, and
+a word is written
 only if one slot stays free behind it, so a frame cut by a full FIFO always
 ends with an entry marked truncated.
 
@@ -101,7 +102,8 @@ goes on with the next one.
 It is committed once its last word has been accepted, its lookup response has
 arrived and no cell request still names one of its cells. With the lookup
 answered, the commit record leaves about 10 core cycles after the last client
-beat.
+beat. The record and the header word carry only the nanoseconds of the
+start-of-frame time, because the egress timestamp record shows no more of it.
 
 The time follower of each port takes a core time snapshot 256 core cycles
 after the previous one through a multi-bit handshake, adds a fixed crossing
@@ -775,7 +777,7 @@ always sees the visits of every tick that arrived before it. While it enters,
      - 256 x 320
      - ``pgt_ram_1r1w``, ten 128 x 64 register files in ASAP7
    * - Output queue
-     - 8 x 162
+     - 8 x 114
      - Flops
 
 The scan takes every tick into a counter of up to 15 waiting ticks and visits

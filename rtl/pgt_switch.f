@@ -33,6 +33,7 @@ rtl/frer/pgt_frer.v
 rtl/gate/pgt_gate_time_add.v
 rtl/gate/pgt_gate_time_diff.v
 rtl/gate/pgt_gate_modulo.v
+rtl/gate/pgt_gate_list_ram.v
 rtl/gate/pgt_gate_list.v
 rtl/gate/pgt_gate_reader.v
 rtl/gate/pgt_gate_engine.v

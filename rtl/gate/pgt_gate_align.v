@@ -122,6 +122,7 @@ module pgt_gate_align (
   localparam [3:0] ALIGN_START = 4'd9;
   localparam [3:0] ALIGN_TIMES = 4'd10;
   localparam [3:0] ALIGN_LOAD = 4'd11;
+  localparam [3:0] ALIGN_FETCH = 4'd12;
 
   localparam [GSC_TIME_WIDTH-1:0] COMMIT_LEAD_NS = 34'd8000;
 
@@ -352,10 +353,15 @@ module pgt_gate_align (
             align_state <= ALIGN_READ;
           end
 
+          // The list returns the offset two cycles after the read
           ALIGN_READ: begin
             if (read) begin
-              align_state <= ALIGN_ENTRY;
+              align_state <= ALIGN_FETCH;
             end
+          end
+
+          ALIGN_FETCH: begin
+            align_state <= ALIGN_ENTRY;
           end
 
           ALIGN_ENTRY: begin

@@ -46,7 +46,7 @@ module pgt_gate_list (
   output reg pass_done;
   output reg [PGT_GCL_INDEX_WIDTH-1:0] pass_last;
 
-  // Annotated entry reads, ahead of the pass
+  // Annotated entry reads, ahead of the pass, with the word two cycles after the read
   input wire read_valid;
   input wire [GSC_RAM_ADDR_WIDTH-1:0] read_address;
   output wire [GSC_WORD_WIDTH-1:0] read_data;
@@ -54,6 +54,9 @@ module pgt_gate_list (
   localparam integer TW = GSC_TIME_WIDTH;
   localparam integer UW = PGT_UNTIL_WIDTH;
   localparam integer IW = PGT_GCL_INDEX_WIDTH;
+
+  localparam integer ANN_SLICE_WIDTH = 64;
+  localparam integer ANN_SLICES = (GSC_WORD_WIDTH + ANN_SLICE_WIDTH - 1) / ANN_SLICE_WIDTH;
 
   localparam [2:0] PASS_IDLE = 3'd0;
   localparam [2:0] PASS_FORWARD = 3'd1;
@@ -108,8 +111,8 @@ module pgt_gate_list (
   wire                          raw_read;
   wire                          ann_read;
   wire [GSC_RAM_ADDR_WIDTH-1:0] ann_read_address;
-  reg                           ann_write;
-  reg  [GSC_RAM_ADDR_WIDTH-1:0] ann_write_address;
+  wire                          ann_write;
+  wire [GSC_RAM_ADDR_WIDTH-1:0] ann_write_address;
   reg  [      GSC_WORD_WIDTH-1:0] ann_write_data;
 
   // Forward stages
@@ -156,6 +159,7 @@ module pgt_gate_list (
   reg  [                IW-1:0] last_index;
 
   // Backward stages
+  reg                           valid_b0;
   reg                           valid_b1;
   reg                           valid_b2;
   reg                           valid_b3;
@@ -165,6 +169,7 @@ module pgt_gate_list (
   reg  [      GSC_WORD_WIDTH-1:0] word_b3;
   reg  [      GSC_WORD_WIDTH-1:0] word_b4;
   reg  [      GSC_WORD_WIDTH-1:0] word_b5;
+  reg  [                IW-1:0] index_b0;
   reg  [                IW-1:0] index_b1;
   reg  [                IW-1:0] index_b2;
   reg  [                IW-1:0] index_b3;
@@ -263,19 +268,31 @@ module pgt_gate_list (
   assign ann_read = read_valid || backward_issue;
   assign ann_read_address = read_valid ? read_address : {port_q, bank_q, issue_index};
 
-  pgt_ram_1r1w #(
-      .WIDTH     (GSC_WORD_WIDTH),
-      .DEPTH     (GSC_RAM_DEPTH),
-      .ADDR_WIDTH(GSC_RAM_ADDR_WIDTH)
-  ) u_annotated_ram (
-      .clk          (clk),
-      .write_enable (ann_write),
-      .write_address(ann_write_address),
-      .write_data   (ann_write_data),
-      .read_enable  (ann_read),
-      .read_address (ann_read_address),
-      .read_data    (read_data)
-  );
+  // Split the annotated RAM into slices of one macro column, each with its own copy of the
+  // address registers
+  genvar slice;
+  generate
+    for (slice = 0; slice < ANN_SLICES; slice = slice + 1) begin : g_annotated
+      localparam integer LSB = slice * ANN_SLICE_WIDTH;
+      localparam integer WIDTH = (GSC_WORD_WIDTH - LSB < ANN_SLICE_WIDTH) ? GSC_WORD_WIDTH - LSB :
+          ANN_SLICE_WIDTH;
+
+      pgt_gate_list_ram #(
+          .WIDTH     (WIDTH),
+          .DEPTH     (GSC_RAM_DEPTH),
+          .ADDR_WIDTH(GSC_RAM_ADDR_WIDTH)
+      ) u_ram (
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .write_valid  (ann_write),
+          .write_address(ann_write_address),
+          .write_data   (ann_write_data[LSB+:WIDTH]),
+          .read_valid   (ann_read),
+          .read_address (ann_read_address),
+          .read_data    (read_data[LSB+:WIDTH])
+      );
+    end
+  endgenerate
 
   // Pass control
   always @(posedge clk or negedge rst_n) begin
@@ -479,16 +496,19 @@ module pgt_gate_list (
     end
   end
 
-  // Backward stage 1: silent run end, next hold and silent starts, closes
+  // Backward stage 1: silent run end, next hold and silent starts, closes. The entry read
+  // lands in this stage, two cycles after its issue.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      valid_b0 <= 1'b0;
       valid_b1 <= 1'b0;
       valid_b2 <= 1'b0;
       valid_b3 <= 1'b0;
       valid_b4 <= 1'b0;
       valid_b5 <= 1'b0;
     end else begin
-      valid_b1 <= backward_issue;
+      valid_b0 <= backward_issue;
+      valid_b1 <= valid_b0;
       valid_b2 <= valid_b1;
       valid_b3 <= valid_b2;
       valid_b4 <= valid_b3;
@@ -497,7 +517,8 @@ module pgt_gate_list (
   end
 
   always @(posedge clk) begin
-    index_b1 <= issue_index;
+    index_b0 <= issue_index;
+    index_b1 <= index_b0;
 
     if (pass_state == PASS_DRAIN && !issue_round) begin
       silent_end_next <= {TW{1'b0}};
@@ -606,29 +627,22 @@ module pgt_gate_list (
   end
 
   // Backward stage 6: write the annotated entry
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      ann_write <= 1'b0;
-    end else begin
-      ann_write <= valid_f4 || valid_b5;
-    end
-  end
+  assign ann_write = valid_f4 || valid_b5;
+  assign ann_write_address = {port_q, bank_q, valid_f4 ? index_f4 : index_b5};
 
-  always @(posedge clk) begin
+  always @(*) begin
     if (valid_f4) begin
-      ann_write_address <= {port_q, bank_q, index_f4};
-      ann_write_data <= word_f4;
-      ann_write_data[GSC_WORD_RUN_BEFORE_LSB+:TW] <= run_f4;
-      ann_write_data[GSC_WORD_HOLD_CARRIED] <= hold_f4;
+      ann_write_data = word_f4;
+      ann_write_data[GSC_WORD_RUN_BEFORE_LSB+:TW] = run_f4;
+      ann_write_data[GSC_WORD_HOLD_CARRIED] = hold_f4;
     end else begin
-      ann_write_address <= {port_q, bank_q, index_b5};
-      ann_write_data <= word_b5;
-      ann_write_data[GSC_WORD_CLOSE_QUIET_LSB+:8] <= close_quiet_b5;
-      ann_write_data[GSC_WORD_RISE_QUIET] <= rise_quiet_b5;
-      ann_write_data[GSC_WORD_QUIET] <= quiet_b5;
-      ann_write_data[GSC_WORD_CLOSE_QUIET_UNHELD_LSB+:8] <= close_quiet_unheld_b5;
-      ann_write_data[GSC_WORD_RISE_QUIET_UNHELD] <= rise_quiet_unheld_b5;
-      ann_write_data[GSC_WORD_QUIET_UNHELD] <= quiet_unheld_b5;
+      ann_write_data = word_b5;
+      ann_write_data[GSC_WORD_CLOSE_QUIET_LSB+:8] = close_quiet_b5;
+      ann_write_data[GSC_WORD_RISE_QUIET] = rise_quiet_b5;
+      ann_write_data[GSC_WORD_QUIET] = quiet_b5;
+      ann_write_data[GSC_WORD_CLOSE_QUIET_UNHELD_LSB+:8] = close_quiet_unheld_b5;
+      ann_write_data[GSC_WORD_RISE_QUIET_UNHELD] = rise_quiet_unheld_b5;
+      ann_write_data[GSC_WORD_QUIET_UNHELD] = quiet_unheld_b5;
     end
   end
 

@@ -121,7 +121,7 @@ module pgt_gate_reader (
   reg  [            TW-1:0] first_threshold_r4;
   reg  [  PGT_PORTS*TW-1:0] run_base;
 
-  // Stage 1: entry in, first entry of the new list read
+  // Stage 1: first entry of the new list read
   reg                       valid_r2;
   reg  [PGT_PORT_WIDTH-1:0] port_r2;
   reg                       bank_r2;
@@ -131,7 +131,7 @@ module pgt_gate_reader (
   reg                       pseudo_r2;
   reg  [  GSC_WORD_WIDTH-1:0] word_r2;
 
-  // Stage 2: first new entry in, close times from the entry start
+  // Stage 2: entry in, close times from the entry start
   reg                       valid_r3;
   reg  [PGT_PORT_WIDTH-1:0] port_r3;
   reg                       bank_r3;
@@ -140,7 +140,6 @@ module pgt_gate_reader (
   reg                       swap_r3;
   reg                       pseudo_r3;
   reg  [  GSC_WORD_WIDTH-1:0] word_r3;
-  reg  [  GSC_WORD_WIDTH-1:0] first_r3;
   reg  [     8*TW-1:0] end_close_r3;
 
   // Stage 3: swap position and comparisons
@@ -237,8 +236,9 @@ module pgt_gate_reader (
   assign base_pick = swap_base[pick_port*80+:80];
 
   // Read the new list's entry 0 only for a swap. Its bank may be under a commit pass
-  // otherwise, and the pass can write that word in this cycle.
-  assign read_valid = (|pick) || (valid_r1 && swap_r1);
+  // otherwise, and the pass can write that word in this cycle. The arbiter grants whenever a
+  // port requests in a free slot, so the read follows from the requests alone.
+  assign read_valid = (!slot_busy && |request) || (valid_r1 && swap_r1);
   assign read_address = valid_r1 ? {port_r1, ~bank_r1, {IW{1'b0}}} :
       {pick_port, request_bank[pick_port], index_pick};
 
@@ -267,6 +267,23 @@ module pgt_gate_reader (
       valid_r5 <= valid_r4;
       valid_r6 <= valid_r5;
       set_valid <= valid_r6;
+    end
+  end
+
+  // The list returns each word two cycles after its read, and the reader takes it without a
+  // register: the entry in stage 2 and the first entry of the new list in stage 3. An open
+  // pseudo entry stands in while no list runs.
+  wire [  GSC_WORD_WIDTH-1:0] first_r3 = read_data;
+
+  always @(*) begin
+    word_r2 = read_data;
+    if (pseudo_r2) begin
+      word_r2 = {GSC_WORD_WIDTH{1'b0}};
+      word_r2[GSC_WORD_GATES_LSB+:8] = 8'hFF;
+      word_r2[GSC_WORD_EFFECTIVE_LSB+:32] = 32'hFFFFFFFF;
+      word_r2[GSC_WORD_HOLD_RISE_LSB+:TW] = GSC_NEVER;
+      word_r2[GSC_WORD_LPI_END_LSB+:TW] = GSC_NEVER;
+      word_r2[GSC_WORD_CLOSE_LSB+:8*UW] = {8 * UW{1'b1}};
     end
   end
 
@@ -304,7 +321,7 @@ module pgt_gate_reader (
     pseudo_r1 <= request_pseudo[pick_port];
     first_cycle_r1 <= request_first[pick_port];
 
-    // Stage 1: an open pseudo entry stands in while no list runs
+    // Stage 1: the list registers the read address
     port_r2 <= port_r1;
     bank_r2 <= bank_r1;
     index_r2 <= index_r1;
@@ -313,15 +330,6 @@ module pgt_gate_reader (
     swap_r2 <= swap_r1;
     pseudo_r2 <= pseudo_r1;
     first_cycle_r2 <= first_cycle_r1;
-    word_r2 <= read_data;
-    if (pseudo_r1) begin
-      word_r2 <= {GSC_WORD_WIDTH{1'b0}};
-      word_r2[GSC_WORD_GATES_LSB+:8] <= 8'hFF;
-      word_r2[GSC_WORD_EFFECTIVE_LSB+:32] <= 32'hFFFFFFFF;
-      word_r2[GSC_WORD_HOLD_RISE_LSB+:TW] <= GSC_NEVER;
-      word_r2[GSC_WORD_LPI_END_LSB+:TW] <= GSC_NEVER;
-      word_r2[GSC_WORD_CLOSE_LSB+:8*UW] <= {8 * UW{1'b1}};
-    end
 
     // Stage 2
     port_r3 <= port_r2;
@@ -333,7 +341,6 @@ module pgt_gate_reader (
     pseudo_r3 <= pseudo_r2;
     first_cycle_r3 <= first_cycle_r2;
     word_r3 <= word_r2;
-    first_r3 <= read_data;
     run_first_r3 <= sat_add({2'd0, word_r2[GSC_WORD_OFFSET_LSB+:32]}, word_r2[GSC_WORD_SILENT_END_LSB+:TW]);
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
       end_close_r3[class_index*TW+:TW] <= sat_add({2'd0, word_r2[GSC_WORD_EFFECTIVE_LSB+:32]},

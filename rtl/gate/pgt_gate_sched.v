@@ -123,6 +123,10 @@ module pgt_gate_sched (
 
   reg  [                79:0] now_q;
 
+  // Samples of now_q for the wake pipeline, the first one cycle old
+  localparam integer SAMPLE_DELAY = 9;
+  reg  [  SAMPLE_DELAY*80-1:0] sample_times;
+
   // Commit state per port
   reg  [                 2:0] commit_state [0:PGT_PORTS-1];
   reg  [                79:0] admin_base   [0:PGT_PORTS-1];
@@ -168,6 +172,9 @@ module pgt_gate_sched (
   wire                        base_sum_valid;
   wire [                79:0] base_sum;
   wire [              PW-1:0] base_sum_port;
+  reg                         lead_pick_valid;
+  reg  [                33:0] lead_pick_delta;
+  reg  [              PW-1:0] lead_pick_port;
   reg                         lead_add_valid;
   reg  [                33:0] lead_add_delta;
   reg  [              PW-1:0] lead_add_port;
@@ -185,6 +192,7 @@ module pgt_gate_sched (
   wire [GSC_RAM_ADDR_WIDTH-1:0] reader_address;
   wire [      GSC_WORD_WIDTH-1:0] list_data;
   wire                        align_read;
+  wire [GSC_RAM_ADDR_WIDTH-1:0] list_address;
   wire [GSC_RAM_ADDR_WIDTH-1:0] align_address;
   wire                        align_want_read;
   wire                        align_wants_modulo;
@@ -376,8 +384,8 @@ module pgt_gate_sched (
       .pass_busy        (pass_busy),
       .pass_done        (pass_done),
       .pass_last        (pass_last),
-      .read_valid       (reader_read || align_read),
-      .read_address     (reader_read ? reader_address : align_address),
+      .read_valid       (reader_read || align_want_read),
+      .read_address     (list_address),
       .read_data        (list_data)
   );
 
@@ -414,18 +422,32 @@ module pgt_gate_sched (
   );
 
   // Earliest base time, the commit write plus the commit lead. Commit writes come at least
-  // one APB access apart, so one adder serves every port.
+  // one APB access apart, so one adder serves every port. The commit is registered first,
+  // because it arrives late from the register file, and the adder then takes the time of
+  // the write from the first sample of the wake pipeline.
   always @(*) begin
-    lead_add_valid = 1'b0;
-    lead_add_port = {PW{1'b0}};
-    lead_add_delta = COMMIT_LEAD_NS;
+    lead_pick_valid = 1'b0;
+    lead_pick_port = {PW{1'b0}};
+    lead_pick_delta = COMMIT_LEAD_NS;
     for (port_index = PGT_PORTS - 1; port_index >= 0; port_index = port_index - 1) begin
       if (gcl_commit[port_index] && cfg_gate_enable[port_index] &&
           commit_state[port_index] == COMMIT_IDLE) begin
-        lead_add_valid = 1'b1;
-        lead_add_port = port_index[PW-1:0];
-        lead_add_delta = gsc_lpi[port_index] ? op_lpi_lead[port_index] : COMMIT_LEAD_NS;
+        lead_pick_valid = 1'b1;
+        lead_pick_port = port_index[PW-1:0];
+        lead_pick_delta = gsc_lpi[port_index] ? op_lpi_lead[port_index] : COMMIT_LEAD_NS;
       end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lead_add_valid <= 1'b0;
+      lead_add_port <= {PW{1'b0}};
+      lead_add_delta <= COMMIT_LEAD_NS;
+    end else begin
+      lead_add_valid <= lead_pick_valid;
+      lead_add_port <= lead_pick_port;
+      lead_add_delta <= lead_pick_delta;
     end
   end
 
@@ -435,7 +457,7 @@ module pgt_gate_sched (
       .clk      (clk),
       .rst_n    (rst_n),
       .in_valid (lead_add_valid),
-      .in_time  (now_q),
+      .in_time  (sample_times[79:0]),
       .in_delta (lead_add_delta),
       .in_tag   (lead_add_port),
       .out_valid(lead_sum_valid),
@@ -608,6 +630,10 @@ module pgt_gate_sched (
     end
   end
 
+  // A realignment read holds the engines' requests off, so only the reader's second read
+  // can come with it, and that read goes first
+  assign list_address = align_read ? align_address : reader_address;
+
   // Realignment after a time step
   pgt_gate_align u_align (
       .clk             (clk),
@@ -776,7 +802,6 @@ module pgt_gate_sched (
   // the same sample of now_q, so the times compare directly, and the sample taken with
   // them turns the nearest into a PTP time. The sample is delayed with the engines, so a
   // stopped slice clock keeps both in step.
-  localparam integer SAMPLE_DELAY = 9;
   localparam [33:0] NEVER_AHEAD = 34'h1_FFFF_FFFF;
   localparam [31:0] LAST_NS = 32'd999_999_999;
 
@@ -786,7 +811,6 @@ module pgt_gate_sched (
   localparam [33:0] FAR_AHEAD_NS = 34'd48;
   localparam [3:0] REFILL_CYCLES = 4'd9;
 
-  reg  [  SAMPLE_DELAY*80-1:0] sample_times;
   reg  [                 31:0] sample_room;
   reg  [             3*34-1:0] group_ahead;
   reg  [                 33:0] nearest_ahead;

@@ -116,7 +116,8 @@ module pgt_gate_chk #(
     wire next_view = g_engine[p].u_engine.pend_ready &&
         $signed(g_engine[p].u_engine.elapsed) >= $signed(g_engine[p].u_engine.cur_switch_at);
     wire next_released = !g_engine[p].u_engine.pend_silent && !g_engine[p].u_engine.pend_carried;
-    wire [GSC_TIME_WIDTH-1:0] next_rise = g_engine[p].u_engine.pend[GSC_SET_RISE_LSB+:GSC_TIME_WIDTH];
+    wire [GSC_TIME_WIDTH-1:0] next_rise =
+        g_engine[p].u_engine.pend_times[GSC_SET_RISE_LSB+:GSC_TIME_WIDTH];
     wire [GSC_TIME_WIDTH-1:0] next_rise_at = (next_rise == GSC_NEVER) ? GSC_NEVER :
         g_engine[p].u_engine.cur_length + next_rise;
     logic next_hold_shown;
@@ -234,14 +235,14 @@ module pgt_gate_chk #(
         !(gsc_commit_pending[p] && gsc_swap_armed[p]))
     else $error("port %0d shows a pending commit and an armed swap", p);
 
-    // The held set waits only behind the next set and starts at its end, and its fetch never
-    // overlaps a fetch of the current entry
+    // The held set waits only behind the next set and starts at its end, because the engine
+    // keeps no start for it, and its fetch never overlaps a fetch of the current entry
     a_held_behind_next :
     assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen)
         g_engine[p].u_engine.held_valid |->
-        g_engine[p].u_engine.pend_valid &&
-        g_engine[p].u_engine.held[GSC_SET_START_LSB+:PGT_TIME_WIDTH] ==
-        g_engine[p].u_engine.pend[GSC_SET_END_LSB+:PGT_TIME_WIDTH])
+        g_engine[p].u_engine.pend_valid && ($past(g_engine[p].u_engine.held_valid) ||
+        $past(g_engine[p].u_engine.set_data[GSC_SET_START_LSB+:PGT_TIME_WIDTH]) ==
+        g_engine[p].u_engine.pend[GSC_SET_END_LSB+:PGT_TIME_WIDTH]))
     else $error("port %0d holds a set that does not follow its next set", p);
 
     a_held_fetch_alone :

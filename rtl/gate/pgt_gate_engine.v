@@ -1,6 +1,8 @@
 // Gate event engine of one port
 
-module pgt_gate_engine (
+module pgt_gate_engine #(
+    parameter integer XG_PORT = 0
+) (
     clk,
     rst_n,
     now,
@@ -115,15 +117,28 @@ module pgt_gate_engine (
   localparam integer SETTLE_CYCLES = 5;
   localparam [GSC_NEAR_WIDTH-1:0] FETCH_AHEAD_NS = 16'd16;
 
+  // Leads of the port
+  localparam [TW-1:0] OPEN_LEAD = (XG_PORT != 0) ? GSC_LMAX_XG_NS + GSC_PIPE_NS :
+      GSC_LMAX_GE_NS + GSC_PIPE_NS;
+  localparam [TW-1:0] SYNC_LEAD = (XG_PORT != 0) ? GSC_SYNC_XG_NS + GSC_PIPE_NS :
+      GSC_SYNC_GE_NS + GSC_PIPE_NS;
+
   reg                       realigning;
   integer                   class_index;
 
-  // Current and next entry
+  // Current entry, with its lead points
   reg                       cur_valid;
   reg  [ GSC_SET_WIDTH-1:0] cur;
+  reg  [            TW-1:0] cur_open_at;
+  reg  [            TW-1:0] cur_switch_at;
+  reg  [            TW-1:0] cur_hold_at;
+
+  // Next entry. Its event times are kept only as offsets from the current entry start, each
+  // with a flag for never: LPI, hold rise, then the closes.
   reg                       pend_valid;
   reg                       pend_ready;
-  reg  [ GSC_SET_WIDTH-1:0] pend;
+  reg  [GSC_SET_TIMES_LSB-1:0] pend;
+  reg  [               9:0] pend_never;
   reg  [            TW-1:0] pend_hold_at;
   reg  [            TW-1:0] pend_lpi_at;
   reg  [            TW-1:0] pend_rise_at;
@@ -138,9 +153,10 @@ module pgt_gate_engine (
   reg  [              79:0] swap_base;
   reg                       load_first_cycle;
 
-  // Entry 0 of the armed list, fetched once the entry that the swap cuts is next
+  // Entry 0 of the armed list, fetched once the entry that the swap cuts is next. A held set
+  // starts where the next set ends, so its start is not kept.
   reg                       held_valid;
-  reg  [ GSC_SET_WIDTH-1:0] held;
+  reg  [GSC_SET_WIDTH-1:GSC_SET_END_LSB] held;
   reg                       want_held;
   reg                       waiting_held;
 
@@ -165,9 +181,6 @@ module pgt_gate_engine (
   wire [PGT_RELEASE_WIDTH-1:0] pend_open_time = {pend[GSC_SET_END_LSB+32],
                                                  pend[GSC_SET_END_LSB+:30]};
   wire [            TW-1:0] cur_length = cur[GSC_SET_LENGTH_LSB+:TW];
-  wire [            TW-1:0] cur_open_at = cur[GSC_SET_OPEN_AT_LSB+:TW];
-  wire [            TW-1:0] cur_switch_at = cur[GSC_SET_SWITCH_AT_LSB+:TW];
-  wire [            TW-1:0] cur_hold_at = cur[GSC_SET_HOLD_AT_LSB+:TW];
   wire [            TW-1:0] cur_lpi_at = cur[GSC_SET_LPI_AT_LSB+:TW];
   wire [            TW-1:0] cur_rise = cur[GSC_SET_RISE_LSB+:TW];
   wire [               7:0] cur_gates = cur[GSC_SET_GATES_LSB+:8];
@@ -186,7 +199,8 @@ module pgt_gate_engine (
 
   // A set for the next slot arrives from the reader, or comes from the held slot when the
   // current entry ends. A held fetch that lands at the step counts from the next start.
-  wire [ GSC_SET_WIDTH-1:0] fill_set = set_here ? set_data : held;
+  wire [ GSC_SET_WIDTH-1:0] held_set = {held, pend[GSC_SET_END_LSB+:PGT_TIME_WIDTH]};
+  wire [ GSC_SET_WIDTH-1:0] fill_set = set_here ? set_data : held_set;
   wire [            TW-1:0] fill_after = (set_here && !waiting_held) ? cur_length :
       pend[GSC_SET_LENGTH_LSB+:TW];
   wire                      held_to_pend = advance && !held_valid && (want_held || waiting_held);
@@ -254,19 +268,45 @@ module pgt_gate_engine (
     end
   endfunction
 
+  // A time less a fixed lead, never kept as never
+  function automatic [TW-1:0] less_lead;
+    input [TW-1:0] time_value;
+    input [TW-1:0] lead;
+    begin
+      less_lead = (time_value == GSC_NEVER) ? GSC_NEVER : time_value - lead;
+    end
+  endfunction
+
   // Offsets of the next set from the current entry start
   wire [            TW-1:0] fill_hold_at =
-      shift_time(fill_after, fill_set[GSC_SET_HOLD_AT_LSB+:TW]);
+      shift_time(fill_after, less_lead(fill_set[GSC_SET_RISE_LSB+:TW], SYNC_LEAD));
   wire [            TW-1:0] fill_lpi_at = shift_time(fill_after, fill_set[GSC_SET_LPI_AT_LSB+:TW]);
   wire [            TW-1:0] fill_rise_at = shift_time(fill_after, fill_set[GSC_SET_RISE_LSB+:TW]);
-  wire [            TW-1:0] fill_open_at = fill_after + fill_set[GSC_SET_OPEN_AT_LSB+:TW];
+  wire [            TW-1:0] fill_open_at = fill_after + fill_set[GSC_SET_LENGTH_LSB+:TW] - OPEN_LEAD;
   reg  [          8*TW-1:0] fill_close;
+  reg  [               9:0] fill_never;
   integer                   fill_class;
 
   always @(*) begin
+    fill_never[0] = fill_set[GSC_SET_LPI_AT_LSB+:TW] == GSC_NEVER;
+    fill_never[1] = fill_set[GSC_SET_RISE_LSB+:TW] == GSC_NEVER;
     for (fill_class = 0; fill_class < 8; fill_class = fill_class + 1) begin
       fill_close[fill_class*TW+:TW] =
           shift_time(fill_after, fill_set[GSC_SET_CLOSE_LSB+fill_class*TW+:TW]);
+      fill_never[2+fill_class] = fill_set[GSC_SET_CLOSE_LSB+fill_class*TW+:TW] == GSC_NEVER;
+    end
+  end
+
+  // Times of the next set from its own start, taken back at the entry change
+  reg  [GSC_SET_WIDTH-1:GSC_SET_TIMES_LSB] pend_times;
+  integer                   pend_class;
+
+  always @(*) begin
+    pend_times[GSC_SET_LPI_AT_LSB+:TW] = pend_never[0] ? GSC_NEVER : pend_lpi_at - cur_length;
+    pend_times[GSC_SET_RISE_LSB+:TW] = pend_never[1] ? GSC_NEVER : pend_rise_at - cur_length;
+    for (pend_class = 0; pend_class < 8; pend_class = pend_class + 1) begin
+      pend_times[GSC_SET_CLOSE_LSB+pend_class*TW+:TW] = pend_never[2+pend_class] ? GSC_NEVER :
+          far_close[pend_class*TW+:TW] - cur_length;
     end
   end
 
@@ -309,9 +349,13 @@ module pgt_gate_engine (
     if (!rst_n) begin
       cur_valid <= 1'b0;
       cur <= {GSC_SET_WIDTH{1'b0}};
+      cur_open_at <= {TW{1'b0}};
+      cur_switch_at <= {TW{1'b0}};
+      cur_hold_at <= {TW{1'b0}};
       pend_valid <= 1'b0;
       pend_ready <= 1'b0;
-      pend <= {GSC_SET_WIDTH{1'b0}};
+      pend <= {GSC_SET_TIMES_LSB{1'b0}};
+      pend_never <= 10'd0;
       pend_hold_at <= {TW{1'b0}};
       pend_lpi_at <= {TW{1'b0}};
       pend_rise_at <= {TW{1'b0}};
@@ -336,7 +380,7 @@ module pgt_gate_engine (
       request_first <= 1'b0;
       first_cycle <= 1'b0;
       held_valid <= 1'b0;
-      held <= {GSC_SET_WIDTH{1'b0}};
+      held <= {(GSC_SET_WIDTH - GSC_SET_END_LSB) {1'b0}};
       want_held <= 1'b0;
       waiting_held <= 1'b0;
       swap_done <= 1'b0;
@@ -442,7 +486,7 @@ module pgt_gate_engine (
       end else if (set_here && waiting_held && !advance) begin
         waiting_held <= 1'b0;
         held_valid <= 1'b1;
-        held <= set_data;
+        held <= set_data[GSC_SET_WIDTH-1:GSC_SET_END_LSB];
       end else if (set_here && waiting_cur) begin
         // Current entry in place, fetch the next
         waiting_cur <= 1'b0;
@@ -451,6 +495,9 @@ module pgt_gate_engine (
         end
         cur_valid <= 1'b1;
         cur <= set_data;
+        cur_open_at <= set_data[GSC_SET_LENGTH_LSB+:TW] - OPEN_LEAD;
+        cur_switch_at <= set_data[GSC_SET_LENGTH_LSB+:TW] - SYNC_LEAD;
+        cur_hold_at <= less_lead(set_data[GSC_SET_RISE_LSB+:TW], SYNC_LEAD);
         realigning <= 1'b0;
         want <= 1'b1;
         want_cur <= 1'b0;
@@ -477,7 +524,8 @@ module pgt_gate_engine (
         end
       end else if (set_here && !waiting_held) begin
         pend_valid <= 1'b1;
-        pend <= set_data;
+        pend <= set_data[GSC_SET_TIMES_LSB-1:0];
+        pend_never <= fill_never;
         pend_hold_at <= fill_hold_at;
         pend_lpi_at <= fill_lpi_at;
         pend_rise_at <= fill_rise_at;
@@ -498,7 +546,10 @@ module pgt_gate_engine (
         end
       end else if (advance) begin
         // Step into the next entry
-        cur <= pend;
+        cur <= {pend_times, pend};
+        cur_open_at <= pend[GSC_SET_LENGTH_LSB+:TW] - OPEN_LEAD;
+        cur_switch_at <= pend[GSC_SET_LENGTH_LSB+:TW] - SYNC_LEAD;
+        cur_hold_at <= pend_never[1] ? GSC_NEVER : pend_hold_at - cur_length;
         pend_valid <= 1'b0;
         pend_ready <= 1'b0;
         hold_carried <= pend_carried;
@@ -519,7 +570,8 @@ module pgt_gate_engine (
           // The set fetched ahead is next at once
           held_valid <= 1'b0;
           pend_valid <= 1'b1;
-          pend <= held;
+          pend <= held_set[GSC_SET_TIMES_LSB-1:0];
+          pend_never <= fill_never;
           pend_hold_at <= fill_hold_at;
           pend_lpi_at <= fill_lpi_at;
           pend_rise_at <= fill_rise_at;
@@ -529,7 +581,8 @@ module pgt_gate_engine (
           // It arrives with the step
           waiting_held <= 1'b0;
           pend_valid <= 1'b1;
-          pend <= set_data;
+          pend <= set_data[GSC_SET_TIMES_LSB-1:0];
+          pend_never <= fill_never;
           pend_hold_at <= fill_hold_at;
           pend_lpi_at <= fill_lpi_at;
           pend_rise_at <= fill_rise_at;

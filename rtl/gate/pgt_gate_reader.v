@@ -58,8 +58,6 @@ module pgt_gate_reader (
   localparam integer TW = GSC_TIME_WIDTH;
   localparam integer UW = PGT_UNTIL_WIDTH;
   localparam integer IW = PGT_GCL_INDEX_WIDTH;
-  localparam [TW-1:0] OPEN_LEAD_XG = GSC_LMAX_XG_NS + GSC_PIPE_NS;
-  localparam [TW-1:0] OPEN_LEAD_GE = GSC_LMAX_GE_NS + GSC_PIPE_NS;
   localparam [TW-1:0] SYNC_LEAD_XG = GSC_SYNC_XG_NS + GSC_PIPE_NS;
   localparam [TW-1:0] SYNC_LEAD_GE = GSC_SYNC_GE_NS + GSC_PIPE_NS;
   localparam [PGT_PORT_WIDTH-1:0] XG_PORTS = PGT_XG_PORTS[PGT_PORT_WIDTH-1:0];
@@ -109,7 +107,6 @@ module pgt_gate_reader (
   reg                       bank_r1;
   reg  [            IW-1:0] index_r1;
   reg  [              79:0] start_r1;
-  reg  [              79:0] base_r1;
   reg                       swap_r1;
   reg                       pseudo_r1;
   reg                       first_cycle_r1;
@@ -126,7 +123,6 @@ module pgt_gate_reader (
   reg  [PGT_PORT_WIDTH-1:0] port_r2;
   reg                       bank_r2;
   reg  [            IW-1:0] index_r2;
-  reg  [              79:0] base_r2;
   reg                       swap_r2;
   reg                       pseudo_r2;
   reg  [  GSC_WORD_WIDTH-1:0] word_r2;
@@ -136,7 +132,6 @@ module pgt_gate_reader (
   reg  [PGT_PORT_WIDTH-1:0] port_r3;
   reg                       bank_r3;
   reg  [            IW-1:0] index_r3;
-  reg  [              79:0] base_r3;
   reg                       swap_r3;
   reg                       pseudo_r3;
   reg  [  GSC_WORD_WIDTH-1:0] word_r3;
@@ -147,7 +142,6 @@ module pgt_gate_reader (
   reg  [PGT_PORT_WIDTH-1:0] port_r4;
   reg                       bank_r4;
   reg  [            IW-1:0] index_r4;
-  reg  [              79:0] base_r4;
   reg                       swap_r4;
   reg                       pseudo_r4;
   reg                       swap_here_r4;
@@ -170,7 +164,6 @@ module pgt_gate_reader (
   reg  [PGT_PORT_WIDTH-1:0] port_r5;
   reg                       bank_r5;
   reg  [            IW-1:0] index_r5;
-  reg  [              79:0] base_r5;
   reg                       swap_here_r5;
   reg                       pseudo_r5;
   reg  [  GSC_WORD_WIDTH-1:0] word_r5;
@@ -189,7 +182,6 @@ module pgt_gate_reader (
   reg                       valid_r6;
   reg  [PGT_PORT_WIDTH-1:0] port_r6;
   reg  [     GSC_SET_WIDTH-1:0] set_r6;
-  reg  [              79:0] base_r6;
   reg                       swap_here_r6;
 
   reg  [              79:0] start_r2;
@@ -316,7 +308,6 @@ module pgt_gate_reader (
     bank_r1 <= request_bank[pick_port];
     index_r1 <= index_pick;
     start_r1 <= start_pick;
-    base_r1 <= base_pick;
     swap_r1 <= request_swap[pick_port];
     pseudo_r1 <= request_pseudo[pick_port];
     first_cycle_r1 <= request_first[pick_port];
@@ -326,7 +317,6 @@ module pgt_gate_reader (
     bank_r2 <= bank_r1;
     index_r2 <= index_r1;
     start_r2 <= start_r1;
-    base_r2 <= base_r1;
     swap_r2 <= swap_r1;
     pseudo_r2 <= pseudo_r1;
     first_cycle_r2 <= first_cycle_r1;
@@ -336,7 +326,6 @@ module pgt_gate_reader (
     bank_r3 <= bank_r2;
     index_r3 <= index_r2;
     start_r3 <= start_r2;
-    base_r3 <= base_r2;
     swap_r3 <= swap_r2;
     pseudo_r3 <= pseudo_r2;
     first_cycle_r3 <= first_cycle_r2;
@@ -352,7 +341,6 @@ module pgt_gate_reader (
     bank_r4 <= bank_r3;
     index_r4 <= index_r3;
     start_r4 <= start_r3;
-    base_r4 <= base_r3;
     swap_r4 <= swap_r3;
     pseudo_r4 <= pseudo_r3;
     first_cycle_r4 <= first_cycle_r3 && word_r3[GSC_WORD_LEADING_SILENT];
@@ -407,7 +395,6 @@ module pgt_gate_reader (
     bank_r5 <= bank_r4;
     index_r5 <= index_r4;
     start_r5 <= start_r4;
-    base_r5 <= base_r4;
     swap_here_r5 <= swap_here_r4;
     pseudo_r5 <= pseudo_r4;
     word_r5 <= word_r4;
@@ -456,24 +443,14 @@ module pgt_gate_reader (
     length_r5 <= swap_here_r4 ? base_offset_r4 : {2'd0, word_r4[GSC_WORD_EFFECTIVE_LSB+:32]};
     first_gates_r5 <= first_gates_r4;
 
-    // Stage 5: leads of the port
+    // Stage 5: LPI lead of the port
     port_r6 <= port_r5;
     start_r6 <= start_r5;
-    base_r6 <= base_r5;
     swap_here_r6 <= swap_here_r5;
     set_r6 <= {GSC_SET_WIDTH{1'b0}};
     set_r6[GSC_SET_LENGTH_LSB+:TW] <= length_r5;
-    if (port_r5 < XG_PORTS) begin
-      set_r6[GSC_SET_OPEN_AT_LSB+:TW] <= length_r5 - OPEN_LEAD_XG;
-      set_r6[GSC_SET_SWITCH_AT_LSB+:TW] <= length_r5 - SYNC_LEAD_XG;
-      set_r6[GSC_SET_HOLD_AT_LSB+:TW] <= less_lead(rise_r5, SYNC_LEAD_XG);
-      set_r6[GSC_SET_LPI_AT_LSB+:TW] <= less_lead(lpi_end_r5, SYNC_LEAD_XG);
-    end else begin
-      set_r6[GSC_SET_OPEN_AT_LSB+:TW] <= length_r5 - OPEN_LEAD_GE;
-      set_r6[GSC_SET_SWITCH_AT_LSB+:TW] <= length_r5 - SYNC_LEAD_GE;
-      set_r6[GSC_SET_HOLD_AT_LSB+:TW] <= less_lead(rise_r5, SYNC_LEAD_GE);
-      set_r6[GSC_SET_LPI_AT_LSB+:TW] <= less_lead(lpi_end_r5, SYNC_LEAD_GE);
-    end
+    set_r6[GSC_SET_LPI_AT_LSB+:TW] <= less_lead(lpi_end_r5, (port_r5 < XG_PORTS) ? SYNC_LEAD_XG :
+                                                SYNC_LEAD_GE);
     set_r6[GSC_SET_RISE_LSB+:TW] <= rise_r5;
     for (class_index = 0; class_index < 8; class_index = class_index + 1) begin
       set_r6[GSC_SET_CLOSE_LSB+class_index*TW+:TW] <= close_r5[class_index*TW+:TW];
@@ -498,10 +475,12 @@ module pgt_gate_reader (
     set_port <= port_r6;
   end
 
+  // The armed base time holds while a set for its swap is in flight, so the end is taken
+  // from it again here
   always @(posedge clk) begin
     set_q <= set_r6;
     set_q[GSC_SET_START_LSB+:80] <= start_r6;
-    set_q[GSC_SET_END_LSB+:80] <= swap_here_r6 ? base_r6 : entry_end;
+    set_q[GSC_SET_END_LSB+:80] <= swap_here_r6 ? swap_base[port_r6*80+:80] : entry_end;
   end
 
   assign set_data = set_q;

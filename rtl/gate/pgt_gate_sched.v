@@ -737,7 +737,9 @@ module pgt_gate_sched (
         end
       end
 
-      pgt_gate_engine u_engine (
+      pgt_gate_engine #(
+          .XG_PORT((gp < PGT_XG_PORTS) ? 1 : 0)
+      ) u_engine (
           .clk             (clk),
           .rst_n           (rst_n),
           .now             (now_q),

@@ -45,17 +45,13 @@ localparam integer GSC_WORD_CARRY_KEPT = GSC_WORD_QUIET_UNHELD + 1;
 localparam integer GSC_WORD_CARRY_KEEPS = GSC_WORD_CARRY_KEPT + 1;
 localparam integer GSC_WORD_WIDTH = GSC_WORD_CARRY_KEEPS + 1;
 
-// Event set of one entry, as the entry reader hands it to a port engine
+// Event set of one entry, as the entry reader hands it to a port engine. The times from the
+// entry start come last, because the next set keeps them only as offsets from the start of
+// the current entry.
 localparam integer GSC_SET_START_LSB = 0;
 localparam integer GSC_SET_END_LSB = GSC_SET_START_LSB + PGT_TIME_WIDTH;
 localparam integer GSC_SET_LENGTH_LSB = GSC_SET_END_LSB + PGT_TIME_WIDTH;
-localparam integer GSC_SET_OPEN_AT_LSB = GSC_SET_LENGTH_LSB + GSC_TIME_WIDTH;
-localparam integer GSC_SET_SWITCH_AT_LSB = GSC_SET_OPEN_AT_LSB + GSC_TIME_WIDTH;
-localparam integer GSC_SET_HOLD_AT_LSB = GSC_SET_SWITCH_AT_LSB + GSC_TIME_WIDTH;
-localparam integer GSC_SET_LPI_AT_LSB = GSC_SET_HOLD_AT_LSB + GSC_TIME_WIDTH;
-localparam integer GSC_SET_RISE_LSB = GSC_SET_LPI_AT_LSB + GSC_TIME_WIDTH;
-localparam integer GSC_SET_CLOSE_LSB = GSC_SET_RISE_LSB + GSC_TIME_WIDTH;
-localparam integer GSC_SET_GATES_LSB = GSC_SET_CLOSE_LSB + PGT_CLASSES * GSC_TIME_WIDTH;
+localparam integer GSC_SET_GATES_LSB = GSC_SET_LENGTH_LSB + GSC_TIME_WIDTH;
 localparam integer GSC_SET_OPERATION_LSB = GSC_SET_GATES_LSB + PGT_CLASSES;
 localparam integer GSC_SET_CLOSE_QUIET_LSB = GSC_SET_OPERATION_LSB + 2;
 localparam integer GSC_SET_ELIGIBLE = GSC_SET_CLOSE_QUIET_LSB + PGT_CLASSES;
@@ -69,7 +65,11 @@ localparam integer GSC_SET_NEXT_GATES_LSB = GSC_SET_INDEX_LSB + PGT_GCL_INDEX_WI
 localparam integer GSC_SET_CLOSE_QUIET_UNHELD_LSB = GSC_SET_NEXT_GATES_LSB + PGT_CLASSES;
 localparam integer GSC_SET_RISE_QUIET_UNHELD = GSC_SET_CLOSE_QUIET_UNHELD_LSB + PGT_CLASSES;
 localparam integer GSC_SET_CARRY = GSC_SET_RISE_QUIET_UNHELD + 1;
-localparam integer GSC_SET_WIDTH = GSC_SET_CARRY + 1;
+localparam integer GSC_SET_TIMES_LSB = GSC_SET_CARRY + 1;
+localparam integer GSC_SET_LPI_AT_LSB = GSC_SET_TIMES_LSB;
+localparam integer GSC_SET_RISE_LSB = GSC_SET_LPI_AT_LSB + GSC_TIME_WIDTH;
+localparam integer GSC_SET_CLOSE_LSB = GSC_SET_RISE_LSB + GSC_TIME_WIDTH;
+localparam integer GSC_SET_WIDTH = GSC_SET_CLOSE_LSB + PGT_CLASSES * GSC_TIME_WIDTH;
 
 // Leads in ns. The engine outputs lag ptp_time by 6 core cycles (10 ns), which the openings,
 // hold and LPI round up to 12 ns.

@@ -908,6 +908,12 @@ pass takes about three list lengths plus 20 cycles (at most about 215 cycles),
 so eight commits at once finish within 2,000 cycles. The entry reader has
 priority on the read port and the pass simply skips the cycles it loses.
 
+The annotated RAM is built from slices of one macro column (64 bits of the
+word), and each slice registers its own copy of the read and write address.
+No register or request path then drives the address pins of more than one
+column. A read therefore returns its word two cycles after the request, and
+the reader, the realignment and the pass are built around that latency.
+
 An annotated entry holds, all times from the entry start and saturating:
 
 ===================  ==========================================================
@@ -954,8 +960,11 @@ second cycle. It reads the entry and, when the request carries a swap, entry 0
 of the other bank in the next cycle. Without a swap that bank may be under a
 commit pass, which can write the same word in that cycle. Seven cycles later
 it hands the engine an event set with the entry start and end (PTP format) and
-these offsets from the start: entry length, opening lead point, hold and LPI
-view switch, hold rise, LPI end and one close time per class. With the minimum interval of 512 ns the next set arrives long before
+these offsets from the start: entry length, LPI view switch, hold rise and one
+close time per class. The engine derives the opening lead point, the view
+switch and the hold view switch from the length and the hold rise with the
+leads of its port. The reader takes the entry from the list without a register
+of its own, so the read latency of the slices adds no cycle to a set. With the minimum interval of 512 ns the next set arrives long before
 the ``L_max`` lead of the following entry begins, even when all ports step at
 once.
 
@@ -988,6 +997,11 @@ the input register, three for the difference, one for an entry change in
 flight) and compares it with the offsets of the set. All outputs are
 registered, six cycles (10 ns) after ``ptp_time``. The opening and
 synchronizer leads below round those 10 ns up to 12 ns.
+
+The next set keeps its event times only as offsets from the current entry
+start, which the engine needs for its comparisons anyway, together with one
+flag per time that marks it as never. At the entry change the engine takes
+them back by subtracting the current entry length.
 
 The close and hold times (``gsc_until_*``) are not given a fixed lead. The
 scheduler measures how far ``ptp_time`` has moved since the sample the engines
@@ -1037,7 +1051,8 @@ The engine also holds a third set, the one after the next set. Once
 After a stop of the slice clock this is the first clocked cycle, so the fetch
 runs while the elapsed time catches up, and at the entry change the third set
 moves into the next set without a fetch. If the fetch lands in the cycle of the
-entry change, it goes straight into the next set. The engine compares only the
+entry change, it goes straight into the next set. The third set keeps no start,
+because it starts where the next set ends. The engine compares only the
 low 16 bits of the end and of ``ptp_time``, because a set fetched too early
 only waits. While a swap is armed the engine makes this fetch at the entry
 change instead, because the set could end at the base time.
@@ -1126,9 +1141,10 @@ base time. When that gap is less than the commit lead (with the wake lead added
 when ``gsc_lpi`` was high at the step), the swap happens at the realignment and
 the modulo unit finds the position from the armed base time. Otherwise it finds
 the position from the engine's current cycle start. The position is found
-among the entry offsets by bisection (six reads at most), and the engine
+among the entry offsets by bisection (seven reads at most, four cycles each),
+and the engine
 restarts from that entry. The modulo unit runs the nanosecond residue and the
-seconds in parallel, one bit per cycle, so a port takes about 77 cycles. Only a seconds
+seconds in parallel, one bit per cycle, so a port takes about 84 cycles. Only a seconds
 count of more than 30 bits since the cycle start (a step of decades) adds one
 cycle per further bit.
 

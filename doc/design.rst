@@ -909,9 +909,10 @@ so eight commits at once finish within 2,000 cycles. The entry reader has
 priority on the read port and the pass simply skips the cycles it loses.
 
 The annotated RAM is built from slices of one macro column (64 bits of the
-word), and each slice registers its own copy of the read and write address.
-No register or request path then drives the address pins of more than one
-column. A read therefore returns its word two cycles after the request, and
+word), and each slice registers its read and write access, so the request
+logic ends at a register and not at the macro pins. Synthesis merges the
+copies of the six slices of equal width into one, whose registers then drive
+48 macros. A read returns its word two cycles after the request, and
 the reader, the realignment and the pass are built around that latency.
 
 An annotated entry holds, all times from the entry start and saturating:

@@ -24,9 +24,9 @@ module pgt_gate_list_ram #(
   input wire [ADDR_WIDTH-1:0] read_address;
   output wire [WIDTH-1:0] read_data;
 
-  // Each slice keeps its own copy of the access registers, so that a register drives the
-  // pins of one column of macros only. The read therefore returns its word two cycles after
-  // read_valid.
+  // Register the access, so that the request logic ends at a register and not at the macro
+  // pins. The read therefore returns its word two cycles after read_valid. Synthesis merges
+  // the copies of slices of equal width.
   reg                  write_q;
   reg [ADDR_WIDTH-1:0] write_address_q;
   reg [     WIDTH-1:0] write_data_q;

@@ -1629,6 +1629,21 @@ whole, in order on its path and without the error flag. You run it with
        cycles after a timer post is accepted, while that post may still be on
        its way to the port side. The port edge that loads the stepped time must
        come within 6 port cycles plus 4 core cycles of the strobe.
+   * - ``preempt_order``
+     - A preemptable frame started before an express frame held 2,000 ns for
+       its release must go first. A preemptable frame started after three held
+       express frames must be presented exactly one port cycle after the last
+       of them. Then random rounds of starts on both paths with random
+       releases and ready levels. No preemptable frame may be presented before
+       one port cycle after the first beat of every express frame started
+       before it (checked at every frame and by ``a_preempt_behind_express``),
+       and at least one must have waited.
+   * - ``order_reset``
+     - A held express frame and the preemptable frame behind it are cut by a
+       transmit reset or a disable, in turn. The preemptable frame must not
+       be presented before the cut, and a random round of both paths after it
+       must keep the order, so the start counts of the two clock domains
+       restart together.
 
 Formal proofs
 -------------

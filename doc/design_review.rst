@@ -227,7 +227,7 @@ such, and it is listed among the known issues of the README.
        realignment bound.
      - medium
      - Each entry stores its start offset and realignment finds the entry by
-       a binary search of six reads.
+       a binary search of at most seven reads.
      - Top-level tests step_in_commit and step_early_commit.
    * - R24
      - A 3 s cycle that is 70% silent. A run ending past 2^32 ns wraps as a

@@ -353,17 +353,38 @@ Weaknesses:
 - A preemptable start that leaves a gap before it (`Wp` above `Pp`) raises `Rp` by the gap,
   and so raises `Rg` of every earlier frame still pending, as the Guard bands rule gives. An
   express frame can then wait longer than the wire needs. No test measures this.
-- A frame started later on one path of a port can reach its client before a frame started
-  earlier on the other path, because each path has its own read context, transmit FIFOs and
-  presentation rule, and a new express frame's first words are read first (found by reading
-  the read engine and the transmit bridge). An express frame can then find a preemptable frame
-  decided after it already on the wire and wait up to `Np` past its `Wx`, and that preemptable
-  frame's projection can fall short by up to `Nc` when the express frame cuts it. The Guard
-  bands rules leave this case out, and no test makes it.
-- With hold high and preemption active, every express start adds to `Pp` and nothing counts it
-  down. An express start therefore adds nothing once `Pp` is in the upper half of its range
-  (35.8 ms), where `Pp` would lie below the rule's value. This needs more than 35 ms of express
-  traffic within one hold.
+- Over a preemptable frame that is still projected with hold low, each express start adds its
+  wire time and `Nc` to `Pp` while only its wire time counts down, so `Pp` gains `Nc` per
+  express frame. An express start adds nothing once `Pp` is in the upper half of its range
+  (35.8 ms), where `Pp` would lie below the rule's value. This needs an unbroken run of about
+  186,000 express frames at 1G (1.86 million at 10G) over one projected preemptable frame (by
+  reading).
+- The selector holds `Pp` still for up to 4 core cycles past the fall of hold at the client
+  while starts are in flight, and offers no start from the cycle before that fall until the
+  stand ends (about 13 cycles while frames are projected). At the fall, `Pp = Ex + Rp` counts an
+  express frame twice where it started before hold rose and is still ahead, as the rule gives.
+- The egress guard band proof takes hold as the scheduler's `gsc_hold`, not the 10 or 12 cycles
+  by which the selector follows hold at the client after it falls. Only the egress checker in
+  simulation checks the rules with the client's hold.
+- The client-side check of the start order (a preemptable frame presented no earlier than one
+  port cycle after the first beats of the express frames started before it) pairs starts and
+  first beats in order from an idle port, and an aborted frame breaks the pairing. It therefore
+  runs only in `guard_hold_resume`, `guard_hold_resume_xg`, `guard_hold_load_xg`,
+  `guard_express_order`, `preempt_burst` and `guard_join`. The transmit bridge checker's
+  `a_preempt_behind_express` checks the order in every test. An express and a preemptable start
+  in the same core cycle have no order, which the specification leaves open.
+- The guard model lets hold fall up to `G` before the schedule's fall in its burst replay,
+  because the specification does not say how early the scheduler evaluates hold. The idle bound
+  of `guard_hold_resume` and `guard_hold_resume_xg` (`L_max + min(D, Np) + G` of the head frame,
+  plus the 1 ns by which `Uh` may fall short) assumes the relaxed rule, and the idle time is
+  measured against the schedule's hold.
+- `realign_after_commit_0` and `_1` poll CTRL, which is looser than the realignment bound by
+  one poll of about 3 cycles, so only the gate checker's `a_realign_bound` holds the bound
+  exactly. The checker takes a commit as running while `gsc_commit_pending` is high, which also
+  stays high a few cycles after a swap is armed. A commit that ends and becomes pending again
+  before realignment would be counted from its first end (not seen in any test).
+- Synthesis merges the access registers of the six gate list slices of equal width, so one set
+  of address registers drives 48 macros.
 - A joined guard limit is never a real close at a 1G port with an express class: a pending
   frame's limit makes the older limits of the same close redundant, so at most seven real
   closes can be kept there, and a join falls on a saturated limit. `top/guard_join` makes 33

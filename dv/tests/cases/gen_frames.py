@@ -332,7 +332,7 @@ def edges():
         if port < 2:
             pool.add(source, port, 0, [1518])
             pool.add(source, port, 6, [1000])
-            pool.add(source, port, 7, [500, 501, 502, 503, 504, 1000])
+            pool.add(source, port, 7, [500, 501, 502, 503, 504, 1000, 1518])
             pool.add(source, port, 1, [64, 1518])
         else:
             pool.add(source, port, 0, [200, 1000])

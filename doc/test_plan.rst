@@ -942,20 +942,29 @@ specification requires.
        pass over a projected preemptable frame while hold is high. In each
        36 µs (10G) or 40 µs (1G) cycle a relaxed preemptable class 0 frame
        P1 opens the round, and its first ``Np`` drains before an express
-       class 6 frame E1 starts over the rest of it. Hold rises after E1 has
-       started, and an express class 7 frame E2 starts while hold is high
-       over the same projection, so ``Pp`` stands still under hold with E1
-       and E2 on it. A 64-byte preemptable class 1 frame P2 waits for an
-       opening after hold falls. At 10G, where the rest of P1 resumes when
-       hold falls, E2 has 1,000 bytes and P2 opens 970 ns after the fall, so
-       that P1 has been read out at P2's decision while ``Pp`` still lies
-       beyond ``t + L_max`` by the wire time of E2. The reference model
-       steps ``Ex``, ``Pp`` and the limits of the started preemptable frames
-       through the core cycles of the round by the PTP time the core sees
-       pass in each cycle, and sets the close of P2's window so that P2 just
-       fits at its decision with ``Uc`` 1 ns short (ports 0 and 2), or fits
-       in no cycle of the window with ``Uc`` exact (ports 1 and 3). Two
-       rounds.
+       class 6 frame E1 starts over the rest of it and pushes ``Pp``. Hold
+       rises after E1 has started, and an express class 7 frame E2 starts
+       while hold is high over the same projection, which leaves ``Pp`` as
+       it is. Hold falls while E2 is still ahead, so ``Pp`` becomes
+       ``Ex + Rp``. A 64-byte preemptable class 1 frame P2 waits for an
+       opening after the fall and is decided while its wire-free time comes
+       from that ``Pp``. At 10G, E1 cuts P1 and hold rises about 180 ns
+       before P1 ends, so the paused rest is already in the transmit FIFO
+       and P2 can be offered once hold has fallen. E2 has 1,518 bytes, and
+       hold falls 512 ns and P2 opens 1,024 ns after the opening of E2. At
+       1G, hold falls 1,400 ns after the opening of E2 and P2 opens 1,150 ns
+       after the fall. Class 7 stays open until P2's window closes. The
+       reference model steps ``Ex``, ``Pp`` and the limits of the started
+       preemptable frames through the core cycles of the round by the PTP
+       time the core sees pass in each cycle, and sets the close of P2's
+       window so that P2 just fits at its decision with ``Uc`` 1 ns short
+       (ports 0 and 2), or fits in no cycle of the window with ``Uc`` exact
+       (ports 1 and 3). The stimulus is rejected unless E2 is more than
+       ``G`` ahead at the fall and, where P2 fits, a selector that still
+       added the wire time and ``Nc`` of E2 under hold would project ``Pp``
+       later than P2's slack with ``Uc`` exact. Two rounds. ``+WIDEN=n``
+       widens P2's window by ``n`` ns on ports 0 and 2, to measure how much
+       more a failing selector needs.
      - Every start offered in the decision cycle of its opening, seen by the
        offer monitor. P2 offered at its decision where it fits, and not before
        its window ends where it does not. Wire intervals, hold edges

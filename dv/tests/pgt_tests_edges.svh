@@ -114,13 +114,16 @@ typedef struct {
 // Run the guard model of a port over a round. Each start is taken in the decision cycle of its
 // opening, hold is high while the PTP time lies in [hold_from, hold_to), and the model stops at
 // the decision of the last start. A start that the model does not pass, or a start in a hold
-// edge's lead, is reported as a stimulus problem.
+// edge's lead, is reported as a stimulus problem. Fall_express and fall_preempt return Ex - t
+// and Rp in the cycle in which hold falls, before the fall moves Pp, or 0 with no fall.
 function automatic pgt_model_pkg::pgt_guard edges_guard_run(int port, edges_start_t starts[$],
                                                             longint hold_from, longint hold_to,
                                                             bit preemption, ref string problem,
                                                             ref longint preempt_at[$],
                                                             ref longint express_at[$],
-                                                            ref bit hold_at[$]);
+                                                            ref bit hold_at[$],
+                                                            output longint fall_express,
+                                                            output longint fall_preempt);
   pgt_model_pkg::pgt_guard guard = new(port);
   longint unsigned cycles[$];
   longint unsigned stop;
@@ -129,6 +132,8 @@ function automatic pgt_model_pkg::pgt_guard edges_guard_run(int port, edges_star
   preempt_at.delete();
   express_at.delete();
   hold_at.delete();
+  fall_express = 0;
+  fall_preempt = 0;
   for (int i = 0; i < starts.size(); i++) begin
     preempt_at.push_back(0);
     express_at.push_back(0);
@@ -137,6 +142,10 @@ function automatic pgt_model_pkg::pgt_guard edges_guard_run(int port, edges_star
   for (longint unsigned cycle = cycles[0]; cycle < stop; cycle++) begin
     longint now = edges_ptp_in(cycle);
     bit hold = now >= hold_from && now < hold_to;
+    if (guard.held && !hold) begin
+      fall_express = guard.express_left;
+      fall_preempt = guard.preempt_left;
+    end
     guard.hold_level(hold);
     for (int i = 0; i + 1 < starts.size(); i++) begin
       if (cycles[i] != cycle) continue;
@@ -218,6 +227,10 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
   bit [7:0] gates[4][$];
   int ops[4][$];
   longint intervals[4][$];
+  longint widen = 0;
+
+  // Widen P2's window by +WIDEN ns where it fits, to measure how much more a failing selector needs
+  void'($value$plusargs("WIDEN=%d", widen));
   edges_learn();
   for (int port = 0; port < 4; port++) port_paths(port, 8'h03, preemption);
   pgt_model_pkg::egress_log_enable = 1;
@@ -238,6 +251,9 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
     longint opening_b;
     longint unsigned decision;
     longint margin;
+    longint fall_express;
+    longint fall_preempt;
+    longint old_rule = 0;
     longint best_margin = 1 << 30;
     int best_shift = 0;
     int shift;
@@ -251,19 +267,23 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
       plan[port].delete();
       if (what == "side_hold") begin
         longint e1 = xg ? 600 : 1500;
-        longint e2 = xg ? 2400 : 4000;
-        longint release_at = xg ? 4400 : 6000;
-        opening_b = (xg ? 5370 : 6550) + shift;
-        hold_advance[port] = xg ? 1000 : 1500;
+        longint e2 = xg ? 2500 : 4000;
+        longint release_at = xg ? e2 + 512 : 5400;
+        opening_b = (xg ? release_at + 512 : 6550) + shift;
+        hold_advance[port] = xg ? 600 : 1500;
         hold_from[port] = s + e2 - hold_advance[port];
         hold_to[port] = s + release_at;
-        // At 10G the rest of P1 resumes when hold falls, and P2 can be offered only once its last
-        // word has been read, so P2 opens 970 ns after the release. Pp then still lies beyond
-        // t + L_max by the wire time of E2, which was sent while P1 stood paused, and E2 is long
-        // enough to leave P2 a window of over 512 ns.
+
+        // P2 is offered only once the last word of P1 has been read. At 10G E1 cuts P1 and hold
+        // rises about 180 ns before P1 ends, so the paused rest already sits in the transmit
+        // FIFO. E2 then goes first, and hold falls while it is still on the wire, so the rest
+        // resumes behind it and Pp becomes Ex + Rp. E2 has 1,518 bytes so that this Pp leaves
+        // P2 a window of over 512 ns after two entries of 512 ns. At 1G P1 ends before E1, and
+        // the model's Pp is the projection alone. Class 7 stays open through P2's window, which
+        // lasts at least 512 ns.
         plan[port].push_back('{"P1", 0, 0, xg ? 1518 : 200, s, hold_from[port], 0});
         plan[port].push_back('{"E1", 6, 1, xg ? 1000 : 200, s + e1, s + release_at, 0});
-        plan[port].push_back('{"E2", 7, 1, xg ? 1000 : 100, s + e2, s + release_at, 0});
+        plan[port].push_back('{"E2", 7, 1, xg ? 1518 : 100, s + e2, s + opening_b + 512, 0});
         plan[port].push_back('{"P2", 1, 0, 64, s + opening_b, 0, 0});
       end else begin
         longint e = xg ? 1080 : 2000;
@@ -290,7 +310,7 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
         plan[port].push_back('{"P2", 1, 0, xg ? 1518 : 200, s + opening_b, 0, xg});
       end
       guard = edges_guard_run(port, plan[port], hold_from[port], hold_to[port], preemption, problem,
-                              preempt_at, express_at, hold_at);
+                              preempt_at, express_at, hold_at, fall_express, fall_preempt);
       decision = edges_decision(port, s + opening_b);
       first_cycle[port] = edges_decision(port, s);
 
@@ -299,6 +319,14 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
         problem = "E1 is not decided with hold low over a projected preemptable frame";
       if (what == "side_hold" && (preempt_at[2] <= 0 || !hold_at[2]))
         problem = "E2 is not decided with hold high over a projected preemptable frame";
+
+      // Require E2 ahead by more than G when hold falls, so that Pp becomes Ex + Rp for a fall
+      // the selector sees up to G off the schedule's
+      if (what == "side_hold" && (fall_preempt <= 0 || fall_express <= guard.edge_units()))
+        problem = $sformatf("E2 is not ahead by more than G when hold falls over a projected preemptable rest (Rp %0d units, Ex %0d units)",
+                            fall_preempt, fall_express);
+      if (what == "side_hold" && edges_ptp_in(decision) < hold_to[port] + 60)
+        problem = "P2 is decided within 60 ns of the fall of hold";
       if (what == "accept_idle" && (preempt_at[1] <= 0 || express_at[1] != 0))
         problem = "E is not decided over a projected preemptable frame with no express frame projected";
       if (guard.preempt_left <= guard.latency() || guard.preempt_left <= guard.express_left)
@@ -310,6 +338,20 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
       end
       close[port] = edges_boundary(guard, plan[port][plan[port].size()-1], preemption, fits,
                                    decision, margin);
+      if (fits) close[port] += widen;
+
+      // A selector that still added E2's wire time and Nc under hold and let the rest resume at
+      // the fall would project Pp later by that time less Ex - t at the fall, and by up to G
+      // less if it saw the fall early. Where P2 fits, that must exceed its slack with Uc exact.
+      if (what == "side_hold") begin
+        old_rule = guard.wire_time(plan[port][2].length) + guard.cut_overhead() - fall_express -
+            guard.edge_units();
+        if (fits && old_rule <= margin + 15) begin
+          $display("FAIL %s: stimulus of port %0d: a selector that adds E2 under hold would still fit P2 (%0d units later, slack %0d)",
+                   test_name, port, old_rule, margin);
+          $finish;
+        end
+      end
       if (attempt < 5 && margin < best_margin) begin
         best_margin = margin;
         best_shift = shift;
@@ -324,6 +366,10 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
              fits ? "fits with Uc 1 ns short" : "fits in no cycle");
     $display("[%0t] %s: port %0d, %s by %0.2f ns in the closest cycle", $time, test_name, port,
              fits ? "slack" : "miss", real'(margin) / 15.0);
+    if (what == "side_hold")
+      $display("[%0t] %s: port %0d, at the fall Rp is %0.2f ns and E2 ends %0.2f ns later, so Pp moves to Ex + Rp; adding E2 under hold would put Pp %0.2f ns or more later",
+               $time, test_name, port, real'(fall_preempt) / 15.0, real'(fall_express) / 15.0,
+               real'(old_rule) / 15.0);
 
     // List of the round, with a filler class in every entry that would otherwise be silent
     gates[port].delete();
@@ -334,7 +380,7 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
       longint e2 = plan[port][2].opening - s;
       longint release_at = hold_to[port] - s;
       late[port] = xg ? 10_000 : 12_000;
-      gates[port] = '{8'h04, 8'h01, 8'h41, 8'hC0, 8'h04, 8'h02, 8'h04, 8'h02, 8'h04};
+      gates[port] = '{8'h04, 8'h01, 8'h41, 8'hC0, 8'h80, 8'h82, 8'h04, 8'h02, 8'h04};
       ops[port] = '{0, 0, 0, 1, 2, 0, 0, 0, 0};
       intervals[port] = '{pre, e1, e2 - e1, release_at - e2, opening_b - release_at,
                           close[port] - s - opening_b, s + late[port] - close[port], 4000, 2000};
@@ -432,8 +478,9 @@ task automatic edges_guard_rounds(string what, bit preemption, int rounds);
 endtask
 
 // With preemption, an express start while hold is high over the projected rest of a relaxed
-// preemptable frame. Without preemption every preemptable frame is guarded whole up to its
-// limit, which lies at or before the hold rise, so no express frame can pass over it under hold.
+// preemptable frame, still ahead when hold falls. Without preemption every preemptable frame is
+// guarded whole up to its limit, which lies at or before the hold rise, so no express frame can
+// pass over it under hold.
 task automatic test_guard_side_hold();
   edges_guard_rounds("side_hold", 1, 2);
 endtask
@@ -454,9 +501,12 @@ function automatic longint fit_hold_rise(int port, edges_start_t plan[$], bit pr
   longint preempt_at[$];
   longint express_at[$];
   bit hold_at[$];
+  longint fall_express;
+  longint fall_preempt;
   longint now;
   longint rise;
-  guard = edges_guard_run(port, plan, 0, 0, preemption, problem, preempt_at, express_at, hold_at);
+  guard = edges_guard_run(port, plan, 0, 0, preemption, problem, preempt_at, express_at, hold_at,
+                          fall_express, fall_preempt);
   now = edges_ptp_in(edges_decision(port, last.opening));
   need = guard.need(0, last.length, preemption, 1);
   preempt_units = guard.preempt_left;
@@ -543,9 +593,12 @@ task automatic test_guard_fit_margin();
       longint preempt_at[$];
       longint express_at[$];
       bit hold_at[$];
+      longint fall_express;
+      longint fall_preempt;
       pgt_model_pkg::pgt_guard guard;
       guard = edges_guard_run(port, plan[port][1], rise[port][1], rise[port][1] + 1000, 1,
-                              problem, preempt_at, express_at, hold_at);
+                              problem, preempt_at, express_at, hold_at, fall_express,
+                              fall_preempt);
       if (preempt_at[1] <= 0)
         problem = "E is not decided over a projected preemptable frame";
     end

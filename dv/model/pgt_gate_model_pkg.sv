@@ -914,24 +914,17 @@ package pgt_gate_model_pkg;
     presented[port][path].push_back(at_sim);
   endfunction
 
-  // Port of an egress selector from the start offer monitor's instance path
-  function automatic int offer_port(string where);
-    for (int i = 0; i + 5 < where.len(); i++)
-      if (where.substr(i, i + 4) == "g_tx[") return int'(where[i+5]) - 48;
-    return -1;
-  endfunction
-
   // A preemptable frame is presented only after every express frame of its port whose start was
   // taken in an earlier core cycle has presented its first beat, and one port cycle later at the
-  // earliest. Starts and presentations are paired in order from a time at which both paths of
-  // the port were idle, with no frame of the port aborted since. Returns the first violation,
+  // earliest. The caller gives the times at which the port's starts were taken on each path.
+  // Starts and presentations are paired in order from a time at which both paths of the port
+  // were idle, with no frame of the port aborted since. Returns the first violation,
   // the number of preemptable frames judged and the smallest lead of the express presentation
   // over the preemptable one, in ns (1.0e9 when no preemptable frame had an express start
   // before it).
-  function automatic string check_order(int port, real from_sim, output int judged,
+  function automatic string check_order(int port, real from_sim, real express_taken[$],
+                                        real preempt_taken[$], output int judged,
                                         output real least_lead);
-    real express_taken[$];
-    real preempt_taken[$];
     real express_seen[$];
     real preempt_seen[$];
     real period = port < 2 ? 6.4 : 8.0;
@@ -939,12 +932,6 @@ package pgt_gate_model_pkg;
     string problem = "";
     judged = 0;
     least_lead = 1.0e9;
-    foreach (pgt_tb_pkg::offers_taken[i]) begin
-      pgt_tb_pkg::offer_event_t offer = pgt_tb_pkg::offers_taken[i];
-      if (offer.at < from_sim || offer_port(offer.where) != port) continue;
-      if (offer.path == 0) express_taken.push_back(offer.at);
-      else preempt_taken.push_back(offer.at);
-    end
     foreach (presented[port][0][i]) if (presented[port][0][i] >= from_sim)
       express_seen.push_back(presented[port][0][i]);
     foreach (presented[port][1][i]) if (presented[port][1][i] >= from_sim)

@@ -104,7 +104,17 @@ endtask
 task automatic burst_check_order();
   int judged;
   real least_lead;
-  string problem = pgt_gate_model_pkg::check_order(burst_port, burst_from, judged, least_lead);
+  real express_taken[$];
+  real preempt_taken[$];
+  string problem;
+  foreach (pgt_tb_pkg::offers_taken[i]) begin
+    pgt_tb_pkg::offer_event_t offer = pgt_tb_pkg::offers_taken[i];
+    if (offer.at < burst_from || edges_offer_port(offer.where) != burst_port) continue;
+    if (offer.path == 0) express_taken.push_back(offer.at);
+    else preempt_taken.push_back(offer.at);
+  end
+  problem = pgt_gate_model_pkg::check_order(burst_port, burst_from, express_taken, preempt_taken,
+                                            judged, least_lead);
   $display("[%0t] %s: port %0d, %0d preemptable frames judged against the express frames started before them, least lead %0.1f ns",
            $time, test_name, burst_port, judged, least_lead);
   if (problem != "") fail($sformatf("port %0d: %s", burst_port, problem));

@@ -149,14 +149,14 @@ Failing checks:
   carried across it as `Commit and swap` asks. A realignment into a leading entry (before the
   first set-and-hold or set-and-release entry) in the first cycle after a swap loads the hold
   that the list's last cycle would wrap into it, where the schedule has none.
-- Test `top/guard_side_hold`: on ports 0 (10G) and 2 (1G), where the guard model lets P2 fit
-  at its decision with 0.53 and 0.33 ns to spare and `Uc` 1 ns short, P2 is offered in the
-  next window (2,778 and 3,270 cycles late) in both rounds. The scheduler raises and lowers
-  `gsc_hold` up to 16 ns (10G) or 19 ns (1G) ahead of the schedule, and the selector holds
-  `Pp` still from the early rise and for 10 or 12 cycles after the fall, so that `Pp` never
-  lies below the rule's value. At P2's decision on port 0 the selector's `Pp` is about 981 ns
-  where the model has 966 ns. With P2's window 25 ns wider both ports offer it in its decision
-  cycle. Ports 1 and 3, where P2 fits in no cycle, pass.
+- Test `top/guard_side_hold`: E2 starts under hold and is still on the wire when hold falls,
+  so `Pp` becomes `Ex + Rp` there. On ports 0 (10G) and 2 (1G), where the guard model lets P2
+  fit at its decision with 0.07 and 0.67 ns to spare and `Uc` 1 ns short, P2 is offered in the
+  next window (3,886 and 3,270 cycles late) in both rounds. Run with `+WIDEN=n`, P2 is offered
+  in its decision cycle once its window is 15 ns (10G) or 18 ns (1G) wider, so the selector's
+  `Pp` lies about that much above the model's. The scheduler raises `gsc_hold` up to 16 ns
+  (10G) or 19 ns (1G) ahead of the schedule, and the selector holds `Pp` still from that early
+  rise, which would explain it (not confirmed). Ports 1 and 3, where P2 fits in no cycle, pass.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a

@@ -95,9 +95,8 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 
 ## Measured results
 
-Figures from the tests on seed 1 in the `.ci/run` of this design, from the synthesis of the
-design before the guard band mend (the express side add, the join of guard limits and the
-express wire-free time), and from layouts of this and earlier designs.
+Figures from the tests on seed 1 in the `.ci/run` of this design, from the synthesis of this
+design, and from layouts of this and earlier designs.
 Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
@@ -114,9 +113,9 @@ Each row names the make target that measured it.
 | Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 3.008% (22.6 slice cycles an entry edge, 15.0 a wake), register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
 | Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed 65 ns apart with bases 12 µs after each commit, 150 µs | gate scheduler 2.824% on seed 1 (27.9 slice cycles an entry edge), and 2.607% to 2.982% on seeds 1 to 6 (26.1 to 29.5 cycles an edge, the highest on seed 6), every other slice at most 0.012% | under 5% | `make test` (seed 1) and `make test-one BENCH=top TEST=idle_phases SEED=2` to `6`, top/idle_phases |
 | Slice clock enables with all ports idle, two 10 µs entries on every port and the ports' bases one spacing apart modulo 10 µs in a shuffled port order, 100 µs a phase | gate scheduler 3.775% with the bases 1,253 ns apart (28.3 slice cycles an entry edge) and 4.600% with them 40 ns apart (34.5 cycles an edge, port offsets 160 40 240 0 80 280 200 120 ns) on seed 1, and at most 4.317% at 40 ns on seeds 2 to 4. The 17 spacings of the long sweep give at most 4.458% at 40 ns on seeds 1 and 2 (port offsets 80 0 160 240 200 40 280 120 ns on seed 1) and 4.175% on seed 3, and at most 4.017% at the other spacings (65 ns, seed 1) | under 5% | `make test` (seed 1), `make test-one BENCH=top TEST=idle_sweep SEED=2` to `4`, and `+SWEEP_LONG` for the long sweep, top/idle_sweep |
-| Core clock after synthesis, slow corner, on the guard band mend design, before the realignment cancel on disable | worst setup slack −1,616.1 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
-| Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF, on the same design | worst setup slack +3,154.4 ps on the port clocks and +1,269.2 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
-| Cells after synthesis, on the same design | 1,133,696 cells, 170,847 flops, 185 RAM macros | under 120,000 flops | `make synth` |
+| Core clock after synthesis, slow corner | worst setup slack −298.3 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
+| Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,173.4 ps on the port clocks and +1,242.0 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
+| Cells after synthesis | 1,108,423 cells, 159,982 flops, 185 RAM macros | under 120,000 flops | `make synth` |
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
 | Layout of a 1G egress selection | 27,737 cells in 3,588.0 µm² of 8,006.3 µm², every net routed, no DRC violation, setup −93.5 ps (WC) and +309.8 ps (BC), hold +58.3 ps (WC) and +27.9 ps (BC) (see the known issues) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
 | Layout of a 1G receive bridge, on the design before the receive reset change | 13,221 cells in 2,025.2 µm² of 4,788.8 µm², every net routed, no DRC violation, setup +572.2 ps (WC) and +941.5 ps (BC), hold +18.9 ps (WC and BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=rx_bridge_ge` |
@@ -175,7 +174,7 @@ Failing checks:
 
 Missed or unmeasured targets:
 
-- The gate scheduler misses its budgets after three attempts. It holds 47,820 flops (15,000
+- The gate scheduler misses its budgets after three attempts. It holds 41,508 flops (15,000
   budgeted) and its lists take 64 RAM macros (16 budgeted), by `make synth`. The third attempt goes
   in steps. Its first step (whole-word field names, named port widths) is in this design. Its
   second and third steps (each entry with its annotations in one word of single-port RAM, and
@@ -187,38 +186,39 @@ Missed or unmeasured targets:
   started, and the earlier reworks' figure of 30,810 flops and 8 macros came from a Yosys count
   outside any make target.
 - 600 MHz is not met after synthesis. `make synth`, with every data input driven by a BUFx2
-  cell and every output loaded with 3.9 fF, gives a worst setup slack on `clk` of −1,616.1 ps at
-  the slow corner and +191.9 ps at the fast one, on the guard band mend design. The worst path
-  is one unbuffered stage of 1,806 ps from the gate scheduler's realignment state to the address
-  pins of the 64 list macros. The next are −431.4 ps from the egress selection's `start_class`
-  through its offer check to the buffer's free descriptor count, −56.0 ps and −25.5 ps from the
-  same register to power control, −18.9 ps from the realignment state to the list's request
-  count, −13.7 ps from `psel` to the gate scheduler's lead adder, and −0.9 ps from `ptp_time` to
-  a gate engine's request. Every port clock and crossing has positive setup slack at both
-  corners (+3,154.4 ps or more on the port clocks),
-  and hold (−1.2 ps at the fast corner on the transmit clocks) is left to place and route. The
-  single-port list of the third gate attempt cuts the fan-out to 16 macros, and
-  `make synth SYNTH_UNIT=pgt_gate_sched` of it gives −249.6 ps at the slow corner from the
-  unit's `raw_write` input over 36 levels to the list RAM slices. This is the third attempt at
-  the clock.
-- The flop budget of 120,000 is missed. `make synth` gives 1,133,696 cells, 170,847 flops and
-  185 RAM macros, on the guard band mend design:
+  cell and every output loaded with 3.9 fF, gives a worst setup slack on `clk` of −298.3 ps at
+  the slow corner and +543.1 ps at the fast one. The worst path runs over 38 levels from the
+  egress selection's `egr_preempt_still` through its offer check and the start handshake to the
+  buffer's free descriptor count. The next are −137.7 ps to −26.2 ps from `ptp_time` over 28
+  levels to a gate engine's request registers, −36.0 ps from `egr_preempt_still` to power
+  control, and −9.2 ps from the gate scheduler's `until_lead` to an engine's `until_close`.
+  Every port clock and crossing has positive setup slack at both corners (+3,173.4 ps or more on
+  the port clocks), and hold (−1.2 ps at the fast corner on the transmit clocks) is left to
+  place and route. The slack listed for an earlier design, −1,482.0 ps, is met, since the gate
+  list sits in registered slices and its address no longer fans out from the realignment state
+  to 64 macros in one stage.
+- The flop budget of 120,000 is missed, and so is the 155,823 flops listed for an earlier
+  design. `make synth` gives 1,108,423 cells, 159,982 flops and 185 RAM macros:
 
   | Unit | Instances | Cells | Flops | Macros |
   |---|---|---|---|---|
-  | `pgt_gate_sched` | 1 | 368,889 | 47,825 | 64 |
-  | `pgt_tx_bridge` | 8 | 225,542 | 41,892 | 0 |
-  | `pgt_egress_select` | 8 | 202,974 | 21,850 | 0 |
-  | `pgt_rx_bridge` | 8 | 151,956 | 30,339 | 0 |
-  | `pgt_buffer` | 1 | 103,189 | 14,873 | 96 |
-  | `pgt_regfile` | 1 | 33,567 | 6,024 | 2 |
-  | `pgt_frer` | 1 | 19,818 | 4,103 | 14 |
-  | `pgt_lookup_stream` | 1 | 12,666 | 1,915 | 3 |
-  | `pgt_lookup_table` | 1 | 7,285 | 741 | 0 |
-  | `pgt_switch` (own cells) | 1 | 5,674 | 895 | 0 |
+  | `pgt_gate_sched` | 1 | 360,034 | 41,508 | 64 |
+  | `pgt_tx_bridge` | 8 | 228,650 | 42,354 | 0 |
+  | `pgt_egress_select` | 8 | 200,826 | 21,850 | 0 |
+  | `pgt_rx_bridge` | 8 | 137,506 | 27,459 | 0 |
+  | `pgt_buffer` | 1 | 104,516 | 13,745 | 96 |
+  | `pgt_regfile` | 1 | 33,556 | 6,024 | 2 |
+  | `pgt_frer` | 1 | 15,606 | 3,149 | 14 |
+  | `pgt_lookup_stream` | 1 | 12,909 | 1,915 | 3 |
+  | `pgt_lookup_table` | 1 | 7,714 | 741 | 0 |
+  | `pgt_switch` (own cells) | 1 | 4,970 | 847 | 0 |
   | `pgt_ram_sp` | 3 | 2,136 | 390 | 6 |
 
-  The egress selection grew from 16,356 flops to 21,850 with the queue of guard limits.
+  The egress selection grew from 16,356 flops to 21,850 with the queue of guard limits. The
+  first of two attempts to return to 155,823 flops is in this design. It drops the read holds
+  of the buffer banks and the FRER word RAMs, keeps only nanoseconds in the commit record and
+  the receive header entry, and reads the gate list through registered slices, which took the
+  count from 170,847 to 159,982.
 - The 1G egress selection of this design is laid out with every net routed and no DRC
   violation, but misses WC setup by −93.5 ps (`make pnr PNR_UNITS=egress_ge`, 77 minutes). The
   only failing endpoint is the `start_valid` output, on a combinational path of 19 levels from

@@ -2,9 +2,10 @@
 # counts the time left. The entry reader hands an engine no valid set with a
 # negative close (M47.sby), so both copies take their sets through
 # pgt_gate_engine_ruled, which clears those signs while set_valid is high.
-# opt_dff -sat then finds the sign registers of the held, next and current
-# sets constant at their reset value 0, in that order, because each loads
-# only from the input and the one before it. Every partition must match.
+# opt_dff -sat then finds the close signs of the held set constant at 0, but
+# not those of the current set. An entry change loads each current close as
+# the next set's stored close less the current length, a relation of two
+# registers that opt_dff cannot see, so the until_close partition fails.
 
 [gold]
 read_verilog -Irtl/include rtl/gate/pgt_gate_engine.v rtl/gate/pgt_gate_time_diff.v dv/mutants/eqy/pgt_gate_engine_ruled.v
@@ -13,8 +14,6 @@ flatten
 memory_map
 opt_clean
 opt_dff -sat -nodffe w:u_engine.held %ci1 t:$adff %i
-opt_dff -sat -nodffe w:u_engine.pend %ci1 t:$adff %i
-opt_dff -sat -nodffe w:u_engine.cur %ci1 t:$adff %i
 opt_clean
 
 [gate]
@@ -24,8 +23,6 @@ flatten
 memory_map
 opt_clean
 opt_dff -sat -nodffe w:u_engine.held %ci1 t:$adff %i
-opt_dff -sat -nodffe w:u_engine.pend %ci1 t:$adff %i
-opt_dff -sat -nodffe w:u_engine.cur %ci1 t:$adff %i
 opt_clean
 
 [strategy sat]

@@ -2040,10 +2040,10 @@ of its row (seed 1). Rows that left the table are listed as dropped.
      - M36, M47
      - restored on the lines that now do the job of their old lines. In
        one shared gate build (2 minutes 9 seconds), M36 survived
-       ``gate/annotate`` and M47 ``gate/random``. Both are proved
-       equivalent by eqy, M47 under the rule that the entry reader sends no
-       valid set with a negative close, which an sby task proves of the
-       reader.
+       ``gate/annotate`` and M47 ``gate/random``. M36 is proved
+       equivalent by eqy. M47 is waived, because its eqy proof fails on
+       ``until_close`` since the engine derives the current close from the
+       next set's offset, as the README's known issues explain.
    * - ``frer``
      - M38 to M41
      - killed by ``frer/pass_through``

@@ -164,7 +164,17 @@ Failing checks:
 - The receive FIFO of a 10G port overflows only with the core clock below about 234 MHz, so
   `rx_overflow` exercises the truncation at 100 MHz, where the other timing figures of the
   specification do not hold. No 1G port truncates at 600 MHz.
-- Mutant M58 is waived, the one waived row of the table. With `&` in place of `|` in the quiet
+- Mutant M47 is waived. It drops the sign bit of the current set's close time in
+  `pgt_gate_engine` and survives `gate/random`. `dv/mutants/eqy/M47.sby` proves that
+  `pgt_gate_reader` never sends a valid set with a negative close, but the engine derives a
+  current close at an entry change as the next set's offset less the current length, and the
+  eqy run proves every partition but `until_close`. At the engine alone a close does go
+  negative, where a set that no request asked for becomes current after a longer entry. In the
+  switch the one case left is an `arm_event` in the cycle that grants the fetch of the next set,
+  with the reader returning a longer entry when the same entry is fetched again for the swap.
+  By reading the reader never does, because a swap only cuts an entry, but that rule and the
+  engine's fetch state are not proved.
+- Mutant M58 is waived, the second waived row of the table. With `&` in place of `|` in the quiet
   flags that `pgt_gate_reader` gives a class closed in entry 0 of a new list, the row survives
   `gate/swap_held_quiet`, `gate/enable_before_realign` and `gate/rearm_before_realign`. The
   reader half of `dv/mutants/eqy/M58.sby` proves by k-induction that the mutant changes only the
@@ -382,6 +392,11 @@ Weaknesses:
   exactly. The checker takes a commit as running while `gsc_commit_pending` is high, which also
   stays high a few cycles after a swap is armed. A commit that ends and becomes pending again
   before realignment would be counted from its first end (not seen in any test).
+- With an `arm_event` in the cycle that grants the fetch of the next set, the gate engine keeps
+  that fetch. In a directed run of the engine alone, with the reader's grants held back for 60
+  cycles, the engine then stepped into the old list's next entry when the entry cut by the swap
+  ended before entry 0 of the new list arrived. Whether the reader's grant latency in the switch
+  allows this was not checked (found while analysing mutant M47).
 - Synthesis merges the access registers of the six gate list slices of equal width, so one set
   of address registers drives 48 macros.
 - A joined guard limit is never a real close at a 1G port with an express class: a pending
@@ -395,12 +410,11 @@ Weaknesses:
   handshake round trip, and at 10G only the top-level tests cover a step during a post.
 - Stamps read 0 from the fall of `port_clk_en`, which relies on the bit falling only once the
   port has finished its frames. This was not checked.
-- Twelve rows of the mutant table are settled by proofs that `make mutants` runs, and five of
+- Eleven rows of the mutant table are settled by proofs that `make mutants` runs, and five of
   them rest on a rule of the rest of the switch. M10 assumes that queue cells and frame cells
   never exceed 1,024, M18 that `ptp_time` nanoseconds stay below 10^9, M51 that the read engine
   sends no word of a path between the last word of a frame and the next header, and M07 and M08
-  that no queue head is longer than 1,524 bytes. M47 rests on a rule that a second proof shows
-  the gate reader keeps (no close time is negative). The proof of M33 ends at the outputs of
+  that no queue head is longer than 1,524 bytes. The proof of M33 ends at the outputs of
   power control, and that the scheduler's wake outputs reach only the wake comparator and power
   control was read from the top level, not checked by a tool.
 - The read engine has no guard of its own for a queue head of 2,017 to 2,031 bytes, whose word

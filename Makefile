@@ -85,8 +85,8 @@ TOP_TESTS_POWER := idle idle_phases idle_sweep bank_sleep bank_wake_burst rx_ove
   edge_gate mixed ets ets_wrap ets_step gate_regs gate_quick apb_wake cmd_reset \
   apb_work_after_access first_event_after_reset disabled_ports_sleep ets_after_reset \
   ets_without_access ets_late_record paused_frame_resume
-TOP_TESTS_EDGES := guard_side_hold guard_accept_idle guard_fit_margin guard_offer_cycle guard_express_push \
-  express_after_armed \
+TOP_TESTS_EDGES := guard_side_hold guard_side_hold_short guard_accept_idle guard_fit_margin \
+  guard_offer_cycle guard_express_push express_after_armed \
   release_step_second step_at_release rx_reset_behind_short \
   access_after_port_reset
 TOP_TESTS_STREAM := stream_fill stream_move_traffic stream_capacity stream_reset_cmd \

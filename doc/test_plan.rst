@@ -968,6 +968,23 @@ specification requires.
      - Every start offered in the decision cycle of its opening, seen by the
        offer monitor. P2 offered at its decision where it fits, and not before
        its window ends where it does not. Wire intervals, hold edges
+   * - ``guard_side_hold_short``
+     - The case of ``guard_side_hold`` with three frames at 10G port 0 and
+       1G port 2, in one round. A relaxed preemptable class 0 frame P1 opens
+       the round (1,518 bytes at 10G, 200 at 1G), and hold rises about 180
+       ns (10G) or 100 ns (1G) before its projected end, so ``Rp`` stands
+       from there. An express class 7 frame E2 (1,518 bytes at 10G, 100 at
+       1G) opens ``HOLD_ADVANCE`` after the rise (600 ns at 10G, 1,500 ns at
+       1G) and starts under hold. Hold falls 512 ns after the opening of E2,
+       while E2 is still ahead, so ``Pp`` becomes ``Ex + Rp``, and a 64-byte
+       preemptable class 1 frame P2 opens 512 ns after the fall. The guard
+       model closes P2's window where P2 just fits at its decision with
+       ``Uc`` 1 ns short. ``+WIDEN=n`` moves that close by ``n`` ns.
+     - P1 and E2 offered in the decision cycles of their openings. P2
+       offered in its decision cycle where the model lets it fit, and not
+       before its window ends where it does not. The egress checker's offer
+       check fires in the decision cycle of P2 when it is not offered. Wire
+       intervals, hold edges
    * - ``guard_accept_idle``
      - Preemption on ports 0 to 3. P1 (1,518 bytes at 10G, 1,000 at 1G) opens
        the round, an express class 7 frame E starts over it with no express

@@ -379,6 +379,182 @@ module pgt_egress_chk #(
         rule_mode_q
     );
 
+  // Offer check from projections of the rule's own, stepped by the PTP
+  // time the core sees pass. gsc_hold runs 13 to 19 ns ahead of the
+  // schedule, so Rp keeps draining until the rise that Uh forecast, and
+  // stands until hold falls at the client, up to 4 ns after the schedule.
+  // Both can only make a frame look later than it is: Uh may be 1 ns
+  // short, and a late fall changes nothing while an express frame is still
+  // ahead. The check therefore has no tolerance towards a correct selector.
+  localparam longint RISE_FAR = longint'(1) << 40;
+
+  // Longest lead of gsc_hold over the forecast rise, in ns
+  localparam longint HOLD_LEAD_NS = XG != 0 ? 18 : 21;
+
+  // L_max in whole ns, the lead at which an opening counts for selection
+  localparam longint LMAX_NS = XG != 0 ? 406 : 411;
+
+  // The selector offers nothing for about 13 cycles after hold falls at
+  // the client, and for eight cycles after a start. Openings that come
+  // that soon are not checked.
+  localparam int HOLD_STAND = 16;
+  localparam int OFFER_STAND = 9;
+
+  logic   [     79:0] rule_time;
+  longint             rule_express;
+  longint             rule_preempt;
+  logic               rule_held;
+  longint             rule_rise;
+  longint             rule_lead;
+  logic               rule_exact;
+
+  longint             rule_elapsed;
+  logic               rule_regular;
+  longint             rule_express_now;
+  longint             rule_preempt_now;
+  longint             rule_rise_now;
+  logic               rule_miss;
+  logic               rule_held_now;
+  longint             open_ahead;
+  logic   [      7:0] rule_open;
+  logic   [      7:0] rule_open_q;
+  logic   [      7:0] rule_ready;
+  int                 low_age;
+  int                 offer_age;
+  longint             rule_amount    [8];
+  longint             rule_slack     [8];
+  logic   [      7:0] opening_past   [3];
+  logic   [      7:0] offer_due;
+  int                 due_class;
+
+  always_comb begin
+    // PTP time since the cycle before, irregular across a step or a second
+    // more than one apart
+    rule_elapsed = 0;
+    rule_regular = 1'b0;
+    if (ptp_time[79:32] == rule_time[79:32])
+      rule_elapsed = longint'(ptp_time[31:0]) - longint'(rule_time[31:0]);
+    else if (ptp_time[79:32] == rule_time[79:32] + 48'd1)
+      rule_elapsed = longint'(ptp_time[31:0]) + 64'sd1_000_000_000 - longint'(rule_time[31:0]);
+    rule_regular = rule_elapsed >= 1 && rule_elapsed <= 2;
+
+    // Step the projections and the forecast rise to this cycle
+    rule_express_now = max2(rule_express - 15 * rule_elapsed, 0);
+    rule_preempt_now = rule_held ? rule_preempt : max2(rule_preempt - 15 * rule_elapsed, 0);
+    rule_rise_now = rule_rise - rule_elapsed;
+    rule_miss = !rule_held && gsc_hold && rule_lead + rule_elapsed > HOLD_LEAD_NS;
+    rule_held_now = rule_held ? hold_client : rule_rise_now <= 0 || rule_miss;
+
+    // Resume the paused rest behind the express frames started before
+    if (rule_held && !rule_held_now && rule_preempt_now > 0)
+      rule_preempt_now = rule_preempt_now + rule_express_now;
+
+    // Gates open for selection. An opening counts from the first cycle
+    // whose PTP time is at or after it less L_max, although gsc_open may
+    // rise a cycle or two before that.
+    open_ahead = longint'(gsc_open_time[29:0]) - longint'(ptp_time[29:0]);
+    if (gsc_open_time[30] != ptp_time[32]) open_ahead = open_ahead + 64'sd1_000_000_000;
+    rule_open = gsc_open & ~(gsc_open_early & {8{open_ahead > LMAX_NS}});
+
+    // Preemptable heads that pass
+    for (int index = 0; index < 8; index++) begin
+      rule_amount[index] = wire_time(3'(index));
+      if (preempt_active && !gsc_close_lpi[index])
+        rule_amount[index] = min2(rule_amount[index], TAIL);
+      rule_slack[index] = min2(to_units(gsc_until_close[index*UNTIL_WIDTH+:UNTIL_WIDTH]),
+                               to_units(gsc_until_hold)) -
+          (max2(max2(LMAX, rule_express_now), rule_preempt_now) + rule_amount[index] + EDGE);
+      rule_ready[index] = cfg_path_map[index] == PATH_PREEMPT && rule_open[index] &&
+          q_nonempty[index] && rule_slack[index] >= 0;
+    end
+    if (!rule_exact || !rule_regular || !cfg_port_enable || abort || ctx_busy[PATH_PREEMPT] ||
+        gsc_hold || rule_held_now || low_age < HOLD_STAND)
+      rule_ready = '0;
+
+    // Only an opening fixes the cycle of a decision, so only a head that
+    // waits for one is checked, three cycles after the first cycle of it
+    offer_due = rule_ready & opening_past[2];
+    due_class = 0;
+    for (int index = 0; index < 8; index++) if (offer_due[index]) due_class = index;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rule_time    <= '0;
+      rule_express <= 0;
+      rule_preempt <= 0;
+      rule_held    <= 1'b0;
+      rule_rise    <= RISE_FAR;
+      rule_lead    <= 0;
+      rule_exact   <= 1'b0;
+      opening_past <= '{default: '0};
+      rule_open_q  <= '0;
+      low_age      <= 0;
+      offer_age    <= 0;
+    end else begin
+      longint express_next;
+      longint preempt_next;
+      longint rise_next;
+      longint forecast;
+      express_next = rule_express_now;
+      preempt_next = rule_preempt_now;
+      rise_next = rule_rise_now;
+
+      // Take the starts of this cycle
+      if (accept_express) begin
+        express_next = (preempt_active ?
+            max2(LMAX + min2(rule_preempt_now, TAIL), rule_express_now) :
+            max2(max2(LMAX, rule_express_now), rule_preempt_now)) + frame_time;
+        if (!rule_held_now && rule_preempt_now > 0)
+          preempt_next = rule_preempt_now + frame_time + (preempt_active ? CUT : 0);
+      end
+      if (accept && start_path == PATH_PREEMPT)
+        preempt_next = max2(max2(LMAX, rule_express_now), rule_preempt_now) + frame_time;
+
+      // Forecast the next rise from Uh while hold is low, keeping a forecast
+      // that Uh undercuts by 1 ns
+      if (!rule_held_now && !gsc_hold) begin
+        forecast = longint'(gsc_until_hold);
+        if (forecast > rule_rise_now || forecast < rule_rise_now - 1) rise_next = forecast;
+      end
+      if (rule_held_now) rise_next = RISE_FAR;
+
+      // Trust the projections again once they are empty with hold low
+      if (!rule_regular || rule_miss || abort || !cfg_port_enable ||
+          preempt_next >= SIDE_CEILING || (rule_held_now && !rule_held && !hold_client))
+        rule_exact <= 1'b0;
+      else if (express_next == 0 && preempt_next == 0 && !rule_held_now && !hold_client)
+        rule_exact <= 1'b1;
+
+      rule_time    <= ptp_time;
+      rule_express <= express_next;
+      rule_preempt <= preempt_next;
+      rule_held    <= rule_held_now;
+      rule_rise    <= rise_next;
+      rule_lead    <= gsc_hold && !rule_held_now ? rule_lead + rule_elapsed : 0;
+      rule_open_q <= rule_open;
+      low_age <= hold_client ? 0 : low_age + (low_age < HOLD_STAND ? 1 : 0);
+      offer_age <= start_valid ? 1 : offer_age + (offer_age < OFFER_STAND ? 1 : 0);
+
+      // Follow each opening with its head at the top of the queue
+      opening_past[0] <= start_valid || offer_age < OFFER_STAND - 3 ? '0 :
+          rule_ready & gsc_open_early & ~rule_open_q;
+      opening_past[1] <= start_valid ? '0 : opening_past[0] & rule_ready;
+      opening_past[2] <= start_valid ? '0 : opening_past[1] & rule_ready;
+    end
+  end
+
+  a_guard_offer :
+  assert property (@(posedge clk) disable iff (!rst_n || !rst_n_seen) offer_due != 0 |-> start_valid)
+  else
+    $error(
+        "class %0d passes the guard band by %0d units in the decision cycle of its opening and is not offered (Rp %0d, Ex %0d units)",
+        due_class,
+        rule_slack[due_class],
+        rule_preempt_now,
+        rule_express_now
+    );
+
   c_express_start :
   cover property (@(posedge clk) accept && start_path == PATH_EXPRESS);
 

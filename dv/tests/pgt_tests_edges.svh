@@ -490,6 +490,172 @@ task automatic test_guard_accept_idle();
   edges_guard_rounds("accept_idle", 1, 2);
 endtask
 
+// Whether the last start fits at its decision with Uc 1 ns short (1), fits in no cycle of its
+// window with Uc exact (0), or lies between the two (-1)
+function automatic int edges_fit(pgt_model_pkg::pgt_guard guard, edges_start_t last,
+                                 longint unsigned decision, longint close);
+  pgt_model_pkg::pgt_guard probe = guard.copy();
+  longint now = edges_ptp_in(decision);
+  if (guard.need(last.express, last.length, 1, last.whole) <= 15 * (close - now - 1)) return 1;
+  for (longint unsigned cycle = decision; edges_ptp_in(cycle) < close; cycle++) begin
+    if (probe.need(last.express, last.length, 1, last.whole) <= 15 * (close - edges_ptp_in(cycle)))
+      return -1;
+    probe.advance(0, 1, 15 * (edges_ptp_in(cycle + 1) - edges_ptp_in(cycle)));
+  end
+  return 0;
+endfunction
+
+// One round of the side hold case with three frames each at 10G port 0 and 1G port 2. P1 is
+// still projected when hold rises, E2 starts under hold and is still ahead when hold falls, and
+// P2 is decided from Pp = Ex + Rp with its window closed where the guard model lets it just fit.
+task automatic test_guard_side_hold_short();
+  int ports[2] = '{0, 2};
+  longint pre = 20_000;
+  longint base;
+  longint widen = 0;
+  longint cycle[2];
+  longint close[2];
+  longint late[2];
+  longint hold_from[2];
+  longint hold_to[2];
+  longint hold_advance[2];
+  int fit[2];
+  longint unsigned predicted[2][$];
+  longint unsigned window_end[2];
+  edges_start_t plan[2][$];
+  bit [7:0] gates[2][$];
+  int ops[2][$];
+  longint intervals[2][$];
+
+  // Move the close of P2's window by +WIDEN ns
+  void'($value$plusargs("WIDEN=%d", widen));
+  edges_learn();
+  foreach (ports[p]) port_paths(ports[p], 8'h03, 1);
+  pgt_model_pkg::egress_log_enable = 1;
+  base = ptp_now() + 30_000;
+  @(negedge clk);
+
+  // Plan the round from the guard model
+  foreach (ports[p]) begin
+    int port = ports[p];
+    bit xg = port < PGT_XG_PORTS;
+    longint s = base + pre;
+    longint rise = xg ? 1060 : 1700;
+    longint e2;
+    longint release_at;
+    longint opening_b;
+    longint unsigned decision;
+    longint margin;
+    longint fall_express;
+    longint fall_preempt;
+    longint preempt_at[$];
+    longint express_at[$];
+    bit hold_at[$];
+    string problem = "";
+    pgt_model_pkg::pgt_guard guard;
+
+    // Hold rises about 180 ns (10G) or 100 ns (1G) before the projected end of P1. At 10G that
+    // rest of P1 is paused and fits in the transmit FIFO, so the path is free for P2 once the
+    // fall has passed. At 1G the rest is too short to cut, and only the projection remains.
+    hold_advance[p] = xg ? 600 : 1500;
+    e2 = rise + hold_advance[p];
+    release_at = e2 + 512;
+    opening_b = release_at + 512;
+    hold_from[p] = s + rise;
+    hold_to[p] = s + release_at;
+    plan[p].delete();
+    plan[p].push_back('{"P1", 0, 0, xg ? 1518 : 200, s, s + rise, 0});
+    plan[p].push_back('{"E2", 7, 1, xg ? 1518 : 100, s + e2, s + opening_b + 512, 0});
+    plan[p].push_back('{"P2", 1, 0, 64, s + opening_b, 0, 0});
+    guard = edges_guard_run(port, plan[p], hold_from[p], hold_to[p], 1, problem, preempt_at,
+                            express_at, hold_at, fall_express, fall_preempt);
+    decision = edges_decision(port, s + opening_b);
+
+    // Check that the stimulus reaches the case
+    if (preempt_at[1] <= 0 || !hold_at[1])
+      problem = "E2 is not decided with hold high over a projected preemptable frame";
+    if (fall_preempt <= 0 || fall_express <= guard.edge_units())
+      problem = $sformatf("E2 is not ahead by more than G when hold falls over a projected preemptable rest (Rp %0d units, Ex %0d units)",
+                          fall_preempt, fall_express);
+    if (edges_ptp_in(decision) < hold_to[p] + 60)
+      problem = "P2 is decided within 60 ns of the fall of hold";
+    if (guard.preempt_left <= guard.latency() || guard.preempt_left <= guard.express_left)
+      problem = $sformatf("P2's wire-free time does not come from the preemptable projection (%0d units, L_max %0d, express %0d)",
+                          guard.preempt_left, guard.latency(), guard.express_left);
+    if (problem != "") begin
+      $display("FAIL %s: stimulus of port %0d: %s", test_name, port, problem);
+      $finish;
+    end
+
+    // Close P2's window where it just fits, moved by WIDEN
+    close[p] = edges_boundary(guard, plan[p][2], 1, 1, decision, margin) + widen;
+    fit[p] = edges_fit(guard, plan[p][2], decision, close[p]);
+    if (fit[p] < 0) begin
+      $display("FAIL %s: stimulus of port %0d: WIDEN=%0d leaves P2 within 1 ns of its boundary",
+               test_name, port, widen);
+      $finish;
+    end
+    $display("[%0t] %s: port %0d, Rp %0.2f ns at the fall with E2 %0.2f ns ahead, so Pp moves to Ex + Rp",
+             $time, test_name, port, real'(fall_preempt) / 15.0, real'(fall_express) / 15.0);
+    $display("[%0t] %s: port %0d, P2 at its decision needs %0.2f ns from Pp %0.2f ns ahead, window %0d ns, %s",
+             $time, test_name, port, real'(guard.need(0, 64, 1, 0)) / 15.0,
+             real'(guard.preempt_left) / 15.0, close[p] - edges_ptp_in(decision),
+             fit[p] == 1 ? "fits with Uc 1 ns short" : "fits in no cycle");
+
+    // List of the round, with a filler class in every entry that would otherwise be silent
+    late[p] = xg ? 10_000 : 12_000;
+    gates[p] = '{8'h04, 8'h01, 8'h80, 8'h80, 8'h82, 8'h04, 8'h02, 8'h04};
+    ops[p] = '{0, 0, 1, 2, 0, 0, 0, 0};
+    intervals[p] = '{pre, e2, release_at - e2, opening_b - release_at, close[p] - s - opening_b,
+                     s + late[p] - close[p], 4000, xg ? 2000 : 4000};
+    cycle[p] = 0;
+    foreach (intervals[p][i]) begin
+      if (intervals[p][i] < 512) begin
+        $display("FAIL %s: stimulus of port %0d: entry %0d lasts %0d ns", test_name, port, i,
+                 intervals[p][i]);
+        $finish;
+      end
+      cycle[p] += intervals[p][i];
+    end
+    foreach (plan[p][i]) predicted[p].push_back(edges_decision(port, plan[p][i].opening));
+    window_end[p] = edges_cycle_at(close[p]);
+  end
+
+  // Commit the lists and queue the frames
+  foreach (ports[p])
+    gate_list(ports[p], base, cycle[p], gates[p], ops[p], intervals[p], hold_advance[p]);
+  wait_until(base + 1000);
+  foreach (ports[p])
+    foreach (plan[p][i])
+      rx_send(ports[p] ^ 1, gate_frame(ports[p], ports[p] ^ 1, plan[p][i].length,
+                                       plan[p][i].klass));
+  wait_until(base + pre + late[1] + 4500);
+
+  // Compare the decision cycles seen by the offer monitor with the plan
+  foreach (ports[p]) begin
+    int port = ports[p];
+    foreach (plan[p][i]) begin
+      edges_start_t start = plan[p][i];
+      longint unsigned seen = edges_offer(port, start.klass, start.express ? 0 : 1,
+                                          predicted[p][0] - 200);
+      longint offset = longint'(seen) - longint'(predicted[p][i]);
+      $display("[%0t] %s: port %0d: %s offered %0d cycles from its decision cycle, window ends %0d cycles after it",
+               $time, test_name, port, start.name, seen == 0 ? 99999 : offset,
+               longint'(window_end[p]) - longint'(predicted[p][i]));
+      if (seen == 0)
+        fail($sformatf("port %0d: %s never offered", port, start.name));
+      else if ((i < 2 || fit[p] == 1) && offset != 0)
+        fail($sformatf("port %0d: %s offered %0d cycles after the decision cycle the guard model gives",
+                       port, start.name, offset));
+      else if (i == 2 && fit[p] == 0 && seen < window_end[p])
+        fail($sformatf("port %0d: %s started %0d cycles after its decision in a window where it does not fit",
+                       port, start.name, offset));
+    end
+  end
+  drain(200_000);
+  check_gate_edges(8'h05, base);
+endtask
+
 // Hold rise that leaves a preemptable frame a chosen whole-frame margin at its decision, from
 // the guard model stepped up to that decision. Margin returns the slack with Uh exact, in 1/15 ns.
 function automatic longint fit_hold_rise(int port, edges_start_t plan[$], bit preemption,
@@ -1543,6 +1709,15 @@ initial begin
   if (test_name == "guard_side_hold") begin
     test_found = 1;
     test_guard_side_hold();
+    test_finished = 1;
+  end
+end
+
+initial begin
+  wait (test_started);
+  if (test_name == "guard_side_hold_short") begin
+    test_found = 1;
+    test_guard_side_hold_short();
     test_finished = 1;
   end
 end

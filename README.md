@@ -157,6 +157,15 @@ Failing checks:
   `Pp` lies about that much above the model's. The scheduler raises `gsc_hold` up to 16 ns
   (10G) or 19 ns (1G) ahead of the schedule, and the selector holds `Pp` still from that early
   rise, which would explain it (not confirmed). Ports 1 and 3, where P2 fits in no cycle, pass.
+  The egress checker's offer check fires in the decision cycle of P2 at ports 0 and 2.
+- Test `top/guard_side_hold_short`: the case of `guard_side_hold` with three frames at ports
+  0 and 2 in one round. The guard model lets P2 fit at its decision with `Uc` 1 ns short, yet P2
+  is offered 4,390 (10G) and 4,666 (1G) cycles late, in the next class 1 window, and the egress
+  checker's offer check fires in the decision cycle of P2. With `+WIDEN=n`, P2 is offered in its
+  decision cycle once its window is 16 ns (10G) or 40 ns (1G) wider. At 1G `Rp` is below `Np`
+  when E2 is decided, so a selector that holds `Rp` still from the early rise of `gsc_hold`
+  (18 ns ahead of the rise that `Uh` forecasts) would also make E2 wait that much longer and
+  move `Pp` about twice as far.
 - The specification does not bound the time from a frame's last beat to its commit, so the
   model lets a frame that ended while a port was disabled reach that port after the enabling
   write only when it ended within 2 µs of the write, which is a bound of the bench. Around a

@@ -7,6 +7,7 @@ rtl/lib/pgt_async_fifo.v
 rtl/lib/pgt_clock_gate.v
 rtl/lib/pgt_ram_sp.v
 rtl/lib/pgt_ram_1r1w.v
+rtl/lib/pgt_ram_dual_clock.v
 rtl/buffer/pgt_buf_alloc.v
 rtl/buffer/pgt_buf_banks.v
 rtl/buffer/pgt_buf_commit.v

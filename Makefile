@@ -11,7 +11,7 @@ RTL_LIST := rtl/pgt_switch.f
 RTL_FILES = $(shell grep -v '^+' $(RTL_LIST))
 LIB_CHECKERS := $(addprefix dv/checkers/,pgt_sync_bit_chk.sv pgt_reset_sync_chk.sv \
   pgt_sync_pulse_chk.sv pgt_sync_data_chk.sv pgt_async_fifo_chk.sv pgt_clock_gate_chk.sv \
-  pgt_ram_sp_chk.sv pgt_ram_1r1w_chk.sv pgt_chk_arm.sv pgt_lib_bind.sv)
+  pgt_ram_sp_chk.sv pgt_ram_1r1w_chk.sv pgt_ram_dual_clock_chk.sv pgt_chk_arm.sv pgt_lib_bind.sv)
 
 # Coverage data for make coverage. COVERAGE= gives a faster build without it.
 COVERAGE ?= --coverage-line --coverage-user dv/coverage/testbench.vlt
@@ -300,6 +300,7 @@ FORMAL_SIZES := PGT_CELLS:1024/PGT_CELLS:64 PGT_CELL_WIDTH:10/PGT_CELL_WIDTH:6 \
 # harness runs at the product sizes
 FORMAL_FULL_HARNESSES := dv/formal/pgt_free_walk_formal.sv
 FORMAL_SIM_SOURCES := rtl/lib/pgt_async_fifo.v rtl/lib/pgt_sync_bit.v rtl/lib/pgt_ram_1r1w.v \
+  rtl/lib/pgt_ram_dual_clock.v \
   rtl/common/pgt_rr_arbiter.v rtl/common/pgt_commit_arb.v rtl/buffer/pgt_buf_refcount.v \
   rtl/frer/pgt_frer_step.v rtl/frer/pgt_frer_forward_ram.v rtl/frer/pgt_frer_state.v \
   rtl/buffer/pgt_buf_alloc.v rtl/buffer/pgt_buf_read.v rtl/egress/pgt_egress_guard.v \

@@ -15,27 +15,35 @@ module pgt_async_fifo_chk #(
     input                rd_valid,
     input                rd_ready,
     input [   WIDTH-1:0] rd_data,
-    input [DEPTH_LOG2:0] rd_used
+    input [DEPTH_LOG2:0] rd_used,
+    input                wr_push,
+    input [DEPTH_LOG2:0] wr_bin_q,
+    input                rd_read,
+    input [DEPTH_LOG2:0] rd_bin_next,
+    input [DEPTH_LOG2:0] rd_wr_gray
 );
 
   localparam int DEPTH = 1 << DEPTH_LOG2;
 
-  int unsigned             push_count;
-  int unsigned             pop_count;
-  int unsigned             occupancy;
-  int unsigned             wr_level;
-  int unsigned             rd_level;
-  logic        [WIDTH-1:0] wr_data_q;
-  logic        [WIDTH-1:0] rd_data_q;
+  int unsigned                push_count;
+  int unsigned                pop_count;
+  int unsigned                occupancy;
+  int unsigned                wr_level;
+  int unsigned                rd_level;
+  logic        [   WIDTH-1:0] wr_data_q;
+  logic        [   WIDTH-1:0] rd_data_q;
+  logic        [DEPTH_LOG2:0] rd_wr_bin;
+  logic        [DEPTH_LOG2:0] rd_seen_words;
 
-  wire                     push;
-  wire                     pop;
-  wire                     wr_waiting;
-  wire                     rd_waiting;
-  wire                     wr_offer_held;
-  wire                     rd_head_held;
-  wire                     wr_known;
-  wire                     rd_known;
+  wire                        push;
+  wire                        pop;
+  wire                        wr_waiting;
+  wire                        rd_waiting;
+  wire                        wr_offer_held;
+  wire                        rd_head_held;
+  wire                        wr_known;
+  wire                        rd_known;
+  wire                        rd_row_written;
 
   // Conditions for the properties
   assign push = wr_valid && wr_ready;
@@ -49,6 +57,15 @@ module pgt_async_fifo_chk #(
   assign occupancy = push_count - pop_count;
   assign wr_level = 32'(wr_used);
   assign rd_level = 32'(rd_used);
+
+  // Count the words that the read side has seen written, from the row it reads
+  always_comb begin
+    rd_wr_bin = rd_wr_gray;
+    for (int shift = 1; shift <= DEPTH_LOG2; shift++) rd_wr_bin ^= rd_wr_gray >> shift;
+  end
+
+  assign rd_seen_words = rd_wr_bin - rd_bin_next;
+  assign rd_row_written = wr_push && wr_bin_q[DEPTH_LOG2-1:0] == rd_bin_next[DEPTH_LOG2-1:0];
 
   initial begin
     if (DEPTH_LOG2 < 1) $error("pgt_async_fifo needs DEPTH_LOG2 of at least 1");
@@ -129,6 +146,18 @@ module pgt_async_fifo_chk #(
   a_head_stable :
   assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_rst_n_seen) rd_waiting |=> rd_head_held)
   else $error("head word changed before it was taken");
+
+  // A register file row is read only after the read side has seen it written,
+  // so its write ended at least two read cycles earlier
+  a_read_seen_written :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_rst_n_seen)
+      rd_read |-> rd_seen_words != 0 && 32'(rd_seen_words) <= DEPTH)
+  else $error("row %0d read with %0d words seen written", rd_bin_next, rd_seen_words);
+
+  a_read_not_written :
+  assert property (@(posedge rd_clk) disable iff (!rd_rst_n || !rd_rst_n_seen)
+      rd_read |-> !rd_row_written)
+  else $error("row %0d read while it is written", rd_bin_next);
 
   // Cover full, empty and back-to-back traffic
   c_full :

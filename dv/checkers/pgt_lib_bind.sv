@@ -32,3 +32,9 @@ bind pgt_ram_1r1w pgt_ram_1r1w_chk #(
     .ADDR_WIDTH(ADDR_WIDTH),
     .HOLD      (HOLD)
 ) u_chk (.*);
+
+bind pgt_ram_dual_clock pgt_ram_dual_clock_chk #(
+    .WIDTH     (WIDTH),
+    .DEPTH     (DEPTH),
+    .ADDR_WIDTH(ADDR_WIDTH)
+) u_chk (.*);

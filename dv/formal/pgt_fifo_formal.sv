@@ -1,6 +1,8 @@
 // Asynchronous FIFO order and occupancy proof harness
 
-module pgt_fifo_formal (
+module pgt_fifo_formal #(
+    parameter integer REGISTER_FILE = 0
+) (
     input wire wr_clk,
     input wire rd_clk,
     input wire wr_valid,
@@ -23,8 +25,9 @@ module pgt_fifo_formal (
   wire [DEPTH_LOG2:0] rd_used;
 
   pgt_async_fifo #(
-      .WIDTH     (WIDTH),
-      .DEPTH_LOG2(DEPTH_LOG2)
+      .WIDTH        (WIDTH),
+      .DEPTH_LOG2   (DEPTH_LOG2),
+      .REGISTER_FILE(REGISTER_FILE)
   ) u_fifo (
       .wr_clk  (wr_clk),
       .wr_rst_n(wr_rst_n),
@@ -66,6 +69,13 @@ module pgt_fifo_formal (
   wire [WIDTH-1:0] words_inside = wr_count - rd_count;
   always @(*) begin
     assert (words_inside <= DEPTH);
+  end
+
+  // Never read a register file row while it is written
+  wire row_collision = u_fifo.rd_read && u_fifo.wr_push &&
+      (u_fifo.rd_bin_next[DEPTH_LOG2-1:0] == u_fifo.wr_bin_q[DEPTH_LOG2-1:0]);
+  always @(posedge rd_clk) begin
+    if (rd_rst_n) assert (!row_collision);
   end
 
   // Reach a full FIFO and a sequence wrap

@@ -2,7 +2,9 @@
 
 module pgt_async_fifo #(
     parameter WIDTH = 8,
-    parameter DEPTH_LOG2 = 4
+    parameter DEPTH_LOG2 = 4,
+    // Keep 16 words or more in a dual-clock register file
+    parameter REGISTER_FILE = (DEPTH_LOG2 >= 4) ? 1 : 0
 ) (
     input                 wr_clk,
     input                 wr_rst_n,
@@ -39,8 +41,6 @@ module pgt_async_fifo #(
     end
   endfunction
 
-  reg  [       WIDTH-1:0] storage      [0:DEPTH-1];
-
   wire                    wr_push;
   wire [POINTER_BITS-1:0] wr_bin_next;
   wire [POINTER_BITS-1:0] wr_used_next;
@@ -59,11 +59,19 @@ module pgt_async_fifo #(
   reg  [POINTER_BITS-1:0] rd_used_q;
   reg                     rd_valid_q;
 
+  // The flop array is unread with a register file, and rd_read is unused
+  // without one. The array keeps its name at the top of the module, where the
+  // crossing constraints of the synthesis flow look for it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg  [       WIDTH-1:0] storage      [0:DEPTH-1];
+  wire                    rd_read;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Write the register array
   assign wr_push = wr_valid & wr_ready_q;
 
   always @(posedge wr_clk) begin
-    if (wr_push) begin
+    if (wr_push && REGISTER_FILE == 0) begin
       storage[wr_bin_q[DEPTH_LOG2-1:0]] <= wr_data;
     end
   end
@@ -130,9 +138,38 @@ module pgt_async_fifo #(
     end
   end
 
-  // Present the head word straight from the array
   assign rd_valid = rd_valid_q;
-  assign rd_data  = storage[rd_bin_q[DEPTH_LOG2-1:0]];
   assign rd_used  = rd_used_q;
+
+  // Store the words
+  generate
+    if (REGISTER_FILE != 0) begin : g_register_file
+      // Read the next head in every cycle that leaves a word at the head, so
+      // that the RAM's output register holds the head word. Such a row is
+      // behind the synchronized write pointer, so it was written at least two
+      // read cycles earlier and stays unwritten until it is popped.
+      assign rd_read = |rd_used_next;
+
+      pgt_ram_dual_clock #(
+          .WIDTH     (WIDTH),
+          .DEPTH     (DEPTH),
+          .ADDR_WIDTH(DEPTH_LOG2)
+      ) u_ram (
+          .write_clk    (wr_clk),
+          .write_enable (wr_push),
+          .write_address(wr_bin_q[DEPTH_LOG2-1:0]),
+          .write_data   (wr_data),
+          .read_clk     (rd_clk),
+          .read_enable  (rd_read),
+          .read_address (rd_bin_next[DEPTH_LOG2-1:0]),
+          .read_data    (rd_data)
+      );
+    end else begin : g_flops
+      assign rd_read = 1'b0;
+
+      // Present the head word straight from the array
+      assign rd_data = storage[rd_bin_q[DEPTH_LOG2-1:0]];
+    end
+  endgenerate
 
 endmodule

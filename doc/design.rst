@@ -30,13 +30,11 @@ Receive bridge
 
 The port side packs the MAC client into 128-bit words and sends them to the
 core through a gray-coded asynchronous FIFO of 136-bit entries. The entry is
-split over two FIFOs of 68 bits that move in step, so that each flop array
-stays within the 4,096 bits that the synthesis flow accepts outside the RAM
-wrappers. A half is offered a push only when both halves have room and a pop
-only when both hold a word. Each frame opens with a header entry that holds the
-nanoseconds of its start-of-frame time from the port's time follower. A frame
-is taken only while the FIFO has room for its header and a closing entry, and
-a word is written
+split over two FIFOs of 68 bits that move in step. A half is offered a push
+only when both halves have room and a pop only when both hold a word. Each
+frame opens with a header entry that holds the nanoseconds of its
+start-of-frame time from the port's time follower. A frame is taken only while
+the FIFO has room for its header and a closing entry, and a word is written
 only if one slot stays free behind it, so a frame cut by a full FIFO always
 ends with an entry marked truncated.
 
@@ -63,6 +61,35 @@ is 38 times the word rate of a 1G port. At 10G both keep two entries, so that
 the engine takes one entry per cycle there as before. The commit queue holds the frames that have ended but wait for
 their lookup response or the commit arbiter. A minimum frame takes 67 ns at
 10G and 672 ns at 1G, so two frames cover 800 core cycles of commit wait at 1G.
+
+An asynchronous FIFO of 16 entries or more keeps them in ``pgt_ram_dual_clock``,
+which is built from 32 x 46 register files with separate read and write
+clocks in ASAP7. These are the receive FIFOs and the transmit word FIFOs of the
+10G ports. The read side reads the row of the next head in every cycle that
+leaves a word at the head. The output register of the register file then
+holds the head word, in the same cycles as a flop array presents it. A row is
+read only after the write pointer past it has crossed the two synchronizer
+stages, so it was written at least two read cycles earlier, and it is not
+written again until it has been popped. The smaller FIFOs keep flop arrays,
+each within the 4,096 bits that the synthesis flow accepts outside the RAM
+wrappers.
+
+.. list-table:: Register files of the 10G FIFOs
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - FIFO
+     - Entries x bits
+     - Register files per FIFO
+     - Register files in the switch
+   * - Receive, each half
+     - 32 x 68
+     - 2
+     - 8
+   * - Transmit words, each path
+     - 16 x 133
+     - 3
+     - 12
 
 The FIFO is reset by the core reset only. During a port reset the port side
 takes no frame, but it still writes the one or two entries it had queued for
@@ -576,9 +603,10 @@ and 3 at 1G, rounded up to 8 and 4.
 
 The port side presents a frame once 12 words (10G) or 2 words (1G) of it are
 in the FIFO, or the whole frame if it is shorter. This preload covers the
-longest read wait of 132 ns. Beats leave the FIFO head without an output
-register, so the first beat appears 2 core cycles plus 2 to 3 port cycles
-after the last preload word is read. If the FIFO runs dry, or the core is
+longest read wait of 132 ns. Beats leave the FIFO head with no register of
+their own (at 10G the head is the register file output), so the first beat
+appears 2 core cycles plus 2 to 3 port cycles after the last preload word is
+read. If the FIFO runs dry, or the core is
 reset or the port disabled in mid-frame, the next beat carries ``last`` and
 ``error``, and the rest of that frame is discarded.
 

@@ -1687,8 +1687,11 @@ the cell width, so at 6 bits its queue entries lose their cell count.
      - Size
    * - ``pgt_fifo_formal``
      - Words leave the asynchronous FIFO once each and in order, and never
-       more than its depth are inside, with independent write and read clocks
-     - 4 entries of 4 bits
+       more than its depth are inside, with independent write and read clocks.
+       With the words in the dual-clock RAM, no row is read while it is
+       written, and the X that such a read returns is taken as any value
+     - 4 entries of 4 bits, with a flop array, the behavioural dual-clock RAM
+       and the 32 x 46 register file model
    * - ``pgt_arbiter_formal``
      - At most one grant, only to a requester and only when enabled, and a
        held request is granted within eight enabled cycles

@@ -41,7 +41,7 @@ export SYNTH_MINIMUM_KEEP_SIZE = 5000
 export ADDER_MAP_FILE :=
 
 # RAM macros behind the wrappers in rtl/lib
-PGT_MACROS = fakeram_256x128 fakeram7_64x256 fakeregfile_128x64
+PGT_MACROS = fakeram_256x128 fakeram7_64x256 fakeregfile_128x64 fakeregfile_32x46
 
 export ADDITIONAL_LEFS = $(foreach macro,$(PGT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(PGT_MACROS),$(LIB_DIR)/$(macro).lib)

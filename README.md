@@ -79,7 +79,7 @@ register offsets for software in [sw/pgt_regs.h](sw/pgt_regs.h). The RTL file li
 | `make test-units` | the leaf cell and unit benches alone, built side by side |
 | `make test-one` | one bench (`BENCH=top`, `gate`, `tx` and so on), or one of its tests with `TEST=<name>` |
 | `make test-seconds` | rewrites `dv/scripts/test_seconds.txt` from the times in `build/results.txt` of the last `make test`, so that the next run starts the longest tests first |
-| `make formal` | 34 SymbiYosys tasks over 11 harnesses, `JOBS` at a time, and the same properties as concurrent SVA in two Verilator simulations. Every proof is unbounded: `abc pdr` for the FIFO, arbiter, commit order and reference counts, and k-induction for the FRER recovery step and pipeline, cell allocator, free walker, read grant bound, start handshake and egress guard band. The guard band proof is split into fourteen tasks, each proving one group of its assertions, and every harness but the arbiter's has a cover task |
+| `make formal` | 37 SymbiYosys tasks over 11 harnesses, `JOBS` at a time, and the same properties as concurrent SVA in two Verilator simulations. Every proof is unbounded: `abc pdr` for the FIFO, arbiter, commit order and reference counts, and k-induction for the FRER recovery step and pipeline, cell allocator, free walker, read grant bound, start handshake and egress guard band. The guard band proof is split into fourteen tasks, each proving one group of its assertions, the FIFO is proved with a flop array, with the behavioural dual-clock RAM and with the register file model, and every harness but the arbiter's has a cover task |
 | `make coverage` | line, branch and cover-point totals of the RTL from the data `make test` leaves |
 | `make mutants` | every row of `dv/mutants/mutants.tsv`, a deliberate test bug on a copy of the RTL. A row runs its catching test, or its equivalence proof where it is marked equivalent, and the run ends with one line of counts |
 | `make model` | the Murphi models of 802.1CB recovery and the FRER pipeline (outside CI) |
@@ -123,7 +123,7 @@ Each row names the make target that measured it.
 | Layout of a 1G transmit bridge, on the design before the record order change | 24,353 cells in 3,474.9 µm² of 7,962.9 µm², every net routed, no DRC violation, setup +337.4 ps (WC) and +745.5 ps (BC), hold +27.3 ps (WC) and +20.1 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=tx_bridge_ge` |
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control (an earlier design) and the 1G egress selection (this design) | every control output known | `make netlist-check` |
 | Line and branch coverage of the RTL | 98.4% of lines, 98.6% of branches, 43 of 43 cover points | 90%, every cover point | `make coverage` |
-| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 10 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 34 proof and cover tasks and the 2 simulations passed, 0 failed, in 1,491 s | | `make formal` |
+| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 11 covers and the same properties as SVA in two simulations. In the `.ci/run` of the design before the 10G FIFOs moved to register files: 34 proof and cover tasks and the 2 simulations passed, 0 failed, in 1,491 s. The three FIFO tasks added since passed in `make formal FORMAL_PROOFS=fifo` | | `make formal` |
 | Tests in the `.ci/run` of this design | 225 passed and 1 failed, `top/guard_side_hold`, which the known issues list | every test passes | `make test` |
 | Mutant table in the same run | 55 rows: 42 killed, 12 proved equivalent by their proofs, 1 waived (M58, see the known issues), none surviving or failed, in 1,543 s | every row killed or proved, at most two waived | `make mutants` |
 | CI run from a clean clone, eight cores | 25 minutes 44 seconds. The top-level build took 178 s and the top-level tests 760 s after it, with the unit benches (1,205 s), formal (1,491 s, of which the egress guard band task `prove_guard` took 1,122 s) and the mutants (1,543 s) beside them | under 30 minutes | `.ci/run` |
@@ -219,6 +219,11 @@ Missed or unmeasured targets:
   | `pgt_ram_sp` | 3 | 2,136 | 390 | 6 |
 
   The egress selection grew from 16,356 flops to 21,850 with the queue of guard limits.
+  Since that run, the receive FIFOs and the transmit word FIFOs of the two 10G ports keep their
+  entries in 20 dual-clock register files of 32 x 46 bits, which takes the design to 205 RAM
+  macros. By a count of the storage bits in the RTL (not a synthesis result) this removes
+  17,216 flops: 8,704 from the receive FIFOs (136 bits x 32 x 2 ports) and 8,512 from the word
+  FIFOs (133 bits x 16 x 2 paths x 2 ports). `make synth` has not been run on it.
 - The 1G egress selection of this design is laid out with every net routed and no DRC
   violation, but misses WC setup by −93.5 ps (`make pnr PNR_UNITS=egress_ge`, 77 minutes). The
   only failing endpoint is the `start_valid` output, on a combinational path of 19 levels from
@@ -255,8 +260,9 @@ Checks not run or not in CI:
 - `make netlist-test` has not run a test to the end. With power control's synthesized netlist
   (`NETLIST_UNIT=power_ctrl NETLIST_TOP=pgt_power_ctrl NETLIST_TEST=smoke`) Verilator accepts
   the netlist and the cell models, and the build was stopped while compiling C++.
-- `make formal` proves the FIFO, the round-robin arbiter, the commit order, the
-  reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
+- `make formal` proves the FIFO (at 4 entries, with a flop array and with the dual-clock RAM
+  both as behavioural array and as register file model), the round-robin arbiter, the commit
+  order, the reference-count pipeline, the FRER recovery step (full size) and state pipeline (two streams),
   the cell allocator (64 cells), the free walker (frames of up to 4 cells from 4), the read
   grant bound behind `L_max` (all 16 contexts), the egress guard band (one 10G port, three
   classes, four frame lengths, with the opening time and `ptp_time` tied to zero, so the opening
@@ -270,6 +276,13 @@ Checks not run or not in CI:
 
 Weaknesses:
 
+- The 10G receive FIFO is split into two halves of 68 bits, so each 10G port takes four
+  register files where one FIFO of 136 bits would take three. The library FIFO bench runs
+  8 entries and so exercises only the flop array. The register file form is exercised by the
+  10G top-level tests and the FIFO proof. The word FIFOs take their write data from the edit
+  stage without a register, so it must meet the 50 ps setup of the register files, and the read
+  address of every register file FIFO depends on `rd_ready` in the same cycle. Neither path has
+  been timed.
 - A change of the nearest due opening that arrives with no entry edge does not wake the gate
   scheduler slice, and the slice's 12 ns wake lead is sized for a 600 MHz core clock. The slice
   also wakes early once per second. Found by reading.

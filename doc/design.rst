@@ -369,10 +369,16 @@ preemption is active and ``gsc_close_lpi`` is low for its class, and the whole
 frame otherwise. ``Pp`` stops counting down while hold is high, so a paused
 frame keeps its unsent remainder. The scheduler changes ``gsc_hold`` up to 16
 ns (10G) or 19 ns (1G) ahead of the schedule, to cover the synchronizer to the
-client, where a paused frame resumes. ``Pp`` therefore keeps standing still for
-10 (10G) or 12 (1G) cycles after ``gsc_hold`` falls, which can leave it up to a
-cycle above the value of the specification. The early rise only keeps ``Pp``
-higher. While hold is low at the client, an express start adds its wire time
+client, where a paused frame is paused and resumes. The selector therefore
+takes hold as raised at the client only once ``gsc_until_hold`` has also
+reached 0, which is the schedule's rise within the 1 ns by which ``Uh`` may
+fall short. Standing from the early rise would freeze ``Rp`` 15 ns (10G) or 18
+ns (1G) too large, and after the fall ``Pp = Ex + Rp`` would keep that excess.
+A silent run shows no time to its rise, so ``Pp`` stands from the early rise
+there. Once raised, hold stays raised while ``gsc_hold`` is high, and ``Pp``
+keeps standing still for 10 (10G) or 12 (1G) cycles after ``gsc_hold`` falls,
+which can leave it up to a cycle above the value of the specification. While
+hold is low at the client, an express start adds its wire time
 to a ``Pp`` that lies in the future, and with preemption active also ``Nc``
 (288 units at 10G, 2,880 at 1G). While it is high, an express start leaves
 ``Pp`` as it is.

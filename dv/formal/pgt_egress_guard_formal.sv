@@ -128,9 +128,22 @@ module pgt_egress_guard_formal (
     end
   end
 
+  // Show hold up to 16 ns before it rises, as the scheduler does to cover
+  // the synchronizer to the client
+  localparam [15:0] HOLD_LEAD = 16'd240;
+
   wire [15:0] hold_report_units = ({5'd0, hold_report} << 4) - {5'd0, hold_report};
   assign until_hold = (hold_report_units <= hold_left) ? hold_report : 11'd0;
-  assign hold = hold_offer && (hold_left == 16'd0);
+  assign hold = hold_offer && (hold_left <= HOLD_LEAD);
+
+  // Hold at the client by the rule: it rises when hold is shown and the
+  // forecast of its rise has run out, and stays up while hold is shown
+  reg  hold_risen = 1'b0;
+  wire hold_rule = hold && ((until_hold == {UNTIL_WIDTH{1'b0}}) || hold_risen);
+
+  always @(posedge clk) begin
+    hold_risen <= rst_n && hold_rule;
+  end
 
   // Take an offer in its cycle or not at all. The buffer takes every offer of
   // a port that is not aborting (pgt_start_ready_formal), and the free ready
@@ -282,7 +295,7 @@ module pgt_egress_guard_formal (
       preempt_left <= step(pending_end);
     end else if (accept && !hold_client && preempt_left != {W{1'b0}}) begin
       preempt_left <= step(side_end);
-    end else if (hold) begin
+    end else if (hold_rule) begin
       preempt_left <= preempt_left;
     end else begin
       preempt_left <= step(fall_end);
@@ -356,6 +369,7 @@ module pgt_egress_guard_formal (
       (!start_valid || (u_select.egr_settle >= 3'd7)) &&
       (!flight_s1 || (u_select.egr_upd_cut_s1 == (express_s1 && preempt))) &&
       !(u_select.egr_stand_q && !hold_client && u_select.egr_offer_valid) &&
+      (!hold_risen || (u_select.egr_stand_q && (u_select.egr_hold_tail != 4'd0))) &&
       (!u_select.egr_upd_side_s1 || express_s1) &&
       (!u_select.egr_upd_side_s2 || express_s2) &&
       (!u_select.egr_upd_side_s3 || express_s3);

@@ -736,7 +736,12 @@ module pgt_egress_select (
     end
   end
 
-  assign egr_hold_client = gsc_hold | (egr_hold_tail != {HOLD_TAIL_WIDTH{1'b0}});
+  // Raise hold at the client when the time to its rise has run out, not at
+  // the early rise of gsc_hold, because the frame on the wire is paused only
+  // then. Once raised, it stays raised while gsc_hold is high and through
+  // the tail.
+  assign egr_hold_client = (gsc_hold & (gsc_until_hold == {UNTIL_WIDTH{1'b0}})) |
+      (egr_stand_q & (gsc_hold | (egr_hold_tail != {HOLD_TAIL_WIDTH{1'b0}})));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -362,9 +362,10 @@ Weaknesses:
   while starts are in flight, and offers no start from the cycle before that fall until the
   stand ends (about 13 cycles while frames are projected). At the fall, `Pp = Ex + Rp` counts an
   express frame twice where it started before hold rose and is still ahead, as the rule gives.
-- The egress guard band proof takes hold as the scheduler's `gsc_hold`, not the 10 or 12 cycles
-  by which the selector follows hold at the client after it falls. Only the egress checker in
-  simulation checks the rules with the client's hold.
+- The egress guard band proof shows `gsc_hold` up to 16 ns before hold rises and stands its
+  own `Pp` from the rise that `gsc_until_hold` forecasts, as the selector does. It does not
+  follow the 10 or 12 cycles by which the selector keeps hold raised after `gsc_hold` falls.
+  Only the egress checker in simulation checks the rules with the client's hold after the fall.
 - The client-side check of the start order (a preemptable frame presented no earlier than one
   port cycle after the first beats of the express frames started before it) pairs starts and
   first beats in order from an idle port, and an aborted frame breaks the pairing. It therefore

@@ -63,8 +63,12 @@ module pgt_egress_chk #(
   localparam longint FRAME_MIN = longint'(PGT_FRAME_MIN);
   localparam longint OVERHEAD_BYTES = longint'(PGT_WIRE_OVERHEAD_BYTES);
 
-  // Hold as the client sees it, up to 16 ns (10G) or 19 ns (1G) after it falls at the core
+  // Cycles that hold stays up at the client after gsc_hold falls, 16 ns (10G) or 19 ns (1G)
   localparam int HOLD_TAIL_CYCLES = XG != 0 ? 10 : 12;
+
+  // Longest lead of gsc_hold over the rise that Uh forecasts, in ns
+  localparam longint HOLD_LEAD_NS = XG != 0 ? 18 : 21;
+  localparam longint RISE_FAR = longint'(1) << 40;
 
   wire accept = start_valid && start_ready;
   wire accept_express = accept && start_path == PATH_EXPRESS;
@@ -90,6 +94,69 @@ module pgt_egress_chk #(
     return a < b ? a : b;
   endfunction
 
+  // Hold at the client, shared by both projections. gsc_hold rises 13 to 19 ns
+  // ahead of the schedule to cover the synchronizer, so hold is taken to rise
+  // in the first cycle whose PTP time reaches the rise that Uh forecast while
+  // gsc_hold is high, and to fall once gsc_hold's fall has reached the client.
+  // A forecast that Uh undercuts by 1 ns is kept, so the rise can come one
+  // cycle after Uh reaches 0. Uh may be 1 ns short, so that cycle can still be
+  // the schedule's. This is the only tolerance, and it lowers Pp.
+  logic   [79:0] ptp_last;
+  longint        ptp_elapsed;
+  logic          ptp_regular;
+  longint        hold_rise;
+  longint        hold_rise_now;
+  longint        hold_lead;
+  logic          hold_miss;
+  int            hold_tail;
+  wire           hold_late = gsc_hold || hold_tail != 0;
+  logic          hold_client;
+  logic          hold_client_q;
+  wire           hold_fall = hold_client_q && !hold_client;
+
+  always_comb begin
+    // Measure the PTP time since the cycle before, irregular across a step or
+    // a second more than one apart
+    ptp_elapsed = 0;
+    if (ptp_time[79:32] == ptp_last[79:32])
+      ptp_elapsed = longint'(ptp_time[31:0]) - longint'(ptp_last[31:0]);
+    else if (ptp_time[79:32] == ptp_last[79:32] + 48'd1)
+      ptp_elapsed = longint'(ptp_time[31:0]) + 64'sd1_000_000_000 - longint'(ptp_last[31:0]);
+    ptp_regular = ptp_elapsed >= 1 && ptp_elapsed <= 2;
+
+    // Raise hold at the forecast rise. With no forecast, as when Uh is
+    // saturated or not counting down into a silent run, hold is taken to rise
+    // one longest lead after gsc_hold, the latest that the schedule's rise
+    // can be, so that Pp never stands earlier than the specification lets it.
+    hold_rise_now = hold_rise - ptp_elapsed;
+    hold_miss = !hold_client_q && gsc_hold && hold_lead + ptp_elapsed > HOLD_LEAD_NS;
+    hold_client = hold_client_q ? hold_late : gsc_hold && (hold_rise_now <= 0 || hold_miss);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ptp_last      <= '0;
+      hold_rise     <= RISE_FAR;
+      hold_lead     <= 0;
+      hold_tail     <= 0;
+      hold_client_q <= 1'b0;
+    end else begin
+      // Forecast the next rise from Uh while hold is low, keeping a forecast
+      // that Uh undercuts by 1 ns
+      if (hold_client) hold_rise <= RISE_FAR;
+      else if (!gsc_hold && (longint'(gsc_until_hold) > hold_rise_now ||
+                             longint'(gsc_until_hold) < hold_rise_now - 1))
+        hold_rise <= longint'(gsc_until_hold);
+      else hold_rise <= hold_rise_now;
+
+      hold_lead <= gsc_hold && !hold_client ? hold_lead + ptp_elapsed : 0;
+      if (gsc_hold) hold_tail <= HOLD_TAIL_CYCLES;
+      else if (hold_tail != 0) hold_tail <= hold_tail - 1;
+      hold_client_q <= hold_client;
+      ptp_last <= ptp_time;
+    end
+  end
+
   // Projected ends of the express and the preemptable frames, relative to now
   longint express_left;
   longint preempt_left;
@@ -114,14 +181,9 @@ module pgt_egress_chk #(
   logic   rule_found;
   logic   guard_join;
 
-  // When hold falls at the client, the paused rest resumes behind the express
-  // frames started before, which puts Ex ahead of Rp
-  int     hold_tail;
-  logic   hold_client_q;
-  wire    hold_client = gsc_hold || hold_tail != 0;
-  wire    hold_fall = hold_client_q && !hold_client;
   longint preempt_now;
 
+  // Resume the paused rest behind the express frames started before
   always_comb begin
     preempt_now = preempt_left;
     if (hold_fall && preempt_left > 0 && preempt_left < SIDE_CEILING)
@@ -173,17 +235,6 @@ module pgt_egress_chk #(
       end
     end
     if (rule_room < 0) rule_room = 0;
-  end
-
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      hold_tail <= 0;
-      hold_client_q <= 1'b0;
-    end else begin
-      if (gsc_hold) hold_tail <= HOLD_TAIL_CYCLES;
-      else if (hold_tail != 0) hold_tail <= hold_tail - 1;
-      hold_client_q <= hold_client;
-    end
   end
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -380,16 +431,9 @@ module pgt_egress_chk #(
     );
 
   // Offer check from projections of the rule's own, stepped by the PTP
-  // time the core sees pass. gsc_hold runs 13 to 19 ns ahead of the
-  // schedule, so Rp keeps draining until the rise that Uh forecast, and
-  // stands until hold falls at the client, up to 4 ns after the schedule.
-  // Both can only make a frame look later than it is: Uh may be 1 ns
-  // short, and a late fall changes nothing while an express frame is still
-  // ahead. The check therefore has no tolerance towards a correct selector.
-  localparam longint RISE_FAR = longint'(1) << 40;
-
-  // Longest lead of gsc_hold over the forecast rise, in ns
-  localparam longint HOLD_LEAD_NS = XG != 0 ? 18 : 21;
+  // time the core sees pass. Hold at the client falls up to 4 ns after the
+  // schedule, which changes nothing while an express frame is still ahead,
+  // so the check has no tolerance towards a correct selector.
 
   // L_max in whole ns, the lead at which an opening counts for selection
   localparam longint LMAX_NS = XG != 0 ? 406 : 411;
@@ -400,21 +444,12 @@ module pgt_egress_chk #(
   localparam int HOLD_STAND = 16;
   localparam int OFFER_STAND = 9;
 
-  logic   [     79:0] rule_time;
   longint             rule_express;
   longint             rule_preempt;
-  logic               rule_held;
-  longint             rule_rise;
-  longint             rule_lead;
   logic               rule_exact;
 
-  longint             rule_elapsed;
-  logic               rule_regular;
   longint             rule_express_now;
   longint             rule_preempt_now;
-  longint             rule_rise_now;
-  logic               rule_miss;
-  logic               rule_held_now;
   longint             open_ahead;
   logic   [      7:0] rule_open;
   logic   [      7:0] rule_open_q;
@@ -428,25 +463,12 @@ module pgt_egress_chk #(
   int                 due_class;
 
   always_comb begin
-    // PTP time since the cycle before, irregular across a step or a second
-    // more than one apart
-    rule_elapsed = 0;
-    rule_regular = 1'b0;
-    if (ptp_time[79:32] == rule_time[79:32])
-      rule_elapsed = longint'(ptp_time[31:0]) - longint'(rule_time[31:0]);
-    else if (ptp_time[79:32] == rule_time[79:32] + 48'd1)
-      rule_elapsed = longint'(ptp_time[31:0]) + 64'sd1_000_000_000 - longint'(rule_time[31:0]);
-    rule_regular = rule_elapsed >= 1 && rule_elapsed <= 2;
-
-    // Step the projections and the forecast rise to this cycle
-    rule_express_now = max2(rule_express - 15 * rule_elapsed, 0);
-    rule_preempt_now = rule_held ? rule_preempt : max2(rule_preempt - 15 * rule_elapsed, 0);
-    rule_rise_now = rule_rise - rule_elapsed;
-    rule_miss = !rule_held && gsc_hold && rule_lead + rule_elapsed > HOLD_LEAD_NS;
-    rule_held_now = rule_held ? hold_client : rule_rise_now <= 0 || rule_miss;
+    // Step the projections to this cycle
+    rule_express_now = max2(rule_express - 15 * ptp_elapsed, 0);
+    rule_preempt_now = hold_client_q ? rule_preempt : max2(rule_preempt - 15 * ptp_elapsed, 0);
 
     // Resume the paused rest behind the express frames started before
-    if (rule_held && !rule_held_now && rule_preempt_now > 0)
+    if (hold_fall && rule_preempt_now > 0)
       rule_preempt_now = rule_preempt_now + rule_express_now;
 
     // Gates open for selection. An opening counts from the first cycle
@@ -467,8 +489,8 @@ module pgt_egress_chk #(
       rule_ready[index] = cfg_path_map[index] == PATH_PREEMPT && rule_open[index] &&
           q_nonempty[index] && rule_slack[index] >= 0;
     end
-    if (!rule_exact || !rule_regular || !cfg_port_enable || abort || ctx_busy[PATH_PREEMPT] ||
-        gsc_hold || rule_held_now || low_age < HOLD_STAND)
+    if (!rule_exact || !ptp_regular || !cfg_port_enable || abort || ctx_busy[PATH_PREEMPT] ||
+        gsc_hold || hold_client || low_age < HOLD_STAND)
       rule_ready = '0;
 
     // Only an opening fixes the cycle of a decision, so only a head that
@@ -480,12 +502,8 @@ module pgt_egress_chk #(
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rule_time    <= '0;
       rule_express <= 0;
       rule_preempt <= 0;
-      rule_held    <= 1'b0;
-      rule_rise    <= RISE_FAR;
-      rule_lead    <= 0;
       rule_exact   <= 1'b0;
       opening_past <= '{default: '0};
       rule_open_q  <= '0;
@@ -494,46 +512,33 @@ module pgt_egress_chk #(
     end else begin
       longint express_next;
       longint preempt_next;
-      longint rise_next;
-      longint forecast;
       express_next = rule_express_now;
       preempt_next = rule_preempt_now;
-      rise_next = rule_rise_now;
 
       // Take the starts of this cycle
       if (accept_express) begin
         express_next = (preempt_active ?
             max2(LMAX + min2(rule_preempt_now, TAIL), rule_express_now) :
             max2(max2(LMAX, rule_express_now), rule_preempt_now)) + frame_time;
-        if (!rule_held_now && rule_preempt_now > 0)
+        if (!hold_client && rule_preempt_now > 0)
           preempt_next = rule_preempt_now + frame_time + (preempt_active ? CUT : 0);
       end
       if (accept && start_path == PATH_PREEMPT)
         preempt_next = max2(max2(LMAX, rule_express_now), rule_preempt_now) + frame_time;
 
-      // Forecast the next rise from Uh while hold is low, keeping a forecast
-      // that Uh undercuts by 1 ns
-      if (!rule_held_now && !gsc_hold) begin
-        forecast = longint'(gsc_until_hold);
-        if (forecast > rule_rise_now || forecast < rule_rise_now - 1) rise_next = forecast;
-      end
-      if (rule_held_now) rise_next = RISE_FAR;
-
-      // Trust the projections again once they are empty with hold low
-      if (!rule_regular || rule_miss || abort || !cfg_port_enable ||
-          preempt_next >= SIDE_CEILING || (rule_held_now && !rule_held && !hold_client))
+      // Trust the projections again once they are empty with hold low. A
+      // forecast that runs out with gsc_hold low, or a rise without one,
+      // leaves them unsure until then.
+      if (!ptp_regular || hold_miss || abort || !cfg_port_enable ||
+          preempt_next >= SIDE_CEILING || (hold_rise_now <= 0 && !hold_late && !hold_client_q))
         rule_exact <= 1'b0;
-      else if (express_next == 0 && preempt_next == 0 && !rule_held_now && !hold_client)
+      else if (express_next == 0 && preempt_next == 0 && !hold_client && !hold_late)
         rule_exact <= 1'b1;
 
-      rule_time    <= ptp_time;
       rule_express <= express_next;
       rule_preempt <= preempt_next;
-      rule_held    <= rule_held_now;
-      rule_rise    <= rise_next;
-      rule_lead    <= gsc_hold && !rule_held_now ? rule_lead + rule_elapsed : 0;
-      rule_open_q <= rule_open;
-      low_age <= hold_client ? 0 : low_age + (low_age < HOLD_STAND ? 1 : 0);
+      rule_open_q  <= rule_open;
+      low_age <= hold_late ? 0 : low_age + (low_age < HOLD_STAND ? 1 : 0);
       offer_age <= start_valid ? 1 : offer_age + (offer_age < OFFER_STAND ? 1 : 0);
 
       // Follow each opening with its head at the top of the queue

@@ -253,8 +253,8 @@ dict for {clock cells} $sync_cells {
 # Bound the FIFO array reads to one read-side period. A word is written at least
 # two read cycles before its write pointer is seen on the read side.
 set fifo_cells [dict create]
-foreach cell [get_cells -quiet {*storage*}] {
-  dict lappend fifo_cells [owner $cell storage] $cell
+foreach cell [get_cells -quiet {*g_flops?storage*}] {
+  dict lappend fifo_cells [owner $cell g_flops] $cell
 }
 dict for {fifo cells} $fifo_cells {
   set clock [child_clock $fifo u_wr_pointer_sync]

@@ -59,22 +59,12 @@ module pgt_async_fifo #(
   reg  [POINTER_BITS-1:0] rd_used_q;
   reg                     rd_valid_q;
 
-  // The flop array is unread with a register file, and rd_read is unused
-  // without one. The array keeps its name at the top of the module, where the
-  // crossing constraints of the synthesis flow look for it.
+  // Read enable of the register file, unused with the flop array
   /* verilator lint_off UNUSEDSIGNAL */
-  reg  [       WIDTH-1:0] storage      [0:DEPTH-1];
   wire                    rd_read;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Write the register array
   assign wr_push = wr_valid & wr_ready_q;
-
-  always @(posedge wr_clk) begin
-    if (wr_push && REGISTER_FILE == 0) begin
-      storage[wr_bin_q[DEPTH_LOG2-1:0]] <= wr_data;
-    end
-  end
 
   // Bring the read pointer into the write domain
   pgt_sync_bit #(
@@ -165,7 +155,16 @@ module pgt_async_fifo #(
           .read_data    (rd_data)
       );
     end else begin : g_flops
+      reg [WIDTH-1:0] storage[0:DEPTH-1];
+
       assign rd_read = 1'b0;
+
+      // Write the flop array
+      always @(posedge wr_clk) begin
+        if (wr_push) begin
+          storage[wr_bin_q[DEPTH_LOG2-1:0]] <= wr_data;
+        end
+      end
 
       // Present the head word straight from the array
       assign rd_data = storage[rd_bin_q[DEPTH_LOG2-1:0]];

@@ -117,7 +117,7 @@ Each row names the make target that measured it.
 | Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,173.4 ps on the port clocks and +1,242.0 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
 | Cells after synthesis | 1,108,423 cells, 159,982 flops, 185 RAM macros | under 120,000 flops | `make synth` |
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
-| Layout of a 1G egress selection | 27,737 cells in 3,588.0 µm² of 8,006.3 µm², every net routed, no DRC violation, setup −93.5 ps (WC) and +309.8 ps (BC), hold +58.3 ps (WC) and +27.9 ps (BC) (see the known issues) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
+| Layout of a 1G egress selection | 27,387 cells in 3,563.1 µm² of 7,996.6 µm², every net routed, no DRC violation, setup −95.1 ps (WC) and +314.6 ps (BC), hold +59.0 ps (WC) and +24.6 ps (BC) (see the known issues) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
 | Layout of a 1G receive bridge, on the design before the receive reset change | 13,221 cells in 2,025.2 µm² of 4,788.8 µm², every net routed, no DRC violation, setup +572.2 ps (WC) and +941.5 ps (BC), hold +18.9 ps (WC and BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=rx_bridge_ge` |
 | Layout of a 1G transmit bridge, on the design before the record order change | 24,353 cells in 3,474.9 µm² of 7,962.9 µm², every net routed, no DRC violation, setup +337.4 ps (WC) and +745.5 ps (BC), hold +27.3 ps (WC) and +20.1 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=tx_bridge_ge` |
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control (an earlier design) and the 1G egress selection (this design) | every control output known | `make netlist-check` |
@@ -226,8 +226,8 @@ Missed or unmeasured targets:
   RTL (not a synthesis result) it removes 17,216 flops: 8,704 from the receive FIFOs (136 bits
   x 32 x 2 ports) and 8,512 from the word FIFOs (133 bits x 16 x 2 paths x 2 ports).
 - The 1G egress selection of this design is laid out with every net routed and no DRC
-  violation, but misses WC setup by −93.5 ps (`make pnr PNR_UNITS=egress_ge`, 77 minutes). The
-  only failing endpoint is the `start_valid` output, on a combinational path of 19 levels from
+  violation, but misses WC setup by −95.1 ps (`make pnr PNR_UNITS=egress_ge`, 60 minutes). The
+  only failing endpoint is the `start_valid` output, on a combinational path of 17 cells from
   the `gsc_until_close` inputs through the offer check, which the 500 ps input and output delays
   of `syn/constraint.sdc` leave 667 ps. The target is no negative slack at WC and BC, and the
   layout before the check against the gate times of the offer cycle met it (+269.3 ps). Of two
@@ -235,7 +235,8 @@ Missed or unmeasured targets:
   the offer and moved the worst path into the decision cycle (−951.9 ps after clock tree
   synthesis, not part of this design). The second, in this design, picks the close by the
   one-hot class and folds the scaling by 15 into carry-save steps ahead of one carry chain, and
-  took the miss from −371.1 ps to −93.5 ps. A bias register per class, which would take the last
+  took the miss from −371.1 ps to −93.5 ps on the design before the selector stood `Pp` from the
+  forecast rise of hold. A bias register per class, which would take the last
   adder off the gate inputs, was not tried.
 - Power control and the 1G receive and transmit bridges are laid out and pass `make pnr`, on
   earlier designs. The register file

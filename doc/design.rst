@@ -399,10 +399,13 @@ ns (10G) or 19 ns (1G) ahead of the schedule, to cover the synchronizer to the
 client, where a paused frame is paused and resumes. The selector therefore
 takes hold as raised at the client only once ``gsc_until_hold`` has also
 reached 0, which is the schedule's rise within the 1 ns by which ``Uh`` may
-fall short. Standing from the early rise would freeze ``Rp`` 15 ns (10G) or 18
-ns (1G) too large, and after the fall ``Pp = Ex + Rp`` would keep that excess.
-A silent run shows no time to its rise, so ``Pp`` stands from the early rise
-there. Once raised, hold stays raised while ``gsc_hold`` is high, and ``Pp``
+fall short, or once ``gsc_hold`` has been high for 9 (10G) or 11 (1G) cycles,
+the scheduler's lead. Standing from the early rise would freeze ``Rp`` 15 ns
+(10G) or 18 ns (1G) too large, and after the fall ``Pp = Ex + Rp`` would keep
+that excess. The count of cycles is needed because ``gsc_until_hold`` can lag
+the schedule across an entry change (by 8 ns at a swap near an entry edge). A
+time to the rise beyond the lead, as into a silent run, does not forecast this
+rise, so ``Pp`` stands from the early rise there. Once raised, hold stays raised while ``gsc_hold`` is high, and ``Pp``
 keeps standing still for 10 (10G) or 12 (1G) cycles after ``gsc_hold`` falls,
 which can leave it up to a cycle above the value of the specification. While
 hold is low at the client, an express start adds its wire time

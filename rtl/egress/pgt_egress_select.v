@@ -134,6 +134,8 @@ module pgt_egress_select (
   // of the schedule to cover the synchronizer, and a paused frame resumes
   // only when hold falls at the client.
   localparam integer HOLD_TAIL_CYCLES = (XG != 0) ? 10 : 12;
+  localparam integer HOLD_LEAD_NS = (XG != 0) ? 17 : 20;
+  localparam integer HOLD_LEAD_CYCLES = (XG != 0) ? 9 : 11;
   localparam integer HOLD_TAIL_WIDTH = 4;
 
   // Opening lead in whole nanoseconds, L_max rounded up
@@ -214,6 +216,7 @@ module pgt_egress_select (
   reg                             egr_still_preempt_s5;
   reg     [     STILL_CYCLES-1:0] egr_preempt_still;
   reg     [  HOLD_TAIL_WIDTH-1:0] egr_hold_tail;
+  reg     [  HOLD_TAIL_WIDTH-1:0] egr_hold_age;
   reg                             egr_stand_q;
 
   // Projected wire-free times
@@ -736,11 +739,27 @@ module pgt_egress_select (
     end
   end
 
+  // Count the cycles since gsc_hold rose, up to the scheduler's lead
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      egr_hold_age <= {HOLD_TAIL_WIDTH{1'b0}};
+    end else if (!gsc_hold) begin
+      egr_hold_age <= {HOLD_TAIL_WIDTH{1'b0}};
+    end else if (egr_hold_age != HOLD_LEAD_CYCLES[HOLD_TAIL_WIDTH-1:0]) begin
+      egr_hold_age <= egr_hold_age + 1'b1;
+    end
+  end
+
   // Raise hold at the client when the time to its rise has run out, not at
   // the early rise of gsc_hold, because the frame on the wire is paused only
-  // then. Once raised, it stays raised while gsc_hold is high and through
-  // the tail.
-  assign egr_hold_client = (gsc_hold & (gsc_until_hold == {UNTIL_WIDTH{1'b0}})) |
+  // then. The time to the rise can lag the schedule across an entry change,
+  // so hold is also raised once gsc_hold has been high for the lead. A time
+  // beyond the lead does not forecast this rise (a silent run), so hold is
+  // then raised with gsc_hold. Both can only hold Pp higher. Once raised,
+  // hold stays raised while gsc_hold is high and through the tail.
+  assign egr_hold_client = (gsc_hold & ((gsc_until_hold == {UNTIL_WIDTH{1'b0}}) |
+                                        (gsc_until_hold > HOLD_LEAD_NS[UNTIL_WIDTH-1:0]) |
+                                        (egr_hold_age == HOLD_LEAD_CYCLES[HOLD_TAIL_WIDTH-1:0]))) |
       (egr_stand_q & (gsc_hold | (egr_hold_tail != {HOLD_TAIL_WIDTH{1'b0}})));
 
   always @(posedge clk or negedge rst_n) begin

@@ -377,12 +377,19 @@ Weaknesses:
   while starts are in flight, and offers no start from the cycle before that fall until the
   stand ends (about 13 cycles while frames are projected). At the fall, `Pp = Ex + Rp` counts an
   express frame twice where it started before hold rose and is still ahead, as the rule gives.
-- Hold rises at the client where the forecast `gsc_until_hold` reaches 0 while `gsc_hold` is
-  high. Into a silent run the scheduler gives no forecast, so there the selector holds `Pp`
-  still from the rise of `gsc_hold`, up to 16 ns (10G) or 19 ns (1G) early, and the egress
-  checker takes the latest rise the lead allows. `Pp` can then lie above the rule's value by
-  that much, which delays a preemptable frame but never breaks a guard band. No test measures
-  the delay, and the offer check does not run after such a rise (by reading).
+- The selector takes hold as raised at the client where the forecast `gsc_until_hold` reaches 0
+  while `gsc_hold` is high, or once `gsc_hold` has been high for the scheduler's lead of 9 (10G)
+  or 11 (1G) cycles. Into a silent run the scheduler gives no forecast, so there the selector
+  holds `Pp` still from the rise of `gsc_hold`, up to 16 ns (10G) or 19 ns (1G) early, and the
+  egress checker takes the latest rise the lead allows. `Pp` can then lie above the rule's
+  value by that much, which delays a preemptable frame but never breaks a guard band. No test
+  measures the delay, and the offer check does not run after such a rise (by reading).
+- In `swap_near_entry_xg`, `gsc_until_hold` at port 0 lags the schedule by about 8 ns across an
+  entry change during the lead of a hold (14 ns when `gsc_hold` rises, 4 ns when the rise it
+  forecast has passed), so it lies above the exact time to the rise, where the interface lets
+  `Uh` only fall short. The selector's count of the lead covers the stand of `Pp`, but the
+  cause in the scheduler was not found, and a `Uh` that lags also loosens the guard band test
+  `min(Uc, Uh)` by that much.
 - Each 10G receive FIFO is kept as two halves of 68 bits, so each 10G port uses four
   register files of 32 x 46 bits for it where one FIFO of 136 bits would use three.
 - The egress guard band proof shows `gsc_hold` up to 16 ns before hold rises and stands its

@@ -2109,12 +2109,12 @@ a ``gate/annotate`` run for about 160 s.
 Status
 ------
 
-The figures below come from one run of the top-level suite on seed 1, on this
-design before the realignment kept a carried hold, with ``make test-bench
-BENCH=top JOBS=2`` on a bench built with ``COVERAGE=``. Of its 128 tests, 127 passed and ``guard_fit_margin`` failed.
-The unit and leaf cell benches, ``make formal``, ``make coverage`` and ``make
-mutants`` were not run in this run, so no unit bench result, line or branch
-coverage or cover point count is given here.
+The figures below come from one run of the top-level suite on seed 1 on this
+design, with ``make test-bench BENCH=top JOBS=3 COVERAGE=``. All 150 tests
+passed and none failed. Every figure is taken from what the tests print in
+their logs. The unit benches, ``make formal``, ``make coverage`` and ``make
+mutants`` were not part of this run, so no unit bench result, line or branch
+coverage, cover point count or mutant result is given here.
 
 .. list-table::
    :header-rows: 1
@@ -2130,34 +2130,39 @@ coverage or cover point count is given here.
        after the release (``reset_tx``), and 71 ns at 10G (``reset_xg``).
    * - ``rate``
      - pass
-     - 38.710 Mpps forwarded in the measurement window, every offered frame
-       forwarded
+     - 38.710 Mpps forwarded in the measurement window, and all 1,020
+       offered frames were forwarded
    * - FRER top-level tests
      - pass
      - Frames and counters match the model
    * - Gate top-level tests
      - pass
-     - Worst edges at the clients over the 57 passing tests that measure
-       them are 8.7 ns for openings (41 tests, ``commit_carried_run``),
-       5.6 ns for hold and 13.3 ns for LPI (``gate_random``), each within
-       its port's limit of 2 Tp. No wire interval crossed a closed gate, and
-       the gate close checker failed in no test. The openings printed by
-       ``gate_random`` (1,461.6 ns), ``mix_random_1`` (340.3 ns),
-       ``commit_lead_past`` (633.6 ns), ``step_second_silent``
+     - 75 tests print the edges at the clients. Leaving out the six tests
+       named below, the worst opening is 10.1 ns over 53 tests
+       (``long_open``), the worst hold edge 5.6 ns (``gate_random``,
+       ``long_cycle_lpi`` and ``step_second_swap``) and the worst LPI edge
+       13.3 ns (``gate_random`` and ``step_second_swap``), each within its
+       port's limit of 2 Tp. No wire interval crossed a closed gate, and the
+       gate close checker reported no failure in any of the 150 tests. The
+       openings printed by ``gate_random`` (1,461.6 ns), ``mix_random_1``
+       (340.3 ns), ``commit_lead_past`` (633.6 ns), ``step_second_silent``
        (1,633.3 ns), ``swap_near_entry_xg`` (28.1 ns) and ``step_in_commit``
-       (118.2 ns) are not counted, for the reasons given in the README.
+       (118.2 ns) are not counted, for the reasons given under Measured
+       results in the README.
    * - LPI coverage
      - pass
      - At least 92.9% of each of 5 silent runs in ``lpi_coverage``, 94.3% of
        each of 5 in ``preempt_lpi_run``, 92.3% of each of 3 on port 6 and
-       99.9% of the all-silent port 4 in ``dr23_all_silent``, 92.9% of each
-       of 4 in ``wrap_silent_lpi`` and 95.8% in ``long_cycle_lpi``.
-       ``long_open``, which sets no coverage target, gives 85.3% over its
-       short entries.
+       99.9% of three cycles of the all-silent port 4 in ``dr23_all_silent``,
+       92.9% of each of 4 joined runs in ``wrap_silent_lpi``, 99.3% of each
+       of 2 in ``hold_before_silence``, 95.3% of each of 4 in
+       ``guard_silence`` and 95.8% of the simulated run in
+       ``long_cycle_lpi``. ``long_open``, which sets no coverage target,
+       gives at least 85.3% over 5 runs of its short entries.
    * - ``express_latency_1`` to ``express_latency_4``
      - pass
-     - Worst latency 1.7, 4.3, 3.7 and 3.1 ns after the opening, so 4.3 ns
-       over the 1,000 openings, against 40 Tc + 3 Tp (85.9 ns)
+     - Worst latency 4.9, 4.3, 3.7 and 3.1 ns after the opening, which makes
+       4.9 ns over the 1,000 openings, against 40 Tc + 3 Tp (85.9 ns)
    * - ``express_latency_mixed``
      - pass
      - Worst 2.4 ns after the opening over 250 openings
@@ -2174,14 +2179,12 @@ coverage or cover point count is given here.
      - pass
      - Over 150 µs the gate scheduler enable is high in 2.824% of core
        cycles, lookup and the register file in 0.012%. Every other slice
-       stays off. Seeds 1 to 6 give 2.607% to 2.982% for the gate
-       scheduler.
+       stays off. Other seeds were not part of this run.
    * - ``idle_sweep``
      - pass
      - The gate scheduler enable is high in 3.775% of core cycles with the
        bases 1,253 ns apart and in 4.600% with them 40 ns apart. The
-       17 spacings of ``+SWEEP_LONG`` give at most 4.458% on seeds 1 to 3,
-       at 40 ns.
+       ``+SWEEP_LONG`` sweep was not part of this run.
    * - ``rx_overflow``
      - pass
      - No frame was truncated at 600 MHz. At 100 MHz each 10G port had all
@@ -2194,29 +2197,57 @@ coverage or cover point count is given here.
        cycles (``disabled_ports_sleep``)
    * - ``guard_side_hold``, ``guard_accept_idle``
      - pass
-     - Where P2 fits (slack 0.93 and 0.33 ns in ``guard_side_hold``, 0.13
-       and 0.33 ns in ``guard_accept_idle``) every start is offered in its
-       decision cycle.
+     - Where P2 fits (slack 0.07 and 0.67 ns on ports 0 and 2 in
+       ``guard_side_hold``, 0.73 and 0.33 ns in ``guard_accept_idle``) every
+       start is offered in its decision cycle. On ports 1 and 3, where P2
+       fits in no cycle, it is offered only after its window has ended.
+   * - ``guard_side_hold_short``
+     - pass
+     - P1, E2 and P2 are offered in their decision cycles on both ports. P2
+       needs 977.53 ns of a 979 ns window at 10G port 0 and 1,295.00 ns of a
+       1,296 ns window at 1G port 2, with ``Uc`` 1 ns short.
    * - ``guard_offer_cycle``
      - pass
      - Every start is offered in its decision cycle, with ``t + L_max``
        4.67 to 5.87 ns after the opening
    * - ``guard_fit_margin``
-     - fail
-     - In part B on port 0, P2 is offered 1,343 cycles after its decision
-       cycle, after its hold rise, although the model gives it 1.33 ns to
-       spare. Ports 1 to 3 and every frame of part A are offered in the
-       decision cycle.
+     - pass
+     - Every start of both parts is offered in its decision cycle on all
+       four ports. The hold rise leaves 1.13 to 1.33 ns to spare on ports 0
+       and 2 and 2.93 to 3.33 ns on ports 1 and 3.
+   * - ``guard_hold_resume``
+     - pass
+     - The longest idle wire with hold low while a class 0 frame waits is
+       1,208.6 ns against a bound of 1,411.7 ns. All 230 frames are
+       delivered with no queue or descriptor drop, and the closest express
+       end lies 1,552.2 ns before its close.
+   * - ``guard_hold_resume_xg``
+     - pass
+     - The longest idle wire is 402.8 ns against a bound of 518.1 ns. All
+       2,015 frames are delivered with no drop, and the closest express end
+       lies 22,956.2 ns before its close.
+   * - ``guard_hold_load_xg``
+     - pass
+     - The longest idle wire is 38.4 ns against a bound of 518.1 ns. All
+       2,543 frames are delivered with ``DROP_QUEUE`` and ``DROP_DESC`` at
+       0, and the closest express end lies 655.9 ns before its close.
+   * - ``guard_express_order``
+     - pass
+     - The guard model passes the express frame at 27 of the 46 decisions,
+       and it is offered at all 27. The closest express end lies 26.3 ns
+       before its close, the least lead of an express first beat over a
+       preemptable one is 8.0 ns, and all 92 frames are delivered.
    * - ``release_step_second``
      - pass
-     - With steps of +1 s, +2 s and +2 s less 3 µs from 1 to 4 cycles
+     - With steps of +1 s, +2 s, -1 s and +2 s less 3 µs from 1 to 4 cycles
        after the offer, the first beat left 49.8 to 73.0 ns after the
-       decision cycle, within 405.9 ns at 10G and 410.7 ns at 1G. Steps in or
-       before the offer cycle are not judged.
+       decision cycle in all 32 judged presentations, within 405.9 ns at 10G
+       and 410.7 ns at 1G. Steps in or before the offer cycle are not judged.
    * - ``rx_reset_pulse_count``
      - pass
      - A frame cut by a receive reset pulse was counted in TRUNCATED 334 to
        474 ns after the pulse at 10G and 1,566 to 1,766 ns after it at 1G.
+       None of the 6 counts waited for the next frame.
    * - Stream table tests
      - pass
      - ``stream_capacity`` refused one key in each of its three groups and
@@ -2226,6 +2257,12 @@ coverage or cover point count is given here.
        ``stream_reset_cmd`` was done within 73 cycles of the release.
        ``stream_rate`` forwarded 38.710 Mpps with 376 table writes in its
        window.
+   * - ``realign_after_commit_0``, ``realign_after_commit_1``
+     - pass
+     - The realignment was seen 90 and 87 core cycles after the commit ended
+       on port 0 (bound 100), and 90 cycles in both rounds on port 1 (bound
+       200). STATUS then showed the entry that the model gives in all four
+       rounds.
    * - Other schedule and port tests
      - pass
      - In ``step_second_silent`` LPI covers all of the run from the

@@ -96,7 +96,8 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 ## Measured results
 
 Figures from the tests on seed 1 in the `.ci/run` of this design, from the synthesis of this
-design, and from layouts of this and earlier designs.
+design before the egress selection counted the lead of hold (4 flops a port), and from layouts
+of this and earlier designs.
 Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
@@ -108,19 +109,19 @@ Each row names the make target that measured it.
 | Express frame at an opening gate, with 1,518-byte preemptable frames saturating a 10G port | worst 4.9 ns after the opening over 1,250 openings at random phases | 40 core cycles plus 3 port cycles (85.9 ns) | `make test`, top/express_latency_1 to _4 and _mixed |
 | Express frame into an idle switch whose gate is open | worst 58.2 ns at 10G and 63.3 ns at 1G after it is queued, over 4 frames each | 40 core cycles plus 3 port cycles (85.9 ns at 10G, 90.7 ns at 1G) | `make test`, top/idle_express |
 | Preemptable frames waiting on an idle wire, preemption active, with 64-byte class 0 frames at 70% (1G) or 88% (10G) of the line and an express frame each 4 µs cycle under a list, 150 cycles, also with ±3 ns steps before each opening; an express burst over queued preemptable frames at 1G; 12 transmit resets of a 1G port under mixed traffic | longest idle wire while a frame that could start waits 0.0 ns on every port under the list load (at most 7 frames queued, no frame dropped), 8.0 ns after the bursts, 0.0 ns after the resets (first beat 64.0 ns after each release) | at most 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/preempt_load, preempt_load_step, preempt_burst and preempt_tx_reset |
-| Gate edges at the clients, worst over the passing tests that check them, on the design before the realignment kept a carried hold | openings 8.7 ns over 41 tests, hold 5.6 ns and LPI 13.3 ns over 57 (both from `gate_random`), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
+| Gate edges at the clients, worst over the passing tests that check them | openings 10.1 ns over 53 tests (`long_open`), hold 5.6 ns and LPI 13.3 ns over 75 (`gate_random` and others), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, at least 94.3% of each of 5 runs in which an express frame preempts a preemptable frame started whole before the run, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage, top/preempt_lpi_run and top/dr23_all_silent |
 | Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 3.008% (22.6 slice cycles an entry edge, 15.0 a wake), register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
 | Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed 65 ns apart with bases 12 µs after each commit, 150 µs | gate scheduler 2.824% on seed 1 (27.9 slice cycles an entry edge), and 2.607% to 2.982% on seeds 1 to 6 (26.1 to 29.5 cycles an edge, the highest on seed 6), every other slice at most 0.012% | under 5% | `make test` (seed 1) and `make test-one BENCH=top TEST=idle_phases SEED=2` to `6`, top/idle_phases |
 | Slice clock enables with all ports idle, two 10 µs entries on every port and the ports' bases one spacing apart modulo 10 µs in a shuffled port order, 100 µs a phase | gate scheduler 3.775% with the bases 1,253 ns apart (28.3 slice cycles an entry edge) and 4.600% with them 40 ns apart (34.5 cycles an edge, port offsets 160 40 240 0 80 280 200 120 ns) on seed 1, and at most 4.317% at 40 ns on seeds 2 to 4. The 17 spacings of the long sweep give at most 4.458% at 40 ns on seeds 1 and 2 (port offsets 80 0 160 240 200 40 280 120 ns on seed 1) and 4.175% on seed 3, and at most 4.017% at the other spacings (65 ns, seed 1) | under 5% | `make test` (seed 1), `make test-one BENCH=top TEST=idle_sweep SEED=2` to `4`, and `+SWEEP_LONG` for the long sweep, top/idle_sweep |
-| Core clock after synthesis, slow corner | worst setup slack −298.3 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
-| Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,173.4 ps on the port clocks and +1,242.0 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
-| Cells after synthesis | 1,108,423 cells, 159,982 flops, 185 RAM macros | under 120,000 flops | `make synth` |
+| Core clock after synthesis, slow corner | worst setup slack −131.3 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
+| Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,243.6 ps on the port clocks and +1,394.3 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
+| Cells after synthesis | 1,016,569 cells, 142,766 flops, 205 RAM macros | under 120,000 flops | `make synth` |
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
-| Layout of a 1G egress selection | 27,387 cells in 3,563.1 µm² of 7,996.6 µm², every net routed, no DRC violation, setup −95.1 ps (WC) and +314.6 ps (BC), hold +59.0 ps (WC) and +24.6 ps (BC) (see the known issues) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
+| Layout of a 1G egress selection, on the design before it counted the lead of hold | 27,387 cells in 3,563.1 µm² of 7,996.6 µm², every net routed, no DRC violation, setup −95.1 ps (WC) and +314.6 ps (BC), hold +59.0 ps (WC) and +24.6 ps (BC) (see the known issues) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
 | Layout of a 1G receive bridge, on the design before the receive reset change | 13,221 cells in 2,025.2 µm² of 4,788.8 µm², every net routed, no DRC violation, setup +572.2 ps (WC) and +941.5 ps (BC), hold +18.9 ps (WC and BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=rx_bridge_ge` |
 | Layout of a 1G transmit bridge, on the design before the record order change | 24,353 cells in 3,474.9 µm² of 7,962.9 µm², every net routed, no DRC violation, setup +337.4 ps (WC) and +745.5 ps (BC), hold +27.3 ps (WC) and +20.1 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=tx_bridge_ge` |
-| Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control (an earlier design) and the 1G egress selection (this design) | every control output known | `make netlist-check` |
+| Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control (an earlier design) and the 1G egress selection (the design before it counted the lead of hold) | every control output known | `make netlist-check` |
 | Line and branch coverage of the RTL | 98.4% of lines, 98.6% of branches, 43 of 43 cover points | 90%, every cover point | `make coverage` |
 | Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 11 covers and the same properties as SVA in two simulations. In the `.ci/run` of the design before the 10G FIFOs moved to register files: 34 proof and cover tasks and the 2 simulations passed, 0 failed, in 1,491 s. The three FIFO tasks added since passed in `make formal FORMAL_PROOFS=fifo` | | `make formal` |
 | Tests in the `.ci/run` of this design | 225 passed and 1 failed, `top/guard_side_hold`, which the known issues list | every test passes | `make test` |
@@ -188,45 +189,44 @@ Missed or unmeasured targets:
   started, and the earlier reworks' figure of 30,810 flops and 8 macros came from a Yosys count
   outside any make target.
 - 600 MHz is not met after synthesis. `make synth`, with every data input driven by a BUFx2
-  cell and every output loaded with 3.9 fF, gives a worst setup slack on `clk` of −298.3 ps at
-  the slow corner and +543.1 ps at the fast one. The worst path runs over 38 levels from the
-  egress selection's `egr_preempt_still` through its offer check and the start handshake to the
-  buffer's free descriptor count. The next are −137.7 ps to −26.2 ps from `ptp_time` over 28
-  levels to a gate engine's request registers, −36.0 ps from `egr_preempt_still` to power
-  control, and −9.2 ps from the gate scheduler's `until_lead` to an engine's `until_close`.
-  Every port clock and crossing has positive setup slack at both corners (+3,173.4 ps or more on
-  the port clocks), and hold (−1.2 ps at the fast corner on the transmit clocks) is left to
-  place and route. The slack listed for an earlier design, −1,482.0 ps, is met, since the gate
-  list sits in registered slices and its address no longer fans out from the realignment state
-  to 64 macros in one stage.
-- The flop budget of 120,000 is missed, and so is the 155,823 flops listed for an earlier
-  design. `make synth` gives 1,108,423 cells, 159,982 flops and 185 RAM macros:
+  cell and every output loaded with 3.9 fF, gives a worst setup slack on `clk` of −131.3 ps at
+  the slow corner and +546.7 ps at the fast one, on the design before the egress selection
+  counted the lead of hold. The worst path runs over 28 levels from `ptp_time` to a gate
+  engine's `request_index`, and five more paths from `ptp_time` to the engine's request
+  registers fail by 19.9 to 109.3 ps. The egress selection's `egr_preempt_still` reaches the
+  buffer's free descriptor count 115.8 ps late over 35 levels, through the offer check and the
+  start handshake, and the gate scheduler's `until_lead` reaches an engine's `until_close`
+  9.2 ps late. Every port clock and crossing has positive setup slack at both corners
+  (+3,243.6 ps or more on the port clocks), and hold (−1.2 ps at the fast corner on the
+  transmit clocks) is left to place and route. The slack listed for an earlier design,
+  −1,482.0 ps, is met, since the gate list sits in registered slices and its address no longer
+  fans out from the realignment state to 64 macros in one stage.
+- The flop budget of 120,000 is missed. `make synth` gives 1,016,569 cells, 142,766 flops and
+  205 RAM macros, on the design before the egress selection counted the lead of hold:
 
   | Unit | Instances | Cells | Flops | Macros |
   |---|---|---|---|---|
-  | `pgt_gate_sched` | 1 | 360,034 | 41,508 | 64 |
-  | `pgt_tx_bridge` | 8 | 228,650 | 42,354 | 0 |
-  | `pgt_egress_select` | 8 | 200,826 | 21,850 | 0 |
-  | `pgt_rx_bridge` | 8 | 137,506 | 27,459 | 0 |
-  | `pgt_buffer` | 1 | 104,516 | 13,745 | 96 |
-  | `pgt_regfile` | 1 | 33,556 | 6,024 | 2 |
-  | `pgt_frer` | 1 | 15,606 | 3,149 | 14 |
-  | `pgt_lookup_stream` | 1 | 12,909 | 1,915 | 3 |
+  | `pgt_gate_sched` | 1 | 360,405 | 41,508 | 64 |
+  | `pgt_egress_select` | 8 | 203,111 | 21,850 | 0 |
+  | `pgt_tx_bridge` | 8 | 182,308 | 33,842 | 12 |
+  | `pgt_buffer` | 1 | 103,557 | 13,745 | 96 |
+  | `pgt_rx_bridge` | 8 | 90,155 | 18,755 | 8 |
+  | `pgt_regfile` | 1 | 33,651 | 6,024 | 2 |
+  | `pgt_frer` | 1 | 15,662 | 3,149 | 14 |
+  | `pgt_lookup_stream` | 1 | 12,808 | 1,915 | 3 |
   | `pgt_lookup_table` | 1 | 7,714 | 741 | 0 |
-  | `pgt_switch` (own cells) | 1 | 4,970 | 847 | 0 |
+  | `pgt_switch` (own cells) | 1 | 5,062 | 847 | 0 |
   | `pgt_ram_sp` | 3 | 2,136 | 390 | 6 |
 
   The egress selection grew from 16,356 flops to 21,850 with the queue of guard limits. The
-  first of two attempts to return to 155,823 flops is in that run. It drops the read holds
-  of the buffer banks and the FRER word RAMs, keeps only nanoseconds in the commit record and
-  the receive header entry, and reads the gate list through registered slices, which took the
-  count from 170,847 to 159,982. The second attempt, made after that run, keeps the receive
-  FIFOs and the transmit word FIFOs of the two 10G ports in 20 dual-clock register files of
-  32 x 46 bits, which takes the design to 205 RAM macros. By a count of the storage bits in the
-  RTL (not a synthesis result) it removes 17,216 flops: 8,704 from the receive FIFOs (136 bits
-  x 32 x 2 ports) and 8,512 from the word FIFOs (133 bits x 16 x 2 paths x 2 ports).
-- The 1G egress selection of this design is laid out with every net routed and no DRC
-  violation, but misses WC setup by −95.1 ps (`make pnr PNR_UNITS=egress_ge`, 60 minutes). The
+  155,823 flops listed for an earlier design are met after two attempts. The first drops the
+  read holds of the buffer banks and the FRER word RAMs, keeps only nanoseconds in the commit
+  record and the receive header entry, and reads the gate list through registered slices, which
+  took the count from 170,847 to 159,982 by `make synth`. The second keeps the receive FIFOs and
+  the transmit word FIFOs of the two 10G ports in 20 dual-clock register files of 32 x 46 bits,
+  which took it to 142,766 and the macros from 185 to 205.
+- The 1G egress selection is laid out, on the design before it counted the lead of hold, with
+  every net routed and no DRC violation, but misses WC setup by −95.1 ps (`make pnr PNR_UNITS=egress_ge`, 60 minutes). The
   only failing endpoint is the `start_valid` output, on a combinational path of 17 cells from
   the `gsc_until_close` inputs through the offer check, which the 500 ps input and output delays
   of `syn/constraint.sdc` leave 667 ps. The target is no negative slack at WC and BC, and the

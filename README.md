@@ -122,11 +122,11 @@ Each row names the make target that measured it.
 | Layout of a 1G receive bridge, on the design before the receive reset change | 13,221 cells in 2,025.2 µm² of 4,788.8 µm², every net routed, no DRC violation, setup +572.2 ps (WC) and +941.5 ps (BC), hold +18.9 ps (WC and BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=rx_bridge_ge` |
 | Layout of a 1G transmit bridge, on the design before the record order change | 24,353 cells in 3,474.9 µm² of 7,962.9 µm², every net routed, no DRC violation, setup +337.4 ps (WC) and +745.5 ps (BC), hold +27.3 ps (WC) and +20.1 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=tx_bridge_ge` |
 | Unit netlists from unknown state through reset | every output known 200 core cycles after reset, synthesized and routed, for power control (an earlier design) and the 1G egress selection (the design before it counted the lead of hold) | every control output known | `make netlist-check` |
-| Line and branch coverage of the RTL | 98.4% of lines, 98.6% of branches, 43 of 43 cover points | 90%, every cover point | `make coverage` |
-| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 11 covers and the same properties as SVA in two simulations. In the `.ci/run` of the design before the 10G FIFOs moved to register files: 34 proof and cover tasks and the 2 simulations passed, 0 failed, in 1,491 s. The three FIFO tasks added since passed in `make formal FORMAL_PROOFS=fifo` | | `make formal` |
-| Tests in the `.ci/run` of this design | 225 passed and 1 failed, `top/guard_side_hold`, which the known issues list | every test passes | `make test` |
-| Mutant table in the same run | 55 rows: 42 killed, 12 proved equivalent by their proofs, 1 waived (M58, see the known issues), none surviving or failed, in 1,543 s | every row killed or proved, at most two waived | `make mutants` |
-| CI run from a clean clone, eight cores | 25 minutes 44 seconds. The top-level build took 178 s and the top-level tests 760 s after it, with the unit benches (1,205 s), formal (1,491 s, of which the egress guard band task `prove_guard` took 1,122 s) and the mutants (1,543 s) beside them | under 30 minutes | `.ci/run` |
+| Line and branch coverage of the RTL | 98.4% of lines (923 of 938), 98.7% of branches (1,419 of 1,438), 45 of 45 cover points | 90%, every cover point | `make coverage` |
+| Formal proofs | 11 unbounded proofs (`abc pdr` for four, k-induction at depth 1 to 6 for seven, among them the egress guard band at depth 1 and the start handshake at depth 3), 11 covers and the same properties as SVA in two simulations. In the `.ci/run` of this design: 37 proof and cover tasks and the 2 simulations passed, 0 failed, in 2,121 s | | `make formal` |
+| Tests in the `.ci/run` of this design | 235 passed (150 top-level, 85 unit and leaf cell), 0 failed | every test passes | `make test` |
+| Mutant table in the same run | 55 rows: 42 killed, 11 proved equivalent by their proofs, 2 waived (M47 and M58, see the known issues), none surviving or failed, in 2,106 s | every row killed or proved, at most two waived | `make mutants` |
+| CI run from a clean clone, eight cores | 35 minutes 20 seconds (see the known issues). The top-level build took 270 s and the top-level tests 1,239 s after it, with the unit benches (1,848 s), formal (2,121 s, of which the egress guard band task `prove_guard` took 1,764 s) and the mutants (2,106 s) beside them | under 30 minutes | `.ci/run` |
 
 `gate_random` and `mix_random_1` print worst openings of 1,461.6 ns and 340.3 ns, from
 openings at which a frame of another class was still on the wire. `commit_lead_past` and
@@ -251,6 +251,12 @@ Missed or unmeasured targets:
   bridge (12,816 cells after synthesis) were stopped unfinished in routing when the session's
   time ran out. The register file's clock gate, which opens on `psel` directly, still waits for
   a layout of the register file.
+- `.ci/run` misses its 30 minutes. From a clean clone on eight cores it took 35 minutes 20
+  seconds, with 272 minutes of user CPU time, so the checks need more than eight cores for half
+  an hour whatever their order. Formal (2,121 s) and the mutants (2,106 s) end last. Since the
+  run of 25 minutes 44 seconds, nine top-level tests, three FIFO proof tasks and the test run of
+  the waived M47 were added, and the egress guard band task `prove_guard` grew from 1,122 s to
+  1,764 s in this run, beside more work. No attempt was made to shorten the run.
 - A unit laid out alone needs about three hold buffers on every input bit that it registers
   straight from a port, because the 50 ps minimum input delay is counted from the clock at the
   port and the unit's registers see the clock tree's insertion delay. The buffer write arbiter

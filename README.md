@@ -108,7 +108,7 @@ Each row names the make target that measured it.
 | Minimum-size frames on all eight ports at line rate (500 ppm fast clocks) | 38.710 Mpps forwarded, every offered frame forwarded | 38.7 Mpps | `make test`, top/rate |
 | Express frame at an opening gate, with 1,518-byte preemptable frames saturating a 10G port | worst 4.9 ns after the opening over 1,250 openings at random phases | 40 core cycles plus 3 port cycles (85.9 ns) | `make test`, top/express_latency_1 to _4 and _mixed |
 | Express frame into an idle switch whose gate is open | worst 58.2 ns at 10G and 63.3 ns at 1G after it is queued, over 4 frames each | 40 core cycles plus 3 port cycles (85.9 ns at 10G, 90.7 ns at 1G) | `make test`, top/idle_express |
-| Preemptable frames waiting on an idle wire, preemption active, with 64-byte class 0 frames at 70% (1G) or 88% (10G) of the line and an express frame each 4 µs cycle under a list, 150 cycles, also with ±3 ns steps before each opening; an express burst over queued preemptable frames at 1G; 12 transmit resets of a 1G port under mixed traffic | longest idle wire while a frame that could start waits 0.0 ns on every port under the list load (at most 7 frames queued, no frame dropped), 8.0 ns after the bursts, 0.0 ns after the resets (first beat 64.0 ns after each release) | at most 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/preempt_load, preempt_load_step, preempt_burst and preempt_tx_reset |
+| Preemptable frames waiting on an idle wire, preemption active, with 64-byte class 0 frames at 70% (1G) or 88% (10G) of the line and an express frame each 4 µs cycle under a list, 150 cycles, also with ±3 ns steps before each opening; an express burst over queued preemptable frames at 1G; 12 transmit resets of a 1G port under mixed traffic | longest idle wire while a frame that could start waits 0.0 ns on every port under the list load (at most 9 frames queued, no frame dropped), 8.0 ns after the bursts, 0.0 ns after the resets (first beat 64.0 ns after each release) | at most 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/preempt_load, preempt_load_step, preempt_burst and preempt_tx_reset |
 | Gate edges at the clients, worst over the passing tests that check them | openings 10.1 ns over 53 tests (`long_open`), hold 5.6 ns and LPI 13.3 ns over 75 (`gate_random` and others), and no wire interval crossed a closed gate | within 2 port cycles (12.8 ns at 10G, 16 ns at 1G) | `make test`, top/step_edge, hold_before_silence and the other gate tests |
 | LPI coverage of silent windows on a 1G port silent for 70% of its cycle | at least 92.9% of each of 5 silent runs, no scheduled frame delayed, at least 94.3% of each of 5 runs in which an express frame preempts a preemptable frame started whole before the run, and at least 92.3% of each of 3 runs with steps of −393 ns and +2,100 ns in mid-window | at least 90% | `make test`, top/lpi_coverage, top/preempt_lpi_run and top/dr23_all_silent |
 | Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 3.008% (22.6 slice cycles an entry edge, 15.0 a wake), register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |

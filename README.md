@@ -96,8 +96,7 @@ and scapy when they are missing. scapy comes from PyPI and tshark from Debian, a
 ## Measured results
 
 Figures from the tests on seed 1 in the `.ci/run` of this design, from the synthesis of this
-design before the egress selection counted the lead of hold (4 flops a port), and from layouts
-of this and earlier designs.
+design, and from layouts of this and earlier designs.
 Each row names the make target that measured it.
 
 | Quantity | Result | Target | Measured by |
@@ -114,9 +113,9 @@ Each row names the make target that measured it.
 | Slice clock enables with all ports idle and lists of two 10 µs entries running on bases 1,253 ns apart, 1.2 ms | gate scheduler 3.008% (22.6 slice cycles an entry edge, 15.0 a wake), register file 0.054%, FRER 0.037%, lookup 0.017%, every other slice 0% | under 5% | `make test`, top/idle |
 | Slice clock enables with all ports idle and lists of two entries with random gates (10 µs, or 10 to 30 µs) committed 65 ns apart with bases 12 µs after each commit, 150 µs | gate scheduler 2.824% on seed 1 (27.9 slice cycles an entry edge), and 2.607% to 2.982% on seeds 1 to 6 (26.1 to 29.5 cycles an edge, the highest on seed 6), every other slice at most 0.012% | under 5% | `make test` (seed 1) and `make test-one BENCH=top TEST=idle_phases SEED=2` to `6`, top/idle_phases |
 | Slice clock enables with all ports idle, two 10 µs entries on every port and the ports' bases one spacing apart modulo 10 µs in a shuffled port order, 100 µs a phase | gate scheduler 3.775% with the bases 1,253 ns apart (28.3 slice cycles an entry edge) and 4.600% with them 40 ns apart (34.5 cycles an edge, port offsets 160 40 240 0 80 280 200 120 ns) on seed 1, and at most 4.317% at 40 ns on seeds 2 to 4. The 17 spacings of the long sweep give at most 4.458% at 40 ns on seeds 1 and 2 (port offsets 80 0 160 240 200 40 280 120 ns on seed 1) and 4.175% on seed 3, and at most 4.017% at the other spacings (65 ns, seed 1) | under 5% | `make test` (seed 1), `make test-one BENCH=top TEST=idle_sweep SEED=2` to `4`, and `+SWEEP_LONG` for the long sweep, top/idle_sweep |
-| Core clock after synthesis, slow corner | worst setup slack −131.3 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
-| Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,243.6 ps on the port clocks and +1,394.3 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
-| Cells after synthesis | 1,016,569 cells, 142,766 flops, 205 RAM macros | under 120,000 flops | `make synth` |
+| Core clock after synthesis, slow corner | worst setup slack −277.8 ps at 1.667 ns (see the known issues) | 600 MHz | `make synth` |
+| Port timing after synthesis, inputs driven by a BUFx2 cell and outputs loaded with 3.9 fF | worst setup slack +3,243.6 ps on the port clocks and +1,392.8 ps on the crossing bounds at the slow corner, worst hold −1.2 ps at the fast corner | no negative slack at WC and BC | `make synth` |
+| Cells after synthesis | 1,019,922 cells, 142,798 flops, 205 RAM macros | under 120,000 flops | `make synth` |
 | Layout of power control | 2,418 cells in 313.8 µm², every net routed, no DRC violation, setup +462.6 ps (WC) and +576.2 ps (BC), hold +4.9 ps (WC) and +18.3 ps (BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=power_ctrl` |
 | Layout of a 1G egress selection, on the design before it counted the lead of hold | 27,387 cells in 3,563.1 µm² of 7,996.6 µm², every net routed, no DRC violation, setup −95.1 ps (WC) and +314.6 ps (BC), hold +59.0 ps (WC) and +24.6 ps (BC) (see the known issues) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=egress_ge` |
 | Layout of a 1G receive bridge, on the design before the receive reset change | 13,221 cells in 2,025.2 µm² of 4,788.8 µm², every net routed, no DRC violation, setup +572.2 ps (WC) and +941.5 ps (BC), hold +18.9 ps (WC and BC) | every net routed, no DRC violation, no negative slack at WC and BC | `make pnr PNR_UNITS=rx_bridge_ge` |
@@ -189,31 +188,32 @@ Missed or unmeasured targets:
   started, and the earlier reworks' figure of 30,810 flops and 8 macros came from a Yosys count
   outside any make target.
 - 600 MHz is not met after synthesis. `make synth`, with every data input driven by a BUFx2
-  cell and every output loaded with 3.9 fF, gives a worst setup slack on `clk` of −131.3 ps at
-  the slow corner and +546.7 ps at the fast one, on the design before the egress selection
-  counted the lead of hold. The worst path runs over 28 levels from `ptp_time` to a gate
-  engine's `request_index`, and five more paths from `ptp_time` to the engine's request
-  registers fail by 19.9 to 109.3 ps. The egress selection's `egr_preempt_still` reaches the
-  buffer's free descriptor count 115.8 ps late over 35 levels, through the offer check and the
-  start handshake, and the gate scheduler's `until_lead` reaches an engine's `until_close`
-  9.2 ps late. Every port clock and crossing has positive setup slack at both corners
-  (+3,243.6 ps or more on the port clocks), and hold (−1.2 ps at the fast corner on the
-  transmit clocks) is left to place and route. The slack listed for an earlier design,
-  −1,482.0 ps, is met, since the gate list sits in registered slices and its address no longer
-  fans out from the realignment state to 64 macros in one stage.
-- The flop budget of 120,000 is missed. `make synth` gives 1,016,569 cells, 142,766 flops and
-  205 RAM macros, on the design before the egress selection counted the lead of hold:
+  cell and every output loaded with 3.9 fF, gives a worst setup slack on `clk` of −277.8 ps at
+  the slow corner and +532.2 ps at the fast one. The worst path runs over 39 levels from the
+  egress selection's `egr_preempt_still` through the offer check and the start handshake to the
+  buffer's free descriptor count. Paths over 27 and 28 levels from `ptp_time` to a gate
+  engine's request registers fail by 46.5 to 158.0 ps, and the gate scheduler's `until_lead`
+  reaches an engine's `until_close` 9.2 ps late. Every port clock and crossing has positive
+  setup slack at both corners (+3,243.6 ps or more on the port clocks), and hold (−1.2 ps at the
+  fast corner on the transmit clocks) is left to place and route. The slack listed for an
+  earlier design, −1,482.0 ps, is met, since the gate list sits in registered slices and its
+  address no longer fans out from the realignment state to 64 macros in one stage. The design
+  before the egress selection counted the lead of hold gave −131.3 ps, with the `ptp_time`
+  paths worst and the selector's path at −115.8 ps over 35 levels, so the count lengthened that
+  path by about 160 ps (not analysed).
+- The flop budget of 120,000 is missed. `make synth` gives 1,019,922 cells, 142,798 flops and
+  205 RAM macros:
 
   | Unit | Instances | Cells | Flops | Macros |
   |---|---|---|---|---|
   | `pgt_gate_sched` | 1 | 360,405 | 41,508 | 64 |
-  | `pgt_egress_select` | 8 | 203,111 | 21,850 | 0 |
-  | `pgt_tx_bridge` | 8 | 182,308 | 33,842 | 12 |
-  | `pgt_buffer` | 1 | 103,557 | 13,745 | 96 |
-  | `pgt_rx_bridge` | 8 | 90,155 | 18,755 | 8 |
-  | `pgt_regfile` | 1 | 33,651 | 6,024 | 2 |
+  | `pgt_egress_select` | 8 | 206,192 | 21,882 | 0 |
+  | `pgt_tx_bridge` | 8 | 181,719 | 33,842 | 12 |
+  | `pgt_buffer` | 1 | 104,053 | 13,745 | 96 |
+  | `pgt_rx_bridge` | 8 | 90,118 | 18,755 | 8 |
+  | `pgt_regfile` | 1 | 33,726 | 6,024 | 2 |
   | `pgt_frer` | 1 | 15,662 | 3,149 | 14 |
-  | `pgt_lookup_stream` | 1 | 12,808 | 1,915 | 3 |
+  | `pgt_lookup_stream` | 1 | 13,135 | 1,915 | 3 |
   | `pgt_lookup_table` | 1 | 7,714 | 741 | 0 |
   | `pgt_switch` (own cells) | 1 | 5,062 | 847 | 0 |
   | `pgt_ram_sp` | 3 | 2,136 | 390 | 6 |
@@ -224,7 +224,8 @@ Missed or unmeasured targets:
   record and the receive header entry, and reads the gate list through registered slices, which
   took the count from 170,847 to 159,982 by `make synth`. The second keeps the receive FIFOs and
   the transmit word FIFOs of the two 10G ports in 20 dual-clock register files of 32 x 46 bits,
-  which took it to 142,766 and the macros from 185 to 205.
+  which took it to 142,766 and the macros from 185 to 205, before the egress selection counted
+  the lead of hold (32 flops).
 - The 1G egress selection is laid out, on the design before it counted the lead of hold, with
   every net routed and no DRC violation, but misses WC setup by −95.1 ps (`make pnr PNR_UNITS=egress_ge`, 60 minutes). The
   only failing endpoint is the `start_valid` output, on a combinational path of 17 cells from
